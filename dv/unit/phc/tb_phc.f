@@ -1,0 +1,5 @@
+// dut: fz_phc
+rtl/fz_pkg.sv
+rtl/fz_phc_base.sv
+rtl/fz_phc.sv
+dv/unit/phc/tb_phc.sv
