@@ -1,0 +1,169 @@
+Servo
+-----
+
+The servo (fz_servo) steers the four domain time bases from measurements. One datapath serves all four, and each time base keeps its state in registers: the window minima, the integrator, the lock and holdover status and the holdover timer. For every measurement the servo checks the step epoch, applies an outlier gate against the window minimum, updates the minima of each direction, forms the offset estimate and then either steps, slews or runs a fixed-point PI filter that sets the rate word. Every value below is an integer, and every operation is stated with its rounding and saturation, so that a double-precision model of the same loop can follow it.
+
+Measurements
+~~~~~~~~~~~~
+
+A time base's source is either one slave context (``tb[i].source_pps`` clear) or the 1PPS input (set). The servo takes measurements for time base i from the exchange unit (``i_meas``) when ``source_pps`` is clear and from the 1PPS unit (``i_pps_meas``) when it is set. A measurement from the other source, or for a time base whose ``servo_enable`` is clear, is taken and dropped without effect. When both inputs are valid, the 1PPS measurement is taken first.
+
+The servo uses two fields of a measurement, ``master_to_slave`` and ``slave_to_master``, both in units of 2^-17 ns. For an exchange they are the two one-way terms, each of which includes the offset with opposite signs. A 1PPS measurement carries the offset θ of the time base at the 1PPS edge as ``master_to_slave = θ`` and ``slave_to_master = −θ``. Each field is limited to the 48-bit signed range: a value below −(2^47 − 1) becomes −(2^47 − 1) and a value above 2^47 − 1 becomes 2^47 − 1. These limited values are a and b below. The ``saturated`` flag has no further effect.
+
+The datapath takes one measurement at a time and holds ``o_meas_ready`` and ``o_pps_meas_ready`` low while it works. A measurement takes at most 20 cycles. One that leads to a command then waits for the answer from the time unit and 12 more cycles, so that the command has reached the time bus before the next measurement is checked. This is far inside the 4,096 cycles between exchanges of one time base, and the exchange unit queues up to 16 measurements.
+
+Epoch check
+~~~~~~~~~~~
+
+A measurement is discarded and counted on ``o_epoch_discard`` when:
+
+* its ``epoch`` differs from the time base's epoch on the time bus when the datapath checks it,
+* ``i_phase_change`` for its time base was asserted in the 12 cycles before the check, so that a step in flight has not yet reached the bus, or
+* ``i_phase_change`` for its time base is asserted while the measurement is in the datapath, in which case no command results from it.
+
+Window
+~~~~~~
+
+The window of W exchanges (``window``, 7 bits) is kept as four sub-windows of S = floor(W / 4) accepted measurements each, with S = 1 when W is below 4. For each direction the time base holds the minimum of the sub-window being filled, with a count of its measurements, and the minima of the three sub-windows completed before it, newest first. Each of the eight minima has a valid bit. The window minimum of a direction is the least of its valid minima, and it is defined only when at least one is valid. Once three sub-windows have been completed, the window therefore covers the last 3S to 4S − 1 accepted measurements.
+
+An accepted measurement lowers the minima of the sub-window being filled to min(current, a) and min(current, b), or sets them to a and b if they were empty, and its count goes up by one. When the count reaches S, the three completed minima move one place older, the oldest is dropped, the filled sub-window becomes the newest completed one, and an empty sub-window starts.
+
+The window is cleared (all valid bits, the count, the reject count and the count n of accepted measurements) when:
+
+* ``i_phase_change`` is asserted for the time base (every step, set-time or slew, from software or the servo),
+* the servo itself issues a step or slew for it,
+* the time base enters holdover,
+* W consecutive measurements have been rejected by the gate.
+
+Gate
+~~~~
+
+With the window minima (ma, mb) defined and ``gate`` (ns) not zero, a measurement is rejected when a − ma > gate x 2^17 or b − mb > gate x 2^17. The comparison is exact. Only the upper side is gated, because a delay below the minimum lowers the minimum, which is what the filter needs, while outliers add delay. A rejected measurement changes nothing except the reject count, which is cleared by the next accepted measurement. When the reject count reaches W the window is cleared, so a lasting change of the path delay is followed. With no window minimum or with ``gate`` zero every measurement is accepted.
+
+Offset estimate and decision
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+After an accepted measurement updates the window, with ma and mb now the window minima,
+
+  θ = floor((ma − mb) / 2)    (2^-17 ns, positive when the time base is ahead of its master)
+
+and n, the number of accepted measurements since the last clear, goes up by one, saturating at 127. While n < S, no command is issued. Otherwise, with |θ| compared exactly against each threshold times 2^17:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - condition
+     - action
+   * - ``step_threshold`` ≠ 0 and \|θ\| ≥ ``step_threshold`` x 2^17
+     - step by −θ, limited to a magnitude of (10^9 − 1) x 2^17. The step value has ``neg`` set when θ > 0, ``sec`` 0, ``ns`` = floor(m / 2^17) and ``frac`` = (m mod 2^17) x 2^15, where m is the limited magnitude. The window is cleared, the lock is lost and ``o_status.stepped`` pulses for one cycle.
+   * - otherwise ``slew_threshold`` ≠ 0 and \|θ\| ≥ ``slew_threshold`` x 2^17
+     - slew by −θ x 2^15 (2^-32 ns). The window is cleared and the lock is lost.
+   * - otherwise
+     - PI filter, then a rate command
+
+A larger offset than 10^9 − 1 ns is removed by several steps, each after the window has filled to S again.
+
+PI filter
+~~~~~~~~~
+
+The gains are per exchange and the Sync interval is taken as 2^L cycles, L = ``interval_log2`` limited to the range 8 to 31. With kp = ``kp`` (units of 2^-16) and ki = ``ki`` (units of 2^-24), all quantities integers, and I the time base's integrator in units of 2^-32 of a rate-word step (signed 64 bits, zero after reset):
+
+#. e = θ limited to the signed 32-bit range.
+#. p = kp x e, then P = p x 2^(31 − L) limited to the signed 64-bit range.
+#. q = ki x e, then Q = q x 2^(23 − L) for L ≤ 23, and Q = floor(q / 2^(L − 23)) for L > 23.
+#. I = I + Q, limited to the signed 64-bit range.
+#. y = P + I, limited to the signed 64-bit range.
+#. The rate word is floor(−y / 2^32), limited to the signed 32-bit range, and is sent as a rate command.
+
+So a time base that is ahead (θ > 0) is slowed. In real terms the filter applies a rate correction of −(kp x e + Σ ki x e) nanoseconds per exchange, with e in nanoseconds, spread over the 2^L cycles of the interval. The integrator keeps its value through steps, slews, holdover and changes of the gains.
+
+The lock is gained after 8 consecutive PI updates with \|θ\| ≤ ``lock_threshold`` x 2^17. It is lost by any PI update above it and whenever the window is cleared.
+
+Holdover
+~~~~~~~~
+
+Each time base counts the cycles since its last accepted measurement. The count is held at zero while ``servo_enable`` is clear, before the first PI update since reset and in holdover. When it reaches ``holdover_timeout`` (not zero), the time base enters holdover: the window is cleared, the lock is lost, and a rate command sets the rate word to floor(−I / 2^32) limited to the signed 32-bit range, the integrator alone. The next accepted measurement ends holdover and is processed as usual. When several time bases reach the timeout together, the lowest-numbered one is served first. A holdover entry is served before a waiting measurement.
+
+Commands and status
+~~~~~~~~~~~~~~~~~~~
+
+Each command is presented on ``o_cmd`` with ``valid`` for one cycle and carries one of step, slew or rate. The servo waits for ``i_cmd_done`` or ``i_cmd_dropped``. A dropped command (software wrote a command for the same time base in that cycle) is not repeated. The state updates of the measurement stand, and the next measurement starts again from the window, which the software command has cleared if it was a phase change.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - status (``o_status``)
+     - meaning
+   * - ``locked[i]``
+     - level, lock as defined above
+   * - ``holdover[i]``
+     - level, time base i is in holdover
+   * - ``stepped[i]``
+     - one-cycle pulse in the cycle ``i_cmd_done`` answers a step of the servo for time base i
+   * - ``o_epoch_discard``
+     - one-cycle pulse per discarded measurement (see Epoch check)
+
+Configuration
+~~~~~~~~~~~~~
+
+The fields are per time base (``tb[i].servo``). The defaults place the loop in the range that meets the servo target of the requirements (Sync every 4,096 cycles, master at +40 ppm, 200 µs initial offset, 5 µs link, exponential delay variation of mean 100 ns per direction, 5% outliers of 50 µs): a window of 16 to 64 exchanges, kp x W at most 1.3, ki near kp^2 / 2, and a loop time constant 2 / kp of 25 to 65 exchanges.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 10 14 54
+
+   * - field
+     - bits
+     - default
+     - meaning
+   * - ``window``
+     - 7
+     - 32
+     - W, exchanges in the window, in four sub-windows of floor(W / 4)
+   * - ``interval_log2``
+     - 5
+     - 12
+     - L, Sync interval of 2^L cycles, limited to 8 to 31
+   * - ``kp``
+     - 16
+     - 2294
+     - proportional gain per exchange, units of 2^-16 (0.035)
+   * - ``ki``
+     - 16
+     - 10276
+     - integral gain per exchange, units of 2^-24 (6.125 x 10^-4, kp^2 / 2)
+   * - ``gate``
+     - 32
+     - 1000
+     - gate above the window minimum, ns. 0 turns the gate off.
+   * - ``step_threshold``
+     - 32
+     - 5000
+     - ns. 0 turns stepping off.
+   * - ``slew_threshold``
+     - 32
+     - 1000
+     - ns. 0 turns slewing off.
+   * - ``lock_threshold``
+     - 16
+     - 50
+     - ns
+   * - ``holdover_timeout``
+     - 32
+     - 65536
+     - cycles without an accepted measurement. 0 turns holdover off.
+
+With these defaults the slew bound of the time unit (``tb[i].slew_bound``) should be at least 2^28 (0.0625 ns per cycle), so that a slew of up to 5 µs ends within 20 exchanges.
+
+Double-precision model
+~~~~~~~~~~~~~~~~~~~~~~
+
+A model that follows this chapter in double precision, fed with the measurements that the servo took, reproduces every decision, every step and slew value and the integrator exactly, and the rate words to within a rounding bound. The argument is as follows. Every input is an integer below 2^48 in magnitude. The window, the gate, θ and the thresholds are comparisons and differences of such integers, which double precision holds exactly, so the decisions and the step and slew values agree bit for bit. In the PI filter, p and q are products below 2^47 in magnitude and are exact. P is exact before it is limited. For L ≤ 23, Q is exact and the integrator is a sum of integers. A double holds an integer exactly up to 2^53, so the model is exact while \|I\| stays below 2^53, which is a rate word of 2^21 (about 150 ppm). Beyond that each addition rounds by at most half a unit in the last place, 2^-22 of a rate-word step for \|I\| < 2^63, so after k updates the model's integrator is within k x 2^-22 of the servo's. For L > 23 the servo rounds Q down in every update, by less than one unit of 2^-32 of a step. The only other rounding is the final floor.
+
+Let r be the model's rate word before rounding, −(P + I) / 2^32 computed in double precision, and w the servo's. Then, unless either is limited,
+
+  −k x 2^-21 ≤ r − w < 1 + k x 2^-21
+
+in rate-word steps, where k is the number of PI updates since reset. A test of the servo against the model checks this bound for every rate command and checks all other outputs for equality. Where r lies outside the signed 32-bit range, w must be the limit on the same side.
