@@ -1,0 +1,540 @@
+module fz_hdr_walk
+  import fz_pkg::*;
+  import fz_util_pkg::*;
+#(
+    parameter bit USE_IPV6 = 1'b1
+) (
+    input  logic               i_clk,
+    input  logic               i_rst_n,
+    input  fz_xgmii_t          i_word,
+    output logic               o_start,
+    output logic               o_encap_valid,
+    output logic               o_type_valid,
+    output logic               o_corr_room,
+    output logic               o_hdr_valid,
+    output fz_ptp_hdr_t        o_hdr,
+    output fz_drop_e           o_early_drop,
+    output logic               o_end,
+    output logic               o_ptp,
+    output logic        [15:0] o_frame_len,
+    output logic               o_fcs_ok,
+    output fz_drop_e           o_drop
+);
+
+  localparam int WORD_W = 15;
+  localparam int SECTION_W = 9;
+  localparam int OFFSET_W = 8;
+  localparam int LENGTH_W = 16;
+  localparam logic [7:0] IP_PROTO_UDP = 8'd17;
+  localparam logic [7:0] IPV6_HOP_BY_HOP = 8'd0;
+  localparam logic [7:0] IPV6_ROUTING = 8'd43;
+  localparam logic [7:0] IPV6_FRAGMENT = 8'd44;
+  localparam logic [7:0] IPV6_DEST_OPTIONS = 8'd60;
+  localparam logic [3:0] IPV4_MIN_IHL = 4'd5;
+  localparam logic [3:0] PTP_VERSION = 4'd2;
+  localparam int IPV6_HEADER_WORDS = 10;
+  localparam int ETH_TYPE_WORD = 3;
+  localparam logic [15:0] IPV6_HEADER_LEN = 16'd40;
+  localparam logic [15:0] UDP_HEADER_LEN = 16'd8;
+  localparam logic [15:0] FCS_LEN = 16'd4;
+
+  typedef enum logic [3:0] {
+    ST_IDLE,
+    ST_PREAMBLE,
+    ST_ETH,
+    ST_IPV4,
+    ST_IPV6,
+    ST_EXT,
+    ST_UDP,
+    ST_PTP,
+    ST_SKIP
+  } walk_state_e;
+
+  function automatic logic [OFFSET_W-1:0] word_offset(input logic [WORD_W-1:0] word);
+    logic [WORD_W+1:0] bytes;
+    bytes = {word, 2'b10};
+    if (bytes[WORD_W+1:OFFSET_W] != '0) return '1;
+    return bytes[OFFSET_W-1:0];
+  endfunction
+
+  // registers
+  walk_state_e                 state_r;
+  walk_state_e                 state_nxt;
+  logic        [   WORD_W-1:0] word_r;
+  logic        [   WORD_W-1:0] word_nxt;
+  logic        [SECTION_W-1:0] section_r;
+  logic        [SECTION_W-1:0] section_nxt;
+  logic        [SECTION_W-1:0] section_last_r;
+  logic        [SECTION_W-1:0] section_last_nxt;
+  logic        [         15:0] high_lanes_r;
+  logic        [         31:0] crc_r;
+  logic        [         31:0] crc_nxt;
+  fz_ptp_hdr_t                 hdr_r;
+  fz_ptp_hdr_t                 hdr_nxt;
+  logic                        ptp_r;
+  logic                        ptp_nxt;
+  logic                        ipv6_r;
+  logic                        ipv6_nxt;
+  logic        [          7:0] next_header_r;
+  logic        [          7:0] next_header_nxt;
+  logic        [          3:0] ihl_r;
+  logic        [          3:0] ihl_nxt;
+  logic        [ OFFSET_W-1:0] ip_off_r;
+  logic        [ OFFSET_W-1:0] ip_off_nxt;
+  logic        [         16:0] ip_end_r;
+  logic        [         16:0] ip_end_nxt;
+  logic                        options_r;
+  logic                        options_nxt;
+  logic                        fragment_r;
+  logic                        fragment_nxt;
+  logic                        extension_r;
+  logic                        extension_nxt;
+  logic                        udp_bad_r;
+  logic                        udp_bad_nxt;
+  logic                        version_bad_r;
+  logic                        version_bad_nxt;
+  logic                        type_short_r;
+  logic                        type_short_nxt;
+  logic                        udp_short_r;
+  logic                        udp_short_nxt;
+  logic                        hdr_done_r;
+  logic                        hdr_done_nxt;
+  logic                        start_r;
+  logic                        encap_valid_r;
+  logic                        encap_valid_nxt;
+  logic                        type_valid_r;
+  logic                        corr_room_r;
+  logic                        corr_room_nxt;
+  logic                        type_valid_nxt;
+  logic                        hdr_valid_r;
+  logic                        hdr_valid_nxt;
+
+  // end of frame, first stage
+  logic                        close_r;
+  logic                        close_nxt;
+  logic                        close_xgmii_r;
+  logic                        close_xgmii_nxt;
+  logic                        close_fcs_ok_r;
+  logic                        close_fcs_ok_nxt;
+  logic        [ LENGTH_W-1:0] close_len_r;
+  logic        [ LENGTH_W-1:0] close_len_nxt;
+
+  // end of frame, second stage
+  logic                        end_r;
+  logic                        end_ptp_r;
+  logic        [ LENGTH_W-1:0] end_len_r;
+  logic                        end_fcs_ok_r;
+  fz_drop_e                    end_drop_r;
+  fz_drop_e                    end_drop_nxt;
+
+  // word decode
+  logic                        start_char;
+  logic                        in_frame;
+  logic        [          3:0] first_ctrl;
+  logic                        any_ctrl;
+  logic        [          1:0] ctrl_lane;
+  logic                        term_char;
+  logic        [         31:0] section_word;
+  logic        [         31:0] crc_last;
+  logic        [ LENGTH_W-1:0] bytes_before;
+  logic                        at_section_last;
+  logic        [         15:0] ether_type;
+  logic                        tag_follows;
+  logic                        extension_follows;
+
+  assign start_char = i_word.ctrl[0] && (i_word.data[7:0] == XGMII_START);
+  assign in_frame = (state_r != ST_IDLE);
+  assign any_ctrl = |i_word.ctrl;
+  assign first_ctrl = i_word.ctrl & (~i_word.ctrl + 4'd1);
+  assign section_word = {high_lanes_r, i_word.data[7:0], i_word.data[15:8]};
+  assign at_section_last = (section_r == section_last_r);
+  assign ether_type = section_word[15:0];
+  assign tag_follows = (hdr_r.vlans == 2'd0 && (ether_type == TPID_CTAG || ether_type == TPID_STAG))
+      || (hdr_r.vlans == 2'd1 && ether_type == TPID_CTAG);
+  assign extension_follows = (next_header_r == IPV6_HOP_BY_HOP) || (next_header_r == IPV6_ROUTING)
+      || (next_header_r == IPV6_FRAGMENT) || (next_header_r == IPV6_DEST_OPTIONS);
+
+  always_comb begin
+    ctrl_lane = 2'd0;
+    unique case (first_ctrl)
+      4'b0010: ctrl_lane = 2'd1;
+      4'b0100: ctrl_lane = 2'd2;
+      4'b1000: ctrl_lane = 2'd3;
+      default: ctrl_lane = 2'd0;
+    endcase
+  end
+
+  assign term_char = any_ctrl && (i_word.data[8*ctrl_lane+:8] == XGMII_TERM);
+
+  always_comb begin
+    unique case (ctrl_lane)
+      2'd1: crc_last = fz_crc32_step(crc_r, {32'd0, i_word.data}, 4'd1);
+      2'd2: crc_last = fz_crc32_step(crc_r, {32'd0, i_word.data}, 4'd2);
+      2'd3: crc_last = fz_crc32_step(crc_r, {32'd0, i_word.data}, 4'd3);
+      default: crc_last = crc_r;
+    endcase
+  end
+
+  // the word count runs one bit past the length so that the length saturates exactly
+  assign bytes_before = word_r[WORD_W-1] ? '1 : {word_r[WORD_W-2:0], 2'b00} + LENGTH_W'(ctrl_lane);
+
+  // walk
+  always_comb begin
+    state_nxt = state_r;
+    word_nxt = word_r;
+    section_nxt = section_r;
+    section_last_nxt = section_last_r;
+    crc_nxt = crc_r;
+    hdr_nxt = hdr_r;
+    ptp_nxt = ptp_r;
+    ipv6_nxt = ipv6_r;
+    next_header_nxt = next_header_r;
+    ihl_nxt = ihl_r;
+    ip_off_nxt = ip_off_r;
+    ip_end_nxt = ip_end_r;
+    options_nxt = options_r;
+    fragment_nxt = fragment_r;
+    extension_nxt = extension_r;
+    udp_bad_nxt = udp_bad_r;
+    version_bad_nxt = version_bad_r;
+    type_short_nxt = type_short_r;
+    udp_short_nxt = udp_short_r;
+    hdr_done_nxt = hdr_done_r;
+    encap_valid_nxt = 1'b0;
+    type_valid_nxt = 1'b0;
+    corr_room_nxt = 1'b0;
+    hdr_valid_nxt = 1'b0;
+    close_nxt = 1'b0;
+    close_xgmii_nxt = 1'b0;
+    close_fcs_ok_nxt = 1'b0;
+    close_len_nxt = close_len_r;
+
+    if (!in_frame) begin
+      if (start_char) begin
+        state_nxt = ST_PREAMBLE;
+        word_nxt = '0;
+        crc_nxt = CRC32_INIT;
+        ptp_nxt = 1'b0;
+        ipv6_nxt = 1'b0;
+        options_nxt = 1'b0;
+        fragment_nxt = 1'b0;
+        extension_nxt = 1'b0;
+        udp_bad_nxt = 1'b0;
+        version_bad_nxt = 1'b0;
+        type_short_nxt = 1'b0;
+        udp_short_nxt = 1'b0;
+        hdr_done_nxt = 1'b0;
+        hdr_nxt.encap = ENCAP_NONE;
+        hdr_nxt.vlans = 2'd0;
+      end
+    end else if (any_ctrl) begin
+      // any control character ends the frame, and only a terminate ends it cleanly
+      state_nxt = ST_IDLE;
+      close_nxt = 1'b1;
+      close_xgmii_nxt = !term_char || (state_r == ST_PREAMBLE);
+      close_fcs_ok_nxt = (crc_last == CRC32_RESIDUE);
+      close_len_nxt = (state_r == ST_PREAMBLE) ? '0 : bytes_before;
+    end else if (state_r == ST_PREAMBLE) begin
+      state_nxt = ST_ETH;
+    end else begin
+      crc_nxt = fz_crc32_step(crc_r, {32'd0, i_word.data}, 4'd4);
+      if (word_r != '1) word_nxt = word_r + WORD_W'(1);
+      section_nxt = section_r + SECTION_W'(1);
+
+      unique case (state_r)
+        ST_ETH: begin
+          if (word_r == WORD_W'(ETH_TYPE_WORD) + WORD_W'(hdr_r.vlans)) begin
+            section_nxt = '0;
+            if (tag_follows) begin
+              hdr_nxt.vlans = hdr_r.vlans + 2'd1;
+            end else if (ether_type == ETHERTYPE_PTP) begin
+              state_nxt = ST_PTP;
+              ptp_nxt = 1'b1;
+              encap_valid_nxt = 1'b1;
+              hdr_nxt.encap = ENCAP_L2;
+              hdr_nxt.ptp_off = word_offset(word_r);
+            end else if (ether_type == ETHERTYPE_IPV4) begin
+              state_nxt  = ST_IPV4;
+              ip_off_nxt = word_offset(word_r);
+            end else if (USE_IPV6 && ether_type == ETHERTYPE_IPV6) begin
+              state_nxt  = ST_IPV6;
+              ipv6_nxt   = 1'b1;
+              ip_off_nxt = word_offset(word_r);
+            end else begin
+              state_nxt = ST_SKIP;
+            end
+          end
+        end
+
+        ST_IPV4: begin
+          if (section_r == 0) begin
+            if (section_word[31:28] != 4'd4 || section_word[27:24] < IPV4_MIN_IHL) begin
+              state_nxt = ST_SKIP;
+            end
+            ihl_nxt = section_word[27:24];
+            section_last_nxt = SECTION_W'(section_word[27:24]) - SECTION_W'(1);
+            options_nxt = (section_word[27:24] != IPV4_MIN_IHL);
+            hdr_nxt.ip_len = section_word[15:0];
+            ip_end_nxt = {9'd0, ip_off_r} + {1'b0, section_word[15:0]};
+          end else if (section_r == 1) begin
+            fragment_nxt = section_word[13];
+            if (section_word[12:0] != '0) state_nxt = ST_SKIP;
+          end else if (section_r == 2) begin
+            if (section_word[23:16] != IP_PROTO_UDP) state_nxt = ST_SKIP;
+          end
+          if (section_r != 0 && at_section_last && state_nxt == ST_IPV4) begin
+            state_nxt = ST_UDP;
+            section_nxt = '0;
+            hdr_nxt.udp_off = word_offset(word_r);
+          end
+        end
+
+        ST_IPV6: begin
+          if (section_r == 0) begin
+            if (section_word[31:28] != 4'd6) state_nxt = ST_SKIP;
+          end else if (section_r == 1) begin
+            hdr_nxt.ip_len = section_word[31:16];
+            next_header_nxt = section_word[15:8];
+            ip_end_nxt = {9'd0, ip_off_r} + {1'b0, IPV6_HEADER_LEN} + {1'b0, section_word[31:16]};
+          end else if (section_r == SECTION_W'(IPV6_HEADER_WORDS - 1)) begin
+            section_nxt = '0;
+            if (next_header_r == IP_PROTO_UDP) begin
+              state_nxt = ST_UDP;
+              hdr_nxt.udp_off = word_offset(word_r);
+            end else if (extension_follows) begin
+              state_nxt = ST_EXT;
+              extension_nxt = 1'b1;
+            end else begin
+              state_nxt = ST_SKIP;
+            end
+          end
+        end
+
+        ST_EXT: begin
+          if (section_r == 0) begin
+            next_header_nxt  = section_word[31:24];
+            section_last_nxt = {section_word[23:16], 1'b1};
+          end else if (at_section_last) begin
+            section_nxt = '0;
+            if (next_header_r == IP_PROTO_UDP) begin
+              state_nxt = ST_UDP;
+              hdr_nxt.udp_off = word_offset(word_r);
+            end else if (extension_follows) begin
+              state_nxt = ST_EXT;
+            end else begin
+              state_nxt = ST_SKIP;
+            end
+          end
+        end
+
+        ST_UDP: begin
+          if (section_r == 0) begin
+            if (section_word[15:0] inside {UDP_PORT_EVENT, UDP_PORT_GENERAL}) begin
+              ptp_nxt = 1'b1;
+              encap_valid_nxt = 1'b1;
+              hdr_nxt.encap = ipv6_r ? ENCAP_IPV6 : ENCAP_IPV4;
+              hdr_nxt.event_port = (section_word[15:0] == UDP_PORT_EVENT);
+            end else begin
+              state_nxt = ST_SKIP;
+            end
+          end else begin
+            hdr_nxt.udp_len  = section_word[31:16];
+            hdr_nxt.udp_csum = section_word[15:0];
+            if (ipv6_r) begin
+              udp_bad_nxt = (section_word[31:16] != hdr_r.ip_len);
+            end else begin
+              udp_bad_nxt = (section_word[31:16] != (hdr_r.ip_len - {10'd0, ihl_r, 2'b00}));
+            end
+            state_nxt = ST_PTP;
+            section_nxt = '0;
+            hdr_nxt.ptp_off = word_offset(word_r);
+          end
+        end
+
+        ST_PTP: begin
+          unique case (section_r)
+            0: begin
+              hdr_nxt.msg_type = section_word[27:24];
+              hdr_nxt.version = section_word[19:16];
+              hdr_nxt.msg_len = section_word[15:0];
+              version_bad_nxt = (section_word[19:16] != PTP_VERSION);
+              type_short_nxt = (section_word[15:0] < fz_min_msg_len(section_word[27:24]));
+              udp_short_nxt = (hdr_r.encap != ENCAP_L2)
+                && ({1'b0, section_word[15:0]} + {1'b0, UDP_HEADER_LEN} > {1'b0, hdr_r.udp_len});
+            end
+            1: begin
+              hdr_nxt.domain = section_word[31:24];
+              hdr_nxt.flags  = section_word[15:0];
+              type_valid_nxt = 1'b1;
+            end
+            2: hdr_nxt.correction[63:32] = section_word;
+            3: hdr_nxt.correction[31:0] = section_word;
+            4: corr_room_nxt = 1'b1;
+            5: hdr_nxt.source.clock_id[63:32] = section_word;
+            6: hdr_nxt.source.clock_id[31:0] = section_word;
+            7: begin
+              hdr_nxt.source.port_num = section_word[31:16];
+              hdr_nxt.sequence_id = section_word[15:0];
+            end
+            8: begin
+              hdr_nxt.log_interval = section_word[23:16];
+              hdr_done_nxt = 1'b1;
+              hdr_valid_nxt = 1'b1;
+              state_nxt = ST_SKIP;
+            end
+            default: ;
+          endcase
+        end
+
+        default: ;
+      endcase
+    end
+  end
+
+  // drop reason of a closed frame
+  logic [16:0] l2_need;
+
+  assign l2_need = {9'd0, hdr_r.ptp_off} + {1'b0, hdr_r.msg_len} + {1'b0, FCS_LEN};
+
+  always_comb begin
+    end_drop_nxt = DROP_NONE;
+    if (ptp_r) begin
+      if (close_xgmii_r) end_drop_nxt = DROP_XGMII;
+      else if (!close_fcs_ok_r) end_drop_nxt = DROP_FCS;
+      else if (options_r) end_drop_nxt = DROP_IPV4_OPT;
+      else if (fragment_r) end_drop_nxt = DROP_IPV4_FRAG;
+      else if (extension_r) end_drop_nxt = DROP_IPV6_EXT;
+      else if (!hdr_done_r) end_drop_nxt = DROP_LEN_FRAME;
+      else if (hdr_r.encap != ENCAP_L2
+               && (udp_bad_r || (ip_end_r + {1'b0, FCS_LEN} > {1'b0, close_len_r})))
+        end_drop_nxt = DROP_UDP_LEN;
+      else if (version_bad_r) end_drop_nxt = DROP_VERSION;
+      else if (type_short_r) end_drop_nxt = DROP_LEN_TYPE;
+      else if (udp_short_r || (hdr_r.encap == ENCAP_L2 && l2_need > {1'b0, close_len_r}))
+        end_drop_nxt = DROP_LEN_FRAME;
+    end
+  end
+
+  // drop reason known from the header so far
+  always_comb begin
+    o_early_drop = DROP_NONE;
+    if (options_r) o_early_drop = DROP_IPV4_OPT;
+    else if (fragment_r) o_early_drop = DROP_IPV4_FRAG;
+    else if (extension_r) o_early_drop = DROP_IPV6_EXT;
+    else if (udp_bad_r) o_early_drop = DROP_UDP_LEN;
+    else if (version_bad_r) o_early_drop = DROP_VERSION;
+    else if (type_short_r) o_early_drop = DROP_LEN_TYPE;
+    else if (udp_short_r) o_early_drop = DROP_LEN_FRAME;
+  end
+
+  // state
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      state_r <= ST_IDLE;
+      word_r <= '0;
+      section_r <= '0;
+      section_last_r <= '0;
+      crc_r <= CRC32_INIT;
+      hdr_r <= '0;
+      ptp_r <= 1'b0;
+      ipv6_r <= 1'b0;
+      next_header_r <= '0;
+      ihl_r <= '0;
+      ip_off_r <= '0;
+      ip_end_r <= '0;
+      options_r <= 1'b0;
+      fragment_r <= 1'b0;
+      extension_r <= 1'b0;
+      udp_bad_r <= 1'b0;
+      version_bad_r <= 1'b0;
+      type_short_r <= 1'b0;
+      udp_short_r <= 1'b0;
+      hdr_done_r <= 1'b0;
+      high_lanes_r <= '0;
+      start_r <= 1'b0;
+      encap_valid_r <= 1'b0;
+      type_valid_r <= 1'b0;
+      corr_room_r <= 1'b0;
+      hdr_valid_r <= 1'b0;
+      close_r <= 1'b0;
+      close_xgmii_r <= 1'b0;
+      close_fcs_ok_r <= 1'b0;
+      close_len_r <= '0;
+      end_r <= 1'b0;
+      end_ptp_r <= 1'b0;
+      end_len_r <= '0;
+      end_fcs_ok_r <= 1'b0;
+      end_drop_r <= DROP_NONE;
+    end else begin
+      state_r <= state_nxt;
+      word_r <= word_nxt;
+      section_r <= section_nxt;
+      section_last_r <= section_last_nxt;
+      crc_r <= crc_nxt;
+      hdr_r <= hdr_nxt;
+      ptp_r <= ptp_nxt;
+      ipv6_r <= ipv6_nxt;
+      next_header_r <= next_header_nxt;
+      ihl_r <= ihl_nxt;
+      ip_off_r <= ip_off_nxt;
+      ip_end_r <= ip_end_nxt;
+      options_r <= options_nxt;
+      fragment_r <= fragment_nxt;
+      extension_r <= extension_nxt;
+      udp_bad_r <= udp_bad_nxt;
+      version_bad_r <= version_bad_nxt;
+      type_short_r <= type_short_nxt;
+      udp_short_r <= udp_short_nxt;
+      hdr_done_r <= hdr_done_nxt;
+      high_lanes_r <= {i_word.data[23:16], i_word.data[31:24]};
+      start_r <= !in_frame && start_char;
+      encap_valid_r <= encap_valid_nxt;
+      type_valid_r <= type_valid_nxt;
+      corr_room_r <= corr_room_nxt;
+      hdr_valid_r <= hdr_valid_nxt;
+      close_r <= close_nxt;
+      close_xgmii_r <= close_xgmii_nxt;
+      close_fcs_ok_r <= close_fcs_ok_nxt;
+      close_len_r <= close_len_nxt;
+      end_r <= close_r;
+      end_ptp_r <= close_r && ptp_r;
+      end_len_r <= close_len_r;
+      end_fcs_ok_r <= close_fcs_ok_r;
+      end_drop_r <= close_r ? end_drop_nxt : DROP_NONE;
+    end
+  end
+
+  // every output is registered. a header field is valid from the cycle after the input word that
+  // completes its section word, so one cycle after its last byte for lanes 0 and 1 and two cycles
+  // after for lanes 2 and 3. o_end comes two cycles after the word that ends the frame.
+  assign o_start = start_r;
+  assign o_encap_valid = encap_valid_r;
+  assign o_type_valid = type_valid_r;
+  assign o_corr_room = corr_room_r;
+  assign o_hdr_valid = hdr_valid_r;
+  assign o_hdr = hdr_r;
+  assign o_end = end_r;
+  assign o_ptp = end_ptp_r;
+  assign o_frame_len = end_len_r;
+  assign o_fcs_ok = end_fcs_ok_r;
+  assign o_drop = end_drop_r;
+
+`ifndef SYNTHESIS
+  a_start_not_end :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(o_start && close_r));
+
+  a_type_before_hdr :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_hdr_valid |-> o_hdr.encap != ENCAP_NONE);
+
+  a_drop_only_ptp :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (o_end && !o_ptp) |-> o_drop == DROP_NONE);
+
+  if (!USE_IPV6) begin : g_no_ipv6
+    a_no_ipv6 :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) o_hdr.encap != ENCAP_IPV6);
+  end
+`endif
+
+endmodule
