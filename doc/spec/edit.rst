@@ -1,0 +1,194 @@
+Edit engine
+-----------
+
+Both port shims pass XGMII through one edit engine, ``fz_edit``. The engine is a delay line of exactly 12 cycles on the 36-bit XGMII word. Fields of a frame are changed in place as the frame moves through it: bytes are overwritten at given offsets, a signed amount is added to correctionField, the UDP checksum is kept valid and the FCS is updated. Preamble, control characters, frame length and gaps are never changed, and no frame is dropped. The shim that instantiates the engine decides which edits a frame receives. The engine only applies them.
+
+Frame positions
+~~~~~~~~~~~~~~~
+
+On the 32-bit XGMII used here a start character is always in lane 0. The word that holds the start character is word 0 of the frame, word 1 holds the rest of the preamble and the start frame delimiter, and the destination address begins in lane 0 of word 2. Offsets in this chapter are frame byte offsets with destination address byte 0 at offset 0, so byte ``b`` is in lane ``b mod 4`` of word ``2 + floor(b / 4)``. Lane 0 is ``data[7:0]`` and ``ctrl[0]``.
+
+Timing is stated in cycles relative to the frame: word ``n`` is at the input ``i_word`` in cycle ``n``, at stage ``k`` of the line in cycle ``n + k`` and on ``o_word`` in cycle ``n + 12``. Edits are made as a word moves from stage 11 into the output register.
+
+The frame's data bytes are the bytes from offset 0 up to the last byte before the FCS. The FCS is the four bytes before the terminate character. Only data bytes of the edited fields and FCS bytes are ever changed, and only where their lane carries a data character (``ctrl`` bit clear).
+
+Ports
+~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 6 18 54
+
+   * - port
+     - dir
+     - type
+     - function
+   * - ``USE_IPV6``
+     - param
+     - bit
+     - 1 includes the IPv6 trailer logic; 0 removes it, and a layout with ``csum = CSUM_IPV6`` must not be given
+   * - ``i_clk``, ``i_rst_n``
+     - in
+     - 1
+     - clock and synchronous active-low reset
+   * - ``i_word``
+     - in
+     - ``fz_xgmii_t``
+     - XGMII word entering the line
+   * - ``o_word``
+     - out
+     - ``fz_xgmii_t``
+     - XGMII word leaving the line, ``i_word`` of 12 cycles earlier with edits, driven from a register
+   * - ``i_layout_valid``
+     - in
+     - 1
+     - writes ``i_layout`` for the head frame
+   * - ``i_layout``
+     - in
+     - ``fz_edit_layout_t``
+     - offsets of the fields that requests may touch (table below)
+   * - ``i_corr_valid``
+     - in
+     - 1
+     - writes ``i_corr_addend`` for the head frame
+   * - ``i_corr_addend``
+     - in
+     - ``fz_corr_t``
+     - amount added to correctionField modulo 2^64, in units of 2^-16 ns
+   * - ``i_corr_apply``
+     - in
+     - 1
+     - requests the correctionField edit of the head frame with the addend last written
+   * - ``i_ovr_valid``
+     - in
+     - 1
+     - requests the overwrite of the head frame's 10-byte timestamp field with ``i_ovr_value``
+   * - ``i_ovr_value``
+     - in
+     - 80
+     - ``{seconds[47:0], nanoseconds[31:0]}``, written big-endian from ``ovr_off``
+   * - ``i_spoil``
+     - in
+     - 1
+     - requests that the head frame's FCS be inverted
+   * - ``o_no_trailer``
+     - out
+     - 1
+     - one-cycle pulse for an overwrite made on an IPv6 frame whose layout has no trailer, in the cycle in which the first timestamp byte is on ``o_word``
+   * - ``o_spoiled``
+     - out
+     - 1
+     - one-cycle pulse for each frame whose FCS was inverted, in the cycle in which its first FCS byte is on ``o_word``
+
+The head frame is the frame whose start character was at ``i_word`` most recently, the current cycle included. Every request applies to the head frame, so a request made in a cycle with a start character at ``i_word`` applies to that new frame. A request must be made while its frame is the head frame and no later than its deadline below. A start character at the input clears every request of the frame that held the same slot two frames earlier.
+
+.. list-table:: ``fz_edit_layout_t``
+   :header-rows: 1
+   :widths: 18 10 72
+
+   * - field
+     - bits
+     - meaning
+   * - ``csum``
+     - 2
+     - ``CSUM_NONE`` (Ethernet encapsulation or no checksum upkeep), ``CSUM_IPV4`` or ``CSUM_IPV6``
+   * - ``csum_off``
+     - 11
+     - offset of the UDP checksum, even
+   * - ``corr_off``
+     - 11
+     - offset of correctionField (8 bytes), even
+   * - ``ovr_off``
+     - 11
+     - offset of the timestamp field (10 bytes), even
+   * - ``trailer``
+     - 1
+     - the IPv6 frame carries two compensation octets after the PTP message
+   * - ``trailer_off``
+     - 11
+     - offset of the compensation octets, even or odd
+
+Correction edit
+~~~~~~~~~~~~~~~
+
+When ``i_corr_apply`` has been requested, the 8 bytes at ``corr_off`` are read as a big-endian 64-bit number ``old`` and replaced by ``new = (old + addend) mod 2^64``. The carry ``c`` is bit 64 of ``old + addend``.
+
+Timestamp overwrite
+~~~~~~~~~~~~~~~~~~~
+
+When ``i_ovr_valid`` has been requested, the 10 bytes at ``ovr_off`` are replaced by ``i_ovr_value``, most significant byte first (seconds, then nanoseconds). The engine does not check the value.
+
+UDP checksum
+~~~~~~~~~~~~
+
+The checksum field is changed only when the frame has an apply or overwrite request and ``csum`` is not ``CSUM_NONE``. Ones' complement arithmetic below is modulo 65535 on 16-bit words aligned to even frame offsets. Because the UDP header starts at an even offset in every encapsulation, these are the checksum's own words. ``HC`` is the checksum as it arrives and ``~`` is the 16-bit complement.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 16 70
+
+   * - ``csum``
+     - requests
+     - checksum leaving the engine
+   * - IPv4
+     - overwrite
+     - 0x0000
+   * - IPv4
+     - correction only
+     - ``HC`` if ``HC`` is 0x0000, else the incremental result
+   * - IPv6
+     - correction only
+     - the incremental result
+   * - IPv6
+     - overwrite
+     - ``HC``, and the trailer is adjusted if the layout has one, otherwise ``o_no_trailer`` is pulsed and the checksum is left wrong
+
+The incremental result uses the identity that a 64-bit field's contribution to the ones' complement sum is its value modulo 65535, so the correction edit changes the sum by ``D = addend - c`` (modulo 65535). With ``R = (~HC + D) mod 65535``, the new checksum is 0xFFFF when ``R`` is 0 and ``~R`` otherwise, so a checksum that computes to zero is sent as 0xFFFF. If ``HC`` was correct for the arriving frame, the result equals the checksum recomputed over the edited frame from scratch, and a wrong checksum stays wrong by the same amount.
+
+When a timestamp overwrite occurs on IPv6, the checksum field keeps its value and the two compensation octets absorb the change. Let ``D`` be the change of the ones' complement sum made by the edits of the frame, that is the sum of the five new timestamp words less the five old ones, plus ``addend - c`` when a correction edit is also applied. If the trailer offset is odd, ``D`` is byte-swapped first, because the octets then straddle two checksum words. With ``T`` the trailer as it arrives, the new trailer is ``T`` when ``D`` is 0 modulo 65535, and otherwise the value in 0x0001 to 0xFFFF that is congruent to ``T - D``, so a result of 0 modulo 65535 is sent as 0xFFFF.
+
+FCS
+~~~
+
+The engine runs CRC-32 over the difference between the edited and the arriving data bytes (their bitwise exclusive or, zero where nothing changed), with initial value zero, the reflected Ethernet polynomial and no final inversion, and exclusive-ors the result into the FCS bytes, least significant byte into the first FCS byte. By the linearity of the CRC, a correct FCS becomes the FCS of the edited frame, and a wrong FCS stays wrong by the same pattern. A frame with ``i_spoil`` requested has its resulting FCS inverted (exclusive or with 0xFFFFFFFF) and causes one ``o_spoiled`` pulse.
+
+Request deadlines
+~~~~~~~~~~~~~~~~~
+
+Each request must be made no later than the cycle given below, measured from the frame's words. ``n_c``, ``n_o``, ``n_s`` and ``n_f`` are the words holding the first byte of correctionField, of the timestamp field, of the UDP checksum and of the FCS. A request made after its deadline gives an undefined result for that frame and is flagged by an assertion. The layout and the addend may be written again before their deadlines, and the last value written counts. A frame is edited only after its layout has been written, and ``i_corr_apply`` and ``i_corr_valid`` may come in either order.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - request
+     - latest cycle
+   * - layout
+     - ``n + 1`` for the lowest word ``n`` among the fields that the frame's requests touch. A later write may add the trailer, by ``n_t + 1`` for the word ``n_t`` holding its first octet, and must keep the other fields
+   * - addend (``i_corr_valid``)
+     - ``n_c + 8``, and ``n_s + 6`` when ``csum`` is not ``CSUM_NONE`` and no overwrite has been requested
+   * - ``i_corr_apply``
+     - ``n_c + 10``, and ``n_s + 10`` when ``csum`` is not ``CSUM_NONE``
+   * - ``i_ovr_valid``
+     - ``n_o + 10``, and ``n_s + 10`` when ``csum`` is not ``CSUM_NONE``
+   * - ``i_spoil``
+     - ``n_f + 10``
+
+The engine keeps two sets of requests, used by alternate frames, so a frame's edits are certain only when the frame and the gap after it together last at least 12 words. Every PTP event frame does.
+
+Short frames
+~~~~~~~~~~~~
+
+Only data bytes are changed. When a frame's data bytes end before the end of correctionField, of the timestamp field or of the compensation octets, that field keeps its arriving bytes, and a correction left out this way causes no checksum change. The engine learns the frame end only after it has decided the checksum of an overwrite request, so an IPv4 checksum is still set to 0x0000 (which is always valid), and an IPv6 checksum is still left unchanged with no trailer written, which leaves it wrong if correctionField was changed. A field byte that arrives as a control character is not changed either, and the UDP checksum of such a frame is not kept valid. The FCS is updated for the bytes that did change, so a correct FCS stays correct.
+
+Reset
+~~~~~
+
+While ``i_rst_n`` is low the output register is loaded with idle words (0x07 in all lanes, ``ctrl`` 0xF), and the line and all requests are cleared. The output is inside a frame from a word with a start character up to the word before the one holding its terminate. If ``o_word`` is inside a frame at the first clock edge of a reset, the output register is loaded with an error column instead (0xFE in all four lanes, ``ctrl`` 0xF), so the cut frame ends with error characters in the first reset cycle.
+
+After reset every input word is replaced by an idle word until the first word with a start character in lane 0, which passes, and from then on frames pass normally. So a frame in progress when reset ends leaves as idle up to and including its terminate, error or sequence words in the gap leave as idle, and a frame that starts in the first cycle after reset is carried normally.
+
+Testbench
+~~~~~~~~~
+
+The engine has its own testbench, ``tb_edit``, run by ``make test`` in both simulators, and again as ``tb_edit_no_ipv6`` on the engine built with ``USE_IPV6`` = 0 and without IPv6 frames. It drives back-to-back frames (Ethernet, UDP over IPv4 and IPv6, zero to two VLAN tags, minimum-size frames with no idle word between them, odd message lengths, good and bad UDP checksums, IPv4 checksums of zero, good and bad FCS) with random requests placed anywhere inside their deadlines, and resets in mid-traffic. A reference inside the testbench applies the rules of this chapter to each frame and recomputes the UDP checksum, the compensation octets and the CRC-32 of the edited frame from scratch, and every output word and event pulse is compared bit for bit. Directed frames make the checksum and the trailer compute to zero, keep a zero trailer on a zero change, keep a zero IPv4 checksum, end the data inside the edited fields, and put an error character among the FCS bytes. The run fails if any of these cases is not reached.

@@ -1,0 +1,8 @@
+// dut: fz_edit
+// top: tb_edit
++define+EDIT_NO_IPV6
+rtl/fz_pkg.sv
+rtl/fz_util_pkg.sv
+rtl/fz_edit_frame.sv
+rtl/fz_edit.sv
+dv/unit/edit/tb_edit.sv

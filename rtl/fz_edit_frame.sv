@@ -1,0 +1,293 @@
+module fz_edit_frame
+  import fz_pkg::*;
+#(
+    parameter bit USE_IPV6 = 1'b1
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // requests
+    input logic                   i_clear,
+    input logic                   i_layout_valid,
+    input fz_edit_layout_t        i_layout,
+    input logic                   i_corr_valid,
+    input fz_corr_t               i_corr_addend,
+    input logic                   i_corr_apply,
+    input logic                   i_ovr_valid,
+    input logic            [79:0] i_ovr_value,
+    input logic                   i_spoil,
+
+    // arriving bytes of this frame
+    input logic                i_capture,
+    input logic [EDIT_OFF_W:0] i_capture_offset,
+    input logic [        31:0] i_capture_data,
+    input logic                i_capture_end,
+    input logic [EDIT_OFF_W:0] i_capture_end_offset,
+
+    // edits
+    output logic                   o_layout_valid,
+    output fz_edit_layout_t        o_layout,
+    output logic                   o_corr_write,
+    output fz_corr_t               o_corr,
+    output logic                   o_ovr_write,
+    output logic            [79:0] o_ovr,
+    output logic                   o_csum_write,
+    output logic            [15:0] o_csum,
+    output logic                   o_trailer_write,
+    output logic            [15:0] o_trailer,
+    output logic                   o_no_trailer,
+    output logic                   o_spoil
+);
+
+  localparam int CORR_BYTES = 8;
+  localparam int CSUM_BYTES = 2;
+  localparam int OVR_WORDS = EDIT_OVR_BYTES / 2;
+  localparam int LANES = 4;
+  localparam int FCS_BYTES = 4;
+  localparam int OFFSET_W = EDIT_OFF_W + 1;
+
+  function automatic logic [15:0] swap16(input logic [15:0] value);
+    return {value[7:0], value[15:8]};
+  endfunction
+
+  // requests
+  fz_edit_layout_t        layout_r;
+  logic                   layout_valid_r;
+  fz_corr_t               addend_r;
+  logic                   apply_r;
+  logic                   ovr_r;
+  logic            [79:0] ovr_value_r;
+  logic                   spoil_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      layout_r <= '0;
+      layout_valid_r <= 1'b0;
+      apply_r  <= 1'b0;
+      ovr_r    <= 1'b0;
+      spoil_r  <= 1'b0;
+    end else begin
+      if (i_layout_valid) begin
+        layout_r <= i_layout;
+      end else if (i_clear) begin
+        layout_r <= '0;
+      end
+      layout_valid_r <= i_layout_valid | (layout_valid_r & ~i_clear);
+      apply_r <= i_corr_apply | (apply_r & ~i_clear);
+      ovr_r <= i_ovr_valid | (ovr_r & ~i_clear);
+      spoil_r <= i_spoil | (spoil_r & ~i_clear);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_corr_valid) begin
+      addend_r <= i_corr_addend;
+    end
+    if (i_ovr_valid) begin
+      ovr_value_r <= i_ovr_value;
+    end
+  end
+
+  // old field values
+  logic [CORR_BYTES-1:0][7:0] old_corr_r;
+  logic [CSUM_BYTES-1:0][7:0] old_csum_r;
+
+  always_ff @(posedge i_clk) begin
+    if (i_capture) begin
+      for (int lane = 0; lane < LANES; lane++) begin
+        logic [OFFSET_W-1:0] offset;
+        logic [OFFSET_W-1:0] corr_index;
+        logic [OFFSET_W-1:0] csum_index;
+        offset = i_capture_offset + OFFSET_W'(lane);
+        corr_index = offset - OFFSET_W'(layout_r.corr_off);
+        csum_index = offset - OFFSET_W'(layout_r.csum_off);
+        for (int i = 0; i < CORR_BYTES; i++) begin
+          if (corr_index == OFFSET_W'(i)) begin
+            old_corr_r[CORR_BYTES-1-i] <= i_capture_data[8*lane+:8];
+          end
+        end
+        for (int i = 0; i < CSUM_BYTES; i++) begin
+          if (csum_index == OFFSET_W'(i)) begin
+            old_csum_r[CSUM_BYTES-1-i] <= i_capture_data[8*lane+:8];
+          end
+        end
+      end
+    end
+  end
+
+  // fields that the frame's data bytes end before
+  logic corr_cut_r;
+  logic ovr_cut_r;
+  logic trailer_cut_r;
+
+  function automatic logic cut(input fz_edit_off_t offset, input int length,
+                               input logic [EDIT_OFF_W:0] end_offset);
+    return OFFSET_W'(offset) + OFFSET_W'(length + FCS_BYTES) > end_offset;
+  endfunction
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      corr_cut_r    <= 1'b0;
+      ovr_cut_r     <= 1'b0;
+      trailer_cut_r <= 1'b0;
+    end else if (i_clear) begin
+      corr_cut_r    <= 1'b0;
+      ovr_cut_r     <= 1'b0;
+      trailer_cut_r <= 1'b0;
+    end else if (i_capture && i_capture_end) begin
+      corr_cut_r    <= cut(layout_r.corr_off, CORR_BYTES, i_capture_end_offset);
+      ovr_cut_r     <= cut(layout_r.ovr_off, EDIT_OVR_BYTES, i_capture_end_offset);
+      trailer_cut_r <= cut(layout_r.trailer_off, CSUM_BYTES, i_capture_end_offset);
+    end
+  end
+
+  logic        ipv4;
+  logic        ipv6;
+  logic        apply;
+  logic        ovr_request;
+  logic        ovr;
+
+  // correction add, low then high half
+  logic [32:0] corr_low_r;
+  logic [32:0] corr_high_r;
+  logic        carry;
+
+  always_ff @(posedge i_clk) begin
+    corr_low_r  <= {1'b0, old_corr_r[3:0]} + {1'b0, addend_r[31:0]};
+    corr_high_r <= {1'b0, old_corr_r[7:4]} + {1'b0, addend_r[63:32]} + 33'(corr_low_r[32]);
+  end
+
+  assign carry = corr_high_r[32];
+
+  // addend modulo 65535, before and after the carry
+  logic [18:0] csum_sum_r;
+  logic [18:0] csum_sum_less_r;
+  logic [16:0] csum_fold_r;
+  logic [16:0] csum_fold_less_r;
+  logic [15:0] csum_residue_r;
+  logic [15:0] csum_residue_less_r;
+  logic [15:0] csum_select;
+  logic [15:0] csum_new_r;
+  logic [15:0] csum_inverse;
+
+  assign csum_inverse = ~old_csum_r;
+
+  always_ff @(posedge i_clk) begin
+    csum_sum_r <= 19'(csum_inverse) + 19'(addend_r[63:48]) + 19'(addend_r[47:32])
+        + 19'(addend_r[31:16]) + 19'(addend_r[15:0]);
+    csum_sum_less_r <= 19'(csum_inverse) + 19'(addend_r[63:48]) + 19'(addend_r[47:32])
+        + 19'(addend_r[31:16]) + 19'(addend_r[15:0]) + 19'(16'hFFFE);
+    csum_fold_r <= 17'(csum_sum_r[15:0]) + 17'(csum_sum_r[18:16]);
+    csum_fold_less_r <= 17'(csum_sum_less_r[15:0]) + 17'(csum_sum_less_r[18:16]);
+    csum_residue_r <= csum_fold_r[15:0] + 16'(csum_fold_r[16]);
+    csum_residue_less_r <= csum_fold_less_r[15:0] + 16'(csum_fold_less_r[16]);
+  end
+
+  assign csum_select = carry ? csum_residue_less_r : csum_residue_r;
+
+  always_ff @(posedge i_clk) begin
+    csum_new_r <= (csum_select == 16'h0000 || csum_select == 16'hFFFF) ? 16'hFFFF : ~csum_select;
+  end
+
+  // trailer
+  logic [15:0] trailer_new;
+
+  if (USE_IPV6) begin : g_trailer
+    logic [EDIT_OVR_BYTES-1:0][7:0] old_ovr_r;
+    logic [    CSUM_BYTES-1:0][7:0] old_trailer_r;
+    logic [              19:0]      ts_sum_r;
+    logic [              18:0]      corr_sum_r;
+    logic [              20:0]      delta_sum_r;
+    logic [              16:0]      delta_fold_r;
+    logic [              15:0]      delta_r;
+    logic [              15:0]      delta_aligned;
+    logic [              15:0]      delta_inverse;
+    logic                           delta_zero_r;
+    logic [              16:0]      trailer_sum_r;
+    logic [              15:0]      trailer_new_r;
+
+    always_ff @(posedge i_clk) begin
+      if (i_capture) begin
+        for (int lane = 0; lane < LANES; lane++) begin
+          logic [OFFSET_W-1:0] offset;
+          logic [OFFSET_W-1:0] ovr_index;
+          logic [OFFSET_W-1:0] trailer_index;
+          offset = i_capture_offset + OFFSET_W'(lane);
+          ovr_index = offset - OFFSET_W'(layout_r.ovr_off);
+          trailer_index = offset - OFFSET_W'(layout_r.trailer_off);
+          for (int i = 0; i < EDIT_OVR_BYTES; i++) begin
+            if (ovr_index == OFFSET_W'(i)) begin
+              old_ovr_r[EDIT_OVR_BYTES-1-i] <= i_capture_data[8*lane+:8];
+            end
+          end
+          for (int i = 0; i < CSUM_BYTES; i++) begin
+            if (trailer_index == OFFSET_W'(i)) begin
+              old_trailer_r[CSUM_BYTES-1-i] <= i_capture_data[8*lane+:8];
+            end
+          end
+        end
+      end
+    end
+
+    always_ff @(posedge i_clk) begin
+      logic [19:0] sum;
+      sum = '0;
+      for (int i = 0; i < OVR_WORDS; i++) begin
+        logic [15:0] old_inverse;
+        old_inverse = ~{old_ovr_r[2*i+1], old_ovr_r[2*i]};
+        sum = sum + 20'(ovr_value_r[16*i+:16]) + 20'(old_inverse);
+      end
+      ts_sum_r <= sum;
+      corr_sum_r <= apply ? 19'(addend_r[63:48]) + 19'(addend_r[47:32]) + 19'(addend_r[31:16])
+          + 19'(addend_r[15:0]) + (carry ? 19'(16'hFFFE) : 19'd0) : 19'd0;
+      delta_sum_r <= 21'(ts_sum_r) + 21'(corr_sum_r);
+      delta_fold_r <= 17'(delta_sum_r[15:0]) + 17'(delta_sum_r[20:16]);
+      delta_r <= delta_fold_r[15:0] + 16'(delta_fold_r[16]);
+    end
+
+    assign delta_aligned = layout_r.trailer_off[0] ? swap16(delta_r) : delta_r;
+    assign delta_inverse = ~delta_aligned;
+
+    always_ff @(posedge i_clk) begin
+      delta_zero_r  <= delta_aligned == 16'h0000 || delta_aligned == 16'hFFFF;
+      trailer_sum_r <= 17'(old_trailer_r) + 17'(delta_inverse);
+      trailer_new_r <= delta_zero_r ? old_trailer_r : trailer_sum_r[15:0] + 16'(trailer_sum_r[16]);
+    end
+
+    assign trailer_new = trailer_new_r;
+  end else begin : g_no_trailer
+    assign trailer_new = '0;
+  end
+
+  // edits, only once the layout is known and only inside the data bytes
+
+  assign ipv4 = layout_r.csum == CSUM_IPV4;
+  assign ipv6 = USE_IPV6 && layout_r.csum == CSUM_IPV6;
+  assign apply = apply_r && layout_valid_r && !corr_cut_r;
+  assign ovr_request = ovr_r && layout_valid_r;
+  assign ovr = ovr_request && !ovr_cut_r;
+
+  assign o_layout_valid = layout_valid_r;
+  assign o_layout = layout_r;
+  assign o_corr_write = apply;
+  assign o_corr = {corr_high_r[31:0], corr_low_r[31:0]};
+  assign o_ovr_write = ovr;
+  assign o_ovr = ovr_value_r;
+  assign o_csum_write = (ipv4 && ovr_request) || (ipv4 && apply && old_csum_r != '0)
+      || (ipv6 && apply && !ovr_request);
+  assign o_csum = (ipv4 && ovr_request) ? 16'h0000 : csum_new_r;
+  assign o_trailer_write = ipv6 && ovr && layout_r.trailer && !trailer_cut_r;
+  assign o_trailer = trailer_new;
+  assign o_no_trailer = ipv6 && ovr_request && !layout_r.trailer;
+  assign o_spoil = spoil_r;
+
+`ifndef SYNTHESIS
+  a_even_offsets :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_layout_valid |-> !i_layout.corr_off[0] && !i_layout.ovr_off[0] && !i_layout.csum_off[0]);
+  a_no_ipv6_layout :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_layout_valid && !USE_IPV6 |-> i_layout.csum != CSUM_IPV6);
+`endif
+
+endmodule
