@@ -1,0 +1,158 @@
+Transmit shim
+-------------
+
+Each port has one TX shim between the MAC and the PCS. It is a delay line of exactly 12 cycles on the 36-bit XGMII word (the edit engine). It walks the headers of every frame with the walker described in Receive parsing, timestamps the start character as it leaves towards the PCS, completes one-step and transparent messages in flight, and inserts the egress timestamps of two-step and request messages into the port's bank of the timestamp store. During a drain window it spoils the FCS of PTP event messages. It never drops, shortens or delays a frame beyond the 12 cycles, and it never changes control characters, the preamble, the frame length or the gaps between frames.
+
+Ports
+~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 8 72
+
+   * - port
+     - dir
+     - function
+   * - ``i_cfg``
+     - in
+     - configuration. The shim reads ``global_cfg.clock_id``, ``port[PORT]`` (``enable``, ``sw_timestamps``, ``peer_enable``, ``tx_latency``, ``asymmetry``), ``ctx[PORT][i].role`` and ``tb[i]`` (``map_valid``, ``domain``, ``tc_mode``).
+   * - ``i_drain``
+     - in
+     - drain windows: ``all`` after reset, ``tb[i]`` for time base i
+   * - ``i_time_bus``
+     - in
+     - time bus from the time unit, registered once in the shim
+   * - ``i_mac``
+     - in
+     - XGMII word from the MAC
+   * - ``o_pcs``
+     - out
+     - XGMII word towards the PCS
+   * - ``o_ins_valid``, ``o_ins``
+     - out
+     - timestamp insertion into the store, one cycle per frame, never stalled
+   * - ``o_no_trailer``
+     - out
+     - one pulse per IPv6 one-step frame sent without compensation octets
+   * - ``o_drained``
+     - out
+     - one pulse per frame whose FCS was spoiled
+
+Delay line
+~~~~~~~~~~
+
+With n counted from the first cycle after reset, ``o_pcs(n + 12)`` equals ``i_mac(n)`` for every n ≥ 0, except for the bytes that the edits below change (correctionField, originTimestamp, the UDP checksum, the IPv6 compensation octets and the FCS). ``o_pcs`` is idle in cycles 0 to 11. The walker takes ``i_mac`` directly, without a register.
+
+Timestamp point
+~~~~~~~~~~~~~~~
+
+The shim registers the time bus once. In the cycle m in which a start character is on ``o_pcs`` (12 cycles after it was on ``i_mac``) it latches the capture vector from that register, so the vector holds C(m − 1), D_0(m − 1) to D_3(m − 1) and E_0(m − 1) to E_3(m − 1) (see Time bases). ``tx_latency`` is the delay from ``o_pcs`` to the reference plane at the PHY's medium interface, so the egress time is the capture plus this latency. ``tx_latency`` and ``asymmetry`` are latched with the capture vector.
+
+All amounts are integers in units of 2^-16 ns, as in the RX shim chapter: a time D is (sec x 10^9 + ns) x 2^16 + floor(frac / 2^16), and the count is Cc = (ns x 2^16 + floor(frac / 2^16)) mod 2^64, the format of correctionField. ``tx_latency`` is unsigned 32 bits, written L. ``asymmetry`` is signed 32 bits, written A. For a frame of time base i:
+
+* the egress time is T = D_i(m − 1) + L, normalized, so ``ns`` stays below 10^9 and seconds carry modulo 2^48;
+* the egress epoch is E_i(m − 1);
+* the egress count is Ce = Cc(m − 1) + L modulo 2^64.
+
+Classification
+~~~~~~~~~~~~~~
+
+A frame is considered for edits and insertion when the walker finds an event message (see Receive parsing) whose domainNumber maps to a time base i through the domain table. The table, ``tc_mode``, the roles, ``peer_enable`` and the drain windows are read in the cycle in which the walker pulses ``o_type_valid``, and ``global_cfg.clock_id`` in the cycle in which it pulses ``o_hdr_valid``.
+
+The frame is own when its sourcePortIdentity equals {``global_cfg.clock_id``, PORT + 1} and either
+
+* it is a Sync or Delay_Req and ``ctx[PORT][i].role`` is master or slave, or
+* it is a Pdelay_Req or Pdelay_Resp, ``USE_P2P`` is 1 and ``peer_enable`` is set.
+
+The frame is transparent when it is not own, ``USE_TC`` is 1, and ``tb[i].tc_mode`` is E2E with a Sync or Delay_Req, or P2P with a Sync. So a time base in a transparent mode still sends its own messages of a master or slave context unchanged by the transparent rule.
+
+Edits are made only when the walker's ``o_early_drop`` is ``DROP_NONE`` in the cycle it reports domainNumber, so the IPv4 options, fragment, IPv6 extension, UDP length, versionPTP and messageLength checks that the header decides have passed. A frame that fails a check decided later (XGMII error, FCS, lengths against the frame) still leaves with its edits and is not inserted.
+
+Edits
+~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - frame
+     - edit
+   * - own Sync, twoStepFlag clear
+     - originTimestamp becomes (T.sec, T.ns) and correctionField gains T mod 2^16, the fractional nanoseconds of T, so originTimestamp plus correctionField is the egress time (IEEE 1588 Sync and Follow_Up format, notes on clause 9.5.10)
+   * - own Pdelay_Resp, twoStepFlag clear
+     - correctionField gains Ce. The CPU path has already written the Pdelay_Req's correctionField less its ingress count there and a zero body, so the field leaves carrying the turnaround time
+   * - transparent Sync
+     - correctionField gains Ce
+   * - transparent Delay_Req (E2E)
+     - correctionField gains Ce − A
+   * - any other frame
+     - none
+
+correctionField is changed modulo 2^64. The UDP checksum, the IPv6 compensation octets and the FCS follow the rules of the edit engine chapter: a correction-only edit keeps the UDP checksum valid incrementally, an IPv4 checksum that arrives as zero stays zero, the checksum of an IPv4 one-step Sync becomes zero, an IPv6 one-step Sync keeps its checksum and has the two octets after the PTP message adjusted, and a bad FCS stays bad.
+
+An IPv6 frame carries the compensation octets when its UDP length is at least messageLength + 10. They are the two bytes at PTP offset messageLength. An own one-step Sync over IPv6 without them is sent with its timestamp and a wrong checksum, and ``o_no_trailer`` pulses once.
+
+Timestamp insertion
+~~~~~~~~~~~~~~~~~~~
+
+A frame whose walker drop reason is ``DROP_NONE``, whose message is an event message of a mapped time base i, and whose port has ``enable`` set, inserts at most one entry:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - frame
+     - inserted when
+     - ``consumer``
+   * - own Sync with twoStepFlag set, own Delay_Req
+     - always
+     - ``CONS_XCHG``
+   * - own Pdelay_Req, own Pdelay_Resp with twoStepFlag set
+     - always
+     - ``CONS_P2P``
+   * - own Sync or Pdelay_Resp with twoStepFlag clear
+     - never
+     - 
+   * - a frame that is not own, transparent or not
+     - ``sw_timestamps`` is set
+     - ``CONS_SW``
+
+The insertion is one cycle of ``o_ins_valid``, three cycles after the word holding the frame's terminate is on ``i_mac``, so it precedes the frame's last word on ``o_pcs``. ``enable`` and ``sw_timestamps`` are read in the cycle before the insertion.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - field of ``o_ins``
+     - value
+   * - ``key.tx``
+     - 1
+   * - ``key.event_type``
+     - messageType bits 1:0
+   * - ``key.tb``
+     - the time base i
+   * - ``key.sequence_id``, ``key.source``
+     - sequenceId and sourcePortIdentity of the message
+   * - ``entry.ts``
+     - T as {sec, ns, 16-bit fraction}
+   * - ``entry.epoch``
+     - the egress epoch
+   * - ``entry.tc_edit``
+     - 0
+   * - ``entry.count``
+     - Ce
+
+Drain
+~~~~~
+
+A PTP event message has its FCS spoiled (inverted) when ``i_drain.all`` is set, or when its domainNumber maps to a time base i with ``i_drain.tb[i]`` set, in the cycle after the word holding domainNumber enters the walker. The header checks do not matter. The receiver drops such a frame, so no frame leaves with a time that a change of roles or transparent mode may have made wrong. Each spoiled frame gives one pulse on ``o_drained``, in the cycle in which its first FCS byte is on ``o_pcs``. Its edits and its insertion are made as usual.
+
+Reset
+~~~~~
+
+While ``i_rst_n`` is low, ``o_pcs`` is idle and ``o_ins_valid``, ``o_no_trailer`` and ``o_drained`` are zero. A frame cut by reset ends with an error column in the first reset cycle, and after reset every word from ``i_mac`` leaves as idle until the first start character, as the edit engine chapter specifies. A frame in progress when reset ends is therefore neither sent, edited, inserted nor counted, because the walker also waits for a start character.
+
+Build options
+~~~~~~~~~~~~~
+
+With ``USE_TC`` = 0 no frame is transparent. With ``USE_P2P`` = 0 peer-delay messages are never own, so they are edited never and inserted only for software. With ``USE_IPV6`` = 0 IPv6 frames are not PTP and pass untouched.
