@@ -1,0 +1,79 @@
+module fz_xchg_resp
+  import fz_pkg::*;
+  import fz_xchg_pkg::*;
+(
+    input  logic         i_clk,
+    input  logic         i_rst_n,
+    // the role and delay request log interval alone are read
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  fz_cfg_t      i_cfg,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic         i_msg_valid,
+    output logic         o_msg_ready,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  fz_msg_t      i_msg,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic         o_desc_valid,
+    input  logic         i_desc_ready,
+    output fz_gen_desc_t o_desc
+);
+
+  localparam int QUEUE_DEPTH = 2;
+  localparam int COUNT_W = $clog2(QUEUE_DEPTH + 1);
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  fz_ctx_cfg_t ctx_cfg;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic answer;
+  logic queue_ready;
+  fz_gen_desc_t desc;
+  logic [COUNT_W-1:0] queue_count;
+
+  assign ctx_cfg = i_cfg.ctx[i_msg.port][i_msg.tb];
+  assign answer = (ctx_cfg.role == ROLE_MASTER) && i_msg.rx_valid
+      && (i_msg.msg_type == MSG_DELAY_REQ);
+
+  always_comb begin
+    desc = '0;
+    desc.kind = GEN_DELAY_RESP;
+    desc.port = i_msg.port;
+    desc.tb = i_msg.tb;
+    desc.sequence_id = i_msg.sequence_id;
+    desc.log_interval = ctx_cfg.log_delay_req_interval;
+    desc.correction = i_msg.correction;
+    desc.timestamp = i_msg.rx.ts;
+    desc.requesting = i_msg.source;
+  end
+
+  // a request that gets no answer is still taken
+  assign o_msg_ready = i_rst_n && (queue_ready || !answer);
+
+  fz_fifo #(
+      .WIDTH($bits(fz_gen_desc_t)),
+      .DEPTH(QUEUE_DEPTH)
+  ) u_queue (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(i_msg_valid && answer),
+      .o_ready(queue_ready),
+      .i_data (desc),
+      .o_valid(o_desc_valid),
+      .i_ready(i_desc_ready),
+      .o_data (o_desc),
+      .o_count(queue_count)
+  );
+
+`ifndef SYNTHESIS
+  a_desc_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (o_desc_valid && !i_desc_ready) |=> (o_desc_valid && $stable(
+      o_desc
+  )))
+  else $error("fz_xchg_resp: descriptor withdrawn");
+
+  a_count_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) queue_count <= COUNT_W'(QUEUE_DEPTH))
+  else $error("fz_xchg_resp: queue past its depth");
+`endif
+
+endmodule
