@@ -1,0 +1,213 @@
+Timestamp store
+---------------
+
+The timestamp store (fz_ts_store) holds the timestamps that the shims capture until the unit that needs each one takes it. It has one bank per port, ``NUM_PORTS`` banks of ``TS_DEPTH`` entries (64 by default). A bank keeps the key of every entry in flops and compares all keys in parallel, and keeps the entry data in a one-port RAM, so a lookup reads at most one RAM row. Each timestamp goes to exactly one consumer: a lookup that hits removes the entry, and a key can be stored only once at a time.
+
+Each bank takes inserts from its port's RX and TX shims. Lookups come from three clients (msg_rx, fz_xchg and fz_p2p) through one arbiter and one lookup pipeline shared by all banks. Entries that a hardware unit must fetch without a message to prompt it are announced by a notification. Egress timestamps of frames that software sent go to the software timestamp queue instead of a bank.
+
+Ports
+~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 8 66
+
+   * - port
+     - dir
+     - function
+   * - ``i_cfg``
+     - in
+     - configuration. The store reads ``global_cfg.age_tick``, ``global_cfg.age_limit`` and ``port[p].enable``.
+   * - ``i_rx_ins_valid[p]``, ``i_rx_ins[p]``
+     - in
+     - insert from the RX shim of port p (``fz_ts_insert_t``), never stalled
+   * - ``i_tx_ins_valid[p]``, ``i_tx_ins[p]``
+     - in
+     - insert from the TX shim of port p, never stalled
+   * - ``i_lookup_valid[c]``, ``o_lookup_ready[c]``, ``i_lookup[c]``
+     - in, out, in
+     - lookup request of client c (``fz_ts_lookup_t``: port and key), valid/ready
+   * - ``o_result_valid[c]``, ``o_result[c]``
+     - out
+     - lookup result of client c (``fz_ts_result_t``: hit and entry), one cycle, no backpressure
+   * - ``o_note_xchg_valid``, ``i_note_xchg_ready``, ``o_note_xchg``
+     - out, in, out
+     - notifications for fz_xchg (``fz_ts_note_t``: port and key), valid/ready
+   * - ``o_note_p2p_valid``, ``i_note_p2p_ready``, ``o_note_p2p``
+     - out, in, out
+     - notifications for fz_p2p, valid/ready
+   * - ``o_sw_valid``, ``i_sw_ready``, ``o_sw``
+     - out, in, out
+     - software timestamp queue (``fz_ts_sw_t``: port, key and entry), valid/ready
+   * - ``o_duplicate[p]``
+     - out
+     - one pulse per insert refused as a duplicate in bank p
+   * - ``o_overflow[p]``
+     - out
+     - one pulse per insert refused because bank p was full
+   * - ``o_aged[p]``
+     - out
+     - one pulse per entry of bank p freed by aging
+   * - ``o_note_overflow``
+     - out
+     - one pulse per notification lost because its queue was full
+   * - ``o_sw_overflow``
+     - out
+     - one pulse per software timestamp lost because its queue was full
+
+The client index c is ``LOOKUP_MSG_RX`` (0), ``LOOKUP_XCHG`` (1) or ``LOOKUP_P2P`` (2). Every data output is zero while its valid is low. A client must hold ``i_lookup_valid`` and ``i_lookup`` stable until ``o_lookup_ready`` is high, and must accept every result in the cycle it is presented. All ready signals are low while ``i_rst_n`` is low.
+
+Key and entry
+~~~~~~~~~~~~~
+
+An entry is found by its full key of 101 bits. Two keys are equal only when every field is equal, so equal sequenceIds from different sources, or from one source in different directions, event types or time bases, never meet.
+
+.. list-table:: Key (``fz_ts_key_t``)
+   :header-rows: 1
+   :widths: 22 10 68
+
+   * - field
+     - bits
+     - meaning
+   * - ``tx``
+     - 1
+     - 1 for an egress timestamp, 0 for an ingress timestamp. RX inserts must carry 0 and TX inserts 1.
+   * - ``event_type``
+     - 2
+     - Sync, Delay_Req, Pdelay_Req or Pdelay_Resp (``fz_event_e``)
+   * - ``tb``
+     - 2
+     - time base index
+   * - ``sequence_id``
+     - 16
+     - sequenceId of the message
+   * - ``source``
+     - 80
+     - sourcePortIdentity of the message (clockIdentity and portNumber)
+
+.. list-table:: Entry (``fz_ts_entry_t``), one RAM row of 161 bits
+   :header-rows: 1
+   :widths: 22 10 68
+
+   * - field
+     - bits
+     - meaning
+   * - ``ts``
+     - 94
+     - timestamp in the time base: seconds, nanoseconds and 2^-16 ns
+   * - ``epoch``
+     - 2
+     - step epoch of the time base at capture
+   * - ``tc_edit``
+     - 1
+     - the RX shim edited correctionField of this frame
+   * - ``count``
+     - 64
+     - the amount the RX shim subtracted when ``tc_edit`` is set, otherwise the continuous count at capture, in 2^-16 ns
+
+The store returns the entry exactly as it was inserted.
+
+Consumers
+~~~~~~~~~
+
+Every insert names its consumer (``fz_consumer_e``), which decides where the timestamp goes.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - consumer
+     - handling
+   * - ``CONS_STORE``
+     - stored, and kept until a lookup takes it (msg_rx looks up every RX timestamp this way)
+   * - ``CONS_XCHG``
+     - stored, and a notification with the port and key is queued for fz_xchg
+   * - ``CONS_P2P``
+     - stored, and a notification is queued for fz_p2p
+   * - ``CONS_SW``
+     - not stored and not compared. Port, key and entry are queued for software.
+
+A notification is queued only when its entry is stored, in the same cycle as the entry becomes visible to lookups, so a lookup issued on a notification finds the entry unless it aged or its port was disabled in between. Notifications of one port keep their insert order. Notifications and software timestamps of different ports are merged round robin, and their order across ports is free.
+
+Insert
+~~~~~~
+
+An insert passes two stages in its bank. In the first, its key is compared with every stored key and the lowest free entry is chosen. In the second, it is refused or written. When the RX and TX shims of a port insert in the same cycle, the RX insert goes first and the TX insert follows one cycle later, so no insert waits more than one cycle. A shim presents at most one insert in any three consecutive cycles (a minimum frame takes 21 cycles).
+
+The second stage handles an insert in this order of precedence:
+
+#. If ``port[p].enable`` is low in that cycle, the insert is discarded, without any count, notification or software entry.
+#. A ``CONS_SW`` insert goes to the software queue.
+#. If an entry with the same full key was stored at the start of the compare cycle, the insert is refused and ``o_duplicate[p]`` pulses. The first timestamp stays.
+#. If no entry was free at the start of the compare cycle, not counting one that the insert ahead of it writes in that cycle, the insert is refused and ``o_overflow[p]`` pulses. The register unit counts it and raises its interrupt.
+#. Otherwise the entry is written, its age is zero, and a notification is queued for ``CONS_XCHG`` and ``CONS_P2P``.
+
+An entry that a lookup has taken but not yet read (two to four cycles) is neither free nor compared. An insert presented in cycle t without waiting is decided in cycle t+2, and a lookup accepted in cycle t+2 or later finds it. An insert that waited is one cycle later. ``o_duplicate`` and ``o_overflow`` pulse in the cycle after the decision.
+
+Lookup
+~~~~~~
+
+Lookups from the three clients are granted round robin, starting after the client served last, one per cycle for all banks together, and pass one pipeline: the key is compared with the bank's keys, a hit takes the entry, the entry's RAM row is read, and the result is presented. A lookup accepted in cycle c presents its result in cycle c+4. A hit waits in the read stage for every cycle in which an insert writes the same bank, and the lookup behind it waits too. Since inserts write a bank in at most two consecutive cycles, a hit waits at most two cycles, and a result is at most four cycles late (two for the lookup ahead of it and two for its own). Results reach each client in the order of its requests.
+
+A hit removes the entry, which is free again once its row has been read. A miss returns ``hit`` 0 and an entry of zeros. A lookup for a port of ``NUM_PORTS`` or more misses.
+
+Aging
+~~~~~
+
+A tick counter restarts at zero after reset and counts cycles while ``global_cfg.age_tick`` is not zero. In the cycle after it reaches ``age_tick`` - 1 it returns to zero and a tick is applied to every bank, so with a constant ``age_tick`` a tick falls every ``age_tick`` cycles, the first one ``age_tick`` cycles after the first cycle out of reset. At a tick every stored entry whose age is ``age_limit`` - 1 is freed, and every other stored entry adds one to its age. An entry therefore expires at the ``age_limit``-th tick after it was written, between (``age_limit`` - 1) x ``age_tick`` and ``age_limit`` x ``age_tick`` cycles after it was written. With ``age_limit`` or ``age_tick`` zero nothing expires.
+
+Each expired entry gives one pulse on ``o_aged[p]``. Pulses leave one per cycle per bank, starting three cycles after the tick, so a tick that frees many entries is counted over several cycles. The entries themselves are free at once.
+
+The age limit must be longer than the longest time a consumer needs to fetch an entry. It must also be shorter than the time in which a source reuses a sequenceId for the same key, which at 65,536 messages per wrap is always the case for rates the block supports.
+
+Port disable
+~~~~~~~~~~~~
+
+In every cycle in which ``port[p].enable`` is low, bank p frees every stored entry without counting it, every lookup to port p that is compared in that cycle misses, and every insert of port p decided in that cycle is discarded. A lookup that took its entry before the port was disabled completes with its hit. Notifications already queued are not withdrawn, and their lookups miss.
+
+Queues
+~~~~~~
+
+Each port has its own notification queue for fz_xchg and one for fz_p2p (four notifications each) and its own software queue (two entries). A round-robin merge moves one item per cycle from the port queues into an output queue of four per destination. When a port's notification queue is full, the notification is lost, ``o_note_overflow`` pulses and the entry stays stored until a lookup or aging removes it. When a port's software queue is full, the software timestamp is lost and ``o_sw_overflow`` pulses. Losses in several ports in one cycle give one pulse each over the following cycles.
+
+Requests that meet
+~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - requests in one cycle
+     - outcome
+   * - RX and TX insert of one port
+     - RX first, TX one cycle later. If one entry is free, RX takes it and TX overflows.
+   * - insert compare and a lookup that takes the same key
+     - the lookup hits, and the insert is refused as a duplicate
+   * - insert compare and a tick that expires the same key
+     - the entry expires, and the insert is refused as a duplicate
+   * - insert write and a tick
+     - the new entry does not age at this tick
+   * - insert write and a lookup compare of the same key
+     - the lookup misses
+   * - insert and port disable
+     - see Port disable
+   * - lookup compare and a tick on the same entry
+     - the lookup hits and the entry is not counted as aged
+   * - lookup compare and port disable
+     - the lookup misses
+   * - two lookups of one key
+     - the one accepted first hits, the other misses
+   * - insert write and lookup read on one bank's RAM
+     - the write goes first, the read waits one cycle
+   * - notification pushes of several ports
+     - order across ports is free
+
+Reset
+~~~~~
+
+Reset empties every bank, every queue and the lookup pipeline, clears the tick counter and every age, and holds all ready and valid outputs low.
+
+Testbench
+~~~~~~~~~
+
+The store has its own testbench, ``tb_ts_store``, run by ``make test`` in both simulators. A reference inside the testbench applies the rules of this chapter cycle by cycle, with the stored set of each bank held in an associative array keyed by the full key. It predicts every ready, every result with its entry, and every duplicate and overflow pulse in its cycle, and checks each notification and software timestamp against its port's expected queue in order. Queue losses are counted against ``o_note_overflow`` and ``o_sw_overflow``, and aged entries against ``o_aged``. The random phases insert from the RX and TX shims of all ports (RX and TX together included), look up from the three clients with waiting requests, hold the queues back, age entries, disable ports and reset the block in mid-traffic with requests waiting for the first cycle after reset. Directed cases cover the counterexamples of the store model (an RX and a TX insert one cycle apart into a bank with free entries, a hit whose read waits behind two insert writes that would otherwise take its entry, a lookup in the cycle of the tick that expires its entry), an insert compared in the cycle a lookup takes the same key, a full bank, and Delay_Req keys with one sequenceId from 32 sources on one port, two of which collide in CRC-16/CCITT. The run fails if a directed case does not meet its collision.

@@ -1,0 +1,457 @@
+module fz_ts_bank
+  import fz_pkg::*;
+#(
+    parameter  int PORT     = 0,
+    parameter  int TS_DEPTH = 64,
+    localparam int INDEX_W  = (TS_DEPTH > 1) ? $clog2(TS_DEPTH) : 1
+) (
+    input logic       i_clk,
+    input logic       i_rst_n,
+    input logic       i_enable,
+    input logic       i_tick,
+    input logic [3:0] i_age_limit,
+
+    // inserts from the shims
+    input logic          i_rx_valid,
+    input fz_ts_insert_t i_rx,
+    input logic          i_tx_valid,
+    input fz_ts_insert_t i_tx,
+
+    // shared lookup pipeline
+    input  logic         i_compare,
+    input  fz_ts_key_t   i_compare_key,
+    output logic         o_hit,
+    output logic         o_write,
+    input  logic         i_read,
+    output fz_ts_entry_t o_rdata,
+
+    // queues
+    output logic        o_note_xchg_valid,
+    input  logic        i_note_xchg_ready,
+    output fz_ts_note_t o_note_xchg,
+    output logic        o_note_p2p_valid,
+    input  logic        i_note_p2p_ready,
+    output fz_ts_note_t o_note_p2p,
+    output logic        o_sw_valid,
+    input  logic        i_sw_ready,
+    output fz_ts_sw_t   o_sw,
+
+    // events
+    output logic o_duplicate,
+    output logic o_overflow,
+    output logic o_aged,
+    output logic o_note_overflow,
+    output logic o_sw_overflow
+);
+
+  localparam int AGE_W = 4;
+  localparam int NOTE_DEPTH = 4;
+  localparam int SW_DEPTH = 2;
+  localparam int NOTE_W = $bits(fz_ts_note_t);
+  localparam int SW_W = $bits(fz_ts_sw_t);
+  localparam int ENTRY_W = $bits(fz_ts_entry_t);
+
+  typedef enum logic [1:0] {
+    ENTRY_FREE    = 2'd0,
+    ENTRY_VALID   = 2'd1,
+    ENTRY_READING = 2'd2
+  } entry_state_e;
+
+  // prefix or in log depth, so the lowest set bit is found in a few gate levels
+  function automatic logic [TS_DEPTH-1:0] lowest_one(input logic [TS_DEPTH-1:0] bits);
+    logic [TS_DEPTH-1:0] prefix;
+    prefix = bits;
+    for (int span = 1; span < TS_DEPTH; span = span * 2) begin
+      prefix = prefix | (prefix << span);
+    end
+    return bits & ~(prefix << 1);
+  endfunction
+
+  function automatic logic [INDEX_W-1:0] index_of(input logic [TS_DEPTH-1:0] onehot);
+    logic [INDEX_W-1:0] index;
+    index = '0;
+    for (int i = 0; i < TS_DEPTH; i++) begin
+      if (onehot[i]) begin
+        index = index | INDEX_W'(i);
+      end
+    end
+    return index;
+  endfunction
+
+  // entry table
+  entry_state_e  [            TS_DEPTH-1:0]            state_r;
+  fz_ts_key_t    [            TS_DEPTH-1:0]            key_r;
+  logic          [            TS_DEPTH-1:0][AGE_W-1:0] age_r;
+  logic          [            TS_DEPTH-1:0]            valid_vec;
+  logic          [            TS_DEPTH-1:0]            free_vec;
+  logic          [            TS_DEPTH-1:0]            expired;
+
+  // insert pipeline
+  logic                                                skid_valid_r;
+  fz_ts_insert_t                                       skid_r;
+  logic                                                select_valid;
+  fz_ts_insert_t                                       select_ins;
+  logic                                                ins1_valid_r;
+  fz_ts_insert_t                                       ins1_r;
+  logic          [            TS_DEPTH-1:0]            ins1_dup;
+  logic          [            TS_DEPTH-1:0]            ins1_alloc;
+  logic          [            TS_DEPTH-1:0]            free_first;
+  logic          [            TS_DEPTH-1:0]            free_second;
+  logic                                                ins2_valid_r;
+  fz_ts_insert_t                                       ins2_r;
+  logic          [            TS_DEPTH-1:0]            ins2_dup_r;
+  logic          [            TS_DEPTH-1:0]            ins2_alloc_r;
+  logic                                                ins2_accept;
+  logic                                                ins2_sw;
+  logic                                                ins2_dup;
+  logic                                                ins2_full;
+  logic                                                ins2_store;
+  logic          [             INDEX_W-1:0]            ins2_index;
+
+  // lookup
+  logic          [            TS_DEPTH-1:0]            match_vec;
+  logic          [            TS_DEPTH-1:0]            match_r;
+  logic          [             INDEX_W-1:0]            match_index;
+  logic                                                read_r;
+  logic          [             INDEX_W-1:0]            read_index_r;
+
+  // ram
+  logic                                                ram_en;
+  logic          [             INDEX_W-1:0]            ram_addr;
+  logic          [             ENTRY_W-1:0]            ram_rdata;
+
+  // queues
+  logic                                                note_xchg_push;
+  logic                                                note_xchg_room;
+  logic                                                note_p2p_push;
+  logic                                                note_p2p_room;
+  logic                                                sw_push;
+  logic                                                sw_room;
+  fz_ts_note_t                                         note_data;
+  fz_ts_sw_t                                           sw_data;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic          [$clog2(NOTE_DEPTH+1)-1:0]            note_xchg_count;
+  logic          [$clog2(NOTE_DEPTH+1)-1:0]            note_p2p_count;
+  logic          [  $clog2(SW_DEPTH+1)-1:0]            sw_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic          [              NOTE_W-1:0]            note_xchg_data;
+  logic          [              NOTE_W-1:0]            note_p2p_data;
+  logic          [                SW_W-1:0]            sw_out_data;
+
+  always_comb begin
+    for (int i = 0; i < TS_DEPTH; i++) begin
+      valid_vec[i] = state_r[i] == ENTRY_VALID;
+      free_vec[i]  = state_r[i] == ENTRY_FREE;
+    end
+  end
+
+  // insert select, rx first and tx one cycle later
+  always_comb begin
+    select_valid = skid_valid_r || i_rx_valid || i_tx_valid;
+    if (skid_valid_r) begin
+      select_ins = skid_r;
+    end else if (i_rx_valid) begin
+      select_ins = i_rx;
+    end else begin
+      select_ins = i_tx;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      skid_valid_r <= 1'b0;
+      ins1_valid_r <= 1'b0;
+    end else begin
+      skid_valid_r <= !skid_valid_r && i_rx_valid && i_tx_valid;
+      ins1_valid_r <= select_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!skid_valid_r && i_rx_valid && i_tx_valid) begin
+      skid_r <= i_tx;
+    end
+    if (select_valid) begin
+      ins1_r <= select_ins;
+    end
+  end
+
+  // insert stage 1: full-key compare and first free entry
+  always_comb begin
+    for (int i = 0; i < TS_DEPTH; i++) begin
+      ins1_dup[i] = valid_vec[i] && (key_r[i] == ins1_r.key);
+    end
+  end
+
+  // the entry that stage 2 writes in this cycle is not free for stage 1. Both the lowest and the
+  // second-lowest free entry are found first, so the stage 2 decision only drives the final select.
+  assign free_first = lowest_one(free_vec);
+  assign free_second = lowest_one(free_vec & ~free_first);
+  assign ins1_alloc = (ins2_store && ((free_first & ins2_alloc_r) != '0)) ? free_second : free_first;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ins2_valid_r <= 1'b0;
+    end else begin
+      ins2_valid_r <= ins1_valid_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (ins1_valid_r) begin
+      ins2_r       <= ins1_r;
+      ins2_dup_r   <= ins1_dup;
+      ins2_alloc_r <= ins1_alloc;
+    end
+  end
+
+  // insert stage 2: refuse or write
+  assign ins2_accept = ins2_valid_r && i_enable;
+  assign ins2_sw = ins2_r.consumer == CONS_SW;
+  assign ins2_dup = |ins2_dup_r;
+  assign ins2_full = ins2_alloc_r == '0;
+  assign ins2_store = ins2_accept && !ins2_sw && !ins2_dup && !ins2_full;
+  assign ins2_index = index_of(ins2_alloc_r);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_duplicate <= 1'b0;
+      o_overflow  <= 1'b0;
+    end else begin
+      o_duplicate <= ins2_accept && !ins2_sw && ins2_dup;
+      o_overflow  <= ins2_accept && !ins2_sw && !ins2_dup && ins2_full;
+    end
+  end
+
+  // lookup compare, a disabled port matches nothing
+  always_comb begin
+    for (int i = 0; i < TS_DEPTH; i++) begin
+      match_vec[i] = i_enable && valid_vec[i] && (key_r[i] == i_compare_key);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      match_r <= '0;
+    end else if (i_compare) begin
+      match_r <= match_vec;
+    end
+  end
+
+  assign o_hit = |match_r;
+  assign match_index = index_of(match_r);
+  assign o_write = ins2_store;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      read_r       <= 1'b0;
+      read_index_r <= '0;
+    end else begin
+      read_r <= i_read;
+      if (i_read) begin
+        read_index_r <= match_index;
+      end
+    end
+  end
+
+  // entry state; a taken entry stays reserved until its row has been read
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int i = 0; i < TS_DEPTH; i++) begin
+        state_r[i] <= ENTRY_FREE;
+        age_r[i]   <= '0;
+      end
+    end else begin
+      for (int i = 0; i < TS_DEPTH; i++) begin
+        case (state_r[i])
+          ENTRY_VALID: begin
+            if (i_compare && match_vec[i]) begin
+              state_r[i] <= ENTRY_READING;
+            end else if (!i_enable || expired[i]) begin
+              state_r[i] <= ENTRY_FREE;
+            end else if (i_tick && (i_age_limit != '0)) begin
+              age_r[i] <= age_r[i] + 1'b1;
+            end
+          end
+          ENTRY_READING: begin
+            if (read_r && (read_index_r == INDEX_W'(i))) begin
+              state_r[i] <= ENTRY_FREE;
+            end
+          end
+          default: begin
+            if (ins2_store && ins2_alloc_r[i]) begin
+              state_r[i] <= ENTRY_VALID;
+              age_r[i]   <= '0;
+            end
+          end
+        endcase
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int i = 0; i < TS_DEPTH; i++) begin
+      if (ins2_store && ins2_alloc_r[i]) begin
+        key_r[i] <= ins2_r.key;
+      end
+    end
+  end
+
+  // aging, a lookup in the same cycle takes precedence
+  always_comb begin
+    for (int i = 0; i < TS_DEPTH; i++) begin
+      expired[i] = i_enable && i_tick && (i_age_limit != '0) && valid_vec[i]
+          && !(i_compare && match_vec[i]) && (age_r[i] == i_age_limit - 1'b1);
+    end
+  end
+
+  fz_ts_pulse #(
+      .NUM_IN (TS_DEPTH),
+      .COUNT_W(INDEX_W + 2)
+  ) u_aged (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_event(expired),
+      .o_pulse(o_aged)
+  );
+
+  // data ram, the insert write has priority over the lookup read. The enable is
+  // held low in reset because the pipeline registers are unknown before the first reset edge.
+  assign ram_en   = i_rst_n && (ins2_store || i_read);
+  assign ram_addr = ins2_store ? ins2_index : match_index;
+
+  fz_ram_1p #(
+      .WIDTH(ENTRY_W),
+      .DEPTH(TS_DEPTH)
+  ) u_data (
+      .i_clk  (i_clk),
+      .i_en   (ram_en),
+      .i_we   (ins2_store),
+      .i_addr (ram_addr),
+      .i_wdata(ins2_r.entry),
+      .o_rdata(ram_rdata)
+  );
+
+  assign o_rdata = ram_rdata;
+
+  // notification and software queues
+  assign note_data = '{port: fz_port_t'(PORT), key: ins2_r.key};
+  assign sw_data = '{port: fz_port_t'(PORT), key: ins2_r.key, entry: ins2_r.entry};
+  assign note_xchg_push = ins2_store && (ins2_r.consumer == CONS_XCHG);
+  assign note_p2p_push = ins2_store && (ins2_r.consumer == CONS_P2P);
+  assign sw_push = ins2_accept && ins2_sw;
+
+  fz_fifo #(
+      .WIDTH(NOTE_W),
+      .DEPTH(NOTE_DEPTH)
+  ) u_note_xchg (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(note_xchg_push),
+      .o_ready(note_xchg_room),
+      .i_data (note_data),
+      .o_valid(o_note_xchg_valid),
+      .i_ready(i_note_xchg_ready),
+      .o_data (note_xchg_data),
+      .o_count(note_xchg_count)
+  );
+
+  fz_fifo #(
+      .WIDTH(NOTE_W),
+      .DEPTH(NOTE_DEPTH)
+  ) u_note_p2p (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(note_p2p_push),
+      .o_ready(note_p2p_room),
+      .i_data (note_data),
+      .o_valid(o_note_p2p_valid),
+      .i_ready(i_note_p2p_ready),
+      .o_data (note_p2p_data),
+      .o_count(note_p2p_count)
+  );
+
+  fz_fifo #(
+      .WIDTH(SW_W),
+      .DEPTH(SW_DEPTH)
+  ) u_sw (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(sw_push),
+      .o_ready(sw_room),
+      .i_data (sw_data),
+      .o_valid(o_sw_valid),
+      .i_ready(i_sw_ready),
+      .o_data (sw_out_data),
+      .o_count(sw_count)
+  );
+
+  assign o_note_xchg = fz_ts_note_t'(note_xchg_data);
+  assign o_note_p2p = fz_ts_note_t'(note_p2p_data);
+  assign o_sw = fz_ts_sw_t'(sw_out_data);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_note_overflow <= 1'b0;
+      o_sw_overflow   <= 1'b0;
+    end else begin
+      o_note_overflow <= (note_xchg_push && !note_xchg_room) || (note_p2p_push && !note_p2p_room);
+      o_sw_overflow   <= sw_push && !sw_room;
+    end
+  end
+
+`ifndef SYNTHESIS
+  logic [TS_DEPTH-1:0] valid_match_any;
+
+  always_comb begin
+    for (int i = 0; i < TS_DEPTH; i++) begin
+      valid_match_any[i] = valid_vec[i] && (key_r[i] == i_compare_key);
+    end
+  end
+
+  a_rx_spacing :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rx_valid |=> !i_rx_valid ##1 !i_rx_valid)
+  else $error("fz_ts_bank: rx inserts closer than three cycles");
+
+  a_tx_spacing :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_tx_valid |=> !i_tx_valid ##1 !i_tx_valid)
+  else $error("fz_ts_bank: tx inserts closer than three cycles");
+
+  a_rx_direction :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rx_valid |-> !i_rx.key.tx)
+  else $error("fz_ts_bank: rx insert with the tx bit set");
+
+  a_tx_direction :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_tx_valid |-> i_tx.key.tx)
+  else $error("fz_ts_bank: tx insert with the tx bit clear");
+
+  a_skid_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) skid_valid_r |-> !i_rx_valid && !i_tx_valid)
+  else $error("fz_ts_bank: insert while the second insert waits");
+
+  a_one_key :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(valid_match_any))
+  else $error("fz_ts_bank: key stored twice");
+
+  a_alloc_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ins2_store |-> $onehot(
+      ins2_alloc_r
+  ) && ((ins2_alloc_r & ~free_vec) == '0))
+  else $error("fz_ts_bank: insert into a live entry");
+
+  a_one_match :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(match_r))
+  else $error("fz_ts_bank: lookup matched two entries");
+
+  a_read_taken :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_read |-> o_hit && !ins2_store && (state_r[match_index] == ENTRY_READING))
+  else $error("fz_ts_bank: read of an entry not taken by the lookup");
+
+  a_consume_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    read_r |-> state_r[read_index_r] == ENTRY_READING)
+  else $error("fz_ts_bank: entry consumed twice");
+`endif
+
+endmodule

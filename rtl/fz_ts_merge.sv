@@ -1,0 +1,89 @@
+module fz_ts_merge #(
+    parameter  int NUM_PORTS = 8,
+    parameter  int WIDTH     = 32,
+    parameter  int DEPTH     = 4,
+    localparam int PORT_W    = (NUM_PORTS > 1) ? $clog2(NUM_PORTS) : 1
+) (
+    input  logic                            i_clk,
+    input  logic                            i_rst_n,
+    input  logic [NUM_PORTS-1:0]            i_valid,
+    output logic [NUM_PORTS-1:0]            o_ready,
+    input  logic [NUM_PORTS-1:0][WIDTH-1:0] i_data,
+    output logic                            o_valid,
+    input  logic                            i_ready,
+    output logic [    WIDTH-1:0]            o_data
+);
+
+  logic                       out_ready;
+  logic                       push;
+  logic [          WIDTH-1:0] push_data;
+  logic [         PORT_W-1:0] last_r;
+  logic [         PORT_W-1:0] pick;
+  logic                       found;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [$clog2(DEPTH+1)-1:0] out_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // round robin after the last port served
+  always_comb begin
+    found     = 1'b0;
+    pick      = '0;
+    push_data = '0;
+    for (int step = 1; step <= NUM_PORTS; step++) begin
+      int position;
+      position = int'(last_r) + step;
+      if (position >= NUM_PORTS) begin
+        position = position - NUM_PORTS;
+      end
+      for (int port = 0; port < NUM_PORTS; port++) begin
+        if (!found && (position == port) && i_valid[port]) begin
+          found     = 1'b1;
+          pick      = PORT_W'(port);
+          push_data = i_data[port];
+        end
+      end
+    end
+  end
+
+  assign push = found && out_ready;
+
+  always_comb begin
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      o_ready[port] = push && (pick == PORT_W'(port));
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      last_r <= PORT_W'(NUM_PORTS - 1);
+    end else if (push) begin
+      last_r <= pick;
+    end
+  end
+
+  fz_fifo #(
+      .WIDTH(WIDTH),
+      .DEPTH(DEPTH)
+  ) u_out (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(push),
+      .o_ready(out_ready),
+      .i_data (push_data),
+      .o_valid(o_valid),
+      .i_ready(i_ready),
+      .o_data (o_data),
+      .o_count(out_count)
+  );
+
+`ifndef SYNTHESIS
+  a_one_grant :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(o_ready))
+  else $error("fz_ts_merge: more than one port served");
+
+  a_grant_valid :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_ready & ~i_valid) == '0)
+  else $error("fz_ts_merge: served a port without data");
+`endif
+
+endmodule

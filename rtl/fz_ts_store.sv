@@ -1,0 +1,417 @@
+module fz_ts_store
+  import fz_pkg::*;
+#(
+    parameter int NUM_PORTS = 8,
+    parameter int TS_DEPTH  = 64
+) (
+    input logic    i_clk,
+    input logic    i_rst_n,
+    // only the age settings and the port enables are read
+    /* verilator lint_off UNUSEDSIGNAL */
+    input fz_cfg_t i_cfg,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    // inserts
+    input logic          [NUM_PORTS-1:0] i_rx_ins_valid,
+    input fz_ts_insert_t [NUM_PORTS-1:0] i_rx_ins,
+    input logic          [NUM_PORTS-1:0] i_tx_ins_valid,
+    input fz_ts_insert_t [NUM_PORTS-1:0] i_tx_ins,
+
+    // lookups
+    input  logic          [NUM_LOOKUPS-1:0] i_lookup_valid,
+    output logic          [NUM_LOOKUPS-1:0] o_lookup_ready,
+    input  fz_ts_lookup_t [NUM_LOOKUPS-1:0] i_lookup,
+    output logic          [NUM_LOOKUPS-1:0] o_result_valid,
+    output fz_ts_result_t [NUM_LOOKUPS-1:0] o_result,
+
+    // notifications and software timestamps
+    output logic        o_note_xchg_valid,
+    input  logic        i_note_xchg_ready,
+    output fz_ts_note_t o_note_xchg,
+    output logic        o_note_p2p_valid,
+    input  logic        i_note_p2p_ready,
+    output fz_ts_note_t o_note_p2p,
+    output logic        o_sw_valid,
+    input  logic        i_sw_ready,
+    output fz_ts_sw_t   o_sw,
+
+    // events
+    output logic [NUM_PORTS-1:0] o_duplicate,
+    output logic [NUM_PORTS-1:0] o_overflow,
+    output logic [NUM_PORTS-1:0] o_aged,
+    output logic                 o_note_overflow,
+    output logic                 o_sw_overflow
+);
+
+  localparam int CLIENT_W = $clog2(NUM_LOOKUPS);
+  localparam int OUT_DEPTH = 4;
+  localparam int NOTE_W = $bits(fz_ts_note_t);
+  localparam int SW_W = $bits(fz_ts_sw_t);
+
+  typedef logic [CLIENT_W-1:0] client_t;
+
+  // age tick
+  logic          [         15:0]             tick_count_r;
+  logic                                      tick_r;
+
+  // arbiter
+  client_t                                   last_client_r;
+  client_t                                   pick;
+  logic                                      pick_found;
+  fz_ts_lookup_t                             pick_request;
+  logic                                      compare_ready;
+
+  // compare stage
+  logic                                      compare_valid_r;
+  client_t                                   compare_client_r;
+  fz_port_t                                  compare_port_r;
+  logic                                      compare_in_range_r;
+  fz_ts_key_t                                compare_key_r;
+  logic                                      compare_fire;
+
+  // read stage
+  logic                                      read_valid_r;
+  client_t                                   read_client_r;
+  fz_port_t                                  read_port_r;
+  logic                                      read_in_range_r;
+  logic                                      read_hit;
+  logic                                      read_busy;
+  logic                                      read_advance;
+
+  // data stage
+  logic                                      data_valid_r;
+  client_t                                   data_client_r;
+  fz_port_t                                  data_port_r;
+  logic                                      data_hit_r;
+
+  // result
+  logic                                      result_valid_r;
+  client_t                                   result_client_r;
+  fz_ts_result_t                             result_r;
+
+  // bank signals
+  logic          [NUM_PORTS-1:0]             bank_compare;
+  logic          [NUM_PORTS-1:0]             bank_hit;
+  logic          [NUM_PORTS-1:0]             bank_write;
+  logic          [NUM_PORTS-1:0]             bank_read;
+  fz_ts_entry_t  [NUM_PORTS-1:0]             bank_rdata;
+  logic          [NUM_PORTS-1:0]             note_xchg_valid;
+  logic          [NUM_PORTS-1:0]             note_xchg_ready;
+  fz_ts_note_t   [NUM_PORTS-1:0]             note_xchg;
+  logic          [NUM_PORTS-1:0]             note_p2p_valid;
+  logic          [NUM_PORTS-1:0]             note_p2p_ready;
+  fz_ts_note_t   [NUM_PORTS-1:0]             note_p2p;
+  logic          [NUM_PORTS-1:0]             sw_valid;
+  logic          [NUM_PORTS-1:0]             sw_ready;
+  fz_ts_sw_t     [NUM_PORTS-1:0]             sw;
+  logic          [NUM_PORTS-1:0]             note_overflow;
+  logic          [NUM_PORTS-1:0]             sw_overflow;
+  logic          [NUM_PORTS-1:0][NOTE_W-1:0] note_xchg_bits;
+  logic          [NUM_PORTS-1:0][NOTE_W-1:0] note_p2p_bits;
+  logic          [NUM_PORTS-1:0][  SW_W-1:0] sw_bits;
+  logic          [   NOTE_W-1:0]             note_xchg_out;
+  logic          [   NOTE_W-1:0]             note_p2p_out;
+  logic          [     SW_W-1:0]             sw_out;
+
+  // one tick every age_tick cycles
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      tick_count_r <= '0;
+      tick_r       <= 1'b0;
+    end else if (i_cfg.global_cfg.age_tick == '0) begin
+      tick_count_r <= '0;
+      tick_r       <= 1'b0;
+    end else if ({1'b0, tick_count_r} + 17'd1 >= {1'b0, i_cfg.global_cfg.age_tick}) begin
+      tick_count_r <= '0;
+      tick_r       <= 1'b1;
+    end else begin
+      tick_count_r <= tick_count_r + 1'b1;
+      tick_r       <= 1'b0;
+    end
+  end
+
+  // lookup arbiter, round robin after the last client served
+  always_comb begin
+    pick_found   = 1'b0;
+    pick         = '0;
+    pick_request = '0;
+    for (int step = 1; step <= NUM_LOOKUPS; step++) begin
+      int position;
+      position = int'(last_client_r) + step;
+      if (position >= NUM_LOOKUPS) begin
+        position = position - NUM_LOOKUPS;
+      end
+      for (int client = 0; client < NUM_LOOKUPS; client++) begin
+        if (!pick_found && (position == client) && i_lookup_valid[client]) begin
+          pick_found   = 1'b1;
+          pick         = client_t'(client);
+          pick_request = i_lookup[client];
+        end
+      end
+    end
+  end
+
+  assign compare_ready = !compare_valid_r || compare_fire;
+
+  always_comb begin
+    o_lookup_ready = '0;
+    for (int client = 0; client < NUM_LOOKUPS; client++) begin
+      o_lookup_ready[client] = compare_ready && pick_found && i_rst_n && (pick == client_t'(client));
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      last_client_r   <= client_t'(NUM_LOOKUPS - 1);
+      compare_valid_r <= 1'b0;
+    end else if (compare_ready) begin
+      compare_valid_r <= pick_found;
+      if (pick_found) begin
+        last_client_r <= pick;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (compare_ready && pick_found) begin
+      compare_client_r   <= pick;
+      compare_port_r     <= pick_request.port;
+      compare_in_range_r <= int'(pick_request.port) < NUM_PORTS;
+      compare_key_r      <= pick_request.key;
+    end
+  end
+
+  // compare stage: the target bank compares and takes a matching entry
+  assign compare_fire = compare_valid_r && read_advance;
+
+  always_comb begin
+    bank_compare = '0;
+    if (compare_fire && compare_in_range_r) begin
+      bank_compare[compare_port_r] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      read_valid_r <= 1'b0;
+    end else if (read_advance) begin
+      read_valid_r <= compare_valid_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (compare_fire) begin
+      read_client_r   <= compare_client_r;
+      read_port_r     <= compare_port_r;
+      read_in_range_r <= compare_in_range_r;
+    end
+  end
+
+  // read stage: a hit waits while an insert writes the same bank
+  assign read_hit = read_in_range_r && bank_hit[read_port_r];
+  assign read_busy = read_valid_r && read_hit && bank_write[read_port_r];
+  assign read_advance = !read_busy;
+
+  always_comb begin
+    bank_read = '0;
+    if (read_valid_r && read_hit && read_advance) begin
+      bank_read[read_port_r] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      data_valid_r <= 1'b0;
+    end else begin
+      data_valid_r <= read_valid_r && !read_busy;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (read_valid_r && !read_busy) begin
+      data_client_r <= read_client_r;
+      data_port_r   <= read_port_r;
+      data_hit_r    <= read_hit;
+    end
+  end
+
+  // data stage: capture the row in the only cycle it is defined
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      result_valid_r <= 1'b0;
+    end else begin
+      result_valid_r <= data_valid_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (data_valid_r) begin
+      result_client_r <= data_client_r;
+      result_r.hit    <= data_hit_r;
+      result_r.entry  <= data_hit_r ? bank_rdata[data_port_r] : '0;
+    end
+  end
+
+  always_comb begin
+    o_result_valid = '0;
+    if (result_valid_r) begin
+      o_result_valid[result_client_r] = 1'b1;
+    end
+    for (int client = 0; client < NUM_LOOKUPS; client++) begin
+      o_result[client] = o_result_valid[client] ? result_r : '0;
+    end
+  end
+
+  // banks
+  for (genvar port = 0; port < NUM_PORTS; port++) begin : g_bank
+    fz_ts_bank #(
+        .PORT    (port),
+        .TS_DEPTH(TS_DEPTH)
+    ) u_bank (
+        .i_clk            (i_clk),
+        .i_rst_n          (i_rst_n),
+        .i_enable         (i_cfg.port[port].enable),
+        .i_tick           (tick_r),
+        .i_age_limit      (i_cfg.global_cfg.age_limit),
+        .i_rx_valid       (i_rx_ins_valid[port]),
+        .i_rx             (i_rx_ins[port]),
+        .i_tx_valid       (i_tx_ins_valid[port]),
+        .i_tx             (i_tx_ins[port]),
+        .i_compare        (bank_compare[port]),
+        .i_compare_key    (compare_key_r),
+        .o_hit            (bank_hit[port]),
+        .o_write          (bank_write[port]),
+        .i_read           (bank_read[port]),
+        .o_rdata          (bank_rdata[port]),
+        .o_note_xchg_valid(note_xchg_valid[port]),
+        .i_note_xchg_ready(note_xchg_ready[port]),
+        .o_note_xchg      (note_xchg[port]),
+        .o_note_p2p_valid (note_p2p_valid[port]),
+        .i_note_p2p_ready (note_p2p_ready[port]),
+        .o_note_p2p       (note_p2p[port]),
+        .o_sw_valid       (sw_valid[port]),
+        .i_sw_ready       (sw_ready[port]),
+        .o_sw             (sw[port]),
+        .o_duplicate      (o_duplicate[port]),
+        .o_overflow       (o_overflow[port]),
+        .o_aged           (o_aged[port]),
+        .o_note_overflow  (note_overflow[port]),
+        .o_sw_overflow    (sw_overflow[port])
+    );
+
+    assign note_xchg_bits[port] = note_xchg[port];
+    assign note_p2p_bits[port] = note_p2p[port];
+    assign sw_bits[port] = sw[port];
+  end
+
+  // merge the port queues
+  fz_ts_merge #(
+      .NUM_PORTS(NUM_PORTS),
+      .WIDTH    (NOTE_W),
+      .DEPTH    (OUT_DEPTH)
+  ) u_note_xchg (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(note_xchg_valid),
+      .o_ready(note_xchg_ready),
+      .i_data (note_xchg_bits),
+      .o_valid(o_note_xchg_valid),
+      .i_ready(i_note_xchg_ready),
+      .o_data (note_xchg_out)
+  );
+
+  fz_ts_merge #(
+      .NUM_PORTS(NUM_PORTS),
+      .WIDTH    (NOTE_W),
+      .DEPTH    (OUT_DEPTH)
+  ) u_note_p2p (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(note_p2p_valid),
+      .o_ready(note_p2p_ready),
+      .i_data (note_p2p_bits),
+      .o_valid(o_note_p2p_valid),
+      .i_ready(i_note_p2p_ready),
+      .o_data (note_p2p_out)
+  );
+
+  fz_ts_merge #(
+      .NUM_PORTS(NUM_PORTS),
+      .WIDTH    (SW_W),
+      .DEPTH    (OUT_DEPTH)
+  ) u_sw (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(sw_valid),
+      .o_ready(sw_ready),
+      .i_data (sw_bits),
+      .o_valid(o_sw_valid),
+      .i_ready(i_sw_ready),
+      .o_data (sw_out)
+  );
+
+  // queue storage is not reset, so outputs read zero while their valid is low
+  assign o_note_xchg = o_note_xchg_valid ? fz_ts_note_t'(note_xchg_out) : '0;
+  assign o_note_p2p = o_note_p2p_valid ? fz_ts_note_t'(note_p2p_out) : '0;
+  assign o_sw = o_sw_valid ? fz_ts_sw_t'(sw_out) : '0;
+
+  // losses in several ports in one cycle leave as separate pulses
+  fz_ts_pulse #(
+      .NUM_IN (NUM_PORTS),
+      .COUNT_W(8)
+  ) u_note_overflow (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_event(note_overflow),
+      .o_pulse(o_note_overflow)
+  );
+
+  fz_ts_pulse #(
+      .NUM_IN (NUM_PORTS),
+      .COUNT_W(8)
+  ) u_sw_overflow (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_event(sw_overflow),
+      .o_pulse(o_sw_overflow)
+  );
+
+`ifndef SYNTHESIS
+  for (genvar client = 0; client < NUM_LOOKUPS; client++) begin : g_client_check
+    a_request_stable :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_lookup_valid[client] && !o_lookup_ready[client] |=>
+        i_lookup_valid[client] && $stable(
+        i_lookup[client]
+    ))
+    else $error("fz_ts_store: lookup request of client %0d changed before it was taken", client);
+  end
+
+  a_one_grant :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(o_lookup_ready))
+  else $error("fz_ts_store: two lookups granted in one cycle");
+
+  a_grant_valid :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_lookup_ready & ~i_lookup_valid) == '0)
+  else $error("fz_ts_store: lookup granted without a request");
+
+  a_read_not_written :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (bank_read & bank_write) == '0)
+  else $error("fz_ts_store: ram read and write in one cycle");
+
+  a_result_one_client :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(o_result_valid))
+  else $error("fz_ts_store: result for two clients");
+
+  a_read_stall_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) read_busy ##1 read_busy |=> !read_busy)
+  else $error("fz_ts_store: lookup held by inserts for three cycles");
+
+  a_data_defined :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) data_valid_r && data_hit_r |-> !$isunknown(
+      bank_rdata[data_port_r]
+  ))
+  else $error("fz_ts_store: lookup read undefined data");
+`endif
+
+endmodule
