@@ -104,7 +104,7 @@ Commands reach the time unit from two sources.
 
 Software writes the values into its time base's shadow registers and then writes the command register, which presents ``i_sw_cmd`` for one cycle. The command carries per time base the bits set_time, step, rate and slew, and one snapshot bit. In that cycle the unit takes the values of ``i_shadow`` (``set_value``, ``step_value``, ``rate_word``, ``slew_value``) for every time base whose bits are set. Commands for several time bases in one write take effect in the same cycle.
 
-The servo presents ``i_servo_cmd`` with ``valid`` set for one cycle, naming one time base and any of step, rate and slew. The unit answers in the next cycle with a one-cycle pulse on ``o_servo_cmd_done`` if it took the command, or on ``o_servo_cmd_dropped`` if it dropped it. A servo command is dropped exactly when, in the same cycle, ``i_sw_cmd`` has any of set_time, step, rate or slew set for the same time base. The software command is then applied and the servo command has no effect at all. Commands for different time bases in the same cycle are all applied.
+The servo presents ``i_servo_cmd`` with ``valid`` set for one cycle, naming one time base and any of step, rate and slew. The unit answers in the next cycle with a one-cycle pulse on ``o_servo_cmd_done`` if it took the command, or on ``o_servo_cmd_dropped`` if it dropped it. A servo command is dropped exactly when, in the same cycle, ``i_sw_cmd`` has any of set_time, step, rate or slew set for the same time base. The software command is then applied and the servo command has no effect at all. Commands for different time bases in the same cycle are all applied. The value fields of a command (``step_value``, ``rate_word``, ``slew_value``) whose action bit is clear are ignored and may hold any value.
 
 Within one command, set_time takes precedence over step, and step is then ignored. A command with a step or set-time uses its step cycle for that, and its rate word and slew amount apply from the following cycle on. Otherwise its rate word and slew amount apply from the step cycle on.
 

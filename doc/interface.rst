@@ -1,0 +1,173 @@
+=======================
+Fuzhou-PTP interface
+=======================
+
+Fuzhou-PTP is an IEEE 1588 version 2 timing block for eight 10 Gb/s Ethernet ports. It sits inline between each port's PCS and MAC, in both directions, and beside the switch's CPU port. Every frame crosses a per-port shim of exactly 12 cycles. The shims timestamp PTP event messages, edit correctionField and originTimestamp in flight and keep the UDP checksum and the FCS valid. PTP frames that the switch traps to its CPU port reach the block on an AXI4-Stream input, where they meet their timestamps and drive the timed protocol in hardware. Frames that the block builds leave on an AXI4-Stream output towards the CPU port, and the switch sends each one out of the port named in its side band. Software reaches the block through AXI4-Lite only.
+
+This document specifies everything that can be observed at the block's ports and registers. The chapters included below specify each function in turn. Where two requests can meet on one address or resource, the chapter that owns the resource gives the outcome or states that the order is free.
+
+Ports
+=====
+
+All ports are synchronous to ``i_clk`` except ``i_pps`` and ``i_event``, which are asynchronous.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 8 12 56
+
+   * - port
+     - dir
+     - width
+     - function
+   * - ``i_clk``
+     - in
+     - 1
+     - 312.5 MHz clock, the XGMII word rate of a 10 Gb/s port
+   * - ``i_rst_n``
+     - in
+     - 1
+     - synchronous reset, active low
+   * - ``i_pcs_rx``
+     - in
+     - NUM_PORTS x 36
+     - XGMII receive from the PCS, per port ``{data[31:0], ctrl[3:0]}``, lane 0 in ``data[7:0]`` and ``ctrl[0]``
+   * - ``o_mac_rx``
+     - out
+     - NUM_PORTS x 36
+     - XGMII receive towards the MAC, ``i_pcs_rx`` delayed by 12 cycles with edits
+   * - ``i_mac_tx``
+     - in
+     - NUM_PORTS x 36
+     - XGMII transmit from the MAC
+   * - ``o_pcs_tx``
+     - out
+     - NUM_PORTS x 36
+     - XGMII transmit towards the PCS, ``i_mac_tx`` delayed by 12 cycles with edits
+   * - ``i_cpu_in_t*``
+     - in
+     - 64-bit data
+     - AXI4-Stream of frames trapped by the switch, ``tvalid``, ``tdata[63:0]``, ``tkeep[7:0]``, ``tlast``, ``tuser[3:0]``
+   * - ``o_cpu_in_tready``
+     - out
+     - 1
+     - ready of the trapped-frame stream
+   * - ``o_cpu_out_t*``
+     - out
+     - 64-bit data
+     - AXI4-Stream of frames built by the block, ``tvalid``, ``tdata[63:0]``, ``tkeep[7:0]``, ``tlast``, ``tuser[3:0]``
+   * - ``i_cpu_out_tready``
+     - in
+     - 1
+     - ready of the generated-frame stream
+   * - ``i_axil_*``, ``o_axil_*``
+     - 
+     - 16-bit address, 32-bit data
+     - AXI4-Lite slave (``aw``, ``w``, ``b``, ``ar``, ``r`` channels, ``prot`` ignored)
+   * - ``o_irq``
+     - out
+     - 1
+     - interrupt, level, active high
+   * - ``i_pps``
+     - in
+     - 1
+     - 1PPS input, asynchronous
+   * - ``i_event``
+     - in
+     - 2
+     - event timestamp inputs, asynchronous
+   * - ``o_pps``
+     - out
+     - 4
+     - 1PPS output of each domain time base
+
+Parameters
+==========
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 12 68
+
+   * - parameter
+     - default
+     - meaning
+   * - ``NUM_PORTS``
+     - 8
+     - number of ports, 1 to 8. Values below 8 exist for reduced-size layout only.
+   * - ``TS_DEPTH``
+     - 64
+     - timestamp store entries per port
+   * - ``USE_TC``
+     - 1
+     - transparent-clock correction. With 0 no correction edit is made and the transparent mode registers read as zero.
+   * - ``USE_P2P``
+     - 1
+     - peer delay. With 0 the peer-delay unit is absent and peer-delay messages go to software.
+   * - ``USE_IPV6``
+     - 1
+     - UDP/IPv6 encapsulation. With 0 IPv6 frames are not recognized as PTP and pass untouched.
+
+The number of domain time bases is fixed at four. The build with ``USE_TC``, ``USE_P2P`` and ``USE_IPV6`` all 0 is linted and tested beside the default build.
+
+Clock and reset
+===============
+
+The block has one clock and one reset, so a reset always resets the whole block. While ``i_rst_n`` is low:
+
+* every XGMII output carries idle (0x07 on all lanes, control 0xF), and an output that was inside a frame when reset was asserted carries an error column (0xFE on all lanes, control 0xF) in the first reset cycle, so the cut frame is never taken as good;
+* ``o_cpu_in_tready``, ``o_axil_awready``, ``o_axil_wready`` and ``o_axil_arready`` are low, ``o_cpu_out_tvalid``, ``o_axil_bvalid`` and ``o_axil_rvalid`` are low, and no transfer is accepted or started;
+* ``o_irq`` and ``o_pps`` are low.
+
+When reset ends:
+
+* every XGMII input word is replaced by idle until the first word with a start character in lane 0, so a frame in progress when reset ends is passed as idle through its terminate and no shim emits a partial frame;
+* the trapped-frame stream drops beats until one has the start-of-frame bit (``tuser[3]``) set;
+* the first transfer on the generated-frame stream is a single beat with ``tlast`` set, ``tkeep`` zero and the abort bit (``tuser[3]``) set, which closes any frame that the reset cut in the switch;
+* every register holds its reset value, and the drain window of the transmit shims starts (see the TX shim chapter).
+
+The first cycle after reset ends is an ordinary cycle on every interface. A transfer offered in that cycle is accepted by the usual handshake rules.
+
+Streams to the CPU port
+=======================
+
+Frames on both streams run from the destination address through the last payload byte, with byte 0 in ``tdata[7:0]``. They carry no preamble and no FCS. ``tkeep`` is all ones on every beat except the last, where it is a contiguous run of ones from bit 0. On the trapped-frame stream ``tuser[2:0]`` holds the ingress port and ``tuser[3]`` is set on the first beat of every frame. On the generated-frame stream ``tuser[2:0]`` holds the egress port on every beat and ``tuser[3]`` is the abort bit. A frame whose last beat has the abort bit set must be dropped by the switch.
+
+The switch that the block is designed for presents a trapped frame no earlier than 16 cycles after its terminate left the RX shim, sends PTP frames from the CPU port ahead of data, so their egress is delayed by at most one maximum-size frame (385 cycles), and holds no frame longer than 1 ms. The drain window's reset value relies on the last figure.
+
+Roles and time bases
+====================
+
+The block keeps four domain time bases. A four-entry table maps a domainNumber to a time base and is common to all ports. A message of a domain that is not in the table is not timed and goes to software.
+
+Each port and time base pair is a context with a role: disabled, master or slave. Each time base also has a transparent-clock mode (off, end-to-end or peer-to-peer), which applies to every port at once, because a forwarded frame must be corrected at ingress and at egress alike whichever ports it crosses. A frame is the block's own when its sourcePortIdentity equals the port's identity, the configured clockIdentity with portNumber equal to the port index plus one.
+
+Observation points
+==================
+
+Two internal boundaries are part of this specification so that a testbench can observe them without depending on the rest of the implementation. The time bus is the output ``o_time_bus`` of instance ``u_phc`` inside ``fz_top`` (type ``fz_time_bus_t``), with the timing given in the time bases chapter. The measurements entering the servo are ``i_meas_valid``, ``o_meas_ready`` and ``i_meas`` of instance ``u_servo`` (type ``fz_meas_t``), with a transfer in every cycle in which valid and ready are both high. The servo's commands are observed at the time unit's inputs and outputs ``i_servo_cmd``, ``o_servo_cmd_done``, ``o_servo_cmd_dropped`` and ``o_phase_change`` of ``u_phc``, with the timing given in the time bases chapter.
+
+Functions
+=========
+
+.. include:: spec/time.rst
+
+.. include:: spec/parse.rst
+
+.. include:: spec/rx_shim.rst
+
+.. include:: spec/edit.rst
+
+.. include:: spec/tx_shim.rst
+
+.. include:: spec/store.rst
+
+.. include:: spec/cpu_path.rst
+
+.. include:: spec/exchange.rst
+
+.. include:: spec/peer_delay.rst
+
+.. include:: spec/servo.rst
+
+.. include:: spec/pps.rst
+
+.. include:: spec/registers.rst

@@ -1,0 +1,448 @@
+#!/usr/bin/env python3
+"""Double-precision model of the servo loop of the Servo chapter.
+
+usage: servo_model.py compare LOG
+       servo_model.py closed-loop [--seeds N] [--exchanges N] [--settle N] [--integer-rate]
+"""
+
+import argparse
+import math
+import sys
+
+import numpy as np
+
+UNIT = 2.0 ** 17
+ONE_WAY_LIMIT = 2 ** 47 - 1
+STEP_LIMIT = (10 ** 9 - 1) * 2 ** 17
+S32_MIN, S32_MAX = -(2 ** 31), 2 ** 31 - 1
+S64_MIN, S64_MAX = -(2.0 ** 63), 2.0 ** 63 - 1
+MEAS_PPS = 2
+
+# ambiguity margins around a phase change, in cycles: datapath (20) plus the
+# 12-cycle guard of the epoch check, with a little room
+PHASE_BEFORE = 36
+PHASE_AFTER = 24
+HOLDOVER_SLACK = 64
+
+
+def clamp(value, low, high):
+    return low if value < low else high if value > high else value
+
+
+class Config:
+    FIELDS = ('window', 'interval_log2', 'kp', 'ki', 'gate', 'step_threshold', 'slew_threshold',
+              'lock_threshold', 'holdover_timeout', 'servo_enable', 'source_pps')
+
+    def __init__(self, **fields):
+        self.window = 32
+        self.interval_log2 = 12
+        self.kp = 2294
+        self.ki = 10276
+        self.gate = 1000
+        self.step_threshold = 5000
+        self.slew_threshold = 1000
+        self.lock_threshold = 50
+        self.holdover_timeout = 65536
+        self.servo_enable = 1
+        self.source_pps = 0
+        for key, value in fields.items():
+            setattr(self, key, value)
+
+    @property
+    def sub_window(self):
+        return 1 if self.window < 4 else self.window // 4
+
+    @property
+    def interval(self):
+        return clamp(self.interval_log2, 8, 31)
+
+
+class Action:
+    def __init__(self, kind, value=None, real=None):
+        self.kind = kind
+        self.value = value
+        self.real = real
+
+    def __repr__(self):
+        return f'{self.kind} {self.value}' + ('' if self.real is None else f' ({self.real:.6f})')
+
+
+class Servo:
+    """State of one time base, every quantity a float64."""
+
+    def __init__(self, cfg):
+        self.cfg = cfg
+        self.integrator = np.float64(0.0)
+        self.pi_updates = 0
+        self.lock_count = 0
+        self.locked = False
+        self.holdover = False
+        self.pi_started = False
+        self.last_accept = None
+        self.clear_window()
+
+    def clear_window(self):
+        self.current = [None, None]
+        self.count = 0
+        self.completed = []
+        self.rejects = 0
+        self.accepted = 0
+        self.locked = False
+        self.lock_count = 0
+
+    def window_min(self):
+        values = [m for m in self.completed] + ([tuple(self.current)] if self.count else [])
+        if not values:
+            return None
+        return min(v[0] for v in values), min(v[1] for v in values)
+
+    def take(self, a, b, cycle):
+        """One measurement in units of 2^-17 ns. Returns the action or None."""
+        cfg = self.cfg
+        a = np.float64(clamp(a, -ONE_WAY_LIMIT, ONE_WAY_LIMIT))
+        b = np.float64(clamp(b, -ONE_WAY_LIMIT, ONE_WAY_LIMIT))
+
+        # gate
+        minima = self.window_min()
+        if minima is not None and cfg.gate != 0:
+            limit = np.float64(cfg.gate) * UNIT
+            if a - minima[0] > limit or b - minima[1] > limit:
+                self.rejects += 1
+                if self.rejects >= cfg.window:
+                    self.clear_window()
+                return Action('reject')
+
+        # window
+        self.rejects = 0
+        self.last_accept = cycle
+        self.holdover = False
+        if self.count == 0:
+            self.current = [a, b]
+        else:
+            self.current = [min(self.current[0], a), min(self.current[1], b)]
+        self.count += 1
+        if self.count >= cfg.sub_window:
+            self.completed = [tuple(self.current)] + self.completed[:2]
+            self.current = [None, None]
+            self.count = 0
+        ma, mb = self.window_min()
+        theta = np.floor((ma - mb) / 2.0)
+        self.accepted = min(self.accepted + 1, 127)
+        if self.accepted < cfg.sub_window:
+            return Action('none')
+
+        # decision
+        magnitude = abs(theta)
+        if cfg.step_threshold != 0 and magnitude >= np.float64(cfg.step_threshold) * UNIT:
+            m = min(magnitude, np.float64(STEP_LIMIT))
+            step = (int(theta > 0), 0, int(np.floor(m / UNIT)), int(np.fmod(m, UNIT)) * 2 ** 15)
+            self.clear_window()
+            return Action('step', step)
+        if cfg.slew_threshold != 0 and magnitude >= np.float64(cfg.slew_threshold) * UNIT:
+            self.clear_window()
+            return Action('slew', int(-theta) * 2 ** 15)
+        return self.pi(theta)
+
+    def pi(self, theta):
+        cfg = self.cfg
+        level = cfg.interval
+        e = np.float64(clamp(theta, S32_MIN, S32_MAX))
+        p = np.float64(cfg.kp) * e
+        proportional = clamp(p * np.float64(2.0 ** (31 - level)), S64_MIN, S64_MAX)
+        q = np.float64(cfg.ki) * e
+        integral = q * np.float64(2.0 ** (23 - level))
+        self.integrator = np.float64(clamp(self.integrator + integral, S64_MIN, S64_MAX))
+        y = clamp(proportional + self.integrator, S64_MIN, S64_MAX)
+        self.pi_updates += 1
+        self.pi_started = True
+        if abs(theta) <= np.float64(cfg.lock_threshold) * UNIT:
+            self.lock_count += 1
+            if self.lock_count >= 8:
+                self.locked = True
+        else:
+            self.lock_count = 0
+            self.locked = False
+        return Action('rate', None, float(-y / 2.0 ** 32))
+
+    def enter_holdover(self):
+        self.clear_window()
+        self.holdover = True
+        return Action('rate', None, float(-self.integrator / 2.0 ** 32))
+
+
+def rate_ok(real, word, updates):
+    """Rate word against the model's real value, the Servo chapter's bound."""
+    if real >= S32_MAX + 1:
+        return word == S32_MAX
+    if real < S32_MIN:
+        return word == S32_MIN
+    slack = updates * 2.0 ** -21
+    return -slack <= real - word < 1 + slack
+
+
+# comparison against a logged run
+
+def parse_log(path):
+    events = []
+    with open(path) as handle:
+        for number, line in enumerate(handle, 1):
+            words = line.split()
+            if not words or words[0].startswith('#'):
+                continue
+            try:
+                kind = words[0]
+                values = [int(w) for w in words[1:]]
+                if kind == 'config':
+                    if len(values) != 2 + len(Config.FIELDS):
+                        raise ValueError('field count')
+                    events.append((values[1], 0, 'config', values[0], Config(**dict(zip(Config.FIELDS, values[2:])))))
+                elif kind == 'meas':
+                    if len(values) != 8:
+                        raise ValueError('field count')
+                    events.append((values[0], 2, 'meas', values[1], values[2:]))
+                elif kind == 'command':
+                    if len(values) != 11:
+                        raise ValueError('field count')
+                    events.append((values[0], 3, 'command', values[1], values[2:]))
+                elif kind == 'answer':
+                    if len(values) != 3:
+                        raise ValueError('field count')
+                    events.append((values[0], 4, 'answer', values[1], values[2]))
+                elif kind == 'phase':
+                    if len(values) != 2:
+                        raise ValueError('field count')
+                    events.append((values[0], 1, 'phase', values[1], None))
+                elif kind == 'end':
+                    if len(values) != 1:
+                        raise ValueError('field count')
+                    events.append((values[0], 5, 'end', -1, None))
+                else:
+                    raise ValueError(f'unknown record {kind}')
+            except (ValueError, IndexError) as error:
+                raise SystemExit(f'servo compare: {path}:{number}: cannot parse ({error}): {line.strip()}')
+    events.sort(key=lambda e: (e[0], e[1]))
+    return events
+
+
+def compare(path):
+    events = parse_log(path)
+    if not any(e[2] == 'end' for e in events):
+        print('servo compare: FAIL, the log has no end record')
+        return 1
+    servos = {}
+    expected = {}
+    phases = {}
+    faults = []
+    counts = dict(measurements=0, rejected=0, discarded=0, steps=0, slews=0, rates=0, holdovers=0, dropped=0)
+    worst = 0.0
+    # phase changes that follow the servo's own step or slew are not foreign
+    own = {(cycle + 1, tb) for cycle, _, kind, tb, payload in events
+           if kind == 'command' and (payload[0] or payload[2])}
+    for cycle, _, kind, tb, payload in events:
+        if kind == 'phase' and (cycle, tb) not in own:
+            phases.setdefault(tb, []).append(cycle)
+    for cycle, _, kind, tb, payload in events:
+        servo = servos.get(tb)
+
+        # holdover entries due before this event
+        for index, other in servos.items():
+            cfg = other.cfg
+            if (cfg.holdover_timeout and cfg.servo_enable and other.pi_started and not other.holdover
+                    and other.last_accept is not None
+                    and cycle - other.last_accept >= cfg.holdover_timeout + HOLDOVER_SLACK):
+                if index in expected:
+                    faults.append(f'tb {index}: holdover due at cycle {other.last_accept + cfg.holdover_timeout} '
+                                  f'while a command is still owed')
+                expected[index] = (other.enter_holdover(), other.last_accept + cfg.holdover_timeout)
+                counts['holdovers'] += 1
+
+        if kind == 'config':
+            if servo is None:
+                servos[tb] = Servo(payload)
+            else:
+                servo.cfg = payload
+        elif kind == 'phase':
+            if servo is not None:
+                servo.clear_window()
+        elif kind == 'meas':
+            meas_kind, epoch, bus_epoch, saturated, a, b = payload
+            counts['measurements'] += 1
+            if servo is None:
+                faults.append(f'cycle {cycle}: measurement for tb {tb} before its configuration')
+                continue
+            if tb in expected:
+                faults.append(f'cycle {cycle}: tb {tb} took a measurement while the command for an earlier one '
+                              f'is missing ({expected[tb][0]})')
+                del expected[tb]
+            near = [c for c in phases.get(tb, []) if cycle - PHASE_BEFORE <= c <= cycle + PHASE_AFTER]
+            if near:
+                faults.append(f'cycle {cycle}: tb {tb} measurement within the undecided margin of a phase change at '
+                              f'{near}, the comparison cannot decide the epoch check')
+                continue
+            cfg = servo.cfg
+            from_pps = meas_kind == MEAS_PPS
+            if not cfg.servo_enable or from_pps != bool(cfg.source_pps):
+                continue
+            if epoch != bus_epoch:
+                counts['discarded'] += 1
+                continue
+            action = servo.take(a, b, cycle)
+            if action.kind == 'reject':
+                counts['rejected'] += 1
+            elif action.kind != 'none':
+                expected[tb] = (action, cycle)
+        elif kind == 'command':
+            step, rate, slew, neg, sec, ns, frac, word, slew_value = payload
+            owed = expected.pop(tb, None)
+            if owed is None:
+                faults.append(f'cycle {cycle}: tb {tb} command (step {step} rate {rate} slew {slew}) that the model '
+                              f'does not predict')
+                continue
+            action, since = owed
+            if action.kind == 'step':
+                counts['steps'] += 1
+                ok = step == 1 and rate == 0 and slew == 0 and (neg, sec, ns, frac) == action.value
+            elif action.kind == 'slew':
+                counts['slews'] += 1
+                ok = slew == 1 and step == 0 and rate == 0 and slew_value == action.value
+            else:
+                counts['rates'] += 1
+                ok = rate == 1 and step == 0 and slew == 0 and rate_ok(action.real, word, servos[tb].pi_updates)
+                if ok and S32_MIN <= action.real < S32_MAX + 1:
+                    worst = max(worst, abs(action.real - word - 0.5))
+            if not ok:
+                faults.append(f'cycle {cycle}: tb {tb} command step {step} rate {rate} slew {slew} value '
+                              f'({neg} {sec} {ns} {frac}) rate {word} slew {slew_value}, model {action} '
+                              f'from cycle {since}')
+        elif kind == 'answer':
+            if payload == 1:
+                counts['dropped'] += 1
+    for tb, (action, since) in expected.items():
+        faults.append(f'tb {tb}: no command for the model\'s {action} from cycle {since}')
+    summary = ', '.join(f'{value} {key}' for key, value in counts.items())
+    print(f'servo compare: {summary}, largest |r - w - 1/2| {worst:.6f} rate-word steps')
+    for fault in faults[:20]:
+        print(f'servo compare: {fault}')
+    if counts['measurements'] == 0:
+        print('servo compare: FAIL, no measurements in the log')
+        return 1
+    if faults:
+        print(f'servo compare: FAIL, {len(faults)} differences')
+        return 1
+    print('servo compare: PASS')
+    return 0
+
+
+# closed loop under the requirements' servo test conditions
+
+class Plant:
+    """Slave time base against the master in ns, advanced cycle by cycle in closed form."""
+
+    CYCLE = 3.2
+
+    def __init__(self, offset_ns, ppm, slew_bound):
+        self.error = offset_ns
+        self.drift = -ppm * 1e-6 * self.CYCLE
+        self.rate = 0.0
+        self.pending = 0.0
+        self.bound = slew_bound * 2.0 ** -32
+        self.cycle = 0
+
+    def advance(self, cycle):
+        count = cycle - self.cycle
+        if count <= 0:
+            return
+        self.error += count * (self.rate * 2.0 ** -32 + self.drift)
+        if self.pending != 0.0 and self.bound > 0.0:
+            moved = min(abs(self.pending), count * self.bound)
+            moved = math.copysign(moved, self.pending)
+            self.error += moved
+            self.pending -= moved
+        self.cycle = cycle
+
+
+def closed_loop_run(seed, cfg, exchanges, settle, integer_rate, interval=4096, link_ns=5000.0,
+                    variation_ns=100.0, outlier_prob=0.05, outlier_ns=50_000.0, ppm=40.0, offset_ns=200_000.0,
+                    slew_bound=2 ** 28, response_cycles=400):
+    rng = np.random.default_rng(seed)
+    sign = 1.0 if seed % 2 else -1.0
+    plant = Plant(-sign * offset_ns, ppm, slew_bound)
+    servo = Servo(cfg)
+    errors = []
+    counts = dict(steps=0, slews=0, rejects=0)
+
+    def link_delay():
+        value = link_ns + rng.exponential(variation_ns)
+        if rng.random() < outlier_prob:
+            value += outlier_ns
+        return value
+
+    def quantize(ns):
+        return 2.0 * round(ns * 65536.0)
+
+    for k in range(exchanges):
+        base = (k + 1) * interval
+        plant.advance(base)
+        errors.append(plant.error)
+        d_ms = link_delay()
+        master_to_slave = plant.error + d_ms * (1.0 + ppm * 1e-6)
+        plant.advance(base + interval // 2)
+        d_sm = link_delay()
+        slave_to_master = -plant.error + d_sm * (1.0 + ppm * 1e-6)
+        plant.advance(base + interval // 2 + response_cycles + 40)
+        action = servo.take(quantize(master_to_slave), quantize(slave_to_master), plant.cycle)
+        plant.advance(plant.cycle + 12)
+        if action.kind == 'step':
+            neg, _, ns, frac = action.value
+            plant.error += (-1.0 if neg else 1.0) * (ns + frac * 2.0 ** -32)
+            counts['steps'] += 1
+        elif action.kind == 'slew':
+            plant.pending = action.value * 2.0 ** -32
+            counts['slews'] += 1
+        elif action.kind == 'rate':
+            word = action.real
+            if integer_rate:
+                word = clamp(math.floor(word), S32_MIN, S32_MAX)
+            plant.rate = word
+        elif action.kind == 'reject':
+            counts['rejects'] += 1
+    tail = np.abs(np.array(errors[settle:settle + 1000]))
+    within = float(np.mean(tail <= 16.0)) if tail.size else 0.0
+    return within, float(tail.max()) if tail.size else math.inf, float(np.percentile(tail, 99)), counts
+
+
+def closed_loop(arguments):
+    cfg = Config()
+    results = []
+    for seed in range(1, arguments.seeds + 1):
+        within, worst, p99, counts = closed_loop_run(seed, cfg, arguments.exchanges, arguments.settle,
+                                                     arguments.integer_rate)
+        results.append(within)
+        print(f'seed {seed:3}: {100 * within:6.2f} % within 16 ns, 99th percentile {p99:7.2f} ns, '
+              f'worst {worst:9.2f} ns, {counts["steps"]} steps, {counts["slews"]} slews, '
+              f'{counts["rejects"]} rejected')
+    passed = sum(1 for r in results if r >= 0.99)
+    print(f'closed loop, chapter defaults, {"integer" if arguments.integer_rate else "real"} rate words: '
+          f'{passed} of {len(results)} seeds meet 99 % within 16 ns over exchanges '
+          f'{arguments.settle + 1} to {arguments.settle + 1000}, lowest {100 * min(results):.2f} %')
+    return 0 if passed == len(results) else 1
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    commands = parser.add_subparsers(dest='command', required=True)
+    one = commands.add_parser('compare')
+    one.add_argument('log')
+    loop = commands.add_parser('closed-loop')
+    loop.add_argument('--seeds', type=int, default=20)
+    loop.add_argument('--exchanges', type=int, default=1512)
+    loop.add_argument('--settle', type=int, default=512)
+    loop.add_argument('--integer-rate', action='store_true')
+    arguments = parser.parse_args()
+    if arguments.command == 'compare':
+        return compare(arguments.log)
+    return closed_loop(arguments)
+
+
+if __name__ == '__main__':
+    sys.exit(main())
