@@ -1,0 +1,17 @@
+# simulator, synthesis, layout and equivalence tools, named only here
+
+POPPY ?= poppy
+GATESYN ?= gatesyn
+LAYPNR ?= laypnr
+EQCHECK ?= eqcheck
+
+# simulator: compiles and runs in one command, four-state, with the dut started from random state
+SIMULATOR_RUN = poppy@@@@$(POPPY) sim -f {flist} --top {top} --seed {seed} +seed={seed} {random}@@--two-state=random:{seed} --two-state-module {dut}
+
+# design rule lint of the elaborated design, macros as black boxes
+SYNTH_LINT = $(GATESYN) lint --rules chip --no-latches --ours $(MACRO_STUBS) --empty-blackboxes
+
+# synthesis at the slow corner
+SYNTH_RUN = $(GATESYN) $(CURDIR)/tools/synth.tcl
+
+TOOL_VERSIONS = $(POPPY) --version; $(GATESYN) --version; $(LAYPNR) -version; $(EQCHECK) --version
