@@ -1,0 +1,139 @@
+SHELL := /bin/bash
+.SHELLFLAGS := -o pipefail -c
+.DEFAULT_GOAL := ci
+
+BUILD := build
+TOP := fz_top
+BUILDS := fz fz_lean
+PACKAGES := rtl/fz_pkg.sv $(filter-out rtl/fz_pkg.sv,$(sort $(wildcard rtl/*_pkg.sv)))
+
+VERILATOR ?= verilator
+SLANG ?= slang
+PYTHON ?= python3
+RUMUR ?= rumur
+CC ?= gcc
+
+include tools/tools.mk
+include dv/tests.mk
+
+# lint waivers, one reason each inside the files
+VERILATOR_WAIVERS := rtl/lint_waivers.vlt
+SLANG_WAIVERS := rtl/lint_waivers_slang.f
+VERILATOR_LINT = $(VERILATOR) --lint-only -Wall $(VERILATOR_WAIVERS)
+SLANG_LINT = $(SLANG) -q --error-limit 50 -f $(SLANG_WAIVERS)
+
+# simulation: random initial state, assertions on
+# light C++ optimisation, since compiling the whole design costs more than running a bench
+VERILATOR_CFLAGS ?= -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1"
+VERILATOR_SIM = verilator@@$(VERILATOR) --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+  --x-initial unique --x-assign unique -j 2 $(VERILATOR_CFLAGS) -f {flist} --top-module {top} \
+  -Mdir {dir}/obj@@{dir}/obj/V{top} \
+  +seed={seed} +verilator+seed+{seed} +verilator+rand+reset+2@@
+
+# ASAP7 slow corner, standard cells first since the first library sets the units
+PLATFORM := $(FLOW_HOME)/platforms/asap7
+LIB_DIR := $(PLATFORM)/lib/NLDM
+STD_LIBS := $(addprefix $(LIB_DIR)/,asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz \
+  asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz \
+  asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz)
+MACROS := fakeram7_64x256 fakeram7_128x64 fakeram_256x64 fakeram7_256x32 fakeram7_2048x39 \
+  fakeregfile_32x46 fakeregfile_64x64 fakeregfile_128x64
+MACRO_LIBS := $(foreach macro,$(MACROS),$(LIB_DIR)/$(macro).lib)
+MACRO_STUBS := $(BUILD)/macros/fz_macros.sv
+
+.PHONY: ci lint lint-unit test elab synth model mutants pcap-check versions clean check-platform
+
+CI_STEPS := lint test elab mutants
+
+# every step runs even after a failure, and the test summary line comes last
+ci:
+	@mkdir -p $(BUILD)
+	@status=0; \
+	for step in $(CI_STEPS); do \
+	  if $(MAKE) --no-print-directory $$step 2>&1 | tee $(BUILD)/ci-$$step.log; then \
+	    echo "ci: $$step passed"; \
+	  else \
+	    echo "ci: $$step FAILED"; status=1; \
+	  fi; \
+	done; \
+	grep -E '^[0-9]+ passed, [0-9]+ failed$$' $(BUILD)/ci-test.log | tail -n 1 | grep . || echo "0 passed, 1 failed"; \
+	exit $$status
+
+lint:
+	@status=0; \
+	for build in $(BUILDS); do \
+	  echo "lint: verilator $$build"; \
+	  $(VERILATOR_LINT) -f rtl/$$build.f --top-module $(TOP) || status=1; \
+	  echo "lint: slang $$build"; \
+	  $(SLANG_LINT) -f rtl/$$build.f --top $(TOP) || status=1; \
+	done; \
+	if [ $$status = 0 ]; then echo "lint passed"; else echo "lint FAILED"; fi; \
+	exit $$status
+
+# the packages that the unit's files name, fz_pkg first
+UNIT_PACKAGES = rtl/fz_pkg.sv $(filter-out rtl/fz_pkg.sv,$(addprefix rtl/,$(addsuffix .sv, \
+  $(shell grep -ohE '\bfz_[a-z0-9_]*_pkg\b' rtl/$(UNIT)*.sv 2>/dev/null | sort -u))))
+
+lint-unit:
+	@test -n "$(UNIT)" || (echo "usage: make lint-unit UNIT=fz_name"; false)
+	$(VERILATOR_LINT) $(UNIT_PACKAGES) -y rtl +libext+.sv --top-module $(UNIT) rtl/$(UNIT).sv
+	$(SLANG_LINT) $(UNIT_PACKAGES) -y rtl --libext .sv --top $(UNIT) rtl/$(UNIT).sv
+
+test:
+	@$(PYTHON) scripts/run_tests.py --build $(BUILD)/test --seeds "$(SEEDS)" --tests "$(TESTS)" \
+	  --sims "$(SIMS)" --jobs $(TEST_JOBS) --timeout $(TEST_TIMEOUT) --known $(KNOWN_ISSUES) \
+	  --sim '$(VERILATOR_SIM)' --sim '$(SIMULATOR_RUN)'
+
+check-platform:
+	@test -n "$(FLOW_HOME)" && test -d $(LIB_DIR) || (echo "FLOW_HOME does not hold the asap7 platform"; false)
+
+$(MACRO_STUBS): scripts/macro_stubs.py | check-platform
+	@mkdir -p $(dir $@)
+	$(PYTHON) scripts/macro_stubs.py $@ $(MACRO_LIBS)
+
+elab: $(MACRO_STUBS)
+	@status=0; \
+	for build in $(BUILDS); do \
+	  echo "elab: $$build"; \
+	  $(SYNTH_LINT) --top $(TOP) -f rtl/$$build.f || status=1; \
+	done; \
+	if [ $$status = 0 ]; then echo "elab passed"; else echo "elab FAILED"; fi; \
+	exit $$status
+
+synth: check-platform
+	@mkdir -p $(BUILD)/synth
+	TMPDIR=/tmp $(SYNTH_RUN) $(TOP) rtl/fz.f syn/fz_top.sdc $(BUILD)/synth/$(TOP).v \
+	  $(STD_LIBS) $(MACRO_LIBS) > $(BUILD)/synth/synth.log 2>&1 || (tail -30 $(BUILD)/synth/synth.log; false)
+	awk '/^==== /{part=$$2; next} part=="results"' $(BUILD)/synth/synth.log > $(BUILD)/synth/results.txt
+	awk '/^==== /{part=$$2; next} part=="cells"' $(BUILD)/synth/synth.log > $(BUILD)/synth/cells.txt
+	awk '/^==== /{part=$$2; next} part=="paths"' $(BUILD)/synth/synth.log > $(BUILD)/synth/paths.txt
+	@cat $(BUILD)/synth/results.txt
+
+model:
+	@models="$(wildcard dv/model/murphi/*.m)"; \
+	test -n "$$models" || (echo "no models in dv/model/murphi"; false); \
+	mkdir -p $(BUILD)/model; status=0; \
+	for model in $$models; do \
+	  name=$$(basename $$model .m); \
+	  echo "model: $$name"; \
+	  $(RUMUR) --output $(BUILD)/model/$$name.c $$model && \
+	  $(CC) -std=c11 -O2 -mcx16 -o $(BUILD)/model/$$name $(BUILD)/model/$$name.c -lpthread && \
+	  timeout 600 $(BUILD)/model/$$name > $(BUILD)/model/$$name.log 2>&1; rc=$$?; \
+	  tail -5 $(BUILD)/model/$$name.log; \
+	  [ $$rc = 0 ] || { echo "model $$name FAILED"; status=1; }; \
+	done; exit $$status
+
+mutants:
+	@$(PYTHON) scripts/mutants.py run --table $(MUTANT_TABLE) --build $(BUILD)/mutants \
+	  --timeout $(MUTANT_TIMEOUT) $(if $(MUTANT_UNIT),--unit $(MUTANT_UNIT)) --sim '$(VERILATOR_SIM)'
+
+# decode captures with checksum and FCS checks: make pcap-check PCAPS="a.pcap b.pcap" [PCAP_FLAGS=--no-fcs]
+pcap-check:
+	@test -n "$(PCAPS)" || (echo "usage: make pcap-check PCAPS=files"; false)
+	$(PYTHON) scripts/pcap_check.py $(PCAP_FLAGS) $(PCAPS)
+
+versions:
+	@$(VERILATOR) --version; $(SLANG) --version; $(TOOL_VERSIONS); $(RUMUR) --version; tshark --version | head -1
+
+clean:
+	rm -rf $(BUILD)

@@ -1,0 +1,10 @@
+# benches are found by name: dv/unit/<unit>/tb_<name>.f and dv/top/<name>.f
+SEEDS ?= 1
+TESTS ?=
+SIMS ?=
+TEST_JOBS ?= 2
+TEST_TIMEOUT ?= 300
+KNOWN_ISSUES := dv/known_issues.txt
+MUTANT_TIMEOUT ?= 300
+MUTANT_TABLE ?= dv/mutants/mutants.tsv
+MUTANT_UNIT ?=

@@ -1,0 +1,2 @@
+// slang warnings fail the lint
+-Werror
