@@ -1,0 +1,2 @@
+rtl/fz_sync.sv
+dv/unit/common/tb_sync.sv

@@ -1,0 +1,2 @@
+rtl/fz_util_pkg.sv
+dv/unit/common/tb_util.sv
