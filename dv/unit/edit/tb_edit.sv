@@ -183,6 +183,7 @@ module tb_edit;
   localparam int DIR_MIN_L2 = 5;
   localparam int DIR_TRAILER_KEEP = 6;
   localparam int DIR_TRUNCATED = 7;
+  localparam int DIR_WRAP_FOLD = 8;
 
   // cases that the run must reach
   localparam int COUNT_IPV4_ZERO_KEPT = 0;
@@ -257,7 +258,7 @@ module tb_edit;
     if (!IPV6 && frame.encap == ENC_IPV6) frame.encap = ENC_IPV4;
     vlans = rand_range(0, 2);
     case (directed)
-      DIR_IPV4_ZERO, DIR_IPV4_TO_FFFF: frame.encap = ENC_IPV4;
+      DIR_IPV4_ZERO, DIR_IPV4_TO_FFFF, DIR_WRAP_FOLD: frame.encap = ENC_IPV4;
       DIR_IPV6_TO_FFFF, DIR_TRAILER_TO_FFFF, DIR_TRAILER_KEEP: frame.encap = ENC_IPV6;
       DIR_MIN_L2: begin
         frame.encap = ENC_L2;
@@ -405,6 +406,25 @@ module tb_edit;
         DIR_MIN_L2: begin
           frame.do_corr = 1'b1;
           frame.do_ovr  = 1'b1;
+        end
+        // correction add that wraps past 2^64 with an end-around carry in the checksum sum
+        DIR_WRAP_FOLD: begin
+          fz_corr_t    old_corr;
+          logic [15:0] sent_csum;
+          logic [18:0] sum;
+          logic [16:0] fold;
+          frame.do_corr = 1'b1;
+          frame.do_ovr  = 1'b0;
+          for (int index = 0; index < 8; index++) begin
+            old_corr[8*(7-index)+:8] = frame.data[frame.ptp_off+8+index];
+          end
+          sent_csum = {frame.data[frame.udp_off+6], frame.data[frame.udp_off+7]};
+          do begin
+            frame.addend = {$urandom, $urandom};
+            sum = 19'(~sent_csum) + 19'(frame.addend[63:48]) + 19'(frame.addend[47:32])
+                + 19'(frame.addend[31:16]) + 19'(frame.addend[15:0]) + 19'(16'hFFFE);
+            fold = 17'(sum[15:0]) + 17'(sum[18:16]);
+          end while (65'(old_corr) + 65'(frame.addend) < 65'h1_0000_0000_0000_0000 || !fold[16]);
         end
         DIR_TRUNCATED: begin
           frame.do_corr = rand_range(0, 3) != 0;
@@ -777,6 +797,7 @@ module tb_edit;
     for (int index = 0; index < 4; index++) begin
       place_frame(make_frame(1'b1, DIR_IPV4_ZERO), 0);
       place_frame(make_frame(1'b1, DIR_IPV4_TO_FFFF), 0);
+      for (int wrap = 0; wrap < 4; wrap++) place_frame(make_frame(1'b1, DIR_WRAP_FOLD), 0);
       if (IPV6) begin
         place_frame(make_frame(1'b1, DIR_IPV6_TO_FFFF), 0);
         place_frame(make_frame(1'b1, DIR_TRAILER_TO_FFFF), 0);
