@@ -6,7 +6,7 @@ LAYPNR ?= laypnr
 EQCHECK ?= eqcheck
 
 # simulator: compiles and runs in one command, four-state, with the dut started from random state
-SIMULATOR_RUN = poppy@@@@$(POPPY) sim -f {flist} --top {top} --seed {seed} +seed={seed} {random}@@--two-state=random:{seed} --two-state-module {dut}
+SIMULATOR_RUN = simulator@@@@$(POPPY) sim -f {flist} --top {top} --seed {seed} +seed={seed} {random}@@--two-state=random:{seed} --two-state-module {dut}
 
 # design rule lint of the elaborated design, macros as black boxes
 SYNTH_LINT = $(GATESYN) lint --rules chip --no-latches --ours $(MACRO_STUBS) --empty-blackboxes
