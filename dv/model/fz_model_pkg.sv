@@ -1,0 +1,753 @@
+package fz_model_pkg;
+
+  import fz_pkg::*;
+  import fz_frame_pkg::*;
+
+  typedef logic [127:0] u128_t;
+  typedef logic signed [127:0] s128_t;
+
+  localparam u128_t NS_SEC = 128'd1_000_000_000;
+  localparam u128_t FRAC_SEC = NS_SEC << 32;
+  localparam u128_t TIME_MOD = (u128_t'(1) << 48) * FRAC_SEC;
+
+  // time arithmetic, 2^-32 ns
+
+  function automatic u128_t time_total(fz_time_t value);
+    return (u128_t'(value.sec) * NS_SEC + u128_t'(value.ns)) * (u128_t'(1) << 32) + u128_t'(value.frac);
+  endfunction
+
+  function automatic fz_time_t time_norm(u128_t total);
+    fz_time_t value;
+    total = total % TIME_MOD;
+    value.sec = 48'(total / FRAC_SEC);
+    value.ns = 30'((total >> 32) % NS_SEC);
+    value.frac = total[31:0];
+    return value;
+  endfunction
+
+  function automatic u128_t count_total(fz_count_t value);
+    return {48'd0, value.ns, value.frac};
+  endfunction
+
+  // free-running time of cycle n
+  function automatic u128_t free_total(longint n);
+    if (n <= 4) return 0;
+    return (u128_t'(n - 4) << 36) / 5;
+  endfunction
+
+  // timestamps and amounts, 2^-16 ns
+
+  function automatic s128_t ts_units(fz_ts_t value);
+    return s128_t'((u128_t'(value.sec) * NS_SEC + u128_t'(value.ns)) * 65536 + u128_t'(value.frac));
+  endfunction
+
+  function automatic s128_t time_units(fz_time_t value);
+    return s128_t'((u128_t'(value.sec) * NS_SEC + u128_t'(value.ns)) * 65536 + u128_t'(value.frac[31:16]));
+  endfunction
+
+  function automatic fz_ts_t ts_from_units(s128_t amount);
+    fz_ts_t value;
+    s128_t  modulus = s128_t'((u128_t'(1) << 48) * NS_SEC * 65536);
+    s128_t  reduced = amount % modulus;
+    u128_t  total;
+    if (reduced < 0) reduced += modulus;
+    total = u128_t'(reduced);
+    value.sec = 48'(total / (NS_SEC * 65536));
+    value.ns = 30'((total / 65536) % NS_SEC);
+    value.frac = total[15:0];
+    return value;
+  endfunction
+
+  function automatic fz_corr_t count_units(fz_count_t value);
+    return {value.ns, value.frac[31:16]};
+  endfunction
+
+  // domain table: lowest valid entry holding the number
+  function automatic int map_domain(const ref fz_cfg_t cfg, input logic [7:0] domain);
+    for (int i = 0; i < NUM_DOMAINS; i++) if (cfg.tb[i].map_valid && cfg.tb[i].domain == domain) return i;
+    return -1;
+  endfunction
+
+  // receive parse of one frame, bytes from the destination address through the FCS
+
+  class fz_rx_result;
+    bit is_ptp;
+    bit event_msg;
+    fz_drop_e drop;
+    bit early_ok;
+    int ptp_off;
+    int udp_off;
+    int ip_off;
+    fz_encap_e encap;
+    fz_ptp_msg ptp;
+    int tb;
+    bit edited;
+    fz_corr_t net;
+    bit insert;
+    fz_ts_key_t key;
+    fz_ts_entry_t entry;
+    fz_bytes_t out;
+
+    function string describe();
+      return $sformatf("ptp %0d event %0d drop %0d tb %0d edited %0d insert %0d", is_ptp, event_msg, drop, tb, edited,
+                       insert);
+    endfunction
+  endclass
+
+  class fz_rx_model;
+    bit use_tc   = 1;
+    bit use_p2p  = 1;
+    bit use_ipv6 = 1;
+
+    // framing: error_char set when the frame ended on another control character
+    function fz_rx_result parse(const ref fz_bytes_t data, input bit error_char, const ref fz_cfg_t cfg);
+      fz_rx_result result = new();
+      int frame_len = data.size();
+      int offset = 12;
+      int tags = 0;
+      bit [15:0] type_word;
+      int msg_len;
+      int udp_len;
+      bit ext_headers;
+      bit ipv4_options;
+      bit ipv4_more;
+      int ip_payload;
+      int ip_end;
+      result.tb = -1;
+      result.drop = DROP_NONE;
+      result.out = data;
+      result.udp_off = -1;
+      result.ip_off = -1;
+      if (frame_len < 14) return result;
+      type_word = get16(data, 12);
+      if (type_word == 16'h8100 || type_word == 16'h88A8) begin
+        tags = 1;
+        if (frame_len < 18) return result;
+        type_word = get16(data, 16);
+        if (type_word == 16'h8100) begin
+          tags = 2;
+          if (frame_len < 22) return result;
+          type_word = get16(data, 20);
+        end
+      end
+      offset = 14 + 4 * tags;
+
+      // recognition
+      if (type_word == 16'h88F7) begin
+        result.encap   = ENCAP_L2;
+        result.ptp_off = offset;
+      end else if (type_word == 16'h0800) begin
+        int ihl;
+        if (frame_len < offset + 20) return result;
+        ihl = data[offset][3:0];
+        if (data[offset][7:4] != 4'd4 || ihl < 5) return result;
+        if (get16(data, offset + 6) & 16'h1FFF) return result;
+        if (data[offset+9] != 8'd17) return result;
+        if (frame_len < offset + 4 * ihl + 4) return result;
+        if (!(get16(data, offset + 4 * ihl + 2) inside {16'd319, 16'd320})) return result;
+        result.encap = ENCAP_IPV4;
+        result.ip_off = offset;
+        result.udp_off = offset + 4 * ihl;
+        result.ptp_off = result.udp_off + 8;
+        ipv4_options = ihl > 5;
+        ipv4_more = data[offset+6][5];
+        ip_payload = get16(data, offset + 2) - 4 * ihl;
+        ip_end = offset + get16(data, offset + 2);
+      end else if (type_word == 16'h86DD && use_ipv6) begin
+        int next;
+        int header = offset + 40;
+        if (frame_len < offset + 40) return result;
+        if (data[offset][7:4] != 4'd6) return result;
+        next = data[offset+6];
+        while (next inside {0, 43, 44, 60}) begin
+          if (frame_len < header + 2) return result;
+          ext_headers = 1;
+          next = data[header];
+          header += 8 * (data[header+1] + 1);
+        end
+        if (next != 17) return result;
+        if (frame_len < header + 4) return result;
+        if (!(get16(data, header + 2) inside {16'd319, 16'd320})) return result;
+        result.encap = ENCAP_IPV6;
+        result.ip_off = offset;
+        result.udp_off = header;
+        result.ptp_off = header + 8;
+        ip_payload = get16(data, offset + 4);
+        ip_end = offset + 40 + get16(data, offset + 4);
+      end else begin
+        return result;
+      end
+      result.is_ptp = 1;
+
+      // header fields as far as the frame holds them
+      result.ptp = new();
+      void'(result.ptp.unpack(data, result.ptp_off, frame_len - result.ptp_off));
+      msg_len = (frame_len >= result.ptp_off + 4) ? get16(data, result.ptp_off + 2) : 0;
+      udp_len = (result.udp_off >= 0 && frame_len >= result.udp_off + 6) ? get16(data, result.udp_off + 4) : 0;
+      result.event_msg = fz_is_event(result.ptp.msg_type) &&
+          (result.encap == ENCAP_L2 || get16(data, result.udp_off + 2) == 16'd319);
+
+      // checks, first failure decides
+      if (error_char) result.drop = DROP_XGMII;
+      else if (!fcs_ok(data)) result.drop = DROP_FCS;
+      else if (ipv4_options) result.drop = DROP_IPV4_OPT;
+      else if (ipv4_more) result.drop = DROP_IPV4_FRAG;
+      else if (ext_headers) result.drop = DROP_IPV6_EXT;
+      else if (frame_len < result.ptp_off + 38) result.drop = DROP_LEN_FRAME;
+      else if (result.encap != ENCAP_L2 && (udp_len != ip_payload || ip_end > frame_len - 4))
+        result.drop = DROP_UDP_LEN;
+      else if (result.ptp.version != 4'd2) result.drop = DROP_VERSION;
+      else if (msg_len < fz_min_msg_len(result.ptp.msg_type)) result.drop = DROP_LEN_TYPE;
+      else if (result.encap != ENCAP_L2 && msg_len + 8 > udp_len) result.drop = DROP_LEN_FRAME;
+      else if (result.encap == ENCAP_L2 && result.ptp_off + msg_len + 4 > frame_len) result.drop = DROP_LEN_FRAME;
+      else if (map_domain(cfg, result.ptp.domain) < 0) result.drop = DROP_DOMAIN;
+
+      result.early_ok = !ipv4_options && !ipv4_more && !ext_headers &&
+          !(result.encap != ENCAP_L2 && udp_len != ip_payload) && result.ptp.version == 4'd2 &&
+          msg_len >= fz_min_msg_len(result.ptp.msg_type) && !(result.encap != ENCAP_L2 && msg_len + 8 > udp_len);
+      result.tb = map_domain(cfg, result.ptp.domain);
+      return result;
+    endfunction
+
+    // full receive prediction: capture is the port's registered bus value, C(n - 1) and D(n - 1)
+    function fz_rx_result predict(int port, const ref fz_bytes_t data, input bit error_char, const ref fz_cfg_t cfg,
+                                  input fz_time_bus_t capture, input logic signed [31:0] link_delay);
+      fz_rx_result result = parse(data, error_char, cfg);
+      fz_port_cfg_t port_cfg = cfg.port[port];
+      fz_corr_t count_now;
+      fz_corr_t latency;
+      if (!result.is_ptp || !result.event_msg || result.tb < 0) return result;
+      latency   = {32'd0, port_cfg.rx_latency};
+      count_now = count_units(capture.count) - latency;
+
+      // transparent edit
+      if (use_tc && result.early_ok && cfg.tb[result.tb].tc_mode inside {TC_E2E, TC_P2P} &&
+          (result.ptp.msg_type == MSG_SYNC ||
+           (result.ptp.msg_type == MSG_DELAY_REQ && cfg.tb[result.tb].tc_mode == TC_E2E))) begin
+        fz_corr_t net = count_now;
+        if (result.ptp.msg_type == MSG_SYNC) begin
+          net -= fz_corr_t'(signed'(port_cfg.asymmetry));
+          if (cfg.tb[result.tb].tc_mode == TC_P2P) net -= fz_corr_t'(link_delay);
+        end
+        result.edited = 1;
+        result.net = net;
+        result.out = edit_correction(data, result, -net);
+      end
+
+      // insertion
+      if (result.drop == DROP_NONE && port_cfg.enable) begin
+        fz_role_e role = cfg.ctx[port][result.tb].role;
+        case (result.ptp.msg_type)
+          MSG_SYNC: result.insert = role == ROLE_SLAVE || port_cfg.sw_timestamps;
+          MSG_DELAY_REQ: result.insert = role == ROLE_MASTER || port_cfg.sw_timestamps;
+          default: result.insert = (use_p2p && port_cfg.peer_enable) || port_cfg.sw_timestamps;
+        endcase
+      end
+      if (result.insert) begin
+        s128_t stamp = time_units(capture.dom[result.tb]) - s128_t'(port_cfg.rx_latency);
+        result.key.tx = 0;
+        result.key.event_type = fz_event_e'(result.ptp.msg_type[1:0]);
+        result.key.tb = fz_tb_t'(result.tb);
+        result.key.sequence_id = result.ptp.sequence_id;
+        result.key.source = {result.ptp.clock_id, result.ptp.port_num};
+        result.entry.ts = ts_from_units(stamp);
+        result.entry.epoch = capture.epoch[result.tb];
+        result.entry.tc_edit = result.edited;
+        result.entry.count = result.edited ? result.net : count_now;
+      end
+      return result;
+    endfunction
+  endclass
+
+  // transmit shim: own and transparent edits, insertion and drain
+
+  class fz_tx_result;
+    fz_rx_result parsed;
+    bit own;
+    bit transparent;
+    bit one_step_sync;
+    bit spoiled;
+    bit insert;
+    fz_consumer_e consumer;
+    fz_ts_key_t key;
+    fz_ts_entry_t entry;
+    fz_ts_t egress;
+    fz_corr_t egress_count;
+    bit no_trailer;
+    fz_bytes_t out;
+  endclass
+
+  class fz_tx_model;
+    bit use_tc = 1;
+    bit use_p2p = 1;
+    fz_rx_model parser;
+
+    function new();
+      parser = new();
+    endfunction
+
+    // capture is the bus value of the cycle before the start character leaves; drain as sampled
+    function fz_tx_result predict(int port, const ref fz_bytes_t data, input bit error_char, const ref fz_cfg_t cfg,
+                                  input fz_time_bus_t capture, input fz_drain_t drain);
+      fz_tx_result result = new();
+      fz_rx_result parsed = parser.parse(data, error_char, cfg);
+      fz_port_cfg_t port_cfg = cfg.port[port];
+      int tb;
+      fz_role_e role;
+      fz_port_id_t own_id = {cfg.global_cfg.clock_id, 16'(port + 1)};
+      fz_corr_t latency = {32'd0, port_cfg.tx_latency};
+      result.parsed = parsed;
+      result.out = data;
+      if (!parsed.is_ptp || !parsed.event_msg || parsed.tb < 0) return result;
+      tb = parsed.tb;
+      role = cfg.ctx[port][tb].role;
+      result.egress = ts_from_units(time_units(capture.dom[tb]) + s128_t'(port_cfg.tx_latency));
+      result.egress_count = count_units(capture.count) + latency;
+      if ({parsed.ptp.clock_id, parsed.ptp.port_num} == own_id) begin
+        if (parsed.ptp.msg_type inside {MSG_SYNC, MSG_DELAY_REQ}) result.own = role inside {ROLE_MASTER, ROLE_SLAVE};
+        else result.own = use_p2p && port_cfg.peer_enable;
+      end
+      result.transparent = !result.own && use_tc &&
+          ((cfg.tb[tb].tc_mode == TC_E2E && parsed.ptp.msg_type inside {MSG_SYNC, MSG_DELAY_REQ}) ||
+           (cfg.tb[tb].tc_mode == TC_P2P && parsed.ptp.msg_type == MSG_SYNC));
+
+      // edits
+      if (parsed.early_ok) begin
+        if (result.own && parsed.ptp.msg_type == MSG_SYNC && !parsed.ptp.two_step()) begin
+          result.one_step_sync = 1;
+          result.out = edit_one_step(data, parsed, result.egress, result.no_trailer);
+        end else if (result.own && parsed.ptp.msg_type == MSG_PDELAY_RESP && !parsed.ptp.two_step()) begin
+          result.out = edit_correction(data, parsed, result.egress_count);
+        end else if (result.transparent && parsed.ptp.msg_type == MSG_SYNC) begin
+          result.out = edit_correction(data, parsed, result.egress_count);
+        end else if (result.transparent) begin
+          result.out = edit_correction(data, parsed, result.egress_count - fz_corr_t'(signed'(port_cfg.asymmetry)));
+        end
+      end
+
+      // drain spoils the fcs whatever the header checks say
+      if (drain.all || drain.tb[tb]) begin
+        fz_bytes_t spoiled = result.out;
+        for (int i = 0; i < 4; i++) spoiled[spoiled.size()-4+i] ^= 8'hFF;
+        result.out = spoiled;
+        result.spoiled = 1;
+      end
+
+      // insertion
+      if (parsed.drop == DROP_NONE && port_cfg.enable) begin
+        if (result.own && ((parsed.ptp.msg_type == MSG_SYNC && parsed.ptp.two_step()) ||
+                           parsed.ptp.msg_type == MSG_DELAY_REQ)) begin
+          result.insert   = 1;
+          result.consumer = CONS_XCHG;
+        end else if (result.own && (parsed.ptp.msg_type == MSG_PDELAY_REQ ||
+                                    (parsed.ptp.msg_type == MSG_PDELAY_RESP && parsed.ptp.two_step()))) begin
+          result.insert   = 1;
+          result.consumer = CONS_P2P;
+        end else if (!result.own && port_cfg.sw_timestamps) begin
+          result.insert   = 1;
+          result.consumer = CONS_SW;
+        end
+      end
+      if (result.insert) begin
+        result.key.tx = 1;
+        result.key.event_type = fz_event_e'(parsed.ptp.msg_type[1:0]);
+        result.key.tb = fz_tb_t'(tb);
+        result.key.sequence_id = parsed.ptp.sequence_id;
+        result.key.source = {parsed.ptp.clock_id, parsed.ptp.port_num};
+        result.entry.ts = result.egress;
+        result.entry.epoch = capture.epoch[tb];
+        result.entry.tc_edit = 0;
+        result.entry.count = result.egress_count;
+      end
+      return result;
+    endfunction
+  endclass
+
+  // one-step sync: originTimestamp and the fraction into correctionField
+  function automatic fz_bytes_t edit_one_step(const ref fz_bytes_t data, input fz_rx_result where, input fz_ts_t egress,
+                                              output bit no_trailer);
+    fz_bytes_t out = data;
+    int ts_off = where.ptp_off + 34;
+    int corr_off = where.ptp_off + 8;
+    fz_corr_t old_value = get64(data, corr_off);
+    fz_corr_t new_value = old_value + {48'd0, egress.frac};
+    logic [79:0] stamp = {egress.sec, 2'b00, egress.ns};
+    no_trailer = 0;
+    for (int i = 0; i < 8; i++) out[corr_off+i] = new_value[63-8*i-:8];
+    for (int i = 0; i < 10; i++) out[ts_off+i] = stamp[79-8*i-:8];
+    if (where.encap == ENCAP_IPV4) begin
+      put16(out, where.udp_off + 6, 16'h0000);
+    end else if (where.encap == ENCAP_IPV6) begin
+      int msg_len = get16(data, where.ptp_off + 2);
+      int udp_len = get16(data, where.udp_off + 4);
+      if (udp_len >= msg_len + 10) begin
+        // the trailer absorbs the change so the udp sum keeps its value
+        int trailer_off = where.ptp_off + msg_len;
+        logic [31:0] sum_in = sum16(data, where.udp_off, udp_len) % 32'd65535;
+        logic [31:0] sum_kept = sum16(out, where.udp_off, udp_len) % 32'd65535;
+        logic [31:0] sum_zero;
+        logic [31:0] need;
+        logic [15:0] value;
+        if (sum_kept != sum_in) begin
+          put16(out, trailer_off, 16'h0000);
+          sum_zero = sum16(out, where.udp_off, udp_len) % 32'd65535;
+          need = (sum_in + 32'd65535 - sum_zero) % 32'd65535;
+          value = need[15:0];
+          if (trailer_off % 2 == 1) value = {value[7:0], value[15:8]};
+          if (value == 16'h0000) value = 16'hFFFF;
+          put16(out, trailer_off, value);
+        end
+      end else begin
+        no_trailer = 1;
+      end
+    end
+    fix_fcs(data, out);
+    return out;
+  endfunction
+
+  // the edit engine's correction rule, checksum and fcs upkeep
+
+  function automatic fz_bytes_t edit_correction(const ref fz_bytes_t data, input fz_rx_result where,
+                                                input fz_corr_t addend);
+    fz_bytes_t out = data;
+    int corr_off = where.ptp_off + 8;
+    logic [64:0] sum;
+    fz_corr_t old_value = get64(data, corr_off);
+    logic [63:0] new_value;
+    sum = {1'b0, old_value} + {1'b0, addend};
+    new_value = sum[63:0];
+    for (int i = 0; i < 8; i++) out[corr_off+i] = new_value[63-8*i-:8];
+
+    // udp checksum
+    if (where.encap == ENCAP_IPV4 || where.encap == ENCAP_IPV6) begin
+      logic [15:0] old_csum = get16(data, where.udp_off + 6);
+      if (!(where.encap == ENCAP_IPV4 && old_csum == 16'h0000)) begin
+        logic [15:0] old_sum = ~old_csum;
+        logic [31:0] delta = ones_mod(addend) + 32'd65535 - 32'(sum[64]);
+        logic [31:0] r = ({16'd0, old_sum} + delta) % 32'd65535;
+        logic [15:0] new_csum = (r == 0) ? 16'hFFFF : ~r[15:0];
+        put16(out, where.udp_off + 6, new_csum);
+      end
+    end
+    fix_fcs(data, out);
+    return out;
+  endfunction
+
+  // value modulo 65535 of a 64-bit word in ones' complement terms
+  function automatic logic [31:0] ones_mod(logic [63:0] value);
+    logic [31:0] acc = 0;
+    for (int i = 0; i < 4; i++) acc += {16'd0, value[16*i+:16]};
+    return acc % 32'd65535;
+  endfunction
+
+  // fcs exclusive-or of the crc over the change, so a wrong fcs stays wrong
+  function automatic void fix_fcs(const ref fz_bytes_t original, ref fz_bytes_t after);
+    logic [31:0] crc = 0;
+    int data_len = original.size() - 4;
+    for (int i = 0; i < data_len; i++) begin
+      crc ^= {24'd0, original[i] ^ after[i]};
+      for (int b = 0; b < 8; b++) crc = crc[0] ? ((crc >> 1) ^ 32'hEDB8_8320) : (crc >> 1);
+    end
+    for (int i = 0; i < 4; i++) after[data_len+i] = original[data_len+i] ^ crc[8*i+:8];
+  endfunction
+
+  // exchange arithmetic, 2^-16 ns in and 2^-17 ns out
+
+  localparam s128_t ONE_WAY_LIMIT = (s128_t'(1) <<< 61) - 1;
+
+  function automatic s128_t ts_diff(fz_ts_t a, fz_ts_t b, output bit saturated);
+    s128_t seconds = s128_t'(a.sec) - s128_t'(b.sec);
+    s128_t value;
+    saturated = 0;
+    if (seconds >= 32768 || seconds <= -32768) begin
+      saturated = 1;
+      return seconds > 0 ? ONE_WAY_LIMIT : -ONE_WAY_LIMIT;
+    end
+    value = (seconds * 1_000_000_000 + (s128_t'(a.ns) - s128_t'(b.ns))) * 65536 + (s128_t'(a.frac) - s128_t'(b.frac));
+    return value;
+  endfunction
+
+  function automatic s128_t clamp_one_way(s128_t value, ref bit saturated);
+    if (value > ONE_WAY_LIMIT) begin
+      saturated = 1;
+      return ONE_WAY_LIMIT;
+    end
+    if (value < -ONE_WAY_LIMIT) begin
+      saturated = 1;
+      return -ONE_WAY_LIMIT;
+    end
+    return value;
+  endfunction
+
+  class fz_exchange;
+    fz_ts_t t1;
+    fz_ts_t t2;
+    fz_ts_t t3;
+    fz_ts_t t4;
+    logic signed [63:0] c_sync;
+    logic signed [63:0] c_follow_up;
+    logic signed [63:0] c_delay_resp;
+    logic signed [31:0] asymmetry;
+    fz_epoch_t epoch;
+    fz_tb_t tb;
+
+    // measurement as the exchange unit forms it for the servo
+    function fz_meas_t e2e();
+      fz_meas_t meas;
+      bit sat_a;
+      bit sat_b;
+      s128_t ms = ts_diff(t2, t1, sat_a);
+      s128_t sm = ts_diff(t4, t3, sat_b);
+      if (!sat_a) ms = clamp_one_way(ms - c_sync - c_follow_up - asymmetry, sat_a);
+      if (!sat_b) sm = clamp_one_way(sm - c_delay_resp + asymmetry, sat_b);
+      meas = '0;
+      meas.tb = tb;
+      meas.kind = MEAS_E2E;
+      meas.epoch = epoch;
+      meas.saturated = sat_a || sat_b;
+      meas.master_to_slave = 64'(2 * ms);
+      meas.slave_to_master = 64'(2 * sm);
+      meas.delay = 64'(ms + sm);
+      meas.offset = 64'(ms - sm);
+      return meas;
+    endfunction
+  endclass
+
+  // frame generator: a descriptor built from the egress port's template
+  function automatic fz_bytes_t gen_frame(const ref fz_cfg_t cfg, input fz_gen_desc_t desc);
+    fz_template_t tpl = cfg.port[desc.port].template_hdr;
+    fz_frame frame = new();
+    logic [3:0] msg_type;
+    bit peer;
+    case (desc.kind)
+      GEN_SYNC: msg_type = 4'h0;
+      GEN_DELAY_REQ: msg_type = 4'h1;
+      GEN_PDELAY_REQ: msg_type = 4'h2;
+      GEN_PDELAY_RESP: msg_type = 4'h3;
+      GEN_FOLLOW_UP: msg_type = 4'h8;
+      GEN_DELAY_RESP: msg_type = 4'h9;
+      default: msg_type = 4'hA;
+    endcase
+    peer = msg_type inside {4'h2, 4'h3, 4'hA};
+    frame.enc = tpl.encap == ENCAP_IPV4 ? ENC_IPV4 : (tpl.encap == ENCAP_IPV6 ? ENC_IPV6 : ENC_L2);
+    frame.vlans = tpl.vlans > 2 ? 2 : tpl.vlans;
+    frame.tpid[0] = tpl.outer_tpid;
+    frame.tpid[1] = 16'h8100;
+    frame.tci[0] = tpl.outer_tci;
+    frame.tci[1] = tpl.inner_tci;
+    frame.dst_mac = peer ? tpl.dst_mac_peer : tpl.dst_mac;
+    frame.src_mac = tpl.src_mac;
+    frame.dscp = tpl.dscp;
+    frame.ttl = tpl.ttl;
+    frame.ipv4_src = tpl.ipv4_src;
+    frame.ipv4_dst = peer ? tpl.ipv4_dst_peer : tpl.ipv4_dst;
+    frame.ipv6_src = tpl.ipv6_src;
+    frame.ipv6_dst = peer ? tpl.ipv6_dst_peer : tpl.ipv6_dst;
+    frame.udp_dst = fz_is_event(msg_type) ? 16'd319 : 16'd320;
+    frame.udp_src = frame.udp_dst;
+    frame.udp_csum_zero = 1;
+    frame.ipv6_trailer = fz_is_event(msg_type);
+    frame.ptp = new(msg_type);
+    frame.ptp.transport_specific = frame.enc == ENC_IPV4 ? 4'd1 : 4'd0;
+    frame.ptp.domain = cfg.tb[desc.tb].domain;
+    frame.ptp.clock_id = cfg.global_cfg.clock_id;
+    frame.ptp.port_num = 16'(desc.port + 1);
+    frame.ptp.sequence_id = desc.sequence_id;
+    frame.ptp.log_interval = desc.log_interval;
+    if (msg_type inside {4'h0, 4'h3}) frame.ptp.set_two_step(desc.two_step);
+    case (msg_type)
+      4'h8: frame.ptp.correction = desc.correction + {48'd0, desc.timestamp.frac};
+      4'h9: frame.ptp.correction = desc.correction - {48'd0, desc.timestamp.frac};
+      4'h3, 4'hA: frame.ptp.correction = desc.correction - desc.count;
+      default: frame.ptp.correction = desc.correction;
+    endcase
+    if (msg_type inside {4'h8, 4'h9}) begin
+      frame.ptp.ts_sec = desc.timestamp.sec;
+      frame.ptp.ts_ns  = {2'b00, desc.timestamp.ns};
+    end
+    if (msg_type inside {4'h3, 4'h9, 4'hA}) begin
+      frame.ptp.req_clock_id = desc.requesting.clock_id;
+      frame.ptp.req_port_num = desc.requesting.port_num;
+    end
+    return frame.build();
+  endfunction
+
+  // slave context of the exchange unit: Sync and Follow_Up matching, the Delay_Req half and
+  // exchange formation, fed with messages in the order they reach the context
+
+  function automatic bit seq_ahead(logic [15:0] a, logic [15:0] b);
+    logic [15:0] difference = a - b;
+    return difference >= 16'd1 && difference <= 16'd32767;
+  endfunction
+
+  class fz_slave_model;
+    fz_port_id_t parent;
+    fz_port_id_t own;
+    logic signed [31:0] asymmetry;
+    fz_tb_t tb;
+
+    bit last_valid;
+    logic [15:0] last_seq;
+    int sync_state;
+    bit sync_used;
+    logic [15:0] sync_seq;
+    fz_ts_t t1;
+    fz_ts_t t2;
+    fz_epoch_t t2_epoch;
+    logic signed [63:0] c_sync;
+    logic signed [63:0] c_follow_up;
+    bit early_valid;
+    logic [15:0] early_seq;
+    fz_ts_t early_t1;
+    logic signed [63:0] early_c;
+
+    bit request_valid;
+    logic [15:0] request_seq;
+    bit t3_valid;
+    fz_ts_t t3;
+    fz_epoch_t t3_epoch;
+    bit response_valid;
+    fz_ts_t t4;
+    logic signed [63:0] c_delay_resp;
+    bit request_used;
+
+    int identity_discards;
+    int range_discards;
+    int epoch_discards;
+    fz_meas_t measurements[$];
+
+    localparam int SYNC_EMPTY = 0;
+    localparam int SYNC_WAITING = 1;
+    localparam int SYNC_COMPLETE = 2;
+
+    function void clear_pending();
+      sync_state  = SYNC_EMPTY;
+      early_valid = 0;
+      last_valid  = 0;
+    endfunction
+
+    local function void try_form();
+      fz_exchange exchange;
+      if (!(sync_state == SYNC_COMPLETE && !sync_used && request_valid && t3_valid && response_valid && !request_used))
+        return;
+      if (t2_epoch != t3_epoch) begin
+        epoch_discards++;
+        return;
+      end
+      exchange = new();
+      exchange.t1 = t1;
+      exchange.t2 = t2;
+      exchange.t3 = t3;
+      exchange.t4 = t4;
+      exchange.c_sync = c_sync;
+      exchange.c_follow_up = c_follow_up;
+      exchange.c_delay_resp = c_delay_resp;
+      exchange.asymmetry = asymmetry;
+      exchange.epoch = t2_epoch;
+      exchange.tb = tb;
+      measurements.push_back(exchange.e2e());
+      sync_used = 1;
+      request_used = 1;
+    endfunction
+
+    function void on_sync(fz_ptp_msg msg, bit rx_valid, fz_ts_entry_t rx);
+      fz_ts_t body = '{sec: msg.ts_sec, ns: msg.ts_ns[29:0], frac: 16'd0};
+      if ({msg.clock_id, msg.port_num} != parent) begin
+        identity_discards++;
+        return;
+      end
+      if (!msg.two_step() && msg.ts_ns >= 32'd1_000_000_000) begin
+        range_discards++;
+        return;
+      end
+      if (!rx_valid) return;
+      if (last_valid && !seq_ahead(msg.sequence_id, last_seq)) return;
+      last_valid = 1;
+      last_seq = msg.sequence_id;
+      sync_seq = msg.sequence_id;
+      sync_used = 0;
+      t2 = rx.ts;
+      t2_epoch = rx.epoch;
+      c_sync = msg.correction;
+      if (!msg.two_step()) begin
+        sync_state = SYNC_COMPLETE;
+        t1 = body;
+        c_follow_up = 0;
+        if (early_valid && !seq_ahead(early_seq, msg.sequence_id)) early_valid = 0;
+      end else if (early_valid && early_seq == msg.sequence_id) begin
+        sync_state = SYNC_COMPLETE;
+        t1 = early_t1;
+        c_follow_up = early_c;
+        early_valid = 0;
+      end else begin
+        sync_state = SYNC_WAITING;
+        if (early_valid && !seq_ahead(early_seq, msg.sequence_id)) early_valid = 0;
+      end
+      try_form();
+    endfunction
+
+    function void on_follow_up(fz_ptp_msg msg);
+      fz_ts_t body = '{sec: msg.ts_sec, ns: msg.ts_ns[29:0], frac: 16'd0};
+      if ({msg.clock_id, msg.port_num} != parent) begin
+        identity_discards++;
+        return;
+      end
+      if (msg.ts_ns >= 32'd1_000_000_000) begin
+        range_discards++;
+        return;
+      end
+      if (sync_state == SYNC_WAITING && msg.sequence_id == sync_seq) begin
+        sync_state = SYNC_COMPLETE;
+        t1 = body;
+        c_follow_up = msg.correction;
+        try_form();
+      end else if (!last_valid || seq_ahead(msg.sequence_id, last_seq)) begin
+        early_valid = 1;
+        early_seq = msg.sequence_id;
+        early_t1 = body;
+        early_c = msg.correction;
+      end
+    endfunction
+
+    function void on_launch(logic [15:0] seq_number);
+      request_valid = 1;
+      request_seq = seq_number;
+      t3_valid = 0;
+      response_valid = 0;
+      request_used = 0;
+    endfunction
+
+    function void on_t3(logic [15:0] seq_number, bit hit, fz_ts_t value, fz_epoch_t epoch);
+      if (!request_valid || seq_number != request_seq) return;
+      if (!hit) begin
+        request_valid = 0;
+        return;
+      end
+      t3_valid = 1;
+      t3 = value;
+      t3_epoch = epoch;
+      try_form();
+    endfunction
+
+    function void on_delay_resp(fz_ptp_msg msg);
+      if ({msg.clock_id, msg.port_num} != parent) begin
+        identity_discards++;
+        return;
+      end
+      if (msg.ts_ns >= 32'd1_000_000_000) begin
+        range_discards++;
+        return;
+      end
+      if (!request_valid || msg.sequence_id != request_seq || {msg.req_clock_id, msg.req_port_num} != own ||
+          response_valid) begin
+        identity_discards++;
+        return;
+      end
+      response_valid = 1;
+      t4 = '{sec: msg.ts_sec, ns: msg.ts_ns[29:0], frac: 16'd0};
+      c_delay_resp = msg.correction;
+      try_form();
+    endfunction
+  endclass
+
+endpackage

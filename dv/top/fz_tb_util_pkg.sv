@@ -1,0 +1,41 @@
+package fz_tb_util_pkg;
+
+  class fz_checker;
+    string name;
+    int passed;
+    int failed;
+    int print_limit = 50;
+
+    function new(string name);
+      this.name = name;
+    endfunction
+
+    function void check(bit condition, string what);
+      if (condition) begin
+        passed++;
+        return;
+      end
+      failed++;
+      if (failed <= print_limit) $error("%s: check failed: %s", name, what);
+    endfunction
+
+    function void note(string what);
+      $display("%s: %s", name, what);
+    endfunction
+
+    // decodes pcap files with tshark through the project's checker; a failure to run fails
+    function void pcap_check(string arguments, bit expect_reject = 0);
+      int status = $system({"python3 scripts/check_pcap.py ", arguments});
+      if (expect_reject) check(status != 0, {"pcap check rejects frames made faulty on purpose: ", arguments});
+      else check(status == 0, {"pcap files decode clean: ", arguments});
+    endfunction
+
+    function void finish();
+      if (failed != 0) $fatal(1, "%s: %0d checks failed, %0d passed", name, failed, passed);
+      if (passed == 0) $fatal(1, "%s: no checks ran", name);
+      $display("%s: %0d checks passed", name, passed);
+      $finish;
+    endfunction
+  endclass
+
+endpackage

@@ -1,0 +1,14 @@
++define+FZ_DUT=fz_standin_top
++define+FZ_NO_TIME_BUS
++define+FZ_NO_SERVO_PROBE
+rtl/fz_pkg.sv
+dv/top/selfcheck/fz_standin_top.sv
++incdir+dv/top
+dv/top/fz_tb_util_pkg.sv
+dv/top/fz_frame_pkg.sv
+dv/top/fz_env_pkg.sv
+dv/model/fz_model_pkg.sv
+dv/top/fz_top_env_pkg.sv
+dv/top/fz_regmap_pkg.sv
+dv/top/fz_partner_pkg.sv
+dv/top/tb_wrap.sv
