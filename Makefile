@@ -82,6 +82,7 @@ lint-unit:
 test:
 	@$(PYTHON) scripts/run_tests.py --build $(BUILD)/test --seeds "$(SEEDS)" --tests "$(TESTS)" \
 	  --sims "$(SIMS)" --jobs $(TEST_JOBS) --timeout $(TEST_TIMEOUT) --known $(KNOWN_ISSUES) \
+	  --build-timeout $(BUILD_TIMEOUT) $(if $(ALL_SIMS),--all-sims) $(if $(LONG),--long) \
 	  --sim '$(VERILATOR_SIM)' --sim '$(SIMULATOR_RUN)'
 
 check-platform:
@@ -125,7 +126,7 @@ model:
 
 mutants:
 	@$(PYTHON) scripts/mutants.py run --table $(MUTANT_TABLE) --build $(BUILD)/mutants \
-	  --timeout $(MUTANT_TIMEOUT) $(if $(MUTANT_UNIT),--unit $(MUTANT_UNIT)) --sim '$(VERILATOR_SIM)'
+	  --timeout $(MUTANT_TIMEOUT) $(if $(MUTANT_UNIT),--unit $(MUTANT_UNIT)) --sim '$(SIMULATOR_RUN)'
 
 # decode captures with checksum and FCS checks: make pcap-check PCAPS="a.pcap b.pcap" [PCAP_FLAGS=--no-fcs]
 pcap-check:

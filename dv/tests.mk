@@ -8,3 +8,11 @@ KNOWN_ISSUES := dv/known_issues.txt
 MUTANT_TIMEOUT ?= 300
 MUTANT_TABLE ?= dv/mutants/mutants.tsv
 MUTANT_UNIT ?=
+BUILD_TIMEOUT ?= 900
+ALL_SIMS ?=
+LONG ?=
+
+# the servo target runs 6.7 million cycles, so it has a target of its own outside make test
+.PHONY: servo-target
+servo-target:
+	$(MAKE) test TESTS=tb_servo_target SIMS=simulator TEST_TIMEOUT=3600

@@ -4,7 +4,8 @@
 A bench is dv/unit/<unit>/tb_<name>.f or dv/top/<name>.f. Its top module is the file's base name
 unless the list holds a line '// top: MODULE'. The module whose state starts random is named by a
 line '// dut: MODULE', else fz_<name> or fz_<unit> where such a file exists, else fz_top for top
-benches. Simulator commands are templates with the fields {flist} {top} {dut} {dir} {seed} {random}.
+benches. A line '// sims: NAME[,NAME]' limits the default run to those simulators, and a line
+'// long:' keeps a bench out of the default run unless it is named or --long is given. Simulator commands are templates with the fields {flist} {top} {dut} {dir} {seed} {random}.
 """
 import argparse
 import concurrent.futures
@@ -13,6 +14,7 @@ import glob
 import os
 import re
 import shlex
+import signal
 import subprocess
 import sys
 import time
@@ -20,7 +22,7 @@ import time
 
 def directive(flist, key):
     for line in open(flist):
-        match = re.match(r'\s*//\s*' + key + r'\s*:\s*(\S+)', line)
+        match = re.match(r'\s*//\s*' + key + r'\s*:\s*(\S*)', line)
         if match:
             return match.group(1)
     return None
@@ -41,7 +43,10 @@ def discover():
                     if os.path.exists(f'rtl/{guess}.sv'):
                         dut = guess
                         break
-        benches.append({'name': name, 'flist': flist, 'top': top, 'dut': dut})
+        sims = directive(flist, 'sims')
+        long_run = directive(flist, 'long') is not None
+        benches.append({'name': name, 'flist': flist, 'top': top, 'dut': dut,
+                        'sims': sims.split(',') if sims else None, 'long': long_run})
     return benches
 
 
@@ -57,11 +62,15 @@ def known_issues(path):
 
 
 def run(command, log, timeout):
+    # each command gets its own process group, so a time-out ends the compiler under the shell too
     start = time.time()
+    process = subprocess.Popen(command, shell=True, stdout=log, stderr=subprocess.STDOUT,
+                               start_new_session=True)
     try:
-        result = subprocess.run(command, shell=True, stdout=log, stderr=subprocess.STDOUT, timeout=timeout)
-        return result.returncode, time.time() - start
+        return process.wait(timeout=timeout), time.time() - start
     except subprocess.TimeoutExpired:
+        os.killpg(process.pid, signal.SIGKILL)
+        process.wait()
         return None, time.time() - start
 
 
@@ -112,6 +121,9 @@ def main():
     parser.add_argument('--jobs', type=int, default=2)
     parser.add_argument('--timeout', type=int, default=300)
     parser.add_argument('--build-timeout', type=int, default=600)
+    parser.add_argument('--all-sims', action='store_true',
+                        help='run every bench in every simulator, ignoring its sims directive')
+    parser.add_argument('--long', action='store_true', help='include benches marked long')
     args = parser.parse_args()
 
     sims = []
@@ -125,6 +137,8 @@ def main():
     if args.tests:
         patterns = args.tests.replace(',', ' ').split()
         benches = [b for b in benches if any(fnmatch.fnmatch(b['name'], p) for p in patterns)]
+    if not args.long and not args.tests:
+        benches = [b for b in benches if not b['long']]
     if not benches or not sims:
         print('no benches or simulators selected')
         print('0 passed, 1 failed')
@@ -137,6 +151,8 @@ def main():
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         for bench in benches:
             for sim in sims:
+                if bench['sims'] and not args.all_sims and sim['name'] not in bench['sims']:
+                    continue
                 stamp = os.path.join(args.build, sim['name'], bench['name'], 'built')
                 if os.path.exists(stamp):
                     os.remove(stamp)

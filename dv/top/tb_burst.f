@@ -1,3 +1,4 @@
+// sims: simulator
 -f rtl/fz.f
 +incdir+dv/top
 dv/top/fz_tb_util_pkg.sv

@@ -1,3 +1,5 @@
+// long:
+// sims: simulator
 -f rtl/fz.f
 +incdir+dv/top
 dv/top/fz_tb_util_pkg.sv

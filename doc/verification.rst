@@ -1,0 +1,311 @@
+============
+Verification
+============
+
+The block is verified at the top level by SystemVerilog testbenches that drive every port of ``fz_top`` and check every output against a transaction-level reference model. The model and the tests are written from the interface specification and its chapters, not from the RTL. Where the two disagree the specification decides, and the RTL or the specification is changed. Unit testbenches under ``dv/unit`` are described with their units.
+
+Every testbench runs in Verilator (``--binary --timing --assert``), which also measures coverage, and in the simulator named in ``tools/``. No UVM is used. The environment is plain classes, and all of it is cycle based: once per clock edge the testbench module samples the block's outputs, hands them to the environment, and drives the inputs that the environment returns for the next edge. No class waits on an event, so both simulators run the same code in the same order.
+
+Environment
+===========
+
+The environment is split into packages so that other testbenches (the servo target test, the Delay_Req burst and Follow_Up latency tests) can take the parts they need.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 24 52
+
+   * - class or file
+     - package
+     - role
+   * - ``fz_frame``, ``fz_ptp_msg``
+     - ``fz_frame_pkg``
+     - frame builder for Ethernet, UDP/IPv4 and UDP/IPv6 with zero, one or two VLAN tags and every PTP message type, with IPv4 options and fragments, IPv6 extension headers, the IPv6 event trailer, and length and checksum faults on request
+   * - ``parse_frame``, ``fz_parsed``
+     - ``fz_frame_pkg``
+     - parser with its own IPv4 header and UDP checksum verification
+   * - ``crc32``, ``fcs_ok``, ``fz_pcap``
+     - ``fz_frame_pkg``
+     - Ethernet CRC-32 and a pcap writer with nanosecond timestamps
+   * - ``fz_xgmii_gen``, ``fz_xgmii_mon``
+     - ``fz_env_pkg``
+     - XGMII word source (preamble, terminate lane, gaps, error characters in a frame or in place of the terminate, earliest start cycle) and word sink that rebuilds frames with their start and terminate cycles and the gap before them
+   * - ``fz_pcs``, ``fz_mac_rx``
+     - ``fz_env_pkg``
+     - fixed-latency PCS delay line and the MAC receive model, which checks and strips the FCS
+   * - ``fz_link``
+     - ``fz_env_pkg``
+     - link with delay, exponential delay variation, outliers, loss, duplication and bit errors
+   * - ``fz_stream_src``, ``fz_stream_sink``
+     - ``fz_env_pkg``
+     - CPU stream in driver (start-of-frame bit, random valid) and CPU stream out collector (random ready, abort beat)
+   * - ``fz_axil_host``
+     - ``fz_env_pkg``
+     - AXI4-Lite host with a queue of reads and writes, a response timeout and tagged results
+   * - ``fz_time_history``, ``fz_pps_source``
+     - ``fz_env_pkg``
+     - record of the time bus at the time unit's output, and a 1PPS source with jitter and glitches ahead of the edge
+   * - ``fz_top_env``
+     - ``fz_top_env_pkg``
+     - one object per testbench that owns all of the above for eight ports, traces words, writes the pcap files, checks the outputs while reset is held and attaches to every frame the time bus value of the cycle before its start character
+   * - ``fz_switch``
+     - ``fz_top_env_pkg``
+     - store-and-forward switch: PTP frames of a transparent domain are flooded, other PTP frames are trapped to the CPU stream no earlier than 16 cycles after their terminate, generated frames leave by their side band with PTP ahead of data, and frames with a bad FCS or an abort are dropped
+   * - ``fz_time_checker``
+     - ``fz_top_env_pkg``
+     - time bus checker (see Invariants)
+   * - ``fz_partner_clock``, ``fz_master``
+     - ``fz_partner_pkg``
+     - link-partner clock with its own offset, rate and drift, and a one-step or two-step master that sends Sync and Follow_Up timed from that clock, can hold or repeat a Follow_Up, and answers every Delay_Req with a Delay_Resp
+   * - ``fz_config_writer``, ``reset_config``
+     - ``fz_regmap_pkg``
+     - writes a configuration structure through the register map, reads every counter, and gives the configuration that holds after reset
+
+The testbench module includes ``fz_tb_harness.svh``, which declares the signals, instantiates the block, runs the cycle loop and gives the tasks ``run_edges`` and ``run_until_idle``, both under a cycle watchdog that ends the run with ``$fatal``. Cycles are counted as the specification counts them: cycle 0 follows the last edge that samples reset low, and the value of a signal in cycle n is the one the block samples, or the testbench reads, at the edge that ends that cycle.
+
+A slave link partner (Delay_Req only) is written inline in the master test. The noisy 1PPS source in use, a host that services the software queue and the servo's NumPy model are not yet part of the environment.
+
+Reference model
+===============
+
+``dv/model/fz_model_pkg.sv`` holds the model. It predicts, bit for bit:
+
+* the time of every cycle from the Time bases chapter (free-running time and count, in units of 2^-32 ns, with the 3 ns plus 0x33333333 increment and the fifth-cycle residue);
+* the receive shim's decision for every frame: PTP recognition, the drop reason by the order of the Receive parsing chapter, the time base from the domain table, the transparent edit and its net amount, and the store insertion with its key and entry;
+* the transmit shim's decision: own and transparent frames, the one-step Sync timestamp and fraction, the one-step Pdelay_Resp and transparent corrections, the drain window's spoiled FCS and the insertion with its consumer;
+* the edit engine's byte changes: correctionField modulo 2^64, the incremental UDP checksum with a zero IPv4 checksum kept and a computed zero sent as 0xFFFF, the zeroed IPv4 checksum of a one-step Sync, the IPv6 compensation octets, and the FCS corrected by the CRC of the change so that a bad FCS stays bad;
+* the frame generator's Sync, Follow_Up, Delay_Req, Delay_Resp and peer-delay frames from a descriptor and the egress port's template (``gen_frame``);
+* the exchange unit's measurement (master to slave, slave to master, delay and offset in 2^-17 ns, with saturation) from t1 to t4, the correction fields and the asymmetry, and the slave context's matching of Sync, Follow_Up and Delay_Resp across sequenceId wrap (``fz_slave_model``).
+
+The model reads the time from the time bus (``u_phc.o_time_bus``), which the specification defines as a boundary, at the cycles that the shim chapters give for their capture registers.
+
+Invariants
+==========
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - invariant
+     - checker
+   * - Time never runs backward except by a commanded step.
+     - ``fz_time_checker`` compares every cycle's free-running time and count with the formula of the Time bases chapter, checks that nanoseconds stay below 10^9, and checks that each domain time base grows in every cycle of an unchanged epoch. Until the first command each domain time base must equal the free-running time.
+   * - preciseOriginTimestamp plus correctionField equals the captured Sync egress time.
+     - the master test finds for every Follow_Up on the link the Sync with its sequenceId on the same port, and compares preciseOriginTimestamp plus correctionField, in 2^-16 ns, with the Sync's egress time from the time bus value of the cycle before its start character plus the TX latency. A one-step Sync's originTimestamp plus correctionField is held to the same rule.
+   * - Every transparent-clock frame gains exactly its residence time, with length and all other bytes unchanged.
+     - ``check_residence`` in the transparent clock test compares each copy with the frame that entered. Only correctionField, the UDP checksum and the FCS may differ, and correctionField must gain the egress count less the ingress count computed from the time formula (not from the bus), plus both latencies and the asymmetry.
+   * - No malformed frame alters any state but its drop counter.
+     - the drop test reads every counter, checks that the shim passes the frame unchanged, and sends after a malformed event message a good one with the same store key, which must not be refused as a duplicate.
+
+Packet captures
+===============
+
+Each top-level test writes ``<test>_xgmii.pcap`` (frames on ``o_mac_rx`` and ``o_pcs_tx``, FCS included) and ``<test>_cpu.pcap`` (frames on the CPU stream out, no FCS). ``scripts/check_pcap.py`` decodes them with tshark, with FCS, IPv4 and UDP checksum checking on, and fails on a malformed frame, an expert error, a bad checksum or FCS, a frame that tshark did not decode, a line it cannot parse, or any error running tshark. A frame that the testbench made faulty on purpose (a drop test frame, a frame cut by reset, a frame spoiled in a drain window) is listed with its reason in ``<file>.pcap.bad`` and left out. The environment self-check also writes two frames with a bad FCS and a bad UDP checksum to ``tb_env_negative.pcap``, and the run fails unless the script rejects them.
+
+Running
+=======
+
+Every ``dv/top/tb_NAME.f`` is a test of ``make test`` (``make test TESTS=tb_NAME SEEDS="1 2"`` runs one). A top-level file list carries the line ``// sims: simulator``, so the default run uses the simulator named in ``tools/`` only, because a Verilator build of the whole block takes several minutes per testbench. ``make test ALL_SIMS=1`` runs them in Verilator too. ``tb_servo_target`` is marked long and runs only by name or through ``make servo-target``. A testbench's file list starts with ``-f rtl/fz.f``. The testbench runs the pcap check itself before it prints its result, so a bad report fails the test. It passes only when the simulation exits normally and prints ``tb_NAME: N checks passed``. Packet captures go to ``build/top/<simulator>/tb_NAME.seedN`` unless ``+outdir=DIR`` is given.
+
+Test plan
+=========
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 34 22 18 12
+
+   * - test
+     - what it checks
+     - covers
+     - cover points
+     - status
+   * - ``tb_env``
+     - builder against parser for every message type and encapsulation, CRC check value, model arithmetic against the parser's independent checksum (receive edit, one-step Sync over IPv4 and IPv6), XGMII and stream round trips, pcap through tshark, and rejection of the negative pcap
+     - the environment itself
+     - every message type, 0 to 2 tags, all encapsulations
+     - passes in Verilator and the simulator
+   * - ``tb_line_rate``
+     - 300 frames each way on every port, 60 % at the minimum gap, mostly 64 octets, some that only resemble PTP. Every output word equals the input word 12 cycles earlier, idle in cycles 0 to 11, and every frame's latency, bytes and preceding gap are measured and reported
+     - requirement targets (shim latency, gaps), Receive shim and Transmit shim chapters (Delay line)
+     - minimum gap, terminate lanes 0 to 3, tagged frames
+     - passes on the RTL in Verilator, seed 1 (see Results)
+   * - ``tb_drops``
+     - every drop reason on every port (XGMII error inside and in place of the terminate, FCS, bit errors, versionPTP, short header, messageLength against type and frame, domain, IPv4 options and fragment, UDP length, IP packet past the frame, IPv6 extension headers), plus good, general and non-PTP frames. Output unchanged word for word, every port and global counter read over AXI4-Lite against the model, no duplicate insert from a good frame that follows a bad one with the same key
+     - Receive parsing chapter, invariant on malformed frames
+     - each drop reason on each port, all encapsulations
+     - passes on the RTL in Verilator, seed 1
+   * - ``tb_tc``
+     - end-to-end transparent time base, Syncs and Delay_Reqs in every encapsulation flooded from port 0 to seven ports with random residence, roles rewritten while copies wait in the switch, a disabled port among the egress ports. Every output frame equals the model, every copy gains exactly its residence, zero IPv4 checksums stay zero, and one IPv4 and one IPv6 copy are planned so that the updated checksum computes to zero and must leave as 0xFFFF. Copies inside the post-reset drain window must leave with the FCS spoiled and be counted
+     - design review findings 1 (as changed to a per-time-base mode) and 4, transparent-clock invariant, drain window
+     - zero checksum kept, 0xFFFF sent, drain spoil, 0 to 2 tags
+     - passes on the RTL in Verilator, seed 1
+   * - ``tb_reset``
+     - six resets at random points inside traffic on all ports both ways, on the CPU stream in (frame continued or abandoned across the reset, a new frame in cycle 0) and on AXI4-Lite. Outputs quiet while reset is held, the error character in the first reset cycle for a cut frame, the resynchronizing rule after reset word for word, no partial frame ending in a terminate, the abort beat as the first generated transfer, and a read offered in the first cycle after reset answered
+     - design review finding 7, Clock and reset section of the interface
+     - frame cut on output, input frame in progress at release, access in cycle 0
+     - passes on the RTL in Verilator, seed 1
+   * - ``tb_e2e``
+     - one slave context on port 0 against a master with its own offset and a 40 ppm rate, one-step and two-step, over Ethernet, UDP/IPv4 and UDP/IPv6 with zero, one and two tags (18 phases of two exchanges). Every Delay_Req on the generated stream and on the link equals the frame built from the port's template, and every measurement taken by the servo equals the model's, computed from t1 and t4 in the master's frames, t2 and t3 from the time bus at the shims' capture cycles, the correction fields and the asymmetry
+     - requirement corner case on negative correctionField and negative path delay, Exchange protocol chapter (Measurements), CPU path chapter (Message contents)
+     - negative Sync and Follow_Up correctionField, a Delay_Resp correction that makes the path delay negative, an asymmetry that makes master to slave negative
+     - written, not yet run on the RTL
+   * - ``tb_master``
+     - four master contexts (two-step on ports 0 and 2, one-step on 1 and 3) over Ethernet, UDP/IPv4 and UDP/IPv6 with zero to two tags, each answering a slave link partner's Delay_Req. Every generated Sync, Follow_Up and Delay_Resp equals the frame the model builds from the descriptor rules and the template, every frame on the link equals the transmit model's output, and the Follow_Up and one-step Sync timestamps satisfy the Follow_Up invariant
+     - Follow_Up invariant, CPU path chapter (Message contents), Transmit shim chapter (Edits), the master's Delay_Resp steps
+     - one-step and two-step, negative Delay_Req correctionField, all encapsulations
+     - written, not yet run on the RTL
+   * - ``tb_wrap``
+     - a two-step master whose sequenceId wraps: Sync 65534 with its Follow_Up lost, a late Follow_Up 65534 after Sync 65535, a held Follow_Up that completes a waiting Sync, a Follow_Up from a foreign clock, a duplicate one-step Sync, and a held Follow_Up released after the pending age has cleared the context. The slave context model (``fz_slave_model``) is fed the frames in wire order and must give exactly the measurements the servo takes and the identity discard count
+     - design review finding 8, requirement corner case on wrap, the exchange message model's first, second, third and sixth cases
+     - late, lost, early, duplicate and foreign messages across the wrap
+     - written, not yet run on the RTL. The fourth and fifth cases (t3 after the Delay_Resp, a t3 miss, a stale t3) need the store held back and are not covered.
+
+The benches that use the stand-in under ``dv/top/selfcheck`` (an ideal delay line with the block's ports, an abort beat after reset and a simple register responder) check the testbench code itself. ``tb_line_rate`` and ``tb_reset`` pass against it in both simulators. They are not part of ``make test``.
+
+Results
+=======
+
+The runs below were made with Verilator on seed 1, each testbench built with ``-O0`` C++ optimization (see Known issues) from the RTL as it stood. The simulator named in ``tools/`` has run ``tb_env`` and, against the stand-in, ``tb_line_rate`` and ``tb_reset``, but no top-level testbench on the RTL.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - test
+     - result
+   * - ``tb_env``
+     - 11,217 checks passed, pcap check clean, negative pcap rejected (``make test TESTS=tb_env``, both simulators)
+   * - ``tb_line_rate``
+     - 14,433 checks passed. Latency 12 cycles on all 4,800 frames (minimum and maximum), 4,784 gaps compared and unchanged, 2,887 frames sent at the minimum gap. 4,800 frames decoded clean.
+   * - ``tb_drops``
+     - 847 checks passed. Model counts over the eight ports by reason code 0 to 10: 318, 75, 67, 28, 70, 41, 34, 49, 44, 67, 43. Every port and global counter equal to the model.
+   * - ``tb_reset``
+     - 125 checks passed over six resets, 36 frames cut on the outputs, each ending in an error character.
+   * - ``tb_tc``
+     - 1,054 checks passed. 170 transparent copies each gained exactly their residence, 28 copies kept a zero IPv4 checksum, 2 copies left with a checksum of 0xFFFF, 14 copies in the post-reset drain window left with a spoiled FCS and were counted.
+
+``tb_e2e``, ``tb_master`` and ``tb_wrap`` were built on the RTL and started, and had not finished when this table was written.
+
+Known issues
+============
+
+Known issues with these tests are listed in ``dv/known_issues.txt``. A top-level testbench did not finish its C++ build within 15 minutes at Verilator's default optimization on eight cores, and builds in about 2.5 minutes at ``-O0``. At ``-O0`` it simulates about 1,600 cycles a second, so the tests that wait out the post-reset drain window (2^19 cycles) run for several minutes.
+
+Targets and the servo model
+===========================
+
+Four top-level testbenches measure the stated targets of the requirements, and a double-precision model holds the servo to the Servo chapter. The targets are the requirements' figures. A test that misses one reports its figure and stays in the suite as a known issue.
+
+Servo model
+-----------
+
+``dv/model/servo_model.py`` follows the Servo chapter step by step in NumPy double precision: epoch check, gate, four sub-window minima per direction, the offset estimate, the step, slew and PI decisions, lock and holdover. It keeps the integrator as a double and rounds nothing that the chapter does not round. It is used in two ways.
+
+``servo_model.py compare LOG`` reads a log that a top-level testbench writes at the servo's boundaries: every measurement that the servo takes (``u_servo.i_meas`` when valid and ready, with the time base's epoch on the time bus in that cycle), every command that reaches the time unit (``u_phc.i_servo_cmd``), the time unit's answers, and every ``o_phase_change`` pulse. The configuration comes from the testbench's own register writes. The model is run on the logged measurements, and every command must agree with it: the decisions, step values and slew amounts bit for bit, and each rate word w within the chapter's bound −k x 2^-21 ≤ r − w < 1 + k x 2^-21 against the model's unrounded value r after k PI updates. A command that the model does not predict, a predicted command that never comes, an unparsed line or a log without its end record fails the comparison. A measurement taken within 36 cycles before or 24 cycles after a phase change that the servo did not cause is also a failure, because the epoch check cannot then be decided from the log, so the testbenches keep software commands away from measurements.
+
+``servo_model.py closed-loop`` runs the model against a simulated master and link under the servo test conditions of the requirements: a Sync and a Delay_Req every 4,096 cycles, the master at +40 ppm and 200 µs away (ahead on odd seeds, behind on even ones), a 5 µs link, exponential delay variation of mean 100 ns per direction and 5 % outliers of 50 µs, timestamps in units of 2^-16 ns. It reports, per seed, the share of exchanges 513 to 1,512 whose time error lies within ±16 ns.
+
+With the chapter's defaults (window 32, kp 2294, ki 10276, gate 1,000 ns, step threshold 5,000 ns, slew threshold 1,000 ns) the double model meets the target on every seed run: 40 of 40 seeds with integer rate words and 40 of 40 with real ones, lowest share 100 %, largest 99th percentile 12.5 ns and largest error 12.7 ns after exchange 512. Each run steps once and then stays in the PI filter. The same run with kp four times larger, or with ki zero, falls to 57 to 87 %, so the figure depends on the gains and the check can fail. These are model results and say nothing about the RTL, which the testbenches below measure.
+
+Testbenches
+-----------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 42 40
+
+   * - testbench
+     - stimulus
+     - checks
+   * - ``tb_servo_target``
+     - Slave context on port 0, time base 0, Ethernet encapsulation. A master model at +40 ppm, 200 µs away, two-step on odd seeds and one-step on even seeds, sends a Sync half an interval after each Delay_Req of the block and answers every Delay_Req. Both link directions have a 5 µs delay, exponential variation of mean 100 ns and 5 % outliers of 50 µs. 1,512 measurements.
+     - Time error sampled at every measurement the servo takes, within ±16 ns on at least 990 of measurements 513 to 1,512. Every servo command against the double model. Every Sync on its planned start edge, since the master's t1 assumes it.
+   * - ``tb_servo_step``
+     - As above for 64 measurements, then a software step of +300 µs through the shadow registers, written after a Delay_Req has left and before the Sync that completes its exchange arrives, then 128 more measurements. The first Delay_Req leaves before the first Sync, so until the step every exchange pairs a Delay_Req with the Sync that follows it. The discarded exchange keeps its Sync, and from then on a Sync pairs with the next Delay_Req.
+     - Exactly one phase change from the command. No measurement after the step pairs timestamps across it (its path delay would be near 150 µs, against 5 µs plus at most two outliers of 50 µs). EPOCH_DISCARD reads 1. One servo step before the software step and exactly one after it, so the loop does not step again. The last 64 exchanges within ±16 ns. Every servo command against the double model.
+   * - ``tb_burst``
+     - Master contexts of time base 0 on all eight ports, Delay_Resp templates of UDP/IPv6 with two tags. 32 Delay_Req per port from 32 sources with one sequenceId, sent back to back on every port at once, 256 in all, each with its own correctionField.
+     - Each Delay_Resp on the generated stream equal to the frame built from the model's t4 and the request, each answered exactly once, the last beat within 6,250 cycles (20 µs) of its request's start character on ``i_pcs_rx``. TS_DUPLICATE and TS_OVERFLOW read zero on every port.
+   * - ``tb_follow_up``
+     - 32 two-step master contexts (eight ports, four time bases) all due in the same cycle every 4,096 cycles, UDP/IPv6 with two tags, for 12 intervals, and a 512-octet software frame requested every 1,500 cycles.
+     - Each Sync on ``o_pcs_tx`` has its Follow_Up on the generated stream, equal to the model's frame, with preciseOriginTimestamp plus correctionField equal to the egress time, and its last beat within 312 cycles of the Sync's start character on ``o_pcs_tx``.
+
+The stream towards the switch is always ready in ``tb_burst`` and ``tb_follow_up``, as the targets state. The servo tests define the time error at one reference for both directions. The master model's link runs from its clock to the block's pins, with the RX and TX latencies zero. A port latches the bus value of the cycle before the start character, so the time base as seen by the ports in cycle n is the bus value of cycle n − 1, and that is what is compared with the master's time of cycle n. A test counts its exchanges from the first measurement that the servo takes after the post-reset drain window.
+
+Results
+-------
+
+Each figure below was measured with seed 1 in the simulator named in ``tools/``, started from random state. The Verilator runs of these four testbenches have not been made yet. Times are wall-clock on a shared host under heavy load.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 26 30 22
+
+   * - target
+     - requirement
+     - measured
+     - make target
+   * - servo
+     - time error within ±16 ns on at least 99 % of exchanges 513 to 1,512
+     - 1,000 of 1,000 within ±16 ns, 99th percentile 6.44 ns, largest 6.83 ns (two-step master, 200 µs ahead). One servo step, 138 measurements rejected by the gate. All 1,359 rate words and the step agree with the double model. 477 s.
+     - ``make test TESTS=tb_servo_target TEST_TIMEOUT=2400``
+   * - software step in mid-run
+     - no exchange across the step reaches the servo, and the loop does not step again
+     - one exchange discarded, none across the step taken, one servo step after the software step and none after it, last 64 exchanges within 6.00 ns. 168 s.
+     - ``make test TESTS=tb_servo_step``
+   * - Delay_Req burst
+     - 256 Delay_Req answered, each response within 20 µs
+     - 256 of 256 answered, worst 3,109 cycles (9.95 µs) from the request's start character to the response's last beat on the generated stream, no duplicate or overflow count. 74 s.
+     - ``make test TESTS=tb_burst``
+   * - Follow_Up latency
+     - last beat within 312 cycles of its Sync's egress start
+     - 384 of 384 Follow_Ups, worst 113 cycles, 33 software frames sent among them. 132 s.
+     - ``make test TESTS=tb_follow_up``
+
+With seed 2 (one-step master, 200 µs behind) ``tb_servo_step``, ``tb_burst`` and ``tb_follow_up`` also pass, with a worst recovered error of 10.63 ns, 3,109 cycles and 113 cycles. The seed 2 run of ``tb_servo_target`` was stopped after 171 measurements, all of them in agreement with the double model, and has no figure yet.
+
+The servo target test runs 6.7 million cycles, which is past the per-test time-out of ``make test`` and beyond the ten minutes that all of CI aims at, so it is run on its own with the longer time-out and is listed in the known issues until it has a make target of its own.
+
+Directed tests of transparent timing, restore, drain and steps
+==============================================================
+
+Six directed top-level tests check the rules that govern transparent time bases, the restored correctionField, timestamp insertion for transit messages, steps during an exchange, asymmetry and the post-reset drain window. They share one testbench source (``dv/top/tb_review.sv``), which takes its case from the macro ``REVIEW_CASE`` and its module name from ``REVIEW_TOP`` at compile time. Each case has its own file list ``dv/top/tb_review_<n>.f`` and is registered by name, so it runs and is listed as a known issue on its own. They reuse the top-level environment, the reference model and the link-partner master. Every expected value comes from the model, from the cycle number through the model of the continuous count, or from the partner's clock, never from the design. Each case waits for the post-reset drain window to end before the frames it judges, except where the window is the subject.
+
+Run one case, or all six, with::
+
+   make test TESTS=tb_review_1
+   make test TESTS='tb_review_*'
+
+Cases
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 56 30
+
+   * - test
+     - stimulus and checks
+     - rule
+   * - ``tb_review_1``
+     - Six Syncs (Ethernet, UDP/IPv4, UDP/IPv6, one- and two-step) enter a port whose contexts are disabled and are flooded to the seven other ports. In a time base with transparent mode off, with reserved bytes 0x80000000 and correctionField 0, every copy must leave byte for byte unchanged, FCS included. In an E2E transparent time base, with reserved bytes 0x00000001, correctionField must gain exactly the egress count plus the egress TX latency less the ingress count plus the ingress RX latency (2^-16 ns, fraction included), every byte outside correctionField, the UDP checksum and the FCS must be unchanged, and the checksum and FCS must be valid.
+     - Receive shim (Transparent edit), Transmit shim
+   * - ``tb_review_2``
+     - A Pdelay_Req with correctionField 0 arrives at a port with peer delay enabled (one-step) in a P2P transparent time base about 2.3 ms after reset. The one-step Pdelay_Resp leaving the port must carry exactly the turnaround (egress count plus TX latency less the ingress count less RX latency), zero body timestamps and a valid FCS. Then a slave context on another port, in an E2E transparent time base, runs three exchanges with a master whose Syncs carry a correctionField of 7,000,000. Every measurement at the servo input must equal the model's, which uses the correctionField as it arrived.
+     - CPU path (restore), Peer delay (Responder)
+   * - ``tb_review_3``
+     - Three bursts of 64 back-to-back minimum-size (64-byte) Delay_Req in an E2E transparent time base enter a port (context disabled, software timestamps off) while the port's slave context in another time base runs three exchanges. The model must predict no insertion for any transit frame, TS_OVERFLOW and TS_DUPLICATE must read zero on every port, and every measurement must equal the model's.
+     - Receive shim (Insertion), Timestamp store
+   * - ``tb_review_4``
+     - The slave is placed 200 us ahead of the master with the servo enabled. Software steps the time base by −200 us after the first Delay_Req has left and before its Delay_Resp arrives, then four more exchanges run. The step must land inside that interval, the time base must change phase exactly once, the servo must issue no step, and every measurement reaching the servo with the pre-step epoch must be counted in EPOCH_DISCARD.
+     - Time bases (Step epoch), Servo (Epoch check)
+   * - ``tb_review_5``
+     - A slave port with 5,100 ns from master to slave, 4,900 ns back, RX and TX latency zero and asymmetry +100 ns runs four exchanges (two-step master on odd seeds). Every measurement must equal the model's bit for bit. Its offset must be within 2 ns of the true offset, taken from the time bus and the partner's clock at the Sync and Delay_Req start characters, and its mean path delay within 2 ns of 5,000 ns.
+     - Exchange protocol (Measurement)
+   * - ``tb_review_6``
+     - A transparent Sync (UDP/IPv4, E2E time base) and an own one-step Pdelay_Resp are first sent outside any drain window, where they must leave with a valid FCS and equal the model. The same two frames are then queued in the switch model, the block is reset, the configuration is written again, and the frames leave about 150,000 cycles after reset. Both must leave with a spoiled FCS, equal the model with the post-reset window set, and count once each in TX_DRAINED.
+     - Transmit shim (Drain), Registers
+
+Status
+------
+
+With seed 1 in the simulator named in ``tools/`` (``make test TESTS='tb_review_*' SIMS=simulator``), cases 1 and 3 to 6 pass. Case 2 fails: its Pdelay_Resp checks pass, but no measurement from the slave context on port 1 reaches the servo while the model expects three. The cause is not yet narrowed down, and the case is listed in ``dv/known_issues.txt``. In Verilator only case 1 has run (149 checks passed). The Verilator builds of the other cases did not finish within the build time limit on a loaded machine.
