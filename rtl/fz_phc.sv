@@ -3,7 +3,10 @@ module fz_phc
 (
     input  logic                            i_clk,
     input  logic                            i_rst_n,
+    // only the slew bounds are read
+    /* verilator lint_off UNUSEDSIGNAL */
     input  fz_cfg_t                         i_cfg,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  fz_tb_cmd_t                      i_sw_cmd,
     input  fz_tb_shadow_t [NUM_DOMAINS-1:0] i_shadow,
     input  fz_servo_cmd_t                   i_servo_cmd,

@@ -207,6 +207,27 @@ package fz_pkg;
 
   localparam int NUM_DROP = 11;
 
+  // edit engine
+  localparam int EDIT_OFF_W = 11;
+  localparam int EDIT_OVR_BYTES = 10;
+
+  typedef logic [EDIT_OFF_W-1:0] fz_edit_off_t;
+
+  typedef enum logic [1:0] {
+    CSUM_NONE = 2'd0,
+    CSUM_IPV4 = 2'd1,
+    CSUM_IPV6 = 2'd2
+  } fz_csum_e;
+
+  typedef struct packed {
+    fz_csum_e     csum;
+    fz_edit_off_t csum_off;
+    fz_edit_off_t corr_off;
+    fz_edit_off_t ovr_off;
+    logic         trailer;
+    fz_edit_off_t trailer_off;
+  } fz_edit_layout_t;
+
   // timestamp store
   typedef enum logic [1:0] {
     EV_SYNC        = 2'd0,
@@ -304,6 +325,7 @@ package fz_pkg;
     logic         two_step;
     logic [7:0]   log_interval;
     fz_corr_t     correction;
+    fz_corr_t     count;
     fz_ts_t       timestamp;
     fz_port_id_t  requesting;
   } fz_gen_desc_t;
@@ -319,6 +341,7 @@ package fz_pkg;
     fz_tb_t             tb;
     fz_meas_kind_e      kind;
     fz_epoch_t          epoch;
+    logic               saturated;
     logic signed [63:0] master_to_slave;
     logic signed [63:0] slave_to_master;
     logic signed [63:0] delay;
@@ -347,6 +370,7 @@ package fz_pkg;
     logic [7:0]  log_sync_interval;
     logic [7:0]  log_delay_req_interval;
     logic [3:0]  pending_limit;
+    fz_port_id_t parent;
   } fz_ctx_cfg_t;
 
   typedef struct packed {
@@ -383,12 +407,14 @@ package fz_pkg;
   } fz_port_cfg_t;
 
   typedef struct packed {
-    logic [5:0]  window;
+    logic [6:0]  window;
+    logic [4:0]  interval_log2;
     logic [15:0] kp;
     logic [15:0] ki;
     logic [31:0] gate;
     logic [31:0] step_threshold;
     logic [31:0] slew_threshold;
+    logic [15:0] lock_threshold;
     logic [31:0] holdover_timeout;
   } fz_servo_cfg_t;
 
@@ -399,10 +425,10 @@ package fz_pkg;
     logic          servo_enable;
     logic          source_pps;
     fz_port_t      source_port;
-    logic [31:0]   slew_bound;
+    logic [30:0]   slew_bound;
     fz_servo_cfg_t servo;
     logic          pps_enable;
-    logic [31:0]   pps_compensation;
+    logic [29:0]   pps_compensation;
     logic [31:0]   pps_width;
   } fz_tb_cfg_t;
 
@@ -415,7 +441,7 @@ package fz_pkg;
     logic        pps_in_enable;
     logic [1:0]  event_enable;
     logic [7:0]  pps_filter;
-    logic [31:0] pps_window;
+    logic [29:0] pps_window;
     logic [31:0] pps_in_delay;
   } fz_global_cfg_t;
 

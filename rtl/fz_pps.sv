@@ -3,8 +3,11 @@ module fz_pps
 (
     input  logic                           i_clk,
     input  logic                           i_rst_n,
+    // only the 1pps settings, the time bases and the count are read
+    /* verilator lint_off UNUSEDSIGNAL */
     input  fz_cfg_t                        i_cfg,
     input  fz_time_bus_t                   i_time_bus,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  logic                           i_pps,
     input  logic         [            1:0] i_event,
     output logic         [NUM_DOMAINS-1:0] o_pps,

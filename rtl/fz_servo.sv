@@ -3,14 +3,22 @@ module fz_servo
 (
     input  logic                               i_clk,
     input  logic                               i_rst_n,
+    // only the servo settings and the step epochs are read
+    /* verilator lint_off UNUSEDSIGNAL */
     input  fz_cfg_t                            i_cfg,
     input  fz_time_bus_t                       i_time_bus,
+    /* verilator lint_on UNUSEDSIGNAL */
+    // a measurement is used through its time base, epoch and two one-way terms
     input  logic                               i_meas_valid,
     output logic                               o_meas_ready,
+    /* verilator lint_off UNUSEDSIGNAL */
     input  fz_meas_t                           i_meas,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  logic                               i_pps_meas_valid,
     output logic                               o_pps_meas_ready,
+    /* verilator lint_off UNUSEDSIGNAL */
     input  fz_meas_t                           i_pps_meas,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  logic             [NUM_DOMAINS-1:0] i_phase_change,
     output fz_servo_cmd_t                      o_cmd,
     input  logic                               i_cmd_done,
