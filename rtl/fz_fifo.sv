@@ -81,7 +81,7 @@ module fz_fifo #(
 
     // a read may start while buffered plus pending entries stay within the buffer
     assign out_room   = OUT_DEPTH[1:0] - out_count_r - {1'b0, read_pending_r} + {1'b0, pop};
-    assign read_issue = (ram_count_r != '0) && (out_room != 2'd0);
+    assign read_issue = i_rst_n && (ram_count_r != '0) && (out_room != 2'd0);
     assign out_push   = read_pending_r;
 
     always_ff @(posedge i_clk) begin
