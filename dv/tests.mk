@@ -2,7 +2,7 @@
 SEEDS ?= 1
 TESTS ?=
 SIMS ?=
-TEST_JOBS ?= 2
+TEST_JOBS ?= $(shell nproc)
 TEST_TIMEOUT ?= 300
 KNOWN_ISSUES := dv/known_issues.txt
 MUTANT_TIMEOUT ?= 300

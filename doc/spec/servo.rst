@@ -47,7 +47,7 @@ After an accepted measurement updates the window, with ma and mb now the window 
 
   θ = floor((ma − mb) / 2)    (2^-17 ns, positive when the time base is ahead of its master)
 
-and n, the number of accepted measurements since the last clear, goes up by one, saturating at 127. While n < S, no command is issued. Otherwise, with |θ| compared exactly against each threshold times 2^17:
+and n, the number of accepted measurements since the last clear, goes up by one, saturating at 127. While n < S, no command is issued. Otherwise, with \|θ\| compared exactly against each threshold times 2^17:
 
 .. list-table::
    :header-rows: 1

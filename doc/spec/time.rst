@@ -77,7 +77,7 @@ Slew
 A slew moves O by a signed amount spread over many cycles, at most ``slew_bound`` (the time base's configuration field, 31 bits, in units of 2^-32 ns per cycle) in each. The time base keeps a pending amount P_i, zero after reset. A slew command replaces P_i with the command's amount in the command's step cycle. Then in every ordinary cycle n, with B the value of ``slew_bound``:
 
 * if P_i = 0, s_i(n) = 0,
-* if |P_i| ≥ B, s_i(n) = sign(P_i) x B and P_i decreases in magnitude by B,
+* if \|P_i\| ≥ B, s_i(n) = sign(P_i) x B and P_i decreases in magnitude by B,
 * otherwise s_i(n) = P_i and P_i becomes 0.
 
 So a slew ends exactly: the increments add up to the commanded amount, and the last one is the remainder. With B = 0 the pending amount is held and nothing is applied. A step cycle neither applies nor consumes the slew. A set-time command clears P_i, unless the same command carries a slew, whose amount then replaces P_i. A change of ``slew_bound`` applies from the increment of cycle n + 7 when it is written in cycle n.

@@ -1,0 +1,138 @@
+=============
+Design review
+=============
+
+The plan was reviewed before design work by readers who had no part in it and who worked concrete cases through it. A second reading of the plan against the requirements added the cases marked R2. Each row gives the failing case, its severity, the fix now in the design, and the test or run that covers it. A test named here that does not exist yet, or that does not yet pass, is marked so in the last column and listed in the known issues of the README.
+
+Findings
+========
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 36 8 30 22
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - covering test or run
+   * - 1
+     - A transparent Sync is flooded to a port whose role for that time base is not transparent, or the roles change while the frame is in the switch. With ingress time subtracted at one port and egress time added only at transparent ports, the frame leaves with correctionField off by the uptime.
+     - high
+     - The transparent mode belongs to the time base and applies to every port, so every egress port completes what every ingress port started. A change of the mode or of a role opens the time base's drain window, in which TX shims spoil the FCS of its event messages, so a frame that crossed the change is dropped by its receiver instead of delivered with a wrong correction.
+     - ``tb_tc``: copies flooded to several ports each gain exactly their residence, and frames in the post-reset drain window leave spoiled (passes in the simulator). A mode or role change with a frame in flight is not yet tested.
+   * - 2
+     - A P2P transparent port edits its own Pdelay_Req and the returning Pdelay_Resp, so the measured link delay is wrong at both ends.
+     - high
+     - Peer-delay messages are link-local. They are never transparent-edited and always follow the own-message rules.
+     - no top-level peer-delay test yet. The peer-delay unit was tested only by a scratch bench outside the repository.
+   * - 3
+     - One-step Pdelay_Resp with t3 in the body and only the fraction in correctionField makes a one-step requester measure half the turnaround too much.
+     - high
+     - The generator writes a zero body and correctionField equal to the Pdelay_Req's correctionField less its ingress count. The TX shim adds the egress count plus TX latency. The edit touches correctionField only, so the UDP checksum stays incremental.
+     - ``tb_review_2``: the one-step Pdelay_Resp carries exactly the turnaround with a zero body (this part passes). The link delay of a one-step requester model is not yet checked.
+   * - 4
+     - An IPv4 Sync with UDP checksum zero crosses a transparent clock and leaves with a wrong non-zero checksum.
+     - high
+     - An IPv4 checksum that arrives zero stays zero. A computed zero is sent as 0xFFFF on IPv4 and IPv6.
+     - ``tb_edit`` directed frames, and ``tb_tc`` decoded by tshark (both pass)
+   * - 5
+     - 32 two-step master contexts and eight two-step peer responders bunch their Syncs, and the last Follow_Up waits behind 15 to 39 frames of its class.
+     - high
+     - Follow_Up has the top class alone, in Sync egress order. The exchange unit gives the contexts distinct launch slots with a hardware minimum spacing, holds a two-step Sync while eight Follow_Ups are owed, and returns a credit on a timeout for a lost Sync.
+     - ``tb_follow_up``: 32 two-step master contexts over IPv6 with two tags and software frames, worst 113 cycles (passes). Peer responders are not yet part of the load.
+   * - 6
+     - The servo steps by the first offset, but the window still holds pre-step minima, so it steps again in a limit cycle. Exchanges that straddle a step are paired across it.
+     - high
+     - Every step, set-time or slew clears the time base's window minima and gate reference. Each time base has a step epoch kept with every timestamp, and exchanges whose timestamps carry different epochs are discarded. Servo defaults lie in the range that the loop analysis in the servo chapter supports.
+     - ``tb_servo_target`` (``make servo-target``) and ``tb_servo_step``, both pass in the simulator
+   * - 7
+     - Reset in the middle of a generated frame leaves the switch with an open frame, and after reset the trapped-frame input parses the tail of a stalled frame as a new frame.
+     - medium
+     - Shims end a cut frame with an error character. The generated-frame stream sends one abort beat first after reset. The trapped-frame stream carries a start-of-frame bit, and beats are dropped after reset until one has it.
+     - ``tb_reset`` (passes)
+   * - 8
+     - Sync 65534's Follow_Up is late, Sync 65535 replaces it, and the late Follow_Up later matches a new Sync 65534 with a t1 0.86 s old.
+     - medium
+     - An early Follow_Up is kept only if its sequenceId is ahead of the last Sync's in serial-number order. Pending entries are cleared by a newer Sync or after a programmed number of Sync intervals.
+     - exchange-message model (``make model``), and ``tb_wrap`` (passes)
+   * - 9
+     - 32 slaves behind one port send Delay_Req with equal sequenceIds. A 16-bit tag of sourcePortIdentity collides, the second insert is refused as a duplicate and that Delay_Req is never answered.
+     - medium
+     - The store compares the full key, sourcePortIdentity included, and refuses an insert only on a full-key match.
+     - ``tb_ts_store`` (equal sequenceIds from 32 sources, two of them colliding in a 16-bit CRC) and ``tb_burst`` (both pass)
+   * - R2.1
+     - Reserved header bytes that arrive non-zero from outside are taken for an in-frame carrier, and a frame gains several milliseconds of false residence. A genuine carrier of 2^-8 ns resolution is not exact.
+     - high
+     - No in-frame marker is used. The RX shim subtracts the full-width ingress count from correctionField and the TX shim adds the egress count, both in 2^-16 ns, and the reserved bytes are never touched.
+     - ``tb_review_1`` (passes)
+   * - R2.2
+     - The CPU path adds ingress time back to a correctionField that was never reduced, so a Pdelay_Req gains the uptime and the neighbour measures a link delay of about minus five seconds.
+     - high
+     - The RX shim records with the timestamp whether it made a transparent edit and the exact amount it subtracted. The CPU path adds that amount back only for such entries, so only Sync and Delay_Req of a transparent time base are restored and peer-delay messages never are.
+     - ``tb_review_2``: the peer-delay part passes, the slave context on a transparent time base fails and is a listed known issue
+   * - R2.3
+     - Forwarded event messages on a transparent port are inserted into the store, fill the bank in microseconds, and lock out the port's own exchanges.
+     - high
+     - An RX timestamp is inserted only where a consumer exists: Sync on a slave context, Delay_Req on a master context, peer-delay messages on a port with peer delay enabled, and other event messages of a mapped domain only when the port's software-timestamp bit is set.
+     - ``tb_review_3`` (passes)
+   * - R2.4
+     - Software steps the time base between t3 and the Delay_Resp, the exchange carries one epoch throughout and is applied after the step, so the correction is made twice. A P2P slave cannot see the step at all.
+     - high
+     - Every measurement carries its epoch, and the servo discards it unless the epoch equals the time base's current epoch. Peer delay is measured on the continuous count, and a two-step responder returns the turnaround in the Pdelay_Resp_Follow_Up correctionField with zero timestamps.
+     - ``tb_review_4`` (passes)
+   * - R2.5
+     - Link asymmetry is applied only inside transparent corrections, so a slave with a known 200 ns asymmetry settles 100 ns off.
+     - medium
+     - The exchange unit adds the port's asymmetry on the Sync side and subtracts it on the Delay_Req side. Transparent clocks add the ingress port's asymmetry to a Sync and subtract the egress port's asymmetry from a Delay_Req.
+     - ``tb_review_5`` (passes) and ``tb_e2e``
+   * - R2.6
+     - Frames held in the switch across a block reset leave with a residence computed from counts on both sides of the reset.
+     - medium
+     - For the drain window after reset, whose reset value exceeds the switch's maximum residence, every TX shim spoils the FCS of every PTP event message it passes.
+     - ``tb_review_6`` (passes)
+
+Protocol models
+===============
+
+The exchange messages and one store bank with the exchange context pipeline are model-checked as the protocol models chapter describes (``make model``). Each row below is a fault that the model showed when the protection was taken out, and the protection now in the design.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 36 8 30 22
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - covering test or run
+   * - M1
+     - An RX and a TX insert one cycle apart are given the same free entry, and one timestamp overwrites the other.
+     - high
+     - The entry that the second insert stage is writing is excluded from the free search.
+     - store model, and a directed case in ``tb_ts_store`` (passes)
+   * - M2
+     - An entry freed when its key matches, before its row is read, is taken by a new insert, and the lookup returns the new insert's data.
+     - high
+     - An entry stays reserved until its row has been read.
+     - store model, and a directed case in ``tb_ts_store`` (passes)
+   * - M3
+     - A lookup and the age expiry of the same entry in one cycle lose the row.
+     - medium
+     - The lookup takes precedence over aging in the same cycle.
+     - store model, and a directed case in ``tb_ts_store`` (passes)
+   * - M4
+     - An interlock that covers only the read stage of the context pipeline lets an event read a row that the previous event of the same context has not yet written.
+     - high
+     - The interlock covers the read and read-data stages.
+     - store and pipeline model only. No RTL test reaches the hazard on purpose yet.
+   * - M5
+     - A Delay_Req sequenceId reused while the old entry is still in the store makes a lookup miss or take the wrong entry.
+     - medium
+     - The store chapter requires the age limit to be shorter than the reuse time of a sequenceId.
+     - store model only
+   * - M6
+     - A Follow_Up or a duplicate Sync that lives in the network longer than the pending limit is taken as new, and t1 and t2 come from different Syncs.
+     - medium
+     - The exchange chapter requires the pending limit to cover the longest message lifetime. The rule cannot be enforced in hardware.
+     - exchange model. The top-level cases of this kind are written down but not yet run.
