@@ -12,7 +12,7 @@ BUILD_TIMEOUT ?= 900
 ALL_SIMS ?=
 LONG ?=
 
-# the servo target runs 6.7 million cycles, so it has a target of its own outside make test
+# the servo target alone, 6.7 million cycles
 .PHONY: servo-target
 servo-target:
 	$(MAKE) test TESTS=tb_servo_target SIMS=simulator TEST_TIMEOUT=3600

@@ -5,7 +5,8 @@ A bench is dv/unit/<unit>/tb_<name>.f or dv/top/<name>.f. Its top module is the 
 unless the list holds a line '// top: MODULE'. The module whose state starts random is named by a
 line '// dut: MODULE', else fz_<name> or fz_<unit> where such a file exists, else fz_top for top
 benches. A line '// sims: NAME[,NAME]' limits the default run to those simulators, and a line
-'// long:' keeps a bench out of the default run unless it is named or --long is given. Simulator commands are templates with the fields {flist} {top} {dut} {dir} {seed} {random}.
+'// long:' keeps a bench out of the default run unless it is named or --long is given. A line
+'// timeout: SECONDS' raises the run time limit for that bench. Simulator commands are templates with the fields {flist} {top} {dut} {dir} {seed} {random}.
 """
 import argparse
 import concurrent.futures
@@ -45,8 +46,10 @@ def discover():
                         break
         sims = directive(flist, 'sims')
         long_run = directive(flist, 'long') is not None
+        timeout = directive(flist, 'timeout')
         benches.append({'name': name, 'flist': flist, 'top': top, 'dut': dut,
-                        'sims': sims.split(',') if sims else None, 'long': long_run})
+                        'sims': sims.split(',') if sims else None, 'long': long_run,
+                        'timeout': int(timeout) if timeout else None})
     return benches
 
 
@@ -93,10 +96,11 @@ def one(bench, sim, seed, args):
                 if rc != 0:
                     return tag, False, 'build failed' if rc is not None else 'build timed out', log_path
                 open(stamp, 'w').close()
-        rc, seconds = run(run_template.format(**fields), log, args.timeout)
+        limit = max(args.timeout, bench['timeout'] or 0)
+        rc, seconds = run(run_template.format(**fields), log, limit)
     text = open(log_path, errors='replace').read()
     if rc is None:
-        return tag, False, f'timed out after {args.timeout} s', log_path
+        return tag, False, f'timed out after {limit} s', log_path
     passed = re.search(r'^' + re.escape(bench['top']) + r': (\d+) checks passed', text, re.M)
     if rc != 0:
         return tag, False, f'exit code {rc}', log_path

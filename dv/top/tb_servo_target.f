@@ -1,4 +1,4 @@
-// long:
+// timeout: 3600
 // sims: simulator
 -f rtl/fz.f
 +incdir+dv/top
