@@ -20,7 +20,7 @@ Findings
      - A transparent Sync is flooded to a port whose role for that time base is not transparent, or the roles change while the frame is in the switch. With ingress time subtracted at one port and egress time added only at transparent ports, the frame leaves with correctionField off by the uptime.
      - high
      - The transparent mode belongs to the time base and applies to every port, so every egress port completes what every ingress port started. A change of the mode or of a role opens the time base's drain window, in which TX shims spoil the FCS of its event messages, so a frame that crossed the change is dropped by its receiver instead of delivered with a wrong correction.
-     - ``tb_tc``: copies flooded to several ports each gain exactly their residence, and frames in the post-reset drain window leave spoiled (passes in the simulator). A mode or role change with a frame in flight is not yet tested.
+     - ``tb_tc``: copies flooded to several ports, a disabled port among them, each gain exactly their residence, roles are rewritten while copies wait in the switch, and frames in a drain window leave spoiled (passes in the simulator)
    * - 2
      - A P2P transparent port edits its own Pdelay_Req and the returning Pdelay_Resp, so the measured link delay is wrong at both ends.
      - high

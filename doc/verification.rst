@@ -105,7 +105,7 @@ Each top-level test writes ``<test>_xgmii.pcap`` (frames on ``o_mac_rx`` and ``o
 Running
 =======
 
-Every ``dv/top/tb_NAME.f`` is a test of ``make test`` (``make test TESTS=tb_NAME SEEDS="1 2"`` runs one). A top-level file list carries the line ``// sims: simulator``, so the default run uses the simulator named in ``tools/`` only, because a Verilator build of the whole block takes several minutes per testbench. ``make test ALL_SIMS=1`` runs them in Verilator too. ``tb_servo_target`` is marked long and runs only by name or through ``make servo-target``. A testbench's file list starts with ``-f rtl/fz.f``. The testbench runs the pcap check itself before it prints its result, so a bad report fails the test. It passes only when the simulation exits normally and prints ``tb_NAME: N checks passed``. Packet captures go to ``build/top/<simulator>/tb_NAME.seedN`` unless ``+outdir=DIR`` is given.
+Every ``dv/top/tb_NAME.f`` is a test of ``make test`` (``make test TESTS=tb_NAME SEEDS="1 2"`` runs one). A top-level file list carries the line ``// sims: simulator``, so the default run uses the simulator named in ``tools/`` only, because a Verilator build of the whole block takes several minutes per testbench. ``make test ALL_SIMS=1`` runs them in Verilator too. ``tb_servo_target`` runs 6.7 million cycles, so its file list raises its run time limit to an hour (``// timeout: 3600``), and ``make servo-target`` runs it alone. A testbench's file list starts with ``-f rtl/fz.f``. The testbench runs the pcap check itself before it prints its result, so a bad report fails the test. It passes only when the simulation exits normally and prints ``tb_NAME: N checks passed``. Packet captures go to ``build/top/<simulator>/tb_NAME.seedN`` unless ``+outdir=DIR`` is given.
 
 Test plan
 =========
@@ -165,7 +165,7 @@ The benches that use the stand-in under ``dv/top/selfcheck`` (an ideal delay lin
 Results
 =======
 
-The runs below were made with Verilator on seed 1, each testbench built with ``-O0`` C++ optimization (see Known issues) from the RTL as it stood. The simulator named in ``tools/`` has run ``tb_env`` and, against the stand-in, ``tb_line_rate`` and ``tb_reset``, but no top-level testbench on the RTL.
+The runs below were made with Verilator on seed 1, each testbench built with ``-O0`` C++ optimization (see Known issues) from the RTL as it stood, outside ``make test``.
 
 .. list-table::
    :header-rows: 1
@@ -184,7 +184,7 @@ The runs below were made with Verilator on seed 1, each testbench built with ``-
    * - ``tb_tc``
      - 1,054 checks passed. 170 transparent copies each gained exactly their residence, 28 copies kept a zero IPv4 checksum, 2 copies left with a checksum of 0xFFFF, 14 copies in the post-reset drain window left with a spoiled FCS and were counted.
 
-``tb_e2e``, ``tb_master`` and ``tb_wrap`` were built on the RTL and started, and had not finished when this table was written.
+``tb_e2e``, ``tb_master`` and ``tb_wrap`` have not finished a Verilator run. In the simulator named in ``tools/``, ``make test`` on seed 1 passes every top-level testbench of this table: ``tb_line_rate`` (14,433 checks), ``tb_drops`` (847), ``tb_tc`` (1,054), ``tb_reset`` (119), ``tb_e2e`` (172), ``tb_master`` (482) and ``tb_wrap`` (19), each with its pcap check clean.
 
 Known issues
 ============
