@@ -30,20 +30,13 @@ package fz_cpu_pkg;
     DEST_PEER      = 2'd3
   } fz_rx_dest_e;
 
-  typedef enum logic [1:0] {
-    RX_ENCAP_OTHER = 2'd0,
-    RX_ENCAP_L2    = 2'd1,
-    RX_ENCAP_IPV4  = 2'd2,
-    RX_ENCAP_IPV6  = 2'd3
-  } fz_rx_encap_e;
-
   // fields read from the first octets of a frame
   typedef struct packed {
     fz_port_t         port;
     logic [LEN_W-1:0] length;
     logic             bad;
     logic [1:0]       vlans;
-    fz_rx_encap_e     encap;
+    fz_encap_e        encap;
     logic [3:0]       ip_version;
     logic [3:0]       ip_ihl;
     logic [15:0]      ip_length;

@@ -77,14 +77,14 @@ module fz_msg_rx_parse
                                           input logic [HEAD_BEATS-1:0][63:0] head, input int ip);
     fz_rx_fields_t result;
     result = fields;
-    if (fields.encap == RX_ENCAP_IPV6) begin
+    if (fields.encap == ENCAP_IPV6) begin
       result.ip_version = octet(head, ip) [7:4];
       result.ip_length = field16(head, ip + 4);
       result.ip_protocol = octet(head, ip + 6);
       result.udp_port = field16(head, ip + IPV6_HEADER_LEN + 2);
       result.udp_len = field16(head, ip + IPV6_HEADER_LEN + 4);
       result = ptp_at(result, head, ip + IPV6_HEADER_LEN + UDP_HEADER_LEN);
-    end else if (fields.encap == RX_ENCAP_IPV4) begin
+    end else if (fields.encap == ENCAP_IPV4) begin
       result.ip_version = octet(head, ip) [7:4];
       result.ip_ihl = octet(head, ip) [3:0];
       result.ip_length = field16(head, ip + 2);
@@ -149,13 +149,13 @@ module fz_msg_rx_parse
     fields.bad = end_bad_r;
     fields.vlans = vlans;
     if (ethertype == ETHERTYPE_PTP) begin
-      fields.encap = RX_ENCAP_L2;
+      fields.encap = ENCAP_L2;
     end else if (ethertype == ETHERTYPE_IPV4) begin
-      fields.encap = RX_ENCAP_IPV4;
+      fields.encap = ENCAP_IPV4;
     end else if (USE_IPV6 && ethertype == ETHERTYPE_IPV6) begin
-      fields.encap = RX_ENCAP_IPV6;
+      fields.encap = ENCAP_IPV6;
     end else begin
-      fields.encap = RX_ENCAP_OTHER;
+      fields.encap = ENCAP_NONE;
     end
     case (vlans)
       2'd1: fields = ip_at(fields, head_r, ETH_HEADER_LEN + 4);
@@ -199,11 +199,11 @@ module fz_msg_rx_parse
   assign length = 16'(fields_r.length);
   assign ip_off = 16'(ETH_HEADER_LEN) + {12'd0, fields_r.vlans, 2'b00};
   assign udp_off = ip_off
-      + ((fields_r.encap == RX_ENCAP_IPV6) ? 16'(IPV6_HEADER_LEN) : 16'(IPV4_HEADER_LEN));
-  assign ptp_off = (fields_r.encap == RX_ENCAP_L2) ? ip_off : udp_off + 16'(UDP_HEADER_LEN);
+      + ((fields_r.encap == ENCAP_IPV6) ? 16'(IPV6_HEADER_LEN) : 16'(IPV4_HEADER_LEN));
+  assign ptp_off = (fields_r.encap == ENCAP_L2) ? ip_off : udp_off + 16'(UDP_HEADER_LEN);
   assign ip_end = ip_off + fields_r.ip_length
-      + ((fields_r.encap == RX_ENCAP_IPV6) ? 16'(IPV6_HEADER_LEN) : 16'd0);
-  assign udp_expected = (fields_r.encap == RX_ENCAP_IPV6) ? fields_r.ip_length
+      + ((fields_r.encap == ENCAP_IPV6) ? 16'(IPV6_HEADER_LEN) : 16'd0);
+  assign udp_expected = (fields_r.encap == ENCAP_IPV6) ? fields_r.ip_length
       : fields_r.ip_length - 16'(IPV4_HEADER_LEN);
   assign has_eth = length >= ip_off;
   assign has_ip = length >= udp_off;
@@ -217,11 +217,11 @@ module fz_msg_rx_parse
     malformed = fields_r.bad || (length < 16'(RUNT_LEN));
     if (has_eth) begin
       unique case (fields_r.encap)
-        RX_ENCAP_L2: begin
+        ENCAP_L2: begin
           ptp = 1'b1;
           malformed = malformed || !has_ptp_header || (ptp_off + fields_r.msg_len > length);
         end
-        RX_ENCAP_IPV4: begin
+        ENCAP_IPV4: begin
           if (has_ip && fields_r.ip_version == 4'd4 && fields_r.ip_ihl >= 4'd5
               && fields_r.ip_protocol == IP_PROTO_UDP && !fields_r.ip_offset_nonzero) begin
             if (fields_r.ip_ihl != 4'd5) begin
@@ -237,7 +237,7 @@ module fz_msg_rx_parse
             end
           end
         end
-        RX_ENCAP_IPV6: begin
+        ENCAP_IPV6: begin
           if (has_ip && fields_r.ip_version == 4'd6) begin
             if (fields_r.ip_protocol == IP_PROTO_UDP) begin
               if (has_udp_port && udp_ptp_port) begin
