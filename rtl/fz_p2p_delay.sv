@@ -4,92 +4,100 @@ module fz_p2p_delay
 #(
     parameter int NUM_PORTS = 8
 ) (
-    input  logic                                   i_clk,
-    input  logic                                   i_rst_n,
+    input  logic                             i_clk,
+    input  logic                             i_rst_n,
     // the peer enable bits alone are read
     /* verilator lint_off UNUSEDSIGNAL */
-    input  fz_cfg_t                                i_cfg,
+    input  fz_cfg_t                          i_cfg,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic                                   i_exchange_valid,
-    input  fz_p2p_exchange_t                       i_exchange,
-    output logic             [NUM_PORTS-1:0]       o_link_delay_valid,
-    output logic             [NUM_PORTS-1:0][31:0] o_link_delay
+    input  logic                             i_exchange_valid,
+    input  fz_p2p_exchange_t                 i_exchange,
+    output logic             [NUM_PORTS-1:0] o_link_delay_valid,
+    output fz_link_delay_t   [NUM_PORTS-1:0] o_link_delay
 );
 
   localparam logic [31:0] NS_PER_SEC_32 = 32'd1_000_000_000;
 
   // stage 0: operands
-  logic                                   s0_valid_r;
-  fz_p2p_exchange_t                       s0_r;
+  logic                             s0_valid_r;
+  fz_p2p_exchange_t                 s0_r;
 
   // stage 1: low halves, seconds low, nanoseconds
-  logic                                   s1_valid_r;
-  fz_port_t                               s1_port_r;
-  logic                                   s1_two_step_r;
-  logic             [         31:0]       s1_span_lo_r;
-  logic                                   s1_span_borrow_r;
-  logic             [         31:0]       s1_turn_lo_r;
-  logic                                   s1_turn_carry_r;
-  logic             [         31:0]       s1_sec_lo_r;
-  logic                                   s1_sec_borrow_r;
-  logic             [         32:0]       s1_ns_diff_r;
-  logic                                   s1_ns_ok_r;
-  logic             [         31:0]       s1_t4_hi_r;
-  logic             [         31:0]       s1_t1_hi_r;
-  logic             [         31:0]       s1_resp_hi_r;
-  logic             [         31:0]       s1_follow_up_hi_r;
-  logic             [         15:0]       s1_sec3_hi_r;
-  logic             [         15:0]       s1_sec2_hi_r;
-  logic             [         32:0]       span_lo;
-  logic             [         32:0]       turn_lo;
-  logic             [         32:0]       sec_lo;
-  logic             [         31:0]       follow_up_lo;
+  logic                             s1_valid_r;
+  fz_port_t                         s1_port_r;
+  logic                             s1_two_step_r;
+  logic             [         31:0] s1_span_lo_r;
+  logic                             s1_span_borrow_r;
+  logic             [         31:0] s1_turn_lo_r;
+  logic                             s1_turn_carry_r;
+  logic             [         31:0] s1_sec_lo_r;
+  logic                             s1_sec_borrow_r;
+  logic             [         32:0] s1_ns_diff_r;
+  logic                             s1_ns_ok_r;
+  logic             [         31:0] s1_t4_hi_r;
+  logic             [         31:0] s1_t1_hi_r;
+  logic             [         31:0] s1_resp_hi_r;
+  logic             [         31:0] s1_follow_up_hi_r;
+  logic             [         15:0] s1_sec3_hi_r;
+  logic             [         15:0] s1_sec2_hi_r;
+  logic             [         32:0] span_lo;
+  logic             [         32:0] turn_lo;
+  logic             [         32:0] sec_lo;
+  logic             [         31:0] follow_up_lo;
 
   // stage 2: high halves, seconds high
-  logic                                   s2_valid_r;
-  fz_port_t                               s2_port_r;
-  logic                                   s2_two_step_r;
-  logic             [         31:0]       s2_span_lo_r;
-  logic             [         31:0]       s2_span_hi_r;
-  logic             [         31:0]       s2_turn_lo_r;
-  logic             [         31:0]       s2_turn_hi_r;
-  logic                                   s2_sec_zero_r;
-  logic                                   s2_sec_one_r;
-  logic             [         32:0]       s2_ns_diff_r;
-  logic                                   s2_ns_ok_r;
+  logic                             s2_valid_r;
+  fz_port_t                         s2_port_r;
+  logic                             s2_two_step_r;
+  logic             [         31:0] s2_span_lo_r;
+  logic             [         31:0] s2_span_hi_r;
+  logic             [         31:0] s2_turn_lo_r;
+  logic             [         31:0] s2_turn_hi_r;
+  logic                             s2_sec_zero_r;
+  logic                             s2_sec_one_r;
+  logic             [         32:0] s2_ns_diff_r;
+  logic                             s2_ns_ok_r;
 
   // stage 3: body turnaround, doubled delay low
-  logic                                   s3_valid_r;
-  fz_port_t                               s3_port_r;
-  logic                                   s3_body_ok_r;
-  logic             [         32:0]       s3_body_r;
-  logic             [         31:0]       s3_delay_lo_r;
-  logic                                   s3_delay_borrow_r;
-  logic             [         31:0]       s3_span_hi_r;
-  logic             [         31:0]       s3_turn_hi_r;
-  logic             [         32:0]       delay_lo;
-  logic             [         32:0]       body;
+  logic                             s3_valid_r;
+  fz_port_t                         s3_port_r;
+  logic                             s3_body_ok_r;
+  logic             [         32:0] s3_body_r;
+  logic             [         31:0] s3_delay_lo_r;
+  logic                             s3_delay_borrow_r;
+  logic             [         31:0] s3_span_hi_r;
+  logic             [         31:0] s3_turn_hi_r;
+  logic             [         32:0] delay_lo;
+  logic             [         32:0] body;
 
   // stage 4: doubled delay high, body low
-  logic                                   s4_valid_r;
-  fz_port_t                               s4_port_r;
-  logic                                   s4_body_ok_r;
-  logic             [         31:0]       s4_delay_hi_r;
-  logic             [         31:1]       s4_total_lo_r;
-  logic                                   s4_total_borrow_r;
-  logic             [         31:0]       s4_body_hi_r;
+  logic                             s4_valid_r;
+  fz_port_t                         s4_port_r;
+  logic                             s4_body_ok_r;
+  logic             [         31:0] s4_delay_hi_r;
+  logic             [         31:1] s4_total_lo_r;
+  logic                             s4_total_borrow_r;
+  logic             [         31:0] s4_body_hi_r;
   // the halving drops bit 0
   /* verilator lint_off UNUSEDSIGNAL */
-  logic             [         32:0]       total_lo;
+  logic             [         32:0] total_lo;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic             [         31:0]       body_lo;
+  logic             [         31:0] body_lo;
 
-  // stage 5: body high, halve and range
-  logic             [         31:0]       total_hi;
-  logic                                   in_range;
+  // stage 5: body high and halving
+  logic             [         31:0] total_hi;
+  logic                             s5_valid_r;
+  fz_port_t                         s5_port_r;
+  logic                             s5_body_ok_r;
+  logic signed      [         63:0] s5_mean_r;
 
-  logic             [NUM_PORTS-1:0]       link_delay_valid_r;
-  logic             [NUM_PORTS-1:0][31:0] link_delay_r;
+  // stage 6: saturation
+  logic                             above;
+  logic                             below;
+  fz_link_delay_t                   clamped;
+
+  logic             [NUM_PORTS-1:0] link_delay_valid_r;
+  fz_link_delay_t   [NUM_PORTS-1:0] link_delay_r;
 
   // operands
   always_ff @(posedge i_clk) begin
@@ -214,10 +222,29 @@ module fz_p2p_delay
     end
   end
 
-  // doubled delay high and halving
-  // the halved value fits 32 bits only when the upper word of the doubled one is all sign bits
+  // doubled delay high, halved by an arithmetic shift
   assign total_hi = s4_delay_hi_r - s4_body_hi_r - {31'd0, s4_total_borrow_r};
-  assign in_range = (total_hi == 32'd0) || (total_hi == '1);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      s5_valid_r <= 1'b0;
+    end else begin
+      s5_valid_r <= s4_valid_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (s4_valid_r) begin
+      s5_port_r <= s4_port_r;
+      s5_body_ok_r <= s4_body_ok_r;
+      s5_mean_r <= $signed({total_hi[31], total_hi, s4_total_lo_r[31:1]});
+    end
+  end
+
+  // saturate at the link delay limit
+  assign above = s5_mean_r > 64'(LINK_DELAY_LIMIT);
+  assign below = s5_mean_r < -64'(LINK_DELAY_LIMIT);
+  assign clamped = above ? LINK_DELAY_LIMIT : (below ? -LINK_DELAY_LIMIT : LINK_DELAY_W'(s5_mean_r));
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -228,9 +255,9 @@ module fz_p2p_delay
         if (!i_cfg.port[port].peer_enable) begin
           link_delay_valid_r[port] <= 1'b0;
           link_delay_r[port] <= '0;
-        end else if (s4_valid_r && (s4_port_r == fz_port_t'(port)) && s4_body_ok_r && in_range) begin
+        end else if (s5_valid_r && (s5_port_r == fz_port_t'(port)) && s5_body_ok_r) begin
           link_delay_valid_r[port] <= 1'b1;
-          link_delay_r[port] <= {total_hi[0], s4_total_lo_r[31:1]};
+          link_delay_r[port] <= clamped;
         end
       end
     end
@@ -242,9 +269,14 @@ module fz_p2p_delay
 `ifndef SYNTHESIS
   a_valid_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(
-      {i_exchange_valid, s0_valid_r, s1_valid_r, s2_valid_r, s3_valid_r, s4_valid_r}
+      {i_exchange_valid, s0_valid_r, s1_valid_r, s2_valid_r, s3_valid_r, s4_valid_r, s5_valid_r}
   ))
   else $error("fz_p2p_delay: unknown stage valid");
+
+  a_within_limit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    s5_valid_r |-> ((clamped <= LINK_DELAY_LIMIT) && (clamped >= -LINK_DELAY_LIMIT)))
+  else $error("fz_p2p_delay: link delay past its limit");
 
   for (genvar port = 0; port < NUM_PORTS; port++) begin : g_check
     a_valid_has_enable :

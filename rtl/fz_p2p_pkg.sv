@@ -30,6 +30,7 @@ package fz_p2p_pkg;
   // outstanding request of one port
   typedef struct packed {
     logic         active;
+    logic         computed;
     logic [15:0]  sequence_id;
     logic         have_t1;
     fz_corr_t     t1;

@@ -4,24 +4,25 @@ module fz_p2p_req
 #(
     parameter int NUM_PORTS = 8
 ) (
-    input  logic                    i_clk,
-    input  logic                    i_rst_n,
+    input  logic                             i_clk,
+    input  logic                             i_rst_n,
     // clock identity, peer bits, intervals and the map of time base 0 are read
     /* verilator lint_off UNUSEDSIGNAL */
-    input  fz_cfg_t                 i_cfg,
-    input  fz_msg_t                 i_msg,
+    input  fz_cfg_t                          i_cfg,
+    input  fz_msg_t                          i_msg,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic                    i_msg_valid,
-    input  logic                    i_t1_valid,
-    input  fz_port_t                i_t1_port,
-    input  logic             [15:0] i_t1_sequence_id,
-    input  logic                    i_t1_hit,
-    input  fz_corr_t                i_t1_count,
-    output logic                    o_desc_valid,
-    input  logic                    i_desc_ready,
-    output fz_gen_desc_t            o_desc,
-    output logic                    o_exchange_valid,
-    output fz_p2p_exchange_t        o_exchange
+    input  logic                             i_msg_valid,
+    input  logic                             i_t1_valid,
+    input  fz_port_t                         i_t1_port,
+    input  logic             [         15:0] i_t1_sequence_id,
+    input  logic                             i_t1_hit,
+    input  fz_corr_t                         i_t1_count,
+    output logic                             o_desc_valid,
+    input  logic                             i_desc_ready,
+    output fz_gen_desc_t                     o_desc,
+    output logic                             o_exchange_valid,
+    output fz_p2p_exchange_t                 o_exchange,
+    output fz_peer_events_t  [NUM_PORTS-1:0] o_events
 );
 
   localparam int PORT_INDEX_W = (NUM_PORTS > 1) ? $clog2(NUM_PORTS) : 1;
@@ -47,6 +48,9 @@ module fz_p2p_req
   logic complete_any;
   logic [PORT_INDEX_W-1:0] complete_port;
 
+  fz_peer_events_t [NUM_PORTS-1:0] events_nxt;
+  fz_peer_events_t [NUM_PORTS-1:0] events_r;
+
   // launch timers
   for (genvar port = 0; port < NUM_PORTS; port++) begin : g_timer
     assign enable[port] = i_cfg.port[port].peer_enable;
@@ -70,7 +74,7 @@ module fz_p2p_req
     launch_any  = 1'b0;
     launch_port = '0;
     for (int port = NUM_PORTS - 1; port >= 0; port--) begin
-      if (pending_r[port] && enable[port]) begin
+      if (pending_r[port] && enable[port] && !complete[port]) begin
         launch_any  = 1'b1;
         launch_port = PORT_INDEX_W'(port);
       end
@@ -136,7 +140,8 @@ module fz_p2p_req
   // complete exchanges, one per cycle
   always_comb begin
     for (int port = 0; port < NUM_PORTS; port++) begin
-      complete[port] = request_r[port].active && request_r[port].have_t1
+      complete[port] = request_r[port].active && !request_r[port].computed
+          && request_r[port].have_t1
           && request_r[port].have_resp
           && (!request_r[port].two_step || request_r[port].have_follow_up);
     end
@@ -171,16 +176,37 @@ module fz_p2p_req
   always_comb begin
     for (int port = 0; port < NUM_PORTS; port++) begin
       fz_p2p_request_t request;
+      fz_peer_events_t events;
       fz_port_id_t own;
-      logic msg_match;
+      logic for_port;
+      logic foreign;
+      logic known;
 
       request = request_r[port];
+      events = '0;
       own = '{clock_id: i_cfg.global_cfg.clock_id, port_num: 16'(port) + 16'd1};
-      msg_match = request.active && (i_msg.sequence_id == request.sequence_id)
-          && (i_msg.tb == PEER_TB) && (i_msg.requesting == own);
+
+      // a launch replaces the request before anything else in its cycle
+      if (launch[port]) begin
+        if (request.active && !request.computed) begin
+          if (!request.have_resp) begin
+            events.resp_lost = 1'b1;
+          end else if (request.two_step && !request.have_follow_up) begin
+            events.follow_up_lost = 1'b1;
+          end
+        end
+        request = '0;
+        request.active = 1'b1;
+        request.sequence_id = counter_r[port];
+      end
+
+      // a computed request stays until the next launch to catch duplicates
+      if (complete_any && (complete_port == PORT_INDEX_W'(port))) begin
+        request.computed = 1'b1;
+      end
 
       // egress timestamp of the pdelay_req
-      if (i_t1_valid && (i_t1_port == fz_port_t'(port)) && request.active
+      if (i_t1_valid && (i_t1_port == fz_port_t'(port)) && request.active && !request.have_t1
           && (i_t1_sequence_id == request.sequence_id)) begin
         if (i_t1_hit) begin
           request.have_t1 = 1'b1;
@@ -190,54 +216,68 @@ module fz_p2p_req
         end
       end
 
-      // response and follow-up
-      if (i_msg_valid && (i_msg.port == fz_port_t'(port)) && msg_match) begin
-        if ((i_msg.msg_type == MSG_PDELAY_RESP) && !request_r[port].have_resp) begin
-          if (i_msg.rx_valid) begin
-            request.have_resp = 1'b1;
-            request.two_step = i_msg.flags[FLAG_TWO_STEP];
-            request.responder = i_msg.source;
-            request.t4 = i_msg.rx.count;
-            request.resp_correction = i_msg.correction;
-            request.t2 = '{sec: i_msg.body_sec, ns: i_msg.body_ns};
-          end else begin
-            request.active = 1'b0;
-          end
+      // response and follow-up, a message in the launch cycle is late
+      for_port = i_msg_valid && (i_msg.port == fz_port_t'(port));
+      foreign = (i_msg.tb != PEER_TB) || (i_msg.requesting != own);
+      known = request.active && !launch[port] && (i_msg.sequence_id == request.sequence_id);
+
+      if (for_port && (i_msg.msg_type == MSG_PDELAY_RESP)) begin
+        if (foreign) begin
+          events.foreign = 1'b1;
+        end else if (!known) begin
+          events.resp_late = 1'b1;
+        end else if (request.have_resp) begin
+          events.resp_duplicate = 1'b1;
+        end else if (!i_msg.rx_valid) begin
+          events.resp_lost = 1'b1;
+          request.active   = 1'b0;
+        end else begin
+          request.have_resp = 1'b1;
+          request.two_step = i_msg.flags[FLAG_TWO_STEP];
+          request.responder = i_msg.source;
+          request.t4 = i_msg.rx.count;
+          request.resp_correction = i_msg.correction;
+          request.t2 = '{sec: i_msg.body_sec, ns: i_msg.body_ns};
         end
-        if ((i_msg.msg_type == MSG_PDELAY_RESP_FU) && request_r[port].have_resp
-            && request_r[port].two_step && !request_r[port].have_follow_up
-            && (i_msg.source == request_r[port].responder)) begin
+      end
+
+      if (for_port && (i_msg.msg_type == MSG_PDELAY_RESP_FU)) begin
+        if (foreign) begin
+          events.foreign = 1'b1;
+        end else if (!known || !request.have_resp || !request.two_step) begin
+          events.follow_up_late = 1'b1;
+        end else if (i_msg.source != request.responder) begin
+          events.foreign = 1'b1;
+        end else if (request.have_follow_up) begin
+          events.follow_up_duplicate = 1'b1;
+        end else begin
           request.have_follow_up = 1'b1;
           request.follow_up_correction = i_msg.correction;
           request.t3 = '{sec: i_msg.body_sec, ns: i_msg.body_ns};
         end
       end
 
-      if (complete_any && (complete_port == PORT_INDEX_W'(port))) begin
-        request.active = 1'b0;
-      end
-
-      if (launch[port]) begin
-        request = '0;
-        request.active = 1'b1;
-        request.sequence_id = counter_r[port];
-      end
-
       if (!enable[port]) begin
         request = '0;
+        events  = '0;
       end
 
       request_nxt[port] = request;
+      events_nxt[port]  = events;
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       request_r <= '0;
+      events_r  <= '0;
     end else begin
       request_r <= request_nxt;
+      events_r  <= events_nxt;
     end
   end
+
+  assign o_events = events_r;
 
 `ifndef SYNTHESIS
   a_desc_stable :
@@ -257,6 +297,18 @@ module fz_p2p_req
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       request_r[port].have_follow_up |-> (request_r[port].have_resp && request_r[port].two_step))
     else $error("fz_p2p_req: follow-up held without a two-step response");
+
+    a_computed_was_complete :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) (request_r[port].computed && !$past(
+        request_r[port].computed
+    )) |-> $past(
+        complete[port]
+    ))
+    else $error("fz_p2p_req: request marked computed without being complete");
+
+    a_no_launch_over_complete :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) !(launch[port] && complete[port]))
+    else $error("fz_p2p_req: launch replaced a complete request");
 
     a_idle_when_disabled :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -22,6 +22,13 @@ module fz_regs_counters
   // event bits in counter order
   for (genvar port = 0; port < NUM_PORTS; port++) begin : g_port_pulse
     assign port_pulse[port] = {
+      i_port_events[port].peer.foreign,
+      i_port_events[port].peer.follow_up_duplicate,
+      i_port_events[port].peer.follow_up_late,
+      i_port_events[port].peer.follow_up_lost,
+      i_port_events[port].peer.resp_duplicate,
+      i_port_events[port].peer.resp_late,
+      i_port_events[port].peer.resp_lost,
       i_port_events[port].tx_drained,
       i_port_events[port].tx_no_trailer,
       i_port_events[port].cpu_malformed,

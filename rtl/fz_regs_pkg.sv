@@ -112,7 +112,7 @@ package fz_regs_pkg;
   localparam logic [4:0] CTX_PARENT_PORT = 5'h1C;
 
   // counters
-  localparam int PORT_COUNTERS = 19;
+  localparam int PORT_COUNTERS = 26;
   localparam int GLOBAL_COUNTERS = 9;
 
   // interrupt bits

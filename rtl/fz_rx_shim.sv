@@ -6,16 +6,16 @@ module fz_rx_shim
     parameter bit USE_P2P = 1'b1,
     parameter bit USE_IPV6 = 1'b1
 ) (
-    input  logic                         i_clk,
-    input  logic                         i_rst_n,
-    input  fz_cfg_t                      i_cfg,
-    input  fz_time_bus_t                 i_time_bus,
-    input  logic          [        31:0] i_link_delay,
-    input  fz_xgmii_t                    i_pcs,
-    output fz_xgmii_t                    o_mac,
-    output logic                         o_ins_valid,
-    output fz_ts_insert_t                o_ins,
-    output logic          [NUM_DROP-1:0] o_drop
+    input  logic                          i_clk,
+    input  logic                          i_rst_n,
+    input  fz_cfg_t                       i_cfg,
+    input  fz_time_bus_t                  i_time_bus,
+    input  fz_link_delay_t                i_link_delay,
+    input  fz_xgmii_t                     i_pcs,
+    output fz_xgmii_t                     o_mac,
+    output logic                          o_ins_valid,
+    output fz_ts_insert_t                 o_ins,
+    output logic           [NUM_DROP-1:0] o_drop
 );
 
   // time bus, registered once per port

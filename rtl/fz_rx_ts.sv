@@ -5,14 +5,14 @@ module fz_rx_ts
     parameter bit USE_TC = 1'b1,
     parameter bit USE_P2P = 1'b1
 ) (
-    input logic                i_clk,
-    input logic                i_rst_n,
+    input logic           i_clk,
+    input logic           i_rst_n,
     // only this port's fields of the shared structures are read
     /* verilator lint_off UNUSEDSIGNAL */
-    input fz_cfg_t             i_cfg,
-    input fz_time_bus_t        i_time_bus,
+    input fz_cfg_t        i_cfg,
+    input fz_time_bus_t   i_time_bus,
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic         [31:0] i_link_delay,
+    input fz_link_delay_t i_link_delay,
 
     // start character at the shim input
     input logic i_start,
@@ -72,21 +72,21 @@ module fz_rx_ts
   end
 
   // addend candidates, amounts added to correctionField
-  logic        [ADDEND_STAGES:1] start_stage_r;
-  logic        [           31:0] latency_r;
-  logic signed [           33:0] latency_asymmetry_r;
-  logic signed [           34:0] latency_link_r;
-  logic        [           32:0] addend_latency_low_r;
-  logic        [           32:0] addend_asymmetry_low_r;
-  logic        [           32:0] addend_link_low_r;
-  logic        [           31:0] latency_asymmetry_high_r;
-  logic        [           31:0] latency_link_high_r;
-  fz_corr_t                      addend_latency_r;
-  fz_corr_t                      addend_asymmetry_r;
-  fz_corr_t                      addend_link_r;
+  logic        [ ADDEND_STAGES:1] start_stage_r;
+  logic        [            31:0] latency_r;
+  logic signed [            33:0] latency_asymmetry_r;
+  logic signed [LINK_DELAY_W+1:0] latency_link_r;
+  logic        [            32:0] addend_latency_low_r;
+  logic        [            32:0] addend_asymmetry_low_r;
+  logic        [            32:0] addend_link_low_r;
+  logic        [            31:0] latency_asymmetry_high_r;
+  logic        [            31:0] latency_link_high_r;
+  fz_corr_t                       addend_latency_r;
+  fz_corr_t                       addend_asymmetry_r;
+  fz_corr_t                       addend_link_r;
 
-  logic signed [           33:0] latency_wide;
-  logic signed [           33:0] asymmetry_wide;
+  logic signed [            33:0] latency_wide;
+  logic signed [            33:0] asymmetry_wide;
 
   assign latency_wide   = $signed({2'b00, i_cfg.port[PORT].rx_latency});
   assign asymmetry_wide = 34'($signed(i_cfg.port[PORT].asymmetry));
@@ -118,14 +118,14 @@ module fz_rx_ts
         latency_asymmetry_r <= latency_wide + asymmetry_wide;
       end
       if (start_stage_r[2]) begin
-        latency_link_r <= 35'(latency_asymmetry_r) + 35'($signed(i_link_delay));
+        latency_link_r <= (LINK_DELAY_W + 2)'(latency_asymmetry_r) + (LINK_DELAY_W + 2)'(i_link_delay);
       end
       if (start_stage_r[3]) begin
         addend_latency_low_r <= {1'b0, latency_r} - {1'b0, capture_count_r[31:0]};
         addend_asymmetry_low_r <= {1'b0, latency_asymmetry_r[31:0]} - {1'b0, capture_count_r[31:0]};
         addend_link_low_r <= {1'b0, latency_link_r[31:0]} - {1'b0, capture_count_r[31:0]};
         latency_asymmetry_high_r <= {{30{latency_asymmetry_r[33]}}, latency_asymmetry_r[33:32]};
-        latency_link_high_r <= {{29{latency_link_r[34]}}, latency_link_r[34:32]};
+        latency_link_high_r <= 32'($signed(latency_link_r[LINK_DELAY_W+1:32]));
       end
       if (start_stage_r[4]) begin
         addend_latency_r <= {

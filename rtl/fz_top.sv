@@ -163,7 +163,8 @@ module fz_top
 
   // peer delay
   logic              [  NUM_PORTS-1:0]               link_delay_valid;
-  logic              [  NUM_PORTS-1:0][        31:0] link_delay;
+  fz_link_delay_t    [  NUM_PORTS-1:0]               link_delay;
+  fz_peer_events_t   [  NUM_PORTS-1:0]               peer_events;
 
   // servo inputs
   logic                                              meas_valid;
@@ -248,7 +249,8 @@ module fz_top
             sw_queue_drop: sw_queue_drop[port],
             cpu_malformed: cpu_malformed[port],
             tx_no_trailer: tx_no_trailer[port],
-            tx_drained: tx_drained[port]
+            tx_drained: tx_drained[port],
+            peer: peer_events[port]
         };
   end
 
@@ -445,7 +447,8 @@ module fz_top
         .i_pdelay_resp_fu_ready(gen_pdelay_resp_fu_ready),
         .o_pdelay_resp_fu      (gen_pdelay_resp_fu),
         .o_link_delay_valid    (link_delay_valid),
-        .o_link_delay          (link_delay)
+        .o_link_delay          (link_delay),
+        .o_events              (peer_events)
     );
   end else begin : g_no_p2p
     assign peer_msg_ready = 1'b1;
@@ -460,6 +463,7 @@ module fz_top
     assign gen_pdelay_resp_fu = '0;
     assign link_delay_valid = '0;
     assign link_delay = '0;
+    assign peer_events = '0;
 
     // peer traffic is never produced without peer delay
     logic unused_p2p;

@@ -16,7 +16,7 @@ module fz_xchg_arith
   fz_tb_t [TERM_STAGES-1:0] tb_r;
   fz_meas_kind_e [TERM_STAGES-1:0] kind_r;
   fz_epoch_t [TERM_STAGES-1:0] epoch_r;
-  logic signed [TERM_STAGES-1:0][31:0] link_delay_r;
+  fz_link_delay_t [TERM_STAGES-1:0] link_delay_r;
 
   always_ff @(posedge i_clk) begin
     tb_r <= {tb_r[TERM_STAGES-2:0], i_job.tb};

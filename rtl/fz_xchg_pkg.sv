@@ -78,12 +78,12 @@ package fz_xchg_pkg;
   } fz_term_in_t;
 
   typedef struct packed {
-    fz_tb_t             tb;
-    fz_meas_kind_e      kind;
-    fz_epoch_t          epoch;
-    fz_term_in_t        master_to_slave;
-    fz_term_in_t        slave_to_master;
-    logic signed [31:0] link_delay;
+    fz_tb_t         tb;
+    fz_meas_kind_e  kind;
+    fz_epoch_t      epoch;
+    fz_term_in_t    master_to_slave;
+    fz_term_in_t    slave_to_master;
+    fz_link_delay_t link_delay;
   } fz_xchg_job_t;
 
   // serial-number order modulo 2^16

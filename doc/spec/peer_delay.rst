@@ -44,7 +44,10 @@ Ports
      - Pdelay_Resp_Follow_Up descriptors
    * - ``o_link_delay_valid[p]``, ``o_link_delay[p]``
      - out
-     - mean link delay of port p, signed 32 bits in units of 2^-16 ns, and its valid bit
+     - mean link delay of port p (``fz_link_delay_t``, signed 40 bits in units of 2^-16 ns) and its valid bit
+   * - ``o_events[p]``
+     - out
+     - discard pulses of port p (``fz_peer_events_t``) for counters 19 to 25
 
 Every output handshake holds valid and data stable until ready. The port identity of port p is {``global_cfg.clock_id``, p + 1}.
 
@@ -61,7 +64,7 @@ Launch
 
 Each port has a launch timer and a sequenceId counter. With N equal to ``pdelay_interval``, or 1,024 when ``pdelay_interval`` is below 1,024, the timer raises a launch request in the N-th cycle with ``peer_enable`` set and every N cycles after that. N is read each time the timer restarts. A request raised while ``tb[0].map_valid`` is clear is dropped. While ``peer_enable`` is clear the timer is held at its start and the port's requester state is cleared.
 
-A raised request waits until the one-entry output register for Pdelay_Req descriptors is free, and waiting requests are served lowest port first. A request raised while the port's previous one still waits, or in the cycle it is served, is merged with it. A port whose ``peer_enable`` is cleared loses its waiting request. A port is launched when its descriptor enters that register. Its sequenceId counter then gains one, modulo 2^16, and the request it replaces is ended whatever its state, so a port has at most one outstanding request. The counters are zero after reset and are not cleared by ``peer_enable``.
+A raised request waits until the one-entry output register for Pdelay_Req descriptors is free, and waiting requests are served lowest port first. A port whose request is complete and not yet computed (see Link delay) is skipped until it is computed, which takes at most seven cycles, so a complete exchange is never replaced. A request raised while the port's previous one still waits, or in the cycle it is served, is merged with it. A port whose ``peer_enable`` is cleared loses its waiting request. A port is launched when its descriptor enters that register. Its sequenceId counter then gains one, modulo 2^16, and the request it replaces is ended whatever its state, so a port has at most one outstanding request. The launch takes effect before any message or lookup result of the same cycle, which is checked against the new request. The counters are zero after reset and are not cleared by ``peer_enable``.
 
 .. list-table:: Pdelay_Req descriptor
    :header-rows: 1
@@ -83,39 +86,57 @@ Matching
 
 The outstanding request of a port holds its sequenceId and, as they arrive, t1, the response and its follow-up. t1 comes from the store. The TX shim inserts the Pdelay_Req's egress timestamp with consumer ``CONS_P2P``, the store notifies the unit, and the unit looks up the entry with the notification's port and key. A result hit for the outstanding sequenceId gives t1, the entry's ``count``. A miss for the outstanding sequenceId ends the request. A result for any other sequenceId is discarded, which still frees the entry.
 
-Messages from the receive unit are checked in the order below, and the first rule that applies decides. A discarded message changes nothing.
+Messages from the receive unit are checked in the order below, and the first rule that applies decides. A discarded message changes nothing but its counter, which gains one (see Registers, port counters). The port identity is {``global_cfg.clock_id``, p + 1}, and a request is outstanding from its launch until the next launch, until ``peer_enable`` is cleared, or until it is ended as stated.
 
 .. list-table:: Pdelay_Resp
    :header-rows: 1
-   :widths: 50 50
+   :widths: 50 30 20
 
    * - condition
      - action
-   * - no request outstanding on the port, or sequenceId, ``tb`` (0) or requestingPortIdentity (the port identity) differs from the request
-     - discard (late, stray or for another requester)
+     - counter
+   * - ``tb`` is not 0, or requestingPortIdentity differs from the port identity
+     - discard (foreign)
+     - PDELAY_FOREIGN
+   * - no request outstanding, the request was launched in this cycle, or sequenceId differs from the request
+     - discard (late or stray)
+     - PDELAY_RESP_LATE
    * - a response was already accepted for the request
      - discard (duplicate)
+     - PDELAY_RESP_DUPLICATE
    * - no RX timestamp (``rx_valid`` clear)
      - end the request
+     - PDELAY_RESP_LOST
    * - otherwise
      - accept: t4 is ``rx.count``, and the correctionField, twoStepFlag, sourcePortIdentity and requestReceiptTimestamp (t2) are kept
+     - 
 
 .. list-table:: Pdelay_Resp_Follow_Up
    :header-rows: 1
-   :widths: 50 50
+   :widths: 50 30 20
 
    * - condition
      - action
-   * - no request outstanding, or sequenceId, ``tb`` or requestingPortIdentity differs
-     - discard
-   * - no two-step response accepted, or sourcePortIdentity differs from the accepted response's
-     - discard (early, or from another responder)
+     - counter
+   * - ``tb`` is not 0, or requestingPortIdentity differs from the port identity
+     - discard (foreign)
+     - PDELAY_FOREIGN
+   * - no request outstanding, the request was launched in this cycle, sequenceId differs, or the request holds no accepted two-step response
+     - discard (late, stray or ahead of its response)
+     - PDELAY_FU_LATE
+   * - sourcePortIdentity differs from the accepted response's
+     - discard (from another responder)
+     - PDELAY_FOREIGN
    * - a follow-up was already accepted
      - discard (duplicate)
+     - PDELAY_FU_DUPLICATE
    * - otherwise
      - accept: the correctionField and responseOriginTimestamp (t3) are kept
+     - 
 
-A follow-up that arrives before its response is discarded, and the exchange then does not complete. The receive unit delivers the messages of one port in frame order, and a peer sends the follow-up after the response, so this happens only when the link reorders them. The request is complete when it holds t1 and an accepted response, and with a two-step response also an accepted follow-up. A complete request is computed once and then ended, so later messages for it are discarded. An incomplete request ends when the next launch replaces it, and nothing else times it out.
+A request that is replaced by a launch before it was computed pulses PDELAY_RESP_LOST when it holds no accepted response, and PDELAY_FU_LOST when it holds a two-step response and no follow-up. A request that lacks only t1 pulses neither, because the store counts why the entry was missing. A request ended by a Pdelay_Resp without an RX timestamp has already been counted by that message, so each request is counted as lost at most once. Clearing ``peer_enable`` ends the request without a count.
+
+A follow-up that arrives before its response is discarded as late, and the exchange then does not complete. The receive unit delivers the messages of one port in frame order, and a peer sends the follow-up after the response, so this happens only when the link reorders them. The request is complete when it holds t1 and an accepted response, and with a two-step response also an accepted follow-up. A complete request is computed once and stays outstanding as computed until the next launch, so a second response or follow-up for it is counted as a duplicate.
 
 Link delay
 ^^^^^^^^^^
@@ -132,13 +153,25 @@ where B is the peer's body turnaround (t3 − t2) x 2^16, with t2 and t3 taken f
 
 computed modulo 2^64 and taken as a signed 64-bit number, and the mean link delay is M = floor(D / 2), an arithmetic shift that rounds toward minus infinity. With t1 and t4 at the requester and t2 and t3 at the peer, this is the delay formula [(t2 − t1) + (t4 − t3)] / 2 of PTP message formats, chapter 4, section 4.7, written as [(t4 − t1) − (t3 − t2)] / 2, with the peer's turnaround t3 − t2 taken from the correctionFields and from the bodies that Analysis of IEEE 1588v2 message encapsulation and contents, sections 2.8 and 2.9, defines. A one-step response carries the turnaround in its correctionField and a zero body, so its body is not read.
 
-The exchange is discarded, and the link delay keeps its value, when any of these holds:
+The exchange is discarded, and the link delay keeps its value, when either of these holds:
 
 * the response is two-step and ``ns2`` or ``ns3`` is 10^9 or more;
-* the response is two-step and sec3 − sec2, modulo 2^48, is neither 0 nor 1, so a turnaround that spans more than one second boundary, or a peer clock stepped between t2 and t3, is not measured;
-* M lies outside the signed 32-bit range, −2^31 to 2^31 − 1 (about ±32.7 µs).
+* the response is two-step and sec3 − sec2, modulo 2^48, is neither 0 nor 1, so a turnaround that spans more than one second boundary, or a peer clock stepped between t2 and t3, is not measured.
 
-A negative M is a valid result and is presented as it is. Each computed exchange that is not discarded writes M to ``o_link_delay[p]`` and sets ``o_link_delay_valid[p]``, at most 16 cycles after the message or lookup result that completed it. The value is held until the next good exchange. ``o_link_delay_valid[p]`` and ``o_link_delay[p]`` are zero after reset, and they are cleared in the cycle after any cycle in which ``peer_enable`` of the port is clear. The RX shim reads ``o_link_delay[p]`` whatever the valid bit says.
+These discards are not counted. The presented link delay is M limited to ±1 ms, that is to the range −65,536,000,000 to 65,536,000,000 (10^6 ns x 2^16). A larger M is presented as 65,536,000,000 and a smaller one as −65,536,000,000, with the valid bit set as for any other result. A negative M within the range is a valid result and is presented as it is. Each computed exchange that is not discarded writes the limited M to ``o_link_delay[p]`` and sets ``o_link_delay_valid[p]``, at most 16 cycles after the message or lookup result that completed it. The value is held until the next good exchange. ``o_link_delay_valid[p]`` and ``o_link_delay[p]`` are zero after reset, and they are cleared in the cycle after any cycle in which ``peer_enable`` of the port is clear. The RX shim reads ``o_link_delay[p]`` whatever the valid bit says.
+
+Use of the link delay
+~~~~~~~~~~~~~~~~~~~~~
+
+The link delay of a port is the delay of the link on which that port receives. Two users read it.
+
+Transparent clock. With ``USE_TC`` 1, every Sync that enters port p in a time base whose ``tc_mode`` is P2P, and that meets the edit conditions of the RX shim chapter, leaves any port q with its correctionField increased, modulo 2^64, by exactly
+
+  (Ce_q − Ci_p) + A_p + P_p,
+
+where Ci_p is its ingress count (Cc − ``rx_latency``) at port p, Ce_q its egress count (Cc + ``tx_latency``) at port q, as the shim chapters define them, A_p the ``asymmetry`` of port p and P_p the value of ``o_link_delay[p]`` that the RX shim reads. This holds for a one-step and a two-step Sync alike. The Follow_Up of a two-step Sync is a general message and passes unchanged, so the slave finds the whole correction in the Sync. P_p is zero while ``peer_enable`` of port p is clear and until its first result. Pdelay_Req, Pdelay_Resp and Pdelay_Resp_Follow_Up are never transparent in any ``tc_mode``: no shim edits them as transit frames, and only an own one-step Pdelay_Resp gains its egress count, as the TX shim chapter states.
+
+Slave. A slave context on a port with ``peer_enable`` set launches no Delay_Req and forms a measurement of kind P2P from each complete Sync half (a one-step Sync, or a two-step Sync and its Follow_Up) while ``o_link_delay_valid[p]`` is set, with offset ms − P_p, as the exchange chapter gives.
 
 Responder
 ~~~~~~~~~
@@ -190,11 +223,11 @@ Every notification of a TX Pdelay_Req or Pdelay_Resp entry becomes a lookup of t
 Limits
 ~~~~~~
 
-The unit has no counters. Discarded messages, ended requests and discarded exchanges show only in that ``o_link_delay`` keeps its last value.
+Discarded messages and requests that end without a result are counted as stated above. An exchange discarded for its body timestamps is not counted, and shows only in that ``o_link_delay`` keeps its last value.
 
-The link delay is limited to about ±32.7 µs by the 32-bit interface in units of 2^-16 ns, which is about 6.5 km of fibre. A longer link is never valid.
+The link delay saturates at ±1 ms, about 200 km of fibre, so every fronthaul or backhaul span is measured exactly. A saturated value is wrong by the excess, and the unit does not flag it.
 
-Complete requests of several ports are computed one per cycle, lowest port first, so a request can wait up to seven cycles. A launch of its port in that time replaces it before it is computed, and that exchange is lost. With launches at least 1,024 cycles apart this needs an exchange to complete in the last few cycles of an interval.
+Complete requests of several ports are computed one per cycle, lowest port first, so a request can wait up to seven cycles. The launch of its port waits for it in that time.
 
 A late Pdelay_Resp from a request that is 2^16 launches old has the outstanding sequenceId again. With the default interval of one second this needs a message to live for 18 hours.
 

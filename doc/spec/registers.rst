@@ -275,29 +275,39 @@ executes, and an event in that cycle is lost.
 
 Port *p* counter *k* is at 0x1000 + 0x80 x *p* + 4 x *k*:
 
-===  ==============  =========================================================================
-*k*  name            event
-===  ==============  =========================================================================
-0    DROP_NONE       ``rx_drop`` bit 0, never pulsed by a correct design
-1    DROP_XGMII      receive frame dropped for an XGMII error character
-2    DROP_FCS        bad FCS
-3    DROP_VERSION    versionPTP not 2
-4    DROP_LEN_FRAME  messageLength against the frame
-5    DROP_LEN_TYPE   messageLength against the message type
-6    DROP_DOMAIN     unmapped domain
-7    DROP_IPV4_OPT   IPv4 options
-8    DROP_IPV4_FRAG  IPv4 fragment
-9    DROP_UDP_LEN    UDP length
-10   DROP_IPV6_EXT   IPv6 extension header
-11   TS_DUPLICATE    store insert refused as duplicate
-12   TS_OVERFLOW     store insert refused, bank full
-13   TS_AGED         store entry aged out
-14   SW_RATE_DROP    software frame dropped by the rate limit
-15   SW_QUEUE_DROP   software frame dropped, queue full
-16   CPU_MALFORMED   malformed frame on the CPU stream
-17   TX_NO_TRAILER   IPv6 one-step frame without compensation octets
-18   TX_DRAINED      event message whose FCS was spoiled in a drain window
-===  ==============  =========================================================================
+===  =====================  ====================================================================
+*k*  name                   event
+===  =====================  ====================================================================
+0    DROP_NONE              ``rx_drop`` bit 0, never pulsed by a correct design
+1    DROP_XGMII             receive frame dropped for an XGMII error character
+2    DROP_FCS               bad FCS
+3    DROP_VERSION           versionPTP not 2
+4    DROP_LEN_FRAME         messageLength against the frame
+5    DROP_LEN_TYPE          messageLength against the message type
+6    DROP_DOMAIN            unmapped domain
+7    DROP_IPV4_OPT          IPv4 options
+8    DROP_IPV4_FRAG         IPv4 fragment
+9    DROP_UDP_LEN           UDP length
+10   DROP_IPV6_EXT          IPv6 extension header
+11   TS_DUPLICATE           store insert refused as duplicate
+12   TS_OVERFLOW            store insert refused, bank full
+13   TS_AGED                store entry aged out
+14   SW_RATE_DROP           software frame dropped by the rate limit
+15   SW_QUEUE_DROP          software frame dropped, queue full
+16   CPU_MALFORMED          malformed frame on the CPU stream
+17   TX_NO_TRAILER          IPv6 one-step frame without compensation octets
+18   TX_DRAINED             event message whose FCS was spoiled in a drain window
+19   PDELAY_RESP_LOST       peer-delay request ended without a usable Pdelay_Resp
+20   PDELAY_RESP_LATE       Pdelay_Resp with no outstanding request of its sequenceId
+21   PDELAY_RESP_DUPLICATE  second Pdelay_Resp for one request
+22   PDELAY_FU_LOST         request ended with a two-step Pdelay_Resp and no follow-up
+23   PDELAY_FU_LATE         Pdelay_Resp_Follow_Up without a two-step response for its sequenceId
+24   PDELAY_FU_DUPLICATE    second Pdelay_Resp_Follow_Up for one request
+25   PDELAY_FOREIGN         peer-delay response for another requester or from another responder
+===  =====================  ====================================================================
+
+Counters 19 to 25 count the peer-delay discards that the peer delay chapter defines, with the
+precedence given there. They read zero when ``USE_P2P`` is 0.
 
 Global counter *k* is at 0x1400 + 4 x *k*:
 

@@ -45,7 +45,7 @@ Timestamp point
 
 The shim registers the time bus once. In the cycle n in which a start character is on ``i_pcs``, it latches the capture vector from that register, so the vector holds C(n − 1), D_0(n − 1) to D_3(n − 1) and E_0(n − 1) to E_3(n − 1), the values that the time unit published in the cycle before (see Time bases). ``rx_latency`` is the delay from the start character at the reference plane (the PHY's medium interface) to ``i_pcs``, so the RX timestamp is the capture less this latency. Software sets it from the PHY's and PCS's fixed latencies.
 
-All amounts below are integers in units of 2^-16 ns. A time D is taken as the total (sec x 10^9 + ns) x 2^16 + floor(frac / 2^16), and the count as Cc = (ns x 2^16 + floor(frac / 2^16)) mod 2^64, which is the format of correctionField. ``rx_latency`` is unsigned 32 bits, written L. ``asymmetry`` is signed 32 bits, written A, positive when the master-to-slave direction is the longer. ``i_link_delay`` is signed 32 bits, written P.
+All amounts below are integers in units of 2^-16 ns. A time D is taken as the total (sec x 10^9 + ns) x 2^16 + floor(frac / 2^16), and the count as Cc = (ns x 2^16 + floor(frac / 2^16)) mod 2^64, which is the format of correctionField. ``rx_latency`` is unsigned 32 bits, written L. ``asymmetry`` is signed 32 bits, written A, positive when the master-to-slave direction is the longer. ``i_link_delay`` is signed 40 bits (``fz_link_delay_t``), written P.
 
 Time base
 ~~~~~~~~~

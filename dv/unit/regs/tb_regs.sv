@@ -8,6 +8,7 @@ module tb_regs;
 
   localparam int WATCHDOG = 2_000_000;
   localparam int POST_RESET_DRAIN = 1 << 19;
+  localparam int PORT_COUNT = 26;
   localparam logic [1:0] OKAY = 2'b00;
   localparam logic [1:0] SLVERR = 2'b10;
 
@@ -496,17 +497,24 @@ module tb_regs;
   // sources and monitors
   logic rvalid_prev;
   logic bvalid_prev;
-  int unsigned port_count[NUM_PORTS][19];
+  int unsigned port_count[NUM_PORTS][PORT_COUNT];
   int unsigned global_count[9];
-  int unsigned port_count_prev[NUM_PORTS][19];
+  int unsigned port_count_prev[NUM_PORTS][PORT_COUNT];
   int unsigned global_count_prev[9];
   int read_counter_index;
   int read_counter_port;
   int reset_release;
   logic events_on;
 
-  function automatic logic [18:0] port_pulses(input fz_port_events_t value);
+  function automatic logic [PORT_COUNT-1:0] port_pulses(input fz_port_events_t value);
     return {
+      value.peer.foreign,
+      value.peer.follow_up_duplicate,
+      value.peer.follow_up_late,
+      value.peer.follow_up_lost,
+      value.peer.resp_duplicate,
+      value.peer.resp_late,
+      value.peer.resp_lost,
       value.tx_drained,
       value.tx_no_trailer,
       value.cpu_malformed,
@@ -534,8 +542,8 @@ module tb_regs;
   endfunction
 
   // counter model: a read returns the count before the pulses of its execution cycle
-  logic [18:0] pulses;
-  logic [ 8:0] global_pulse;
+  logic [PORT_COUNT-1:0] pulses;
+  logic [8:0] global_pulse;
   always @(posedge clk) begin
     if (!rst_n) begin
       foreach (port_count[port, index]) port_count[port][index] = 0;
@@ -557,7 +565,7 @@ module tb_regs;
       global_count_prev = global_count;
       for (int port = 0; port < NUM_PORTS; port++) begin
         pulses = port_pulses(port_events[port]);
-        for (int index = 0; index < 19; index++) port_count[port][index] += pulses[index];
+        for (int index = 0; index < PORT_COUNT; index++) port_count[port][index] += pulses[index];
       end
       global_pulse = global_pulses(global_events);
       for (int index = 0; index < 9; index++) global_count[index] += global_pulse[index];
@@ -668,7 +676,7 @@ module tb_regs;
   always @(negedge clk) begin
     if (events_on) begin
       for (int port = 0; port < NUM_PORTS; port++) begin
-        port_events[port] = fz_port_events_t'(19'($urandom() & $urandom() & $urandom()));
+        port_events[port] = fz_port_events_t'(PORT_COUNT'($urandom() & $urandom() & $urandom()));
       end
       global_events = fz_global_events_t'(9'($urandom() & $urandom() & $urandom()));
     end
@@ -800,7 +808,7 @@ module tb_regs;
         'h07FC,
         'h0878,
         'h087C,
-        'h1000 + 4 * 19,
+        'h1000 + 4 * PORT_COUNT,
         'h107C,
         'h1424,
         'h143C,
@@ -973,14 +981,14 @@ module tb_regs;
     // reads while counting
     repeat (60) begin
       if ($urandom_range(0, 3) == 0) read_counter(-1, $urandom_range(0, 8));
-      else read_counter($urandom_range(0, NUM_PORTS - 1), $urandom_range(0, 18));
+      else read_counter($urandom_range(0, NUM_PORTS - 1), $urandom_range(0, PORT_COUNT - 1));
     end
     // clear while counting
     counter_clear_pending = 1'b1;
     axi_write(A_CONTROL, 32'h1, 4'h1, response);
     repeat (20) begin
       if ($urandom_range(0, 3) == 0) read_counter(-1, $urandom_range(0, 8));
-      else read_counter($urandom_range(0, NUM_PORTS - 1), $urandom_range(0, 18));
+      else read_counter($urandom_range(0, NUM_PORTS - 1), $urandom_range(0, PORT_COUNT - 1));
     end
     events_on = 1'b0;
     @(negedge clk);
@@ -988,7 +996,7 @@ module tb_regs;
     global_events = '0;
     repeat (3) @(posedge clk);
     for (int port = 0; port < NUM_PORTS; port++) begin
-      for (int index = 0; index < 19; index++) read_counter(port, index);
+      for (int index = 0; index < PORT_COUNT; index++) read_counter(port, index);
     end
     for (int index = 0; index < 9; index++) read_counter(-1, index);
   endtask
