@@ -98,15 +98,45 @@ Parameters
      - timestamp store entries per port
    * - ``USE_TC``
      - 1
-     - transparent-clock correction. With 0 no correction edit is made and the transparent mode registers read as zero.
+     - transparent-clock correction
    * - ``USE_P2P``
      - 1
-     - peer delay. With 0 the peer-delay unit is absent and peer-delay messages go to software.
+     - peer delay
    * - ``USE_IPV6``
      - 1
-     - UDP/IPv6 encapsulation. With 0 IPv6 frames are not recognized as PTP and pass untouched.
+     - UDP/IPv6 encapsulation
 
 The number of domain time bases is fixed at four. The build with ``USE_TC``, ``USE_P2P`` and ``USE_IPV6`` all 0 is linted and tested beside the default build.
+
+Builds without options
+----------------------
+
+Leaving an option out removes its function and nothing else. No frame is altered and no state changes except as the table states. The rules of each option hold on their own, so they also give the build with all three at 0.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - input
+     - outcome when the option is 0
+   * - UDP/IPv6 PTP frame at a shim (``USE_IPV6`` 0)
+     - not PTP: it leaves the RX or TX shim untouched, after the usual 12 cycles, with no timestamp, no store entry and no counter. DROP_IPV6_EXT and TX_NO_TRAILER never count.
+   * - UDP/IPv6 PTP frame on the trapped-frame stream (``USE_IPV6`` 0)
+     - not PTP: it goes to software untouched, with record word 0 bits 20 and 24 clear, no lookup and no message to hardware. It passes the rate limit and the queue like any software frame, so it can count only in SW_RATE_DROP or SW_QUEUE_DROP.
+   * - IPv6 template or registers (``USE_IPV6`` 0)
+     - a template with ``encap`` ``ENCAP_IPV6`` builds Ethernet frames. The TPL_IPV6 registers read zero and ignore writes.
+   * - time base programmed transparent (``USE_TC`` 0)
+     - TB_TC_MODE reads zero and ignores writes, and a write to it starts no drain window. Every time base behaves as ``tc_mode`` off: no shim edits a correctionField as transit, ``tc_edit`` of every store entry is 0, and the receive unit never restores a correctionField.
+   * - Pdelay_Req, Pdelay_Resp or Pdelay_Resp_Follow_Up received (``USE_P2P`` 0)
+     - the RX shim passes it untouched and inserts a timestamp of an event message only for software (``sw_timestamps``). On the trapped-frame stream it goes to software with the looked-up timestamp, if any, and no response or link delay is produced.
+   * - own Pdelay_Req or Pdelay_Resp sent by software (``USE_P2P`` 0)
+     - never own at the TX shim: it leaves untouched and is inserted only for software (``sw_timestamps``).
+   * - peer-delay registers (``USE_P2P`` 0)
+     - PORT_CTRL bits 2 and 3 (``peer_enable``, ``peer_two_step``) read zero and ignore writes. PORT_PDELAY_INTERVAL and the TPL_PEER registers keep their storage and have no effect. Port counters 19 to 25 read zero, the link delay of every port is zero and never valid, and no Pdelay_Req, Pdelay_Resp or Pdelay_Resp_Follow_Up is generated. With ``USE_TC`` 1, a Sync in a P2P transparent time base gains its residence and asymmetry and no link delay.
+   * - BUILD register
+     - bits 8, 9 and 10 read ``USE_TC``, ``USE_P2P`` and ``USE_IPV6``.
+
+A slave context on a port of a build without peer delay always uses the Delay_Req exchange, because ``peer_enable`` reads zero.
 
 Clock and reset
 ===============

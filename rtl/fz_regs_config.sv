@@ -431,7 +431,8 @@ module fz_regs_config
   // a write of the transparent mode or of a role starts the time base's drain window
   always_comb begin
     o_drain_restart = '0;
-    if (i_write && tb_sel && block_offset == TB_TC_MODE) begin
+    // the mode register is read-only without the transparent clock, so its write changes nothing
+    if (USE_TC && i_write && tb_sel && block_offset == TB_TC_MODE) begin
       o_drain_restart[tb_index] = 1'b1;
     end
     if (i_write && ctx_sel && ctx_offset == CTX_ROLE) begin

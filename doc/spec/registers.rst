@@ -132,8 +132,8 @@ offset  name                 access  reset        fields
 ======  ===================  ======  ===========  ==================================================
 0x00    TB_MAP               RW      *t*          7:0 ``domain``, 8 ``map_valid`` (0)
 0x04    TB_TC_MODE           RW      0            1:0 ``tc_mode`` (0 off, 1 E2E, 2 P2P). Zero and
-                                                  read-only when ``USE_TC`` is 0. A write starts the
-                                                  time base's drain window.
+                                                  read-only when ``USE_TC`` is 0. With ``USE_TC`` 1
+                                                  a write starts the time base's drain window.
 0x08    TB_SERVO_CTRL        RW      0x000C2000   0 ``servo_enable``, 1 ``source_pps``, 6:4
                                                   ``source_port``, 14:8 ``servo.window`` (32),
                                                   20:16 ``servo.interval_log2`` (12)
@@ -258,8 +258,8 @@ DRAIN_STATUS.
 Each window is a down-counter. The post-reset counter is loaded with 2^19 by reset, so
 ``o_drain.all`` is high during reset and for exactly 2^19 cycles after it. The counter of time
 base *t* is zero after reset and is loaded with the value of DRAIN_CYCLES in the cycle in which a
-write to TB_TC_MODE of *t*, or to CTX_ROLE of any context of *t*, executes, whatever value is
-written. ``o_drain.tb[t]`` is high from the next cycle for DRAIN_CYCLES cycles. A write during a
+write to TB_TC_MODE of *t* (only when ``USE_TC`` is 1), or to CTX_ROLE of any context of *t*,
+executes, whatever value is written. ``o_drain.tb[t]`` is high from the next cycle for DRAIN_CYCLES cycles. A write during a
 window restarts it, and a load wins over the count in the same cycle. A DRAIN_CYCLES value of
 zero gives no window. Changing DRAIN_CYCLES does not affect a window that is running. The reset
 value of DRAIN_CYCLES (2^19 cycles, 1.68 ms) exceeds the switch's maximum residence of 1 ms.

@@ -465,7 +465,7 @@ module tb_regs;
     lanes = {{8{strobe[3]}}, {8{strobe[2]}}, {8{strobe[1]}}, {8{strobe[0]}}};
     // a write of a transparent mode or a role restarts the time base's drain window
     for (int tb = 0; tb < NUM_DOMAINS; tb++) begin
-      if (address == A_TB + 'h80 * tb + 'h04) drain_tb_pending = tb;
+      if (USE_TC && address == A_TB + 'h80 * tb + 'h04) drain_tb_pending = tb;
       for (int port = 0; port < NUM_PORTS; port++) begin
         if (address == A_CTX + 'h20 * (4 * port + tb)) drain_tb_pending = tb;
       end
