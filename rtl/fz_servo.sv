@@ -258,7 +258,7 @@ module fz_servo
 
   // a phase change of the time base in flight cancels the measurement
   assign busy_tb_phase = i_phase_change[tb_r] && stage_r inside {
-      ST_CHECK, ST_REF, ST_GATE_DIFF, ST_GATE_CMP, ST_UPDATE, ST_EST_PAIR, ST_EST_MIN,
+      ST_REF, ST_GATE_DIFF, ST_GATE_CMP, ST_UPDATE, ST_EST_PAIR, ST_EST_MIN,
       ST_EST_DIFF, ST_EST_ABS, ST_DECIDE, ST_PI_MUL, ST_PI_SUM, ST_PI_SHIFT, ST_PI_INT,
       ST_PI_INT_LIMIT, ST_PI_OUT, ST_PI_OUT_LIMIT, ST_PI_RATE};
 
@@ -279,12 +279,12 @@ module fz_servo
   pair_min_t current_new;
   logic rotate;
 
-  assign gate_bound     = {15'd0, cfg_gate_r, 17'd0};
+  assign gate_bound = {15'd0, cfg_gate_r, 17'd0};
   assign step_magnitude = at_least64(ext48(magnitude_r), ext48(STEP_LIMIT)) ? STEP_LIMIT : magnitude_r;
-  assign theta_negated  = add64(~ext48(theta_r), 64'd0, 1'b1);
-  assign p_wide         = add64({{15{kp_high_r[32]}}, kp_high_r, 16'd0}, {32'd0, kp_low_r}, 1'b0);
-  assign q_wide         = add64({{15{ki_high_r[32]}}, ki_high_r, 16'd0}, {32'd0, ki_low_r}, 1'b0);
-  assign p_shifted      = {{8{p_term_r[63]}}, p_term_r} << (5'(MAX_LOG2) - log2);
+  assign theta_negated = add64(~ext48(theta_r), 64'd0, 1'b1);
+  assign p_wide = add64({{15{kp_high_r[32]}}, kp_high_r, 16'd0}, {32'd0, kp_low_r}, 1'b0);
+  assign q_wide = add64({{15{ki_high_r[32]}}, ki_high_r, 16'd0}, {32'd0, ki_low_r}, 1'b0);
+  assign p_shifted = {{8{p_term_r[63]}}, p_term_r} << (5'(MAX_LOG2) - log2);
 
   always_comb begin
     if (log2 <= 5'(EXACT_LOG2)) begin
@@ -343,7 +343,7 @@ module fz_servo
           ST_CHECK: begin
             if (!i_cfg.tb[tb_r].servo_enable || i_cfg.tb[tb_r].source_pps != from_pps_r) begin
               stage_r <= ST_IDLE;
-            end else if (epoch_r != i_time_bus.epoch[tb_r] || blackout_r[tb_r] != '0) begin
+            end else if (epoch_r != i_time_bus.epoch[tb_r] || blackout_r[tb_r] != '0 || i_phase_change[tb_r]) begin
               o_epoch_discard <= 1'b1;
               stage_r         <= ST_IDLE;
             end else begin
@@ -639,8 +639,7 @@ module fz_servo
   else $error("fz_servo: step beyond one second");
 
   a_answer_awaited :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   (i_cmd_done || i_cmd_dropped) |-> stage_r == ST_WAIT)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_cmd_done || i_cmd_dropped) |-> stage_r == ST_WAIT)
   else $error("fz_servo: command answer while not waiting");
 
   a_take_one :

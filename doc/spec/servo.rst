@@ -15,11 +15,35 @@ The datapath takes one measurement at a time and holds ``o_meas_ready`` and ``o_
 Epoch check
 ~~~~~~~~~~~
 
-A measurement is discarded and counted on ``o_epoch_discard`` when:
+A measurement is handed over in cycle t, the cycle in which its valid and ready are both high, and the datapath checks it in cycle t + 1. A measurement that is dropped for its source or for ``servo_enable`` (see Measurements) is not counted. Any other is discarded and counted on ``o_epoch_discard`` when:
 
-* its ``epoch`` differs from the time base's epoch on the time bus when the datapath checks it,
-* ``i_phase_change`` for its time base was asserted in the 12 cycles before the check, so that a step in flight has not yet reached the bus, or
-* ``i_phase_change`` for its time base is asserted while the measurement is in the datapath, in which case no command results from it.
+* its ``epoch`` differs from E_i(t + 1), the time base's epoch on the time bus in the cycle of the check,
+* ``i_phase_change`` for its time base is asserted in any cycle from t − 11 to t + 1, because a step that the time unit has taken shows its new epoch on the bus only ten cycles after the pulse, or
+* ``i_phase_change`` for its time base is asserted while the measurement is still in the datapath, from t + 2 to t + 4 when the gate rejects it, to t + 10 when the decision is a step, a slew or no command, and to t + 18 when it is a rate command. No command results from it.
+
+A measurement discarded at the check or in cycles t + 2 to t + 5 has no effect. One discarded from t + 6 on has already been accepted in cycle t + 5, so it has ended holdover and restarted the holdover count (see Holdover), and the phase change clears the window it entered. The epoch on the bus changes only ten cycles after a phase change, so E_i(t + 1) differs from E_i(t) only when the second condition holds. A log of E_i(t) therefore decides the check as well as E_i(t + 1).
+
+Timeline
+^^^^^^^^
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - cycle
+     - step of a measurement handed over in cycle t
+   * - t + 1
+     - source, enable and epoch check
+   * - t + 4
+     - gate decision. A rejected measurement leaves the datapath.
+   * - t + 5
+     - window update of an accepted measurement
+   * - t + 10
+     - decision. With no command the measurement leaves the datapath.
+   * - t + 12
+     - step or slew command on ``o_cmd``
+   * - t + 20
+     - rate command on ``o_cmd``
 
 Window
 ~~~~~~
@@ -76,14 +100,21 @@ The gains are per exchange and the Sync interval is taken as 2^L cycles, L = ``i
 #. y = P + I, limited to the signed 64-bit range.
 #. The rate word is floor(−y / 2^32), limited to the signed 32-bit range, and is sent as a rate command.
 
-So a time base that is ahead (θ > 0) is slowed. In real terms the filter applies a rate correction of −(kp x e + Σ ki x e) nanoseconds per exchange, with e in nanoseconds, spread over the 2^L cycles of the interval. The integrator keeps its value through steps, slews, holdover and changes of the gains.
+So a time base that is ahead (θ > 0) is slowed. In real terms the filter applies a rate correction of −(kp x e + Σ ki x e) nanoseconds per exchange, with e in nanoseconds, spread over the 2^L cycles of the interval. The integrator keeps its value through steps, slews, holdover and changes of the gains. A PI update takes effect in cycle t + 19, the cycle before its rate command is presented: the integrator and the lock count take their new values then, even if the time unit drops the command.
 
-The lock is gained after 8 consecutive PI updates with \|θ\| ≤ ``lock_threshold`` x 2^17. It is lost by any PI update above it and whenever the window is cleared.
+Lock
+~~~~
+
+Each time base keeps a lock count. A PI update with \|θ\| ≤ ``lock_threshold`` x 2^17 adds one to it, and the update that brings it to 8 sets ``locked``. A PI update above the threshold sets the count to zero and clears ``locked``. Every window clear (see Window) also sets the count to zero and clears ``locked``, so the count restarts at each clear and the lock then needs 8 more consecutive updates within the threshold. A measurement discarded in flight (see Epoch check) is no update. A phase change in cycle t + 19 clears the count after the update, so the rate command still goes out with the lock count at zero.
 
 Holdover
 ~~~~~~~~
 
-Each time base counts the cycles since its last accepted measurement. The count is held at zero while ``servo_enable`` is clear, before the first PI update since reset and in holdover. When it reaches ``holdover_timeout`` (not zero), the time base enters holdover: the window is cleared, the lock is lost, and a rate command sets the rate word to floor(−I / 2^32) limited to the signed 32-bit range, the integrator alone. The next accepted measurement ends holdover and is processed as usual. When several time bases reach the timeout together, the lowest-numbered one is served first. A holdover entry is served before a waiting measurement.
+Each time base keeps a holdover count of cycles. The count is zero in cycle t + 6 when a measurement handed over in cycle t is accepted, and zero in every cycle up to and including the one in which the first rate command since reset for the time base is presented. It is also zero in every cycle that follows one in which ``servo_enable`` is clear or the time base is in holdover. In every other cycle it goes up by one. So with T = ``holdover_timeout`` not zero, the time base requests holdover in cycle t + 6 + T, where t is the cycle in which its last accepted measurement was handed over, or in cycle c + T if that is later, where c is the cycle of its first rate command. A value of zero turns holdover off.
+
+The request is served in the first cycle from then on in which the datapath is idle, the lowest-numbered time base first, and no measurement is taken in that cycle. So every measurement handed over in or after the cycle of the request finds the time base in holdover. A measurement handed over before it and accepted restarts the count, which withdraws the request, and one that is rejected or discarded does not. On entry the window is cleared, the lock is lost, ``holdover`` is set, and a rate command sets the rate word to floor(−I / 2^32) limited to the signed 32-bit range, the integrator alone. The time base then runs at its last frequency estimate.
+
+Holdover ends with the window update (cycle t + 5) of the next accepted measurement, which is then processed as usual. ``holdover`` is shown in TB_STATUS, and its rise sets the time base's HOLDOVER interrupt bit (see Registers).
 
 Commands and status
 ~~~~~~~~~~~~~~~~~~~
