@@ -10,6 +10,14 @@ package fz_model_pkg;
   localparam u128_t FRAC_SEC = NS_SEC << 32;
   localparam u128_t TIME_MOD = (u128_t'(1) << 48) * FRAC_SEC;
 
+  // build options of the block under test, set by the harness before any model is made
+  class fz_build;
+    static int num_ports = MAX_PORTS;
+    static bit use_tc = 1;
+    static bit use_p2p = 1;
+    static bit use_ipv6 = 1;
+  endclass
+
   // time arithmetic, 2^-32 ns
 
   function automatic u128_t time_total(fz_time_t value);
@@ -95,9 +103,9 @@ package fz_model_pkg;
   endclass
 
   class fz_rx_model;
-    bit use_tc   = 1;
-    bit use_p2p  = 1;
-    bit use_ipv6 = 1;
+    bit use_tc   = fz_build::use_tc;
+    bit use_p2p  = fz_build::use_p2p;
+    bit use_ipv6 = fz_build::use_ipv6;
 
     // framing: error_char set when the frame ended on another control character
     function fz_rx_result parse(const ref fz_bytes_t data, input bit error_char, const ref fz_cfg_t cfg);
@@ -278,8 +286,8 @@ package fz_model_pkg;
   endclass
 
   class fz_tx_model;
-    bit use_tc = 1;
-    bit use_p2p = 1;
+    bit use_tc = fz_build::use_tc;
+    bit use_p2p = fz_build::use_p2p;
     fz_rx_model parser;
 
     function new();
@@ -529,7 +537,8 @@ package fz_model_pkg;
       default: msg_type = 4'hA;
     endcase
     peer = msg_type inside {4'h2, 4'h3, 4'hA};
-    frame.enc = tpl.encap == ENCAP_IPV4 ? ENC_IPV4 : (tpl.encap == ENCAP_IPV6 ? ENC_IPV6 : ENC_L2);
+    frame.enc = tpl.encap == ENCAP_IPV4 ? ENC_IPV4 :
+        ((tpl.encap == ENCAP_IPV6 && fz_build::use_ipv6) ? ENC_IPV6 : ENC_L2);
     frame.vlans = tpl.vlans > 2 ? 2 : tpl.vlans;
     frame.tpid[0] = tpl.outer_tpid;
     frame.tpid[1] = 16'h8100;

@@ -8,10 +8,48 @@
 `define FZ_DUT fz_top
 `endif
 
-  localparam int NUM_PORTS = 8;
+  // build of the block: a test defines these macros before the include, or a file list
+  // overrides the parameters with -G as rtl/fz_lean.f does
+`ifndef FZ_NUM_PORTS
+`define FZ_NUM_PORTS 8
+`endif
+`ifndef FZ_USE_TC
+`define FZ_USE_TC 1
+`endif
+`ifndef FZ_USE_P2P
+`define FZ_USE_P2P 1
+`endif
+`ifndef FZ_USE_IPV6
+`define FZ_USE_IPV6 1
+`endif
+
+  parameter int NUM_PORTS = `FZ_NUM_PORTS;
+  parameter bit USE_TC = `FZ_USE_TC;
+  parameter bit USE_P2P = `FZ_USE_P2P;
+  parameter bit USE_IPV6 = `FZ_USE_IPV6;
+
+  // the next test module in the same compilation starts from the defaults again
+`undef FZ_NUM_PORTS
+`undef FZ_USE_TC
+`undef FZ_USE_P2P
+`undef FZ_USE_IPV6
+
+  // several test modules can share one build, and +test=NAME picks the one that runs;
+  // the others keep their clock still and stop in harness_setup
+  function automatic bit harness_selected();
+    string chosen;
+    string path = $sformatf("%m");
+    int dots[$];
+    if (!$value$plusargs("test=%s", chosen)) return 1;
+    for (int i = 0; i < path.len(); i++) if (path[i] == ".") dots.push_back(i);
+    // %m inside a function ends in the function's own name
+    if (dots.size() == 0) return 0;
+    if (dots.size() == 1) return path.substr(0, dots[0] - 1) == chosen;
+    return path.substr(dots[dots.size()-2] + 1, dots[dots.size()-1] - 1) == chosen;
+  endfunction
 
   logic clk = 1'b0;
-  always #1.6 clk = ~clk;
+  initial if (harness_selected()) forever #1.6 clk = ~clk;
 
   logic rst_n;
   fz_xgmii_t [NUM_PORTS-1:0] pcs_rx;
@@ -45,7 +83,10 @@
   logic [NUM_DOMAINS-1:0] pps_out;
 
   `FZ_DUT #(
-    .NUM_PORTS(NUM_PORTS)
+      .NUM_PORTS(NUM_PORTS),
+      .USE_TC(USE_TC),
+      .USE_P2P(USE_P2P),
+      .USE_IPV6(USE_IPV6)
   ) dut (
     .i_clk(clk),
     .i_rst_n(rst_n),
@@ -169,8 +210,19 @@
     seed = 1;
     void'($value$plusargs("seed=%d", seed));
     if (!$value$plusargs("outdir=%s", outdir)) outdir = $sformatf("build/top/%s/%s.seed%0d", simulator, name, seed);
-    void'($system({"mkdir -p ", outdir}));
+    if (harness_selected()) void'($system({"mkdir -p ", outdir}));
     void'($urandom(seed));
+    if (!harness_selected()) begin
+      // another module of a shared build runs; this one stops at its first wait
+      process self = process::self();
+      env = new(name, outdir, 1);
+      self.kill();
+      return;
+    end
+    fz_model_pkg::fz_build::num_ports = NUM_PORTS;
+    fz_model_pkg::fz_build::use_tc = USE_TC;
+    fz_model_pkg::fz_build::use_p2p = USE_P2P;
+    fz_model_pkg::fz_build::use_ipv6 = USE_IPV6;
     env = new(name, outdir);
 `ifndef FZ_NO_TIME_BUS
     env.check_time = 1;

@@ -123,7 +123,7 @@ package fz_top_env_pkg;
     endfunction
 
     function void step(longint unsigned edge_number);
-      for (int p = 0; p < PORTS; p++) begin
+      for (int p = 0; p < env.num_ports; p++) begin
         while (handled[p] < env.mac_rx_mon[p].frames.size()) begin
           fz_xgmii_frame frame = env.mac_rx_mon[p].frames[handled[p]];
           fz_bytes_t body = frame.data;
@@ -136,7 +136,7 @@ package fz_top_env_pkg;
           repeat (4) void'(body.pop_back());
           parsed = parse_frame(body);
           if (parsed.is_ptp && flood_domain[parsed.ptp.domain]) begin
-            for (int q = 0; q < PORTS; q++) begin
+            for (int q = 0; q < env.num_ports; q++) begin
               fz_xgmii_frame copy;
               if (q == p || !flood_mask[q]) continue;
               copy = new();
@@ -167,7 +167,7 @@ package fz_top_env_pkg;
         copy.data = frame.data;
         append_fcs(copy.data);
         copy.not_before = edge_number + 1;
-        if (frame.port < PORTS) push_ptp_first(env.tx_gen[frame.port], copy);
+        if (frame.port < env.num_ports) push_ptp_first(env.tx_gen[frame.port], copy);
         sent_from_cpu++;
       end
     endfunction
@@ -176,6 +176,12 @@ package fz_top_env_pkg;
   class fz_top_env;
     string name;
     fz_checker checks;
+
+    // build of the block under test
+    int num_ports = PORTS;
+    bit use_tc = 1;
+    bit use_p2p = 1;
+    bit use_ipv6 = 1;
 
     fz_xgmii_gen rx_gen[PORTS];
     fz_xgmii_gen tx_gen[PORTS];
@@ -231,8 +237,13 @@ package fz_top_env_pkg;
     bit reset_checks_armed;
     int reset_violations;
 
-    function new(string name, string outdir);
+    // an idle environment belongs to a test module that shares the build but does not run
+    function new(string name, string outdir, bit idle = 0);
       this.name = name;
+      num_ports = fz_build::num_ports;
+      use_tc = fz_build::use_tc;
+      use_p2p = fz_build::use_p2p;
+      use_ipv6 = fz_build::use_ipv6;
       checks = new(name);
       foreach (rx_gen[p]) begin
         rx_gen[p] = new();
@@ -251,8 +262,10 @@ package fz_top_env_pkg;
       time_bus = new();
       pps_source = new();
       pps_source.schedule(64'hFFFF_FFFF_FFFF);
-      pcap_xgmii = new({outdir, "/", name, "_xgmii.pcap"});
-      pcap_cpu = new({outdir, "/", name, "_cpu.pcap"});
+      if (!idle) begin
+        pcap_xgmii = new({outdir, "/", name, "_xgmii.pcap"});
+        pcap_cpu   = new({outdir, "/", name, "_cpu.pcap"});
+      end
       rst_n = 0;
       reset_cycles_left = 8;
       time_checker = new(checks);
@@ -282,7 +295,7 @@ package fz_top_env_pkg;
         time_bus.record(bus, edge_count);
         if (check_time && in_r.rst_n) time_checker.sample(bus, cycle_of(edge_count));
       end
-      for (int p = 0; p < PORTS; p++) begin
+      for (int p = 0; p < num_ports; p++) begin
         if (outputs_defined) begin
           mac_rx_mon[p].sample(outs.mac_rx[p], edge_count);
           pcs_tx_mon[p].sample(outs.pcs_tx[p], edge_count);
@@ -314,7 +327,7 @@ package fz_top_env_pkg;
       end
       ins.rst_n = rst_n;
       if (trace_words) rst_words.push_back(rst_n);
-      for (int p = 0; p < PORTS; p++) begin
+      for (int p = 0; p < num_ports; p++) begin
         ins.pcs_rx[p] = rx_gen[p].next(sample_edge);
         ins.mac_tx[p] = tx_gen[p].next(sample_edge);
         rx_in_mon[p].sample(ins.pcs_rx[p], sample_edge);
@@ -331,7 +344,7 @@ package fz_top_env_pkg;
       ins.event_in = 0;
       cpu_out_ready_r = ins.cpu_out_ready;
       in_r = ins;
-      for (int p = 0; p < PORTS; p++) begin
+      for (int p = 0; p < num_ports; p++) begin
         attach_capture(rx_in_mon[p]);
         attach_capture(tx_in_mon[p]);
         attach_capture(mac_rx_mon[p]);
@@ -374,7 +387,7 @@ package fz_top_env_pkg;
       ok &= !outs.axil.awready && !outs.axil.wready && !outs.axil.arready;
       ok &= !outs.axil.bvalid && !outs.axil.rvalid;
       ok &= !outs.irq && outs.pps == 0;
-      for (int p = 0; p < PORTS; p++) begin
+      for (int p = 0; p < num_ports; p++) begin
         ok &= reset_word_ok(outs.mac_rx[p]);
         ok &= reset_word_ok(outs.pcs_tx[p]);
       end
@@ -398,7 +411,7 @@ package fz_top_env_pkg;
 
     // moves finished output frames into the pcap and the emitted list
     function void collect();
-      for (int p = 0; p < PORTS; p++) begin
+      for (int p = 0; p < num_ports; p++) begin
         while (mac_rx_handled[p] < mac_rx_mon[p].frames.size()) begin
           record("mac_rx", p, mac_rx_mon[p].frames[mac_rx_handled[p]]);
           mac_rx_handled[p]++;
@@ -472,7 +485,7 @@ package fz_top_env_pkg;
     endfunction
 
     function bit inputs_idle();
-      for (int p = 0; p < PORTS; p++) if (rx_gen[p].busy() || tx_gen[p].busy()) return 0;
+      for (int p = 0; p < num_ports; p++) if (rx_gen[p].busy() || tx_gen[p].busy()) return 0;
       return !cpu_in.busy() && host.idle();
     endfunction
 
