@@ -159,6 +159,11 @@ Test plan
      - design review finding 8, requirement corner case on wrap, the exchange message model's first, second, third and sixth cases
      - late, lost, early, duplicate and foreign messages across the wrap
      - written, not yet run on the RTL. The fourth and fifth cases (t3 after the Delay_Resp, a t3 miss, a stale t3) need the store held back and are not covered.
+   * - ``tb_drain``
+     - inside the post-reset drain window, three rounds of nine frames on the transmit path of every port in random order: Sync of a mapped domain, Sync, Delay_Req over UDP/IPv4, Pdelay_Req over UDP/IPv6 and a tagged Pdelay_Resp of an unmapped domain, a Follow_Up, a Sync sent to UDP port 320, a Sync with versionPTP 1, and a frame that is not PTP. Every frame on the link equals the transmit model's output, its FCS is spoiled exactly when the model spoils it, DRAIN_STATUS shows the windows, and TX_DRAINED of every port equals the model's count
+     - Transmit shim chapter (Drain), Registers chapter (Drain windows)
+     - event messages of an unmapped domain and with failed header checks spoiled, general messages and port 320 kept
+     - passes on the RTL in the simulator, seed 1
 
 The benches that use the stand-in under ``dv/top/selfcheck`` (an ideal delay line with the block's ports, an abort beat after reset and a simple register responder) check the testbench code itself. ``tb_line_rate`` and ``tb_reset`` pass against it in both simulators. They are not part of ``make test``.
 

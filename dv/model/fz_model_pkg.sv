@@ -285,6 +285,13 @@ package fz_model_pkg;
     fz_bytes_t out;
   endclass
 
+  function automatic void spoil_fcs(fz_tx_result result);
+    fz_bytes_t spoiled = result.out;
+    for (int i = 0; i < 4; i++) spoiled[spoiled.size()-4+i] ^= 8'hFF;
+    result.out = spoiled;
+    result.spoiled = 1;
+  endfunction
+
   class fz_tx_model;
     bit use_tc = fz_build::use_tc;
     bit use_p2p = fz_build::use_p2p;
@@ -306,7 +313,12 @@ package fz_model_pkg;
       fz_corr_t latency = {32'd0, port_cfg.tx_latency};
       result.parsed = parsed;
       result.out = data;
-      if (!parsed.is_ptp || !parsed.event_msg || parsed.tb < 0) return result;
+      if (!parsed.is_ptp || !parsed.event_msg) return result;
+      // the post-reset window spoils event messages of unmapped domains too
+      if (parsed.tb < 0) begin
+        if (drain.all) spoil_fcs(result);
+        return result;
+      end
       tb = parsed.tb;
       role = cfg.ctx[port][tb].role;
       result.egress = ts_from_units(time_units(capture.dom[tb]) + s128_t'(port_cfg.tx_latency));
@@ -334,12 +346,7 @@ package fz_model_pkg;
       end
 
       // drain spoils the fcs whatever the header checks say
-      if (drain.all || drain.tb[tb]) begin
-        fz_bytes_t spoiled = result.out;
-        for (int i = 0; i < 4; i++) spoiled[spoiled.size()-4+i] ^= 8'hFF;
-        result.out = spoiled;
-        result.spoiled = 1;
-      end
+      if (drain.all || drain.tb[tb]) spoil_fcs(result);
 
       // insertion
       if (parsed.drop == DROP_NONE && port_cfg.enable) begin
