@@ -70,7 +70,7 @@ Findings
      - The CPU path adds ingress time back to a correctionField that was never reduced, so a Pdelay_Req gains the uptime and the neighbour measures a link delay of about minus five seconds.
      - high
      - The RX shim records with the timestamp whether it made a transparent edit and the exact amount it subtracted. The CPU path adds that amount back only for such entries, so only Sync and Delay_Req of a transparent time base are restored and peer-delay messages never are.
-     - ``tb_review_2``: the peer-delay part passes, the slave context on a transparent time base fails and is a listed known issue
+     - ``tb_review_2`` (passes)
    * - R2.3
      - Forwarded event messages on a transparent port are inserted into the store, fill the bank in microseconds, and lock out the port's own exchanges.
      - high

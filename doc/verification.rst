@@ -290,7 +290,7 @@ Cases
      - Six Syncs (Ethernet, UDP/IPv4, UDP/IPv6, one- and two-step) enter a port whose contexts are disabled and are flooded to the seven other ports. In a time base with transparent mode off, with reserved bytes 0x80000000 and correctionField 0, every copy must leave byte for byte unchanged, FCS included. In an E2E transparent time base, with reserved bytes 0x00000001, correctionField must gain exactly the egress count plus the egress TX latency less the ingress count plus the ingress RX latency (2^-16 ns, fraction included), every byte outside correctionField, the UDP checksum and the FCS must be unchanged, and the checksum and FCS must be valid.
      - Receive shim (Transparent edit), Transmit shim
    * - ``tb_review_2``
-     - A Pdelay_Req with correctionField 0 arrives at a port with peer delay enabled (one-step) in a P2P transparent time base about 2.3 ms after reset. The one-step Pdelay_Resp leaving the port must carry exactly the turnaround (egress count plus TX latency less the ingress count less RX latency), zero body timestamps and a valid FCS. Then a slave context on another port, in an E2E transparent time base, runs three exchanges with a master whose Syncs carry a correctionField of 7,000,000. Every measurement at the servo input must equal the model's, which uses the correctionField as it arrived.
+     - A Pdelay_Req with correctionField 0 arrives at a port with peer delay enabled (one-step) in a P2P transparent time base about 2.3 ms after reset. The one-step Pdelay_Resp leaving the port must carry exactly the turnaround (egress count plus TX latency less the ingress count less RX latency), zero body timestamps and a valid FCS. Then a slave context on another port, made the source of its E2E transparent time base through TB_SERVO_CTRL, runs three exchanges with a master whose Syncs carry a correctionField of 7,000,000. Every measurement at the servo input must equal the model's, which uses the correctionField as it arrived.
      - CPU path (restore), Peer delay (Responder)
    * - ``tb_review_3``
      - Three bursts of 64 back-to-back minimum-size (64-byte) Delay_Req in an E2E transparent time base enter a port (context disabled, software timestamps off) while the port's slave context in another time base runs three exchanges. The model must predict no insertion for any transit frame, TS_OVERFLOW and TS_DUPLICATE must read zero on every port, and every measurement must equal the model's.
@@ -308,4 +308,4 @@ Cases
 Status
 ------
 
-With seed 1 in the simulator named in ``tools/`` (``make test TESTS='tb_review_*' SIMS=simulator``), cases 1 and 3 to 6 pass. Case 2 fails: its Pdelay_Resp checks pass, but no measurement from the slave context on port 1 reaches the servo while the model expects three. The cause is not yet narrowed down, and the case is listed in ``dv/known_issues.txt``. In Verilator only case 1 has run (149 checks passed). The Verilator builds of the other cases did not finish within the build time limit on a loaded machine.
+With seed 1 in the simulator named in ``tools/`` (``make test TESTS='tb_review_*' SIMS=simulator``), all six cases pass. Case 2 failed while the testbench set ``source_port`` only in its model configuration. The register writes left TB_SERVO_CTRL at its reset value (source port 0), so the exchange unit correctly sent nothing from port 1. The testbench now writes the register. In Verilator only case 1 has run (149 checks passed). The Verilator builds of the other cases did not finish within the build time limit on a loaded machine.

@@ -78,6 +78,28 @@ package fz_regmap_pkg;
       host.write(tb_reg(tb, 16'h04), {30'd0, cfg.tc_mode});
     endfunction
 
+    // servo control and limits, which all() leaves at their reset values
+    function void servo(int tb, fz_tb_cfg_t cfg);
+      host.write(tb_reg(tb, 16'h08), {
+                 11'd0,
+                 cfg.servo.interval_log2,
+                 1'b0,
+                 cfg.servo.window,
+                 1'b0,
+                 cfg.source_port,
+                 2'd0,
+                 cfg.source_pps,
+                 cfg.servo_enable
+                 });
+      host.write(tb_reg(tb, 16'h0C), {cfg.servo.ki, cfg.servo.kp});
+      host.write(tb_reg(tb, 16'h10), cfg.servo.gate);
+      host.write(tb_reg(tb, 16'h14), cfg.servo.step_threshold);
+      host.write(tb_reg(tb, 16'h18), cfg.servo.slew_threshold);
+      host.write(tb_reg(tb, 16'h1C), {16'd0, cfg.servo.lock_threshold});
+      host.write(tb_reg(tb, 16'h20), cfg.servo.holdover_timeout);
+      host.write(tb_reg(tb, 16'h24), {1'b0, cfg.slew_bound});
+    endfunction
+
     function void port(int port, fz_port_cfg_t cfg);
       fz_template_t tpl = cfg.template_hdr;
       host.write(port_reg(port, 16'h00), {28'd0, cfg.peer_two_step, cfg.peer_enable, cfg.sw_timestamps, cfg.enable});
@@ -143,6 +165,17 @@ package fz_regmap_pkg;
     for (int t = 0; t < NUM_DOMAINS; t++) begin
       cfg.tb[t].domain = 8'(t);
       cfg.tb[t].map_valid = 0;
+      cfg.tb[t].slew_bound = 31'h1000_0000;
+      cfg.tb[t].servo.window = 7'd32;
+      cfg.tb[t].servo.interval_log2 = 5'd12;
+      cfg.tb[t].servo.kp = 16'd2294;
+      cfg.tb[t].servo.ki = 16'd10276;
+      cfg.tb[t].servo.gate = 1000;
+      cfg.tb[t].servo.step_threshold = 5000;
+      cfg.tb[t].servo.slew_threshold = 1000;
+      cfg.tb[t].servo.lock_threshold = 50;
+      cfg.tb[t].servo.holdover_timeout = 65536;
+      cfg.tb[t].pps_width = 31_250_000;
     end
     for (int p = 0; p < MAX_PORTS; p++) begin
       cfg.port[p].pdelay_interval = 312_500_000;

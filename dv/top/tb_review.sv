@@ -369,6 +369,10 @@ module `REVIEW_TOP;
     slave_context(TB_TC);
     cfg.ctx[slave_port][TB_TC].role = ROLE_DISABLED;
     configure_and_wait_drain();
+
+    // the source port is not part of the common configuration, and its reset value is port 0
+    writer.servo(TB_TC, cfg.tb[TB_TC]);
+    run_until_idle(5_000);
     run_edges(200_000);
 
     // Pdelay_Req from the peer with correctionField 0
