@@ -1,8 +1,9 @@
 #!/usr/bin/env python3
 """Draw one-line RTL faults into the mutant table, or apply each to a copy of rtl/ and run its test.
 
-draw: candidate lines of a unit's files are shuffled by shuf with a random source made from a fixed
-seed, and the first lines that one of the fixed operators fits become new rows of the table.
+draw: candidate lines of the files of one unit, or of several units together, are shuffled by shuf
+with a random source made from a fixed seed, and the first lines that one of the fixed operators
+fits become new rows of the table.
 run: each row is applied to build/mutants/<id>/rtl and its test is built and run there. A failing
 test (error, assertion or the testbench watchdog) kills the mutant. A build error or a wall-clock
 timeout is no kill.
@@ -100,11 +101,34 @@ def assertion_lines(lines):
     return skip
 
 
+def unit_files(unit, prefix=None):
+    """A unit's files: rtl/<unit>.sv and rtl/<unit>_*.sv, or every rtl/<prefix>*.sv, packages aside."""
+    if prefix:
+        pattern = re.escape(prefix) + r'\w*\.sv$'
+    else:
+        pattern = re.escape(unit) + r'(_\w+)?\.sv$'
+    return sorted(f'rtl/{name}' for name in os.listdir('rtl') if re.match(pattern, name) and not name.endswith('_pkg.sv'))
+
+
+def pick(mapping, path, default):
+    """The value of the longest key of mapping that starts the file's base name."""
+    name = os.path.basename(path)
+    keys = sorted((key for key in mapping if name.startswith(key)), key=len, reverse=True)
+    return mapping[keys[0]] if keys else default
+
+
 def draw(args):
     rows = read_table(args.table)
     taken = {(row['file'], row['line']) for row in rows}
-    files = args.files or sorted(f'rtl/{name}' for name in os.listdir('rtl')
-                                 if re.match(re.escape(args.unit) + r'(_\w+)?\.sv$', name))
+    # several units at once: --unit a,b with --prefix unit=prefix for units whose files share a prefix
+    units = args.unit.split(',')
+    prefixes = dict(item.split('=', 1) for item in (args.prefix or []))
+    tests = dict(item.split('=', 1) for item in (args.file_test or []))
+    owner = {}
+    for unit in units:
+        for path in unit_files(unit, prefixes.get(unit)):
+            owner[path] = unit
+    files = args.files or sorted(owner)
     candidates = []
     for path in files:
         lines = open(path).read().split('\n')
@@ -134,9 +158,9 @@ def draw(args):
         fitting = [operator for operator in OPERATORS if apply(operator, text)]
         operator = fitting[next_id % len(fitting)]
         kind = 'control' if CONTROL_WORDS.search(text.partition('//')[0]) else 'data'
-        rows.append({'id': next_id, 'unit': args.unit, 'file': path, 'line': number, 'kind': kind,
+        rows.append({'id': next_id, 'unit': owner.get(path, args.unit), 'file': path, 'line': number, 'kind': kind,
                      'operator': operator[0], 'old': text.strip(), 'new': apply(operator, text).strip(),
-                     'test': args.test, 'waiver': ''})
+                     'test': pick(tests, path, args.test), 'waiver': ''})
         next_id += 1
         added += 1
     write_table(args.table, rows)
@@ -251,7 +275,9 @@ def main():
     draw_parser = sub.add_parser('draw')
     draw_parser.add_argument('--unit', required=True)
     draw_parser.add_argument('--files', nargs='*')
-    draw_parser.add_argument('--test', required=True)
+    draw_parser.add_argument('--test', required=True, help='test of a row whose file no --file-test names')
+    draw_parser.add_argument('--prefix', nargs='*', help='UNIT=PREFIX: the unit is every rtl/PREFIX*.sv')
+    draw_parser.add_argument('--file-test', nargs='*', help='FILE_PREFIX=TEST: the test of rows in those files')
     draw_parser.add_argument('--count', type=int, required=True)
     draw_parser.add_argument('--kind', choices=['control', 'data'])
     draw_parser.add_argument('--seed', type=int, default=1588)
