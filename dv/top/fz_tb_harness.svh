@@ -134,12 +134,15 @@
   fz_top_env env;
   bit env_running;
   fz_time_bus_t time_bus_probe;
+  logic [NUM_DOMAINS-1:0] phase_change_probe;
 
-  // the time bus is read where the time unit drives it
+  // the time bus and the phase change pulses are read where the time unit drives them
 `ifndef FZ_NO_TIME_BUS
   assign time_bus_probe = dut.u_phc.o_time_bus;
+  assign phase_change_probe = dut.u_phc.o_phase_change;
 `else
   assign time_bus_probe = '0;
+  assign phase_change_probe = '0;
 `endif
 
   initial begin
@@ -181,7 +184,7 @@
       outs.axil.rresp = axil_rresp;
       outs.irq = irq;
       outs.pps = pps_out;
-      ins = env.tick(outs, time_bus_probe, 1'b1);
+      ins = env.tick(outs, time_bus_probe, 1'b1, phase_change_probe);
       rst_n <= ins.rst_n;
       for (int p = 0; p < NUM_PORTS; p++) begin
         pcs_rx[p] <= ins.pcs_rx[p];

@@ -43,7 +43,9 @@ package fz_top_env_pkg;
   typedef class fz_top_env;
 
   // time bus against the time unit's rules: exact free-running time and count, domains that
-  // never run backward, and domains equal to the free-running time until the first command
+  // never run backward, and domains equal to the free-running time until the first command.
+  // A domain's epoch may change only by one, in the step cycle of a command that pulsed
+  // o_phase_change ten cycles before, and its time must grow in every other cycle.
   class fz_time_checker;
     fz_checker checks;
     bit domains_follow_free = 1;
@@ -51,6 +53,9 @@ package fz_top_env_pkg;
     bit have_last;
     int cycles_checked;
     int faults;
+    logic [NUM_DOMAINS-1:0] step_allowed[longint];
+    int steps_seen;
+    int phase_changes;
 
     function new(fz_checker checks);
       this.checks = checks;
@@ -67,7 +72,12 @@ package fz_top_env_pkg;
         if (domains_follow_free) ok &= bus.dom[i] == bus.free_time && bus.epoch[i] == 0;
         if (have_last && cycle > 5 && bus.epoch[i] == last.epoch[i])
           ok &= time_total(bus.dom[i]) > time_total(last.dom[i]);
+        if (have_last && cycle > 5 && bus.epoch[i] != last.epoch[i]) begin
+          ok &= step_allowed.exists(cycle) && step_allowed[cycle][i] && bus.epoch[i] == fz_epoch_t'(last.epoch[i] + 1);
+          steps_seen++;
+        end
       end
+      if (step_allowed.exists(cycle)) step_allowed.delete(cycle);
       if (!ok) begin
         faults++;
         if (faults <= 5)
@@ -79,9 +89,30 @@ package fz_top_env_pkg;
       cycles_checked++;
     endfunction
 
+    // a step or set-time taken in cycle a pulses o_phase_change in a + 1 and shows in a + 11
+    function void phase_change(logic [NUM_DOMAINS-1:0] pulses, longint signed cycle);
+      if (cycle < 0 || pulses == 0) return;
+      phase_changes++;
+      if (step_allowed.exists(cycle + 10)) step_allowed[cycle+10] |= pulses;
+      else step_allowed[cycle+10] = pulses;
+    endfunction
+
+    function void reset();
+      step_allowed.delete();
+      have_last = 0;
+    endfunction
+
     function void finish();
+      checks.note(
+          $sformatf(
+          "time bus: %0d cycles, %0d epoch changes, %0d phase changes", cycles_checked, steps_seen, phase_changes));
       checks.check(faults == 0 && cycles_checked > 0, $sformatf(
-                   "time bus followed the time unit's rules in %0d cycles (%0d faults)", cycles_checked, faults));
+                   "time bus followed the time unit's rules in %0d cycles (%0d faults, %0d epoch changes, %0d phase changes)",
+                   cycles_checked,
+                   faults,
+                   steps_seen,
+                   phase_changes
+                   ));
     endfunction
   endclass
 
@@ -286,15 +317,20 @@ package fz_top_env_pkg;
       return !rst_n;
     endfunction
 
-    function fz_top_in_t tick(fz_top_out_t outs, fz_time_bus_t bus, bit bus_valid);
+    function fz_top_in_t tick(fz_top_out_t outs, fz_time_bus_t bus, bit bus_valid,
+                              logic [NUM_DOMAINS-1:0] phase_change = '0);
       fz_top_in_t ins;
       longint unsigned sample_edge = edge_count + 1;
 
       // outputs of the cycle that ends at this edge
       if (bus_valid && outputs_defined) begin
         time_bus.record(bus, edge_count);
-        if (check_time && in_r.rst_n) time_checker.sample(bus, cycle_of(edge_count));
+        if (check_time && in_r.rst_n) begin
+          time_checker.phase_change(phase_change, cycle_of(edge_count));
+          time_checker.sample(bus, cycle_of(edge_count));
+        end
       end
+      if (!in_r.rst_n) time_checker.reset();
       for (int p = 0; p < num_ports; p++) begin
         if (outputs_defined) begin
           mac_rx_mon[p].sample(outs.mac_rx[p], edge_count);
