@@ -19,6 +19,9 @@ import signal
 import subprocess
 import sys
 
+sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+import run_tests  # noqa: E402
+
 HEADER = [
     '# deliberate test bugs: each row is a one-line fault applied to a copy of rtl/ and never to the product',
     '# id\tunit\tfile\tline\tkind\toperator\told\tnew\ttest\twaiver',
@@ -189,7 +192,7 @@ def bench_list(test):
 
 
 def run_one(row, args, root):
-    build_template, run_template, _ = args.sim.split('@@')[1:]
+    build_template, run_template, random_template = args.sim.split('@@')[1:]
     folder = os.path.abspath(os.path.join(args.build, f"m{row['id']}" if row else 'baseline-' + root))
     shutil.rmtree(folder, ignore_errors=True)
     os.makedirs(folder)
@@ -216,7 +219,12 @@ def run_one(row, args, root):
         match = re.match(r'\s*//\s*top\s*:\s*(\S+)', line)
         if match:
             top = match.group(1)
-    fields = dict(flist=flist, top=top, dut='', dir=folder, seed=1, random='')
+    # the design starts from random state, as in make test
+    bench = next((b for b in run_tests.discover() if b['flist'] == flist), None)
+    dut = bench['dut'] if bench else ''
+    fields = dict(flist=flist, top=top, dut=dut or '', dir=folder, out=folder, seed=1, random='')
+    if dut and random_template:
+        fields['random'] = random_template.format(**fields)
     with open(os.path.join(folder, 'run.log'), 'w') as log:
         if build_template:
             rc = run_command(build_template.format(**fields), folder, log, args.timeout)
