@@ -198,6 +198,8 @@ def run_one(row, args, root):
     os.makedirs(folder)
     shutil.copytree('rtl', os.path.join(folder, 'rtl'))
     os.symlink(os.path.abspath('dv'), os.path.join(folder, 'dv'))
+    # top-level tests run the pcap check from scripts/
+    os.symlink(os.path.abspath('scripts'), os.path.join(folder, 'scripts'))
     test = row['test'] if row else root
     if row:
         path = os.path.join(folder, row['file'])
