@@ -7,6 +7,7 @@ package fz_top_env_pkg;
   import fz_model_pkg::*;
 
   localparam int PORTS = 8;
+  localparam longint unsigned POST_RESET_WINDOW = 1 << 19;
 
   // block outputs as the testbench samples them at a clock edge
   typedef struct {
@@ -267,6 +268,8 @@ package fz_top_env_pkg;
     bit outputs_defined;
     bit reset_checks_armed;
     int reset_violations;
+    int follow_ups_checked;
+    int transparent_checked;
 
     // an idle environment belongs to a test module that shares the build but does not run
     function new(string name, string outdir, bit idle = 0);
@@ -525,10 +528,193 @@ package fz_top_env_pkg;
       return !cpu_in.busy() && host.idle();
     endfunction
 
+    // register fields that the invariants need, replayed from the writes completed since the
+    // last reset and before an edge
+    function fz_cfg_t config_at(longint unsigned edge_number);
+      fz_cfg_t cfg = '0;
+      longint unsigned since = 0;
+      foreach (release_edges[i]) if (release_edges[i] <= edge_number) since = release_edges[i];
+      for (int t = 0; t < NUM_DOMAINS; t++) cfg.tb[t].domain = 8'(t);
+      cfg.global_cfg.drain_cycles = 32'h0008_0000;
+      foreach (host.done[i]) begin
+        fz_axil_done_t access = host.done[i];
+        if (access.op.write && access.cycle >= since && access.cycle < edge_number)
+          apply_write(cfg, access.op.addr, access.op.data);
+      end
+      return cfg;
+    endfunction
+
+    function void apply_write(ref fz_cfg_t cfg, input logic [15:0] addr, input logic [31:0] data);
+      int block = (addr - 16'h0400) / 16'h80;
+      int offset = addr % 16'h80;
+      if (addr == 16'h0020) cfg.global_cfg.clock_id[63:32] = data;
+      else if (addr == 16'h0024) cfg.global_cfg.clock_id[31:0] = data;
+      else if (addr == 16'h002C) cfg.global_cfg.drain_cycles = data;
+      else if (addr >= 16'h0400 && addr < 16'h0600) begin
+        if (offset == 16'h00) {cfg.tb[block].map_valid, cfg.tb[block].domain} = data[8:0];
+        if (offset == 16'h04 && use_tc) cfg.tb[block].tc_mode = fz_tc_mode_e'(data[1:0]);
+      end else if (addr >= 16'h0800 && addr < 16'h0800 + 16'h80 * num_ports) begin
+        int port = (addr - 16'h0800) / 16'h80;
+        case (offset)
+          16'h00: begin
+            cfg.port[port].enable = data[0];
+            cfg.port[port].sw_timestamps = data[1];
+            cfg.port[port].peer_enable = data[2] && use_p2p;
+            cfg.port[port].peer_two_step = data[3] && use_p2p;
+          end
+          16'h08:  cfg.port[port].rx_latency = data;
+          16'h0C:  cfg.port[port].tx_latency = data;
+          16'h10:  cfg.port[port].asymmetry = data;
+          default: ;
+        endcase
+      end else if (addr >= 16'h0C00 && addr < 16'h0C00 + 16'h80 * num_ports && addr % 16'h20 == 0) begin
+        int context_index = (addr - 16'h0C00) / 16'h20;
+        cfg.ctx[context_index/NUM_DOMAINS][context_index%NUM_DOMAINS].role = fz_role_e'(data[1:0]);
+      end
+    endfunction
+
+    // a drain window may cover the frame that starts at this edge: the post-reset window, or a
+    // write that starts the window of the time base, with a margin for the write's own latency
+    function bit drain_possible(longint unsigned edge_number, int tb);
+      longint unsigned since = 0;
+      foreach (release_edges[i]) if (release_edges[i] <= edge_number) since = release_edges[i];
+      if (edge_number < since + POST_RESET_WINDOW + 64) return 1;
+      foreach (host.done[i]) begin
+        fz_axil_done_t access = host.done[i];
+        logic [15:0] addr = access.op.addr;
+        bit starts = 0;
+        if (!access.op.write || access.cycle < since || access.cycle > edge_number + 64) continue;
+        if (addr == 16'h0400 + 16'h80 * tb + 16'h04) starts = 1;
+        if (addr >= 16'h0C00 && addr < 16'h1000 && addr % 16'h20 == 0 && ((addr - 16'h0C00) / 16'h20) % NUM_DOMAINS == tb)
+          starts = 1;
+        if (starts && access.cycle + config_at(access.cycle).global_cfg.drain_cycles + 64 >= edge_number) return 1;
+      end
+      return 0;
+    endfunction
+
+    // every Follow_Up that the block generates: preciseOriginTimestamp plus correctionField is the
+    // egress time of its Sync on the link, fraction included
+    function void check_follow_ups();
+      int checked = 0;
+      foreach (cpu_out.frames[i]) begin
+        fz_stream_frame frame = cpu_out.frames[i];
+        fz_parsed follow_up = parse_frame(frame.data);
+        fz_cfg_t cfg;
+        fz_xgmii_frame sync_frame;
+        fz_ptp_msg sync;
+        int tb;
+        s128_t total;
+        s128_t egress;
+        if (!follow_up.is_ptp || follow_up.ptp.msg_type != 4'h8 || frame.port >= num_ports || frame.abort) continue;
+        cfg = config_at(frame.first_cycle);
+        if ({follow_up.ptp.clock_id, follow_up.ptp.port_num} != {cfg.global_cfg.clock_id, 16'(frame.port + 1)})
+          continue;
+        foreach (pcs_tx_mon[frame.port].frames[k]) begin
+          fz_xgmii_frame candidate = pcs_tx_mon[frame.port].frames[k];
+          fz_bytes_t body = candidate.data;
+          fz_parsed parsed;
+          if (candidate.start_cycle >= frame.first_cycle || !candidate.has_capture) continue;
+          repeat (4) void'(body.pop_back());
+          parsed = parse_frame(body);
+          if (parsed.is_ptp && parsed.ptp.msg_type == 4'h0 && parsed.ptp.two_step() &&
+              parsed.ptp.sequence_id == follow_up.ptp.sequence_id && parsed.ptp.domain == follow_up.ptp.domain &&
+              {parsed.ptp.clock_id, parsed.ptp.port_num} == {follow_up.ptp.clock_id, follow_up.ptp.port_num}) begin
+            sync_frame = candidate;
+            sync = parsed.ptp;
+          end
+        end
+        tb = map_domain(cfg, follow_up.ptp.domain);
+        total = (s128_t'(follow_up.ptp.ts_sec) * 1_000_000_000 + s128_t'(follow_up.ptp.ts_ns)) * 65536 +
+            s128_t'(follow_up.ptp.correction);
+        if (sync_frame != null && tb >= 0)
+          egress = ts_units(
+              ts_from_units(time_units(sync_frame.capture.dom[tb]) + s128_t'(cfg.port[frame.port].tx_latency))
+          );
+        checks.check(sync_frame != null && tb >= 0 && total == egress, $sformatf(
+                     "Follow_Up %0d of port %0d: preciseOriginTimestamp plus correctionField %s its Sync's egress time",
+                     follow_up.ptp.sequence_id,
+                     frame.port,
+                     sync_frame == null ? "has no Sync on the link for" : "equals"
+                     ));
+        checked++;
+      end
+      follow_ups_checked = checked;
+    endfunction
+
+    // every transparent frame gains exactly its residence: on receive the model's edit with the
+    // ingress count, on transmit the model's edit with the egress count, every other byte kept
+    function void check_transparent();
+      fz_rx_model rx_model = new();
+      fz_tx_model tx_model = new();
+      int checked = 0;
+      for (int p = 0; p < num_ports; p++) begin
+        int inputs[longint unsigned];
+        foreach (rx_in_mon[p].frames[i]) inputs[rx_in_mon[p].frames[i].start_cycle] = i;
+        foreach (mac_rx_mon[p].frames[i]) begin
+          fz_xgmii_frame seen = mac_rx_mon[p].frames[i];
+          fz_xgmii_frame sent;
+          fz_bytes_t data;
+          fz_cfg_t cfg;
+          fz_rx_result rx;
+          if (!inputs.exists(seen.start_cycle - SHIM_LATENCY)) continue;
+          sent = rx_in_mon[p].frames[inputs[seen.start_cycle-SHIM_LATENCY]];
+          if (!sent.has_capture) continue;
+          data = sent.data;
+          cfg  = config_at(sent.start_cycle);
+          rx   = rx_model.predict(p, data, sent.error_char, cfg, sent.capture, 0);
+          // a Sync of a P2P time base also loses the link delay, which is not observed here
+          if (!rx.edited || (cfg.tb[rx.tb].tc_mode == TC_P2P && rx.ptp.msg_type == MSG_SYNC)) continue;
+          checks.check(seen.data == rx.out, $sformatf(
+                       "mac_rx[%0d] transparent frame at cycle %0d carries exactly the ingress edit",
+                       p,
+                       cycle_of(
+                           seen.start_cycle
+                       )
+                       ));
+          checked++;
+        end
+      end
+      for (int p = 0; p < num_ports; p++) begin
+        int inputs[longint unsigned];
+        foreach (tx_in_mon[p].frames[i]) inputs[tx_in_mon[p].frames[i].start_cycle] = i;
+        foreach (pcs_tx_mon[p].frames[i]) begin
+          fz_xgmii_frame seen = pcs_tx_mon[p].frames[i];
+          fz_xgmii_frame sent;
+          fz_bytes_t data;
+          fz_bytes_t spoiled;
+          fz_cfg_t cfg;
+          fz_tx_result tx;
+          if (!inputs.exists(seen.start_cycle - SHIM_LATENCY) || !seen.has_capture) continue;
+          sent = tx_in_mon[p].frames[inputs[seen.start_cycle-SHIM_LATENCY]];
+          data = sent.data;
+          cfg  = config_at(sent.start_cycle);
+          tx   = tx_model.predict(p, data, sent.error_char, cfg, seen.capture, '0);
+          if (!tx.transparent || !tx.parsed.early_ok) continue;
+          spoiled = tx.out;
+          for (int k = 1; k <= 4 && k <= spoiled.size(); k++) spoiled[spoiled.size()-k] ^= 8'hFF;
+          checks.check(seen.data == tx.out || (seen.data == spoiled && drain_possible(seen.start_cycle, tx.parsed.tb)),
+                       $sformatf(
+                       "pcs_tx[%0d] transparent frame at cycle %0d carries exactly the egress edit",
+                       p,
+                       cycle_of(
+                           seen.start_cycle
+                       )
+                       ));
+          checked++;
+        end
+      end
+      transparent_checked = checked;
+    endfunction
+
     // writes the pcap side files and closes them
     function void close(string outdir);
       int fd;
       if (check_time) time_checker.finish();
+      check_follow_ups();
+      check_transparent();
+      checks.note(
+          $sformatf(
+          "invariants: %0d Follow_Up and %0d transparent frames checked", follow_ups_checked, transparent_checked));
       pcap_xgmii.close();
       pcap_cpu.close();
       if (xgmii_bad.size() != 0) begin

@@ -3,6 +3,7 @@ module tb_drops;
   `include "fz_tb_harness.svh"
   import fz_model_pkg::*;
   import fz_regmap_pkg::*;
+  `include "fz_tb_state.svh"
 
   localparam int LATENCY = SHIM_LATENCY;
   localparam int FRAMES_PER_PORT = 80;
@@ -264,6 +265,17 @@ module tb_drops;
     end
     env.checks.check(env.cpu_out.frames.size() == 0, "no generated frames");
     foreach (kinds_sent[k]) env.checks.note($sformatf("kind %0d: %0d frames", k, kinds_sent[k]));
+
+    // each malformed kind once more, alone on a random port, against every register
+    for (int k = KIND_XGMII_MID; k < KIND_COUNT; k++) begin
+      int port = $urandom_range(NUM_PORTS - 1);
+      fz_xgmii_frame frame;
+      if (k == KIND_BIT_ERROR || (k == KIND_IPV6_EXT && !USE_IPV6)) continue;
+      frame = make_frame(port, kind_e'(k));
+      frame.gap_request = 0;
+      check_malformed(port, frame);
+    end
+    env.checks.check(malformed_checked > 0, $sformatf("%0d malformed frames sent alone", malformed_checked));
     env.close(outdir);
     env.checks.finish();
   endtask
