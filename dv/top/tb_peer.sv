@@ -7,6 +7,7 @@ module tb_peer;
   localparam logic [7:0] DOMAIN = 8'd3;
   localparam int TB = 0;
   localparam int REQUESTS = 6;
+  localparam int BURST = 4;
   localparam int REQUEST_GAP = 3_000;
   localparam logic [63:0] PEER_CLOCK = 64'h0050_C2FF_FE77_8800;
 
@@ -135,6 +136,16 @@ module tb_peer;
     end
   endfunction
 
+  function automatic int good_ptp_frames(int port);
+    int count = 0;
+    foreach (env.rx_in_mon[port].frames[i]) begin
+      fz_bytes_t   data = env.rx_in_mon[port].frames[i].data;
+      fz_rx_result rx = rx_model.parse(data, env.rx_in_mon[port].frames[i].error_char, cfg);
+      if (rx.is_ptp && rx.drop == DROP_NONE) count++;
+    end
+    return count;
+  endfunction
+
   task automatic run_test();
     int one_step = 0;
     int two_step = 0;
@@ -157,6 +168,15 @@ module tb_peer;
       env.queue_rx(p, request_frame(p, k), 0, 0, env.edge_count + $urandom_range(0, 50));
       run_edges(REQUEST_GAP);
     end
+
+    // two requests at the minimum gap, so two answers of a port are in flight at once
+    for (int k = REQUESTS; k < REQUESTS + BURST; k += 2) begin
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        env.queue_rx(p, request_frame(p, k), 0);
+        env.queue_rx(p, request_frame(p, k + 1), 0);
+      end
+      run_edges(REQUEST_GAP);
+    end
     run_until_idle(50_000);
     run_edges(5_000);
 
@@ -165,9 +185,22 @@ module tb_peer;
         fz_ptp_msg msg = message(env.rx_in_mon[p].frames[i].data, 1);
         if (msg != null && msg.msg_type == MSG_PDELAY_REQ) requests_in[p].push_back(env.rx_in_mon[p].frames[i]);
       end
-      env.checks.check(requests_in[p].size() == REQUESTS, $sformatf(
-                       "port %0d: %0d Pdelay_Req entered, %0d sent", p, requests_in[p].size(), REQUESTS));
+      env.checks.check(requests_in[p].size() == REQUESTS + BURST, $sformatf(
+                       "port %0d: %0d Pdelay_Req entered, %0d sent", p, requests_in[p].size(), REQUESTS + BURST));
       check_port(p, one_step, two_step);
+    end
+    // a clean run moves no counter but the count of good PTP frames (Receive parsing chapter):
+    // no drop, refusal, discard or overflow anywhere
+    writer.read_counters(NUM_PORTS);
+    run_until_idle(50_000);
+    foreach (env.host.done[i]) begin
+      fz_axil_done_t access = env.host.done[i];
+      int expected = 0;
+      if (access.op.write || access.op.tag < 1000) continue;
+      if (access.op.tag < 2000 && (access.op.tag - 1000) % 100 == int'(DROP_NONE))
+        expected = good_ptp_frames((access.op.tag - 1000) / 100);
+      env.checks.check(access.rdata == expected && access.resp == 2'b00, $sformatf(
+                       "counter at %04h reads %0d, model %0d", access.op.addr, access.rdata, expected));
     end
     env.checks.check(one_step > 0 && (two_step > 0 || NUM_PORTS == 1), $sformatf(
                      "%0d one-step and %0d two-step answers checked", one_step, two_step));
