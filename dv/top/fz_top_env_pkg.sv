@@ -234,6 +234,7 @@ package fz_top_env_pkg;
 
     // word traces for the exact delay-line comparison
     bit trace_words;
+    logic [NUM_DOMAINS-1:0] pps_words[longint unsigned];
     fz_xgmii_t rx_in_words[PORTS][$];
     fz_xgmii_t tx_in_words[PORTS][$];
     fz_xgmii_t rx_out_words[PORTS][$];
@@ -328,6 +329,7 @@ package fz_top_env_pkg;
       // outputs of the cycle that ends at this edge
       if (bus_valid && outputs_defined) begin
         time_bus.record(bus, edge_count);
+        if (trace_words) pps_words[edge_count] = outs.pps;
         if (check_time && in_r.rst_n) begin
           time_checker.phase_change(phase_change, cycle_of(edge_count));
           time_checker.sample(bus, cycle_of(edge_count));
@@ -598,7 +600,8 @@ package fz_top_env_pkg;
       int checked = 0;
       foreach (cpu_out.frames[i]) begin
         fz_stream_frame frame = cpu_out.frames[i];
-        fz_parsed follow_up = parse_frame(frame.data);
+        fz_bytes_t data = frame.data;
+        fz_parsed follow_up = parse_frame(data);
         fz_cfg_t cfg;
         fz_xgmii_frame sync_frame;
         fz_ptp_msg sync;
