@@ -128,6 +128,7 @@ package fz_top_env_pkg;
     bit flood_domain[256];
     bit [PORTS-1:0] flood_mask = '1;
     int fixed_delay = -1;
+    int generated_delay = 1;
     int forwarded;
     int trapped;
     int dropped_bad;
@@ -198,7 +199,7 @@ package fz_top_env_pkg;
         cpu_handled++;
         copy.data = frame.data;
         append_fcs(copy.data);
-        copy.not_before = edge_number + 1;
+        copy.not_before = edge_number + generated_delay;
         if (frame.port < env.num_ports) push_ptp_first(env.tx_gen[frame.port], copy);
         sent_from_cpu++;
       end

@@ -8,6 +8,8 @@ module tb_peer;
   localparam int TB = 0;
   localparam int REQUESTS = 6;
   localparam int BURST = 4;
+  localparam int IRQ_TAG = 3000;
+  localparam int HOLD = 1_500;
   localparam int REQUEST_GAP = 3_000;
   localparam logic [63:0] PEER_CLOCK = 64'h0050_C2FF_FE77_8800;
 
@@ -98,7 +100,7 @@ module tb_peer;
       desc.port = fz_port_t'(port);
       desc.tb = fz_tb_t'(TB);
       desc.sequence_id = rx.ptp.sequence_id;
-      desc.two_step = cfg.port[port].peer_two_step;
+      desc.two_step = k >= REQUESTS + BURST || port[0];
       desc.log_interval = 8'h7F;
       desc.correction = desc.two_step ? 64'd0 : rx.ptp.correction;
       desc.count = desc.two_step ? 64'd0 : rx.entry.count;
@@ -169,7 +171,9 @@ module tb_peer;
       run_edges(REQUEST_GAP);
     end
 
-    // two requests at the minimum gap, so two answers of a port are in flight at once
+    // two requests at the minimum gap, with the responses held in the switch, so both two-step
+    // records of a port are taken at once
+    env.switch_model.generated_delay = HOLD;
     for (int k = REQUESTS; k < REQUESTS + BURST; k += 2) begin
       for (int p = 0; p < NUM_PORTS; p++) begin
         env.queue_rx(p, request_frame(p, k), 0);
@@ -177,6 +181,17 @@ module tb_peer;
       end
       run_edges(REQUEST_GAP);
     end
+
+    // every port two-step, two requests each, all answers leaving together, so many lookups of
+    // the peer-delay unit wait at once
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      cfg.port[p].peer_two_step = 1;
+      writer.port(p, cfg.port[p]);
+    end
+    run_until_idle(20_000);
+    for (int k = REQUESTS + BURST; k < REQUESTS + BURST + 2; k++)
+      for (int p = 0; p < NUM_PORTS; p++) env.queue_rx(p, request_frame(p, k), 0);
+    run_edges(REQUEST_GAP);
     run_until_idle(50_000);
     run_edges(5_000);
 
@@ -185,18 +200,23 @@ module tb_peer;
         fz_ptp_msg msg = message(env.rx_in_mon[p].frames[i].data, 1);
         if (msg != null && msg.msg_type == MSG_PDELAY_REQ) requests_in[p].push_back(env.rx_in_mon[p].frames[i]);
       end
-      env.checks.check(requests_in[p].size() == REQUESTS + BURST, $sformatf(
-                       "port %0d: %0d Pdelay_Req entered, %0d sent", p, requests_in[p].size(), REQUESTS + BURST));
+      env.checks.check(requests_in[p].size() == REQUESTS + BURST + 2, $sformatf(
+                       "port %0d: %0d Pdelay_Req entered, %0d sent", p, requests_in[p].size(), REQUESTS + BURST + 2));
       check_port(p, one_step, two_step);
     end
     // a clean run moves no counter but the count of good PTP frames (Receive parsing chapter):
     // no drop, refusal, discard or overflow anywhere
     writer.read_counters(NUM_PORTS);
+    env.host.read(REG_IRQ_STATUS, IRQ_TAG);
     run_until_idle(50_000);
     foreach (env.host.done[i]) begin
       fz_axil_done_t access = env.host.done[i];
       int expected = 0;
-      if (access.op.write || access.op.tag < 1000) continue;
+      // only the end of the post-reset window has raised an interrupt bit: no servo, queue or overflow
+      if (!access.op.write && access.op.tag == IRQ_TAG)
+        env.checks.check(access.rdata == 32'h0000_0800, $sformatf(
+                         "IRQ_STATUS reads %08h, only DRAIN_DONE expected", access.rdata));
+      if (access.op.write || access.op.tag < 1000 || access.op.tag == IRQ_TAG) continue;
       if (access.op.tag < 2000 && (access.op.tag - 1000) % 100 == int'(DROP_NONE))
         expected = good_ptp_frames((access.op.tag - 1000) / 100);
       env.checks.check(access.rdata == expected && access.resp == 2'b00, $sformatf(
