@@ -19,6 +19,7 @@ import signal
 import subprocess
 import sys
 
+sys.dont_write_bytecode = True
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 import run_tests  # noqa: E402
 
@@ -279,6 +280,53 @@ def run(args):
     return status
 
 
+def equiv(args):
+    """Tries to prove a row's mutant equal to the original module with Yosys (equiv_simple and
+    equiv_induct), which settles a survivor that no test can kill."""
+    rows = {row['id']: row for row in read_table(args.table)}
+    row = rows.get(str(args.id))
+    if row is None:
+        print(f'no row {args.id}')
+        return 1
+    folder = os.path.abspath(os.path.join(args.build, f"equiv{row['id']}"))
+    shutil.rmtree(folder, ignore_errors=True)
+    os.makedirs(folder)
+    module = os.path.splitext(os.path.basename(row['file']))[0]
+    text = open(row['file']).read().split('\n')
+    index = int(row['line']) - 1
+    if text[index].strip() != row['old']:
+        print(f"row {row['id']}: line {row['line']} of {row['file']} no longer holds the fault's line")
+        return 1
+    gold = os.path.join(folder, 'gold.sv')
+    gate = os.path.join(folder, 'gate.sv')
+    open(gold, 'w').write('\n'.join(text))
+    indent = text[index][:len(text[index]) - len(text[index].lstrip())]
+    text[index] = indent + row['new']
+    open(gate, 'w').write(re.sub(r'\bmodule\s+' + module + r'\b', f'module {module}_gate', '\n'.join(text), count=1))
+    listed = [line.strip() for line in open('rtl/fz.f') if line.strip().startswith('rtl/') and line.strip().endswith('.sv')]
+    others = [path for path in listed if path != row['file']]
+    others += sorted(path for path in glob.glob('rtl/*.sv') if path not in listed and path != row['file'])
+    # the RAM wrapper maps to the PDK's macros, given as stubs (make build/macros/fz_macros.sv)
+    others += [path for path in [args.stubs] if path and os.path.exists(path)]
+    files = ' '.join(os.path.abspath(path) for path in others)
+    script = os.path.join(folder, 'equiv.ys')
+    with open(script, 'w') as out:
+        out.write(f'read_slang {files} {gold} --top {module}\n')
+        out.write(f'proc; flatten; memory; opt_clean; rename {module} gold\ndesign -stash gold\n')
+        out.write(f'read_slang {files} {gate} --top {module}_gate\n')
+        out.write(f'proc; flatten; memory; opt_clean; rename {module}_gate gate\ndesign -stash gate\n')
+        out.write('design -copy-from gold -as gold gold\ndesign -copy-from gate -as gate gate\n')
+        out.write('equiv_make gold gate equiv\nhierarchy -top equiv\nasync2sync\n')
+        out.write(f'equiv_simple -seq {args.depth}\nequiv_induct -seq {args.depth}\nequiv_status -assert\n')
+    with open(os.path.join(folder, 'equiv.log'), 'w') as log:
+        rc = run_command(f'yosys -q -l equiv.log.full {script}', folder, log, args.timeout)
+    if rc == 0:
+        print(f"row {row['id']}: proved equal to {module} (equiv_simple and equiv_induct, depth {args.depth})")
+        return 0
+    print(f"row {row['id']}: not proved equal ({'timed out' if rc is None else 'see ' + folder + '/equiv.log.full'})")
+    return 1
+
+
 def main():
     parser = argparse.ArgumentParser()
     sub = parser.add_subparsers(dest='command', required=True)
@@ -300,7 +348,16 @@ def main():
     run_parser.add_argument('--unit', default='')
     run_parser.add_argument('--timeout', type=int, default=300)
     run_parser.add_argument('--jobs', type=int, default=2)
+    equiv_parser = sub.add_parser('equiv')
+    equiv_parser.add_argument('--id', required=True)
+    equiv_parser.add_argument('--table', default='dv/mutants/mutants.tsv')
+    equiv_parser.add_argument('--build', default='build/mutants')
+    equiv_parser.add_argument('--depth', type=int, default=5)
+    equiv_parser.add_argument('--stubs', default='build/macros/fz_macros.sv')
+    equiv_parser.add_argument('--timeout', type=int, default=1200)
     args = parser.parse_args()
+    if args.command == 'equiv':
+        return equiv(args)
     return draw(args) if args.command == 'draw' else run(args)
 
 
