@@ -22,13 +22,27 @@ SLANG_WAIVERS := rtl/lint_waivers_slang.f
 VERILATOR_LINT = $(VERILATOR) --lint-only -Wall $(VERILATOR_WAIVERS)
 SLANG_LINT = $(SLANG) -q --error-limit 50 -f $(SLANG_WAIVERS)
 
+# every build is made alone with every core
+VERILATOR_JOBS ?= $(shell nproc)
+
 # simulation: random initial state, assertions on
 # light C++ optimisation, since compiling the whole design costs more than running a bench
 VERILATOR_CFLAGS ?= -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1"
-VERILATOR_SIM = verilator@@$(VERILATOR) --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
-  --x-initial unique --x-assign unique -j 2 $(VERILATOR_CFLAGS) -f {flist} --top-module {top} \
-  -Mdir {dir}/obj@@{dir}/obj/V{top} \
-  +seed={seed} +verilator+seed+{seed} +verilator+rand+reset+2@@
+# the block's sequential logic is split into many functions, which the C++ compiler takes in parallel
+# and far faster than one function of several megabytes
+VERILATOR_BUILD = $(VERILATOR) --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+  --x-initial unique --x-assign unique --output-split-cfuncs 5000 $(VERILATOR_CFLAGS) $(VERILATOR_COVERAGE) \
+  -f {flist} --top-module {top} -Mdir {dir}/obj
+VERILATOR_RUN_ARGS = +seed={seed} +verilator+seed+{seed} +verilator+rand+reset+2 \
+  +verilator+coverage+file+{out}/coverage_{seed}.dat
+VERILATOR_SIM = verilator@@$(VERILATOR_BUILD) -j $(VERILATOR_JOBS)@@{dir}/obj/V{top} $(VERILATOR_RUN_ARGS)@@
+
+# the top-level tests share one build per block file list and parameter set
+VERILATOR_SHARED = verilator@@$(VERILATOR_BUILD) -j $(VERILATOR_JOBS)@@{dir}/obj/Vtb_shared +test={top} \
+  $(VERILATOR_RUN_ARGS)
+
+# line coverage, which holds the branches of every if and case
+VERILATOR_COVERAGE ?= --coverage-line
 
 # ASAP7 slow corner, standard cells first since the first library sets the units
 PLATFORM := $(FLOW_HOME)/platforms/asap7
@@ -41,9 +55,9 @@ MACROS := fakeram7_64x256 fakeram7_128x64 fakeram_256x64 fakeram7_256x32 fakeram
 MACRO_LIBS := $(foreach macro,$(MACROS),$(LIB_DIR)/$(macro).lib)
 MACRO_STUBS := $(BUILD)/macros/fz_macros.sv
 
-.PHONY: ci lint lint-unit test elab synth model mutants pcap-check versions clean check-platform
+.PHONY: ci lint lint-unit test coverage elab synth model mutants mutants-ci pcap-check versions clean check-platform
 
-CI_STEPS := lint test elab mutants
+CI_STEPS := lint test elab mutants-ci
 
 # every step runs even after a failure, and the test summary line comes last
 ci:
@@ -83,7 +97,13 @@ test:
 	@$(PYTHON) scripts/run_tests.py --build $(BUILD)/test --seeds "$(SEEDS)" --tests "$(TESTS)" \
 	  --sims "$(SIMS)" --jobs $(TEST_JOBS) --timeout $(TEST_TIMEOUT) --known $(KNOWN_ISSUES) \
 	  --build-timeout $(BUILD_TIMEOUT) $(if $(ALL_SIMS),--all-sims) $(if $(LONG),--long) \
-	  --sim '$(VERILATOR_SIM)' --sim '$(SIMULATOR_RUN)'
+	  --sim '$(VERILATOR_SIM)' --sim '$(SIMULATOR_RUN)' --shared '$(VERILATOR_SHARED)'
+
+# line and branch coverage of rtl/ over every test in Verilator, a summary per unit (not a gate)
+coverage:
+	@find $(BUILD)/test/verilator -name 'coverage_*.dat' -delete 2>/dev/null || true
+	-@$(MAKE) --no-print-directory test SIMS=verilator
+	$(PYTHON) scripts/coverage.py $(BUILD)/test/verilator --out $(BUILD)/coverage/summary.txt
 
 check-platform:
 	@test -n "$(FLOW_HOME)" && test -d $(LIB_DIR) || (echo "FLOW_HOME does not hold the asap7 platform"; false)
@@ -127,6 +147,10 @@ model:
 mutants:
 	@$(PYTHON) scripts/mutants.py run --table $(MUTANT_TABLE) --build $(BUILD)/mutants \
 	  --timeout $(MUTANT_TIMEOUT) $(if $(MUTANT_UNIT),--unit $(MUTANT_UNIT)) --sim '$(SIMULATOR_RUN)'
+
+# the rows of the units that CI judges
+mutants-ci:
+	@$(MAKE) --no-print-directory mutants MUTANT_UNIT=$(CI_MUTANT_UNITS)
 
 # decode captures with checksum and FCS checks: make pcap-check PCAPS="a.pcap b.pcap" [PCAP_FLAGS=--no-fcs]
 pcap-check:

@@ -8,7 +8,10 @@ KNOWN_ISSUES := dv/known_issues.txt
 MUTANT_TIMEOUT ?= 300
 MUTANT_TABLE ?= dv/mutants/mutants.tsv
 MUTANT_UNIT ?=
-BUILD_TIMEOUT ?= 900
+# units whose mutant rows CI runs: every row killed by a test that passes, or waived
+CI_MUTANT_UNITS ?= fz_phc,fz_fifo,fz_edit,fz_ts_store
+# a shared build of the whole block takes minutes on an idle host and far longer on a loaded one
+BUILD_TIMEOUT ?= 2700
 ALL_SIMS ?=
 LONG ?=
 

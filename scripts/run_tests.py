@@ -6,12 +6,14 @@ unless the list holds a line '// top: MODULE'. The module whose state starts ran
 line '// dut: MODULE', else fz_<name> or fz_<unit> where such a file exists, else fz_top for top
 benches. A line '// sims: NAME[,NAME]' limits the default run to those simulators, and a line
 '// long:' keeps a bench out of the default run unless it is named or --long is given. A line
-'// timeout: SECONDS' raises the run time limit for that bench. Simulator commands are templates with the fields {flist} {top} {dut} {dir} {seed} {random}.
+'// timeout: SECONDS' raises the run time limit for that bench. Simulator commands are templates with the fields {flist} {top} {dut} {dir} {out} {seed} {random},
+where {out} is the bench's own folder and {dir} the build's.
 """
 import argparse
 import concurrent.futures
 import fnmatch
 import glob
+import hashlib
 import os
 import re
 import shlex
@@ -27,6 +29,56 @@ def directive(flist, key):
         if match:
             return match.group(1)
     return None
+
+
+def flatten(flist, seen=None):
+    """Lines of a file list with its -f lists read in place, comments dropped."""
+    lines = []
+    for raw in open(flist):
+        line = raw.split('//')[0].strip()
+        if not line:
+            continue
+        if line.startswith('-f '):
+            lines += flatten(line[3:].strip())
+        else:
+            lines.append(line)
+    return lines
+
+
+def shared_parts(flist):
+    """The block part (rtl file lists and -G lines), the bench part and the bench's defines of a
+    top-level bench that includes the harness, or None."""
+    block = []
+    common = []
+    sources = []
+    defines = []
+    for raw in open(flist):
+        line = raw.split('//')[0].strip()
+        if not line:
+            continue
+        if line.startswith('-f ') and line[3:].strip().startswith('rtl/'):
+            block.append(line)
+        elif line.startswith('-G'):
+            block.append(line)
+        elif line.startswith('+define+'):
+            defines.append(line[len('+define+'):])
+        elif line.endswith('.sv') and os.path.basename(line).startswith('tb_'):
+            sources.append(line)
+        else:
+            common.append(line)
+    if not block or not sources:
+        return None
+    if not any('fz_tb_harness.svh' in open(source).read() for source in sources if os.path.exists(source)):
+        return None
+    parameters = [line for line in flatten(flist) if line.startswith('-G')]
+    # build options that a test source defines before it includes the harness
+    for source in sources:
+        for name, value in re.findall(r'^\s*`define\s+FZ_(NUM_PORTS|USE_TC|USE_P2P|USE_IPV6)\s+(\S+)',
+                                      open(source).read(), re.M):
+            if not any(line.startswith(f'-G{name}=') for line in parameters):
+                parameters.append(f'-G{name}={value}')
+    key = tuple(line for line in block if not line.startswith('-G')) + tuple(sorted(parameters))
+    return {'key': key, 'common': common, 'sources': sources, 'defines': defines, 'parameters': parameters}
 
 
 def discover():
@@ -47,9 +99,10 @@ def discover():
         sims = directive(flist, 'sims')
         long_run = directive(flist, 'long') is not None
         timeout = directive(flist, 'timeout')
+        shared = shared_parts(flist) if flist.startswith('dv/top/') else None
         benches.append({'name': name, 'flist': flist, 'top': top, 'dut': dut,
-                        'sims': sims.split(',') if sims else None, 'long': long_run,
-                        'timeout': int(timeout) if timeout else None})
+                        'sims': None if shared else (sims.split(',') if sims else None), 'long': long_run,
+                        'timeout': int(timeout) if timeout else None, 'shared': shared})
     return benches
 
 
@@ -80,22 +133,150 @@ def run(command, log, timeout):
 ERROR_LINE = re.compile(r'^(\[\d+\] )?%(Error|Fatal)|^(ERROR|FATAL):', re.M)
 
 
+def group_name(key):
+    parts = []
+    for line in key:
+        if line.startswith('-f '):
+            parts.append(os.path.splitext(os.path.basename(line[3:].strip()))[0])
+        elif line.startswith('-G'):
+            name, _, value = line[2:].partition('=')
+            if not any(line in flatten(f[3:].strip()) for f in key if f.startswith('-f ')):
+                parts.append(f'{name.lower()}{value}')
+    return '_'.join(parts) or 'top'
+
+
+def merge_ordered(lists):
+    """Union of the lists that keeps each list's order, for package files."""
+    merged = []
+    for items in lists:
+        previous = -1
+        for item in items:
+            if item in merged:
+                previous = merged.index(item)
+            else:
+                merged.insert(previous + 1, item)
+                previous += 1
+    return merged
+
+
+def write_group(folder, key, benches):
+    """File list and wrapper of one shared build; returns the file list and a digest of its inputs."""
+    os.makedirs(folder, exist_ok=True)
+    block = []
+    for line in key:
+        if line.startswith('-f '):
+            block += [item for item in flatten(line[3:].strip()) if not item.startswith('-G')]
+    common = merge_ordered([b['shared']['common'] for b in benches])
+    parameters = {name: value for name, _, value in (line[2:].partition('=') for line in key if line.startswith('-G'))}
+    override = ', '.join(f'.{name}({value})' for name, value in parameters.items())
+    sources = []
+    instances = []
+    for bench in benches:
+        shared = bench['shared']
+        if shared['defines']:
+            wrapper = os.path.join(folder, f"{bench['name']}_defines.sv")
+            with open(wrapper, 'w') as out:
+                out.write(f"// generated by scripts/run_tests.py: {bench['flist']} with its defines\n")
+                names = []
+                for define in shared['defines']:
+                    name, _, value = define.partition('=')
+                    names.append(name)
+                    out.write(f'`define {name} {value}\n')
+                for source in shared['sources']:
+                    out.write(f'`include "{os.path.abspath(source)}"\n')
+                for name in names:
+                    out.write(f'`undef {name}\n')
+            sources.append(wrapper)
+        else:
+            sources += [s for s in shared['sources'] if s not in sources]
+        instances.append(f"  {bench['top']} {'#(' + override + ') ' if override else ''}{bench['top']} ();\n")
+    top = os.path.join(folder, 'tb_shared.sv')
+    with open(top, 'w') as out:
+        out.write('// generated by scripts/run_tests.py: every top-level test of one build around one block,\n'
+                  '// the test picked by +test=NAME\n')
+        out.write('module tb_shared;\n  import fz_pkg::*;\n  import fz_env_pkg::*;\n')
+        for name, default in (('NUM_PORTS', '8'), ('USE_TC', '1'), ('USE_P2P', '1'), ('USE_IPV6', '1')):
+            kind = 'int' if name == 'NUM_PORTS' else 'bit'
+            out.write(f'  localparam {kind} {name} = {parameters.get(name, default)};\n')
+        out.write('  logic clk;\n  `include "fz_tb_signals.svh"\n  `include "fz_tb_block.svh"\n\n')
+        out.writelines(instances)
+        out.write('\n  int selected = -1;\n  initial begin\n    string name;\n'
+                  '    if (!$value$plusargs("test=%s", name)) $fatal(1, "tb_shared: no +test=NAME");\n')
+        for index, bench in enumerate(benches):
+            out.write(f'    if (name == "{bench["top"]}") selected = {index};\n')
+        out.write('    if (selected < 0) $fatal(1, "tb_shared: no test module %s in this build", name);\n  end\n\n')
+        out.write('  always_comb begin\n    case (selected)\n')
+        for index, bench in enumerate(benches):
+            out.write(f'      {index}: begin\n        `FZ_DRIVE_FROM({bench["top"]})\n      end\n')
+        out.write('      default: begin\n        clk = 0;\n        rst_n = 0;\n        pcs_rx = \'0;\n'
+                  '        mac_tx = \'0;\n        cpu_in_tvalid = 0;\n        cpu_in_tdata = \'0;\n'
+                  '        cpu_in_tkeep = \'0;\n        cpu_in_tlast = 0;\n        cpu_in_tuser = \'0;\n'
+                  '        cpu_out_tready = 0;\n        axil_req = \'0;\n        pps_in = 0;\n        event_in = \'0;\n'
+                  '      end\n    endcase\n  end\nendmodule\n')
+    flist = os.path.join(folder, 'files.f')
+    with open(flist, 'w') as out:
+        out.write('\n'.join(['+define+FZ_SHARED_DUT'] + block + common + sources + [top]) + '\n')
+    digest = hashlib.sha256()
+    for path in sorted(glob.glob('rtl/*') + glob.glob('dv/**/*', recursive=True)) + [flist, top]:
+        if os.path.isfile(path):
+            digest.update(path.encode())
+            digest.update(open(path, 'rb').read())
+    return flist, digest.hexdigest()
+
+
+def build_shared(benches, sim, args):
+    """Builds each shared group once, one group at a time; returns the group folder per bench name
+    and the failures per bench name."""
+    build_template = sim['shared'][0]
+    groups = {}
+    for bench in benches:
+        if bench['shared']:
+            groups.setdefault(bench['shared']['key'], []).append(bench)
+    folders = {}
+    failures = {}
+    for key, members in groups.items():
+        folder = os.path.join(args.build, sim['name'], '_shared_' + group_name(key))
+        flist, digest = write_group(folder, key, members)
+        stamp = os.path.join(folder, 'built')
+        log_path = os.path.join(folder, 'build.log')
+        if not (os.path.exists(stamp) and open(stamp).read() == digest):
+            if os.path.exists(stamp):
+                os.remove(stamp)
+            with open(log_path, 'w') as log:
+                rc, seconds = run(build_template.format(flist=flist, top='tb_shared', dir=folder), log,
+                                  args.build_timeout)
+            if rc != 0:
+                for bench in members:
+                    failures[bench['name']] = ('build failed' if rc is not None else 'build timed out', log_path)
+                continue
+            print(f"built {group_name(key)} for {sim['name']} ({len(members)} tests) in {seconds:.0f} s", flush=True)
+            with open(stamp, 'w') as out:
+                out.write(digest)
+        for bench in members:
+            folders[bench['name']] = folder
+    return folders, failures
+
+
 def one(bench, sim, seed, args):
     build_template, run_template, random_template = sim['templates']
     tag = f"{bench['name']}:{sim['name']}:{seed}"
     folder = os.path.join(args.build, sim['name'], bench['name'])
     os.makedirs(folder, exist_ok=True)
-    fields = dict(flist=bench['flist'], top=bench['top'], dut=bench['dut'] or '', dir=folder, seed=seed)
+    fields = dict(flist=bench['flist'], top=bench['top'], dut=bench['dut'] or '', dir=folder, out=folder, seed=seed)
     fields['random'] = random_template.format(**fields) if (bench['dut'] and random_template) else ''
     log_path = os.path.join(folder, f'seed{seed}.log')
+    if bench['shared'] and sim.get('shared'):
+        failure = sim['failures'].get(bench['name'])
+        if failure:
+            return tag, False, failure[0], failure[1]
+        fields['out'] = folder
+        fields['dir'] = sim['folders'][bench['name']]
+        build_template, run_template = '', sim['shared'][1]
     with open(log_path, 'w') as log:
         if build_template:
             stamp = os.path.join(folder, 'built')
             if not os.path.exists(stamp):
-                rc, _ = run(build_template.format(**fields), log, args.build_timeout)
-                if rc != 0:
-                    return tag, False, 'build failed' if rc is not None else 'build timed out', log_path
-                open(stamp, 'w').close()
+                return tag, False, 'build failed', os.path.join(folder, 'build.log')
         limit = max(args.timeout, bench['timeout'] or 0)
         rc, seconds = run(run_template.format(**fields), log, limit)
     text = open(log_path, errors='replace').read()
@@ -117,6 +298,8 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument('--sim', action='append', default=[],
                         help='NAME@@BUILD@@RUN@@RANDOM, BUILD and RANDOM may be empty')
+    parser.add_argument('--shared', action='append', default=[],
+                        help='NAME@@BUILD@@RUN: shared build of the top-level benches for simulator NAME')
     parser.add_argument('--seeds', default='1')
     parser.add_argument('--tests', default='')
     parser.add_argument('--sims', default='')
@@ -136,6 +319,11 @@ def main():
         if args.sims and name not in args.sims.split(','):
             continue
         sims.append({'name': name, 'templates': (build, run_cmd, random)})
+    for spec in args.shared:
+        name, build, run_cmd = spec.split('@@')
+        for sim in sims:
+            if sim['name'] == name:
+                sim['shared'] = (build, run_cmd)
 
     benches = discover()
     if args.tests:
@@ -150,17 +338,40 @@ def main():
 
     issues = known_issues(args.known)
     seeds = args.seeds.replace(',', ' ').split()
+    # shared builds take the whole group, also when only some of its tests were named
+    every = discover()
+    for sim in sims:
+        if sim.get('shared'):
+            wanted = {b['shared']['key'] for b in benches if b['shared']}
+            group_members = [b for b in every if b['shared'] and b['shared']['key'] in wanted]
+            sim['folders'], sim['failures'] = build_shared(group_members, sim, args)
     jobs = []
-    # each bench builds once per simulator, so its seeds run in order on one worker
+    # every build comes first, one at a time with all the cores its command asks for, and the
+    # runs follow in parallel
+    selected = []
+    for bench in benches:
+        for sim in sims:
+            if bench['sims'] and not args.all_sims and sim['name'] not in bench['sims']:
+                continue
+            selected.append((bench, sim))
+            build_template = sim['templates'][0]
+            if not build_template or (bench['shared'] and sim.get('shared')):
+                continue
+            folder = os.path.join(args.build, sim['name'], bench['name'])
+            os.makedirs(folder, exist_ok=True)
+            stamp = os.path.join(folder, 'built')
+            if os.path.exists(stamp):
+                os.remove(stamp)
+            fields = dict(flist=bench['flist'], top=bench['top'], dut=bench['dut'] or '', dir=folder, out=folder,
+                          seed=seeds[0], random='')
+            with open(os.path.join(folder, 'build.log'), 'w') as log:
+                rc, seconds = run(build_template.format(**fields), log, args.build_timeout)
+            if rc == 0:
+                open(stamp, 'w').close()
+                print(f"built {bench['name']} for {sim['name']} in {seconds:.0f} s", flush=True)
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        for bench in benches:
-            for sim in sims:
-                if bench['sims'] and not args.all_sims and sim['name'] not in bench['sims']:
-                    continue
-                stamp = os.path.join(args.build, sim['name'], bench['name'], 'built')
-                if os.path.exists(stamp):
-                    os.remove(stamp)
-                jobs.append(pool.submit(lambda b=bench, s=sim: [one(b, s, seed, args) for seed in seeds]))
+        for bench, sim in selected:
+            jobs.append(pool.submit(lambda b=bench, s=sim: [one(b, s, seed, args) for seed in seeds]))
         results = [r for job in jobs for r in job.result()]
 
     passed = failed = known = 0

@@ -4,10 +4,6 @@
   import fz_tb_util_pkg::*;
   import fz_top_env_pkg::*;
 
-`ifndef FZ_DUT
-`define FZ_DUT fz_top
-`endif
-
   // build of the block: a test defines these macros before the include, or a file list
   // overrides the parameters with -G as rtl/fz_lean.f does
 `ifndef FZ_NUM_PORTS
@@ -51,85 +47,31 @@
   logic clk = 1'b0;
   initial if (harness_selected()) forever #1.6 clk = ~clk;
 
-  logic rst_n;
-  fz_xgmii_t [NUM_PORTS-1:0] pcs_rx;
-  fz_xgmii_t [NUM_PORTS-1:0] mac_rx;
-  fz_xgmii_t [NUM_PORTS-1:0] mac_tx;
-  fz_xgmii_t [NUM_PORTS-1:0] pcs_tx;
-  logic cpu_in_tvalid;
-  logic cpu_in_tready;
-  logic [63:0] cpu_in_tdata;
-  logic [7:0] cpu_in_tkeep;
-  logic cpu_in_tlast;
-  logic [3:0] cpu_in_tuser;
-  logic cpu_out_tvalid;
-  logic cpu_out_tready;
-  logic [63:0] cpu_out_tdata;
-  logic [7:0] cpu_out_tkeep;
-  logic cpu_out_tlast;
-  logic [3:0] cpu_out_tuser;
-  fz_axil_req_t axil_req;
-  logic axil_awready;
-  logic axil_wready;
-  logic axil_bvalid;
-  logic [1:0] axil_bresp;
-  logic axil_arready;
-  logic axil_rvalid;
-  logic [31:0] axil_rdata;
-  logic [1:0] axil_rresp;
-  logic irq;
-  logic pps_in;
-  logic [1:0] event_in;
-  logic [NUM_DOMAINS-1:0] pps_out;
+  `include "fz_tb_signals.svh"
 
-  `FZ_DUT #(
-      .NUM_PORTS(NUM_PORTS),
-      .USE_TC(USE_TC),
-      .USE_P2P(USE_P2P),
-      .USE_IPV6(USE_IPV6)
-  ) dut (
-    .i_clk(clk),
-    .i_rst_n(rst_n),
-    .i_pcs_rx(pcs_rx),
-    .o_mac_rx(mac_rx),
-    .i_mac_tx(mac_tx),
-    .o_pcs_tx(pcs_tx),
-    .i_cpu_in_tvalid(cpu_in_tvalid),
-    .o_cpu_in_tready(cpu_in_tready),
-    .i_cpu_in_tdata(cpu_in_tdata),
-    .i_cpu_in_tkeep(cpu_in_tkeep),
-    .i_cpu_in_tlast(cpu_in_tlast),
-    .i_cpu_in_tuser(cpu_in_tuser),
-    .o_cpu_out_tvalid(cpu_out_tvalid),
-    .i_cpu_out_tready(cpu_out_tready),
-    .o_cpu_out_tdata(cpu_out_tdata),
-    .o_cpu_out_tkeep(cpu_out_tkeep),
-    .o_cpu_out_tlast(cpu_out_tlast),
-    .o_cpu_out_tuser(cpu_out_tuser),
-    .i_axil_awvalid(axil_req.awvalid),
-    .o_axil_awready(axil_awready),
-    .i_axil_awaddr(axil_req.awaddr),
-    .i_axil_awprot(3'd0),
-    .i_axil_wvalid(axil_req.wvalid),
-    .o_axil_wready(axil_wready),
-    .i_axil_wdata(axil_req.wdata),
-    .i_axil_wstrb(axil_req.wstrb),
-    .o_axil_bvalid(axil_bvalid),
-    .i_axil_bready(axil_req.bready),
-    .o_axil_bresp(axil_bresp),
-    .i_axil_arvalid(axil_req.arvalid),
-    .o_axil_arready(axil_arready),
-    .i_axil_araddr(axil_req.araddr),
-    .i_axil_arprot(3'd0),
-    .o_axil_rvalid(axil_rvalid),
-    .i_axil_rready(axil_req.rready),
-    .o_axil_rdata(axil_rdata),
-    .o_axil_rresp(axil_rresp),
-    .o_irq(irq),
-    .i_pps(pps_in),
-    .i_event(event_in),
-    .o_pps(pps_out)
-  );
+`ifndef FZ_SHARED_DUT
+  `include "fz_tb_block.svh"
+`else
+  // a shared build holds one block, in tb_shared, which takes its inputs from the test module that runs
+  assign mac_rx = tb_shared.mac_rx;
+  assign pcs_tx = tb_shared.pcs_tx;
+  assign cpu_in_tready = tb_shared.cpu_in_tready;
+  assign cpu_out_tvalid = tb_shared.cpu_out_tvalid;
+  assign cpu_out_tdata = tb_shared.cpu_out_tdata;
+  assign cpu_out_tkeep = tb_shared.cpu_out_tkeep;
+  assign cpu_out_tlast = tb_shared.cpu_out_tlast;
+  assign cpu_out_tuser = tb_shared.cpu_out_tuser;
+  assign axil_awready = tb_shared.axil_awready;
+  assign axil_wready = tb_shared.axil_wready;
+  assign axil_bvalid = tb_shared.axil_bvalid;
+  assign axil_bresp = tb_shared.axil_bresp;
+  assign axil_arready = tb_shared.axil_arready;
+  assign axil_rvalid = tb_shared.axil_rvalid;
+  assign axil_rdata = tb_shared.axil_rdata;
+  assign axil_rresp = tb_shared.axil_rresp;
+  assign irq = tb_shared.irq;
+  assign pps_out = tb_shared.pps_out;
+`endif
 
   fz_top_env env;
   bit env_running;
@@ -204,8 +146,10 @@
 
   string outdir;
   int seed;
+  event harness_never;
 
-  function automatic void harness_setup(string name);
+  // a task, so that a module of a shared build that does not run can stop here for good
+  task automatic harness_setup(string name);
     string simulator = "sim";
 `ifdef VERILATOR
     simulator = "verilator";
@@ -216,12 +160,14 @@
     if (harness_selected()) void'($system({"mkdir -p ", outdir}));
     void'($urandom(seed));
     if (!harness_selected()) begin
-      // another module of a shared build runs; this one stops at its first wait
-      process self = process::self();
       env = new(name, outdir, 1);
-      self.kill();
-      return;
+      @(harness_never);
     end
+`ifdef FZ_SHARED_DUT
+    if (NUM_PORTS != tb_shared.NUM_PORTS || USE_TC != tb_shared.USE_TC || USE_P2P != tb_shared.USE_P2P ||
+        USE_IPV6 != tb_shared.USE_IPV6)
+      $fatal(1, "%s: build options differ from those of the shared build", name);
+`endif
     fz_model_pkg::fz_build::num_ports = NUM_PORTS;
     fz_model_pkg::fz_build::use_tc = USE_TC;
     fz_model_pkg::fz_build::use_p2p = USE_P2P;
@@ -231,7 +177,7 @@
     env.check_time = 1;
 `endif
     env_running = 1;
-  endfunction
+  endtask
 
   // waits for a number of clock edges, with a watchdog on the total
   longint unsigned watchdog_edges = 2_000_000;

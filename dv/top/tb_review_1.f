@@ -1,4 +1,3 @@
-// sims: simulator
 +define+REVIEW_TOP=tb_review_1
 +define+REVIEW_CASE=1
 -f rtl/fz.f

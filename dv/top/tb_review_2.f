@@ -1,4 +1,3 @@
-// sims: simulator
 +define+REVIEW_TOP=tb_review_2
 +define+REVIEW_CASE=2
 -f rtl/fz.f

@@ -1,4 +1,3 @@
-// sims: simulator
 +define+REVIEW_TOP=tb_review_3
 +define+REVIEW_CASE=3
 -f rtl/fz.f

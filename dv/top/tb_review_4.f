@@ -1,4 +1,3 @@
-// sims: simulator
 +define+REVIEW_TOP=tb_review_4
 +define+REVIEW_CASE=4
 -f rtl/fz.f

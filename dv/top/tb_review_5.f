@@ -1,4 +1,3 @@
-// sims: simulator
 +define+REVIEW_TOP=tb_review_5
 +define+REVIEW_CASE=5
 -f rtl/fz.f

@@ -1,4 +1,3 @@
-// sims: simulator
 +define+REVIEW_TOP=tb_review_6
 +define+REVIEW_CASE=6
 -f rtl/fz.f

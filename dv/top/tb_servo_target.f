@@ -1,5 +1,4 @@
 // timeout: 3600
-// sims: simulator
 -f rtl/fz.f
 +incdir+dv/top
 dv/top/fz_tb_util_pkg.sv
