@@ -47,6 +47,7 @@ package fz_partner_pkg;
     fz_frame sent_follow_ups[$];
     fz_frame sent_delay_resps[$];
     bit hold_follow_up;
+    bit bad_two_step_body;
     fz_frame held[$];
 
     function new();
@@ -87,6 +88,8 @@ package fz_partner_pkg;
       sync.ptp.set_two_step(two_step);
       sync.ptp.ts_sec = sec;
       sync.ptp.ts_ns = ns;
+      // a two-step Sync's body is not used, so nanoseconds out of range must not matter
+      if (two_step && bad_two_step_body) sync.ptp.ts_ns = 32'd1_000_000_000 + ns % 1000;
       sync.ptp.correction = extra_sync + (two_step ? 0 : frac);
       word_frame.data = sync.build_with_fcs();
       word_frame.not_before = start_edge;

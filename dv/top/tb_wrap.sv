@@ -35,6 +35,7 @@ module tb_wrap;
     ACT_FOREIGN,
     ACT_DUPLICATE,
     ACT_SET_SEQ,
+    ACT_SYNC_BAD_BODY,
     ACT_QUIET
   } action_e;
 
@@ -77,6 +78,8 @@ module tb_wrap;
     add(11, ACT_RELEASE);
     add(12, ACT_SYNC);
     add(13, ACT_SYNC);
+    add(14, ACT_SYNC_BAD_BODY);
+    add(15, ACT_SYNC);
   endfunction
 
   fz_xgmii_frame last_sync_word;
@@ -84,13 +87,15 @@ module tb_wrap;
   function automatic void act(step_t item, longint unsigned edge_number);
     case (item.action)
       ACT_SET_SEQ: master.sync_sequence = 16'(item.value);
-      ACT_SYNC, ACT_SYNC_HOLD, ACT_SYNC_ONE_STEP: begin
+      ACT_SYNC, ACT_SYNC_HOLD, ACT_SYNC_ONE_STEP, ACT_SYNC_BAD_BODY: begin
         master.two_step = item.action != ACT_SYNC_ONE_STEP;
         master.hold_follow_up = item.action == ACT_SYNC_HOLD;
+        master.bad_two_step_body = item.action == ACT_SYNC_BAD_BODY;
         master.send_sync(env.rx_gen[PORT], edge_number);
         last_sync_word = env.rx_gen[PORT].queue[env.rx_gen[PORT].queue.size() -
                                                 ((master.two_step && !master.hold_follow_up) ? 2 : 1)];
         master.hold_follow_up = 0;
+        master.bad_two_step_body = 0;
       end
       ACT_RELEASE: master.release_held(env.rx_gen[PORT], edge_number);
       ACT_FOREIGN: master.send_foreign_follow_up(env.rx_gen[PORT], master.sync_sequence - 1, edge_number);
