@@ -87,7 +87,7 @@ package fz_partner_pkg;
       sync.ptp.log_interval = 8'hFD;
       sync.ptp.set_two_step(two_step);
       sync.ptp.ts_sec = sec;
-      sync.ptp.ts_ns = ns;
+      sync.ptp.ts_ns  = ns;
       // a two-step Sync's body is not used, so nanoseconds out of range must not matter
       if (two_step && bad_two_step_body) sync.ptp.ts_ns = 32'd1_000_000_000 + ns % 1000;
       sync.ptp.correction = extra_sync + (two_step ? 0 : frac);
