@@ -89,13 +89,13 @@ Invariants
    * - invariant
      - checker
    * - Time never runs backward except by a commanded step.
-     - ``fz_time_checker`` compares every cycle's free-running time and count with the formula of the Time bases chapter, checks that nanoseconds stay below 10^9, and checks that each domain time base grows in every cycle of an unchanged epoch. Until the first command each domain time base must equal the free-running time.
+     - ``fz_time_checker``, in every top-level test, compares every cycle's free-running time and count with the formula of the Time bases chapter, checks that nanoseconds stay below 10^9, and checks that each domain time base grows in every cycle of an unchanged epoch. An epoch may change only by one, and only in the cycle ten cycles after ``o_phase_change`` of the time unit pulsed for that time base, which is the step cycle of a step or set-time. Until the first command each domain time base must equal the free-running time.
    * - preciseOriginTimestamp plus correctionField equals the captured Sync egress time.
-     - the master test finds for every Follow_Up on the link the Sync with its sequenceId on the same port, and compares preciseOriginTimestamp plus correctionField, in 2^-16 ns, with the Sync's egress time from the time bus value of the cycle before its start character plus the TX latency. A one-step Sync's originTimestamp plus correctionField is held to the same rule.
+     - the environment, at the end of every top-level test, takes every Follow_Up that the block generates with its own port identity, finds the last two-step Sync with the same sequenceId, domainNumber and identity that left the same port before it, and compares preciseOriginTimestamp plus correctionField, in 2^-16 ns, with the Sync's egress time from the time bus value of the cycle before its start character plus the TX latency. A Follow_Up without such a Sync fails. The TX latency and the domain table are replayed from the register writes that the test made since the last reset. The master test also holds a one-step Sync's originTimestamp plus correctionField to the same rule.
    * - Every transparent-clock frame gains exactly its residence time, with length and all other bytes unchanged.
-     - ``check_residence`` in the transparent clock test compares each copy with the frame that entered. Only correctionField, the UDP checksum and the FCS may differ, and correctionField must gain the egress count less the ingress count computed from the time formula (not from the bus), plus both latencies and the asymmetry.
+     - the environment, at the end of every top-level test, pairs each frame on ``o_mac_rx`` and ``o_pcs_tx`` with the input frame 12 cycles earlier, and for every frame that the model edits as transparent it requires the output to equal the model's frame byte for byte (correctionField less the ingress count on receive, plus the egress count on transmit, the UDP checksum and the FCS as the Edit engine chapter gives). On transmit an FCS that is exactly inverted is also accepted while a drain window may be open. A Sync of a P2P time base is left out on receive, because the link delay it loses is not observed at the boundary. ``check_residence`` in the transparent clock test also compares each copy with the frame that entered, with correctionField gaining the egress count less the ingress count computed from the time formula (not from the bus), plus both latencies and the asymmetry.
    * - No malformed frame alters any state but its drop counter.
-     - the drop test reads every counter, checks that the shim passes the frame unchanged, and sends after a malformed event message a good one with the same store key, which must not be refused as a duplicate.
+     - the drop test reads every counter, checks that the shim passes the frame unchanged, and sends after a malformed event message a good one with the same store key, which must not be refused as a duplicate. It then sends each malformed kind once more, alone, through ``check_malformed`` of ``fz_tb_state.svh``, which reads every port and global counter and DRAIN_STATUS, IRQ_STATUS, TB_STATUS and SWQ_STATUS before and after the frame and requires every register but the model's drop counter to keep its value and that counter to gain one. The store's occupancy is not shown by any register and is not compared.
 
 Packet captures
 ===============
@@ -105,7 +105,9 @@ Each top-level test writes ``<test>_xgmii.pcap`` (frames on ``o_mac_rx`` and ``o
 Running
 =======
 
-Every ``dv/top/tb_NAME.f`` is a test of ``make test`` (``make test TESTS=tb_NAME SEEDS="1 2"`` runs one). A top-level file list carries the line ``// sims: simulator``, so the default run uses the simulator named in ``tools/`` only, because a Verilator build of the whole block takes several minutes per testbench. ``make test ALL_SIMS=1`` runs them in Verilator too. ``tb_servo_target`` runs 6.7 million cycles, so its file list raises its run time limit to an hour (``// timeout: 3600``), and ``make servo-target`` runs it alone. A testbench's file list starts with ``-f rtl/fz.f``. The testbench runs the pcap check itself before it prints its result, so a bad report fails the test. It passes only when the simulation exits normally and prints ``tb_NAME: N checks passed``. Packet captures go to ``build/top/<simulator>/tb_NAME.seedN`` unless ``+outdir=DIR`` is given.
+Every ``dv/top/tb_NAME.f`` is a test of ``make test`` (``make test TESTS=tb_NAME SEEDS="1 2"`` runs one), and every top-level test runs in both simulators. The simulator named in ``tools/`` compiles each test on its own. Verilator builds the top-level tests together: the tests that include the harness and take the block from the same file list and build options share one binary, which holds a single instance of the block under a generated wrapper (``tb_shared``) and every test module beside it. ``+test=NAME`` picks the module that runs, and the others keep their clocks still. Each shared build is made once, before any test runs, with every core (``VERILATOR_JOBS``), and it is made again only when a file under ``rtl/`` or ``dv/`` has changed. A test that defines ``FZ_NUM_PORTS``, ``FZ_USE_TC``, ``FZ_USE_P2P`` or ``FZ_USE_IPV6`` before it includes the harness, or whose file list carries ``-G`` lines (``-f rtl/fz_lean.f`` for the lean build), gets a shared build of its own. Note that a test module that Verilator cannot compile stops the whole shared build it belongs to. ``tb_servo_target`` runs 6.7 million cycles, so its file list raises its run time limit to an hour (``// timeout: 3600``), and ``make servo-target`` runs it alone. The testbench runs the pcap check itself before it prints its result, so a bad report fails the test. It passes only when the simulation exits normally and prints ``tb_NAME: N checks passed``. Packet captures go to ``build/top/<simulator>/tb_NAME.seedN`` unless ``+outdir=DIR`` is given.
+
+``make coverage`` runs every test in Verilator, which builds with line coverage (its points include both arms of every ``if`` and ``case``), merges the points of all unit and top-level runs over every instance, and writes the share of line and branch points hit per unit of ``rtl/`` to ``build/coverage/summary.txt``. Coverage is reported and is not yet a gate.
 
 Test plan
 =========
@@ -157,8 +159,23 @@ Test plan
    * - ``tb_wrap``
      - a two-step master whose sequenceId wraps: Sync 65534 with its Follow_Up lost, a late Follow_Up 65534 after Sync 65535, a held Follow_Up that completes a waiting Sync, a Follow_Up from a foreign clock, a duplicate one-step Sync, and a held Follow_Up released after the pending age has cleared the context. The slave context model (``fz_slave_model``) is fed the frames in wire order and must give exactly the measurements the servo takes and the identity discard count
      - design review finding 8, requirement corner case on wrap, the exchange message model's first, second, third and sixth cases
-     - late, lost, early, duplicate and foreign messages across the wrap
+     - late, lost, early, duplicate and foreign messages across the wrap, and a two-step Sync whose body nanoseconds are out of range, which must not be discarded because its body is not used
      - written, not yet run on the RTL. The fourth and fifth cases (t3 after the Delay_Resp, a t3 miss, a stale t3) need the store held back and are not covered.
+   * - ``tb_peer``
+     - the peer-delay responder on every port, one-step on even ports and two-step on odd ones, with templates in every encapsulation. Six Pdelay_Req per port from peers with random identities, sequenceIds and correctionFields (some negative), taken by the switch to the CPU port. Every Pdelay_Resp and Pdelay_Resp_Follow_Up on the generated stream equals the frame built from the responder's descriptor (Peer delay chapter, Responder) and the port's template, and every Pdelay_Resp on the link equals the transmit model's output. The follow-up's correctionField is the request's plus the response's TX count less the request's RX count
+     - Peer delay chapter (Responder), CPU path chapter (Message contents), Transmit shim chapter (Edits)
+     - one-step and two-step answers, negative correctionField, every encapsulation
+     - passes on the RTL in the simulator, seed 1
+   * - ``tb_pps``
+     - each time base set by software a few microseconds before a second boundary, with compensation zero, small, and above 10^9 (taken as 999,999,999), widths of zero and random, and one output disabled. Every cycle of ``o_pps`` equals the waveform computed from the time bus history by the crossing rule, including the crossing that the set-time itself makes
+     - Pulse per second chapter (1PPS outputs), Time bases chapter (set-time and epoch)
+     - crossing by set-time and by the second boundary, width zero, compensation clamp, disabled output
+     - passes on the RTL in the simulator, seed 1. The 1PPS and event inputs are not tested at the top level.
+   * - ``tb_pps_in``
+     - every time base takes its time from the 1PPS input (window off, glitch filter 3, random board delay), two set just before a second boundary and two just after. Six edges on ``i_pps``, and each measurement that the 1PPS unit hands to the servo (``i_pps_meas`` of ``u_servo``) equals the chapter's measurement from the bus time of the cycle in which the synchronized level first shows, less 419,430 and the board delay. That cycle is searched one to four cycles after the pin, and every edge must match at the same one
+     - Pulse per second chapter (Inputs, Timestamps, Reports)
+     - offsets on both sides of the second, board delay
+     - passes on the RTL in the simulator, seed 1. The window, the glitch filter's rejection, the event inputs and the report registers are not tested.
    * - ``tb_drain``
      - inside the post-reset drain window, three rounds of nine frames on the transmit path of every port in random order: Sync of a mapped domain, Sync, Delay_Req over UDP/IPv4, Pdelay_Req over UDP/IPv6 and a tagged Pdelay_Resp of an unmapped domain, a Follow_Up, a Sync sent to UDP port 320, a Sync with versionPTP 1, and a frame that is not PTP. Every frame on the link equals the transmit model's output, its FCS is spoiled exactly when the model spoils it, DRAIN_STATUS shows the windows, and TX_DRAINED of every port equals the model's count
      - Transmit shim chapter (Drain), Registers chapter (Drain windows)
@@ -170,7 +187,7 @@ The benches that use the stand-in under ``dv/top/selfcheck`` (an ideal delay lin
 Results
 =======
 
-The runs below were made with Verilator on seed 1, each testbench built with ``-O0`` C++ optimization (see Known issues) from the RTL as it stood, outside ``make test``.
+The runs below were made on seed 1. The Verilator runs are those of ``make coverage``, from the shared build, and the simulator runs those of ``make test SIMS=simulator``.
 
 .. list-table::
    :header-rows: 1
@@ -189,12 +206,21 @@ The runs below were made with Verilator on seed 1, each testbench built with ``-
    * - ``tb_tc``
      - 1,054 checks passed. 170 transparent copies each gained exactly their residence, 28 copies kept a zero IPv4 checksum, 2 copies left with a checksum of 0xFFFF, 14 copies in the post-reset drain window left with a spoiled FCS and were counted.
 
-``tb_e2e``, ``tb_master`` and ``tb_wrap`` have not finished a Verilator run. In the simulator named in ``tools/``, ``make test`` on seed 1 passes every top-level testbench of this table: ``tb_line_rate`` (14,433 checks), ``tb_drops`` (847), ``tb_tc`` (1,054), ``tb_reset`` (119), ``tb_e2e`` (172), ``tb_master`` (482) and ``tb_wrap`` (19), each with its pcap check clean.
+In ``make coverage`` every top-level test but ``tb_servo_step`` and ``tb_servo_target`` passed in Verilator on seed 1: ``tb_line_rate`` (14,433 checks), ``tb_drops`` (887), ``tb_reset`` (127), ``tb_tc`` (1,266), ``tb_e2e`` (172), ``tb_master`` (509), ``tb_wrap`` (19, before its out-of-range Sync body was added), ``tb_burst`` (546), ``tb_follow_up`` (1,164), ``tb_drain`` (674), ``tb_peer`` (771), ``tb_pps`` (14), ``tb_pps_in`` (40) and ``tb_review_1`` to ``tb_review_6``. ``tb_servo_step`` fails in Verilator and passes in the simulator (see ``dv/known_issues.txt``). Verilator ran the whole block at about 4,200 cycles a second (``tb_e2e``, 786,859 cycles in 187 s), slower than the simulator, so ``tb_servo_target`` (6.7 million cycles) needs about half an hour in it and was not run to completion. In the simulator every top-level test except ``tb_servo_target``, which was not rerun, passes on seed 1 with the harness, environment and model as they now stand, each with its pcap check clean.
+
+Line and branch coverage of ``rtl/``, merged by ``scripts/coverage.py`` over the 29 Verilator runs of ``make coverage`` that had ended (every unit and top-level test except ``tb_servo_target``, with ``tb_servo_step`` and ``tb_regs_lean`` stopped at their first failure), is 889 of 940 line points (94.6 %) and 1,003 of 1,106 branch points (90.7 %). The lowest units are the servo (82.8 % and 73.5 %), the peer-delay unit (82.0 % and 77.8 %) and the trapped-frame path (91.6 % and 85.6 %). Verilator counts a line point per block of statements, so the figure is of blocks and not of source lines.
+
+Mutants
+=======
+
+``dv/mutants/mutants.tsv`` holds deliberate test bugs: one-line faults from a fixed list of operators, drawn by ``scripts/mutants.py draw`` with shuf and a fixed seed, half in control logic and half in data paths. Each row names the test meant to catch it. ``make mutants`` applies each row to a copy of ``rtl/`` (never to the product), starts the design from random state as ``make test`` does, and runs the row's test in the simulator. An error, a failed assertion or the testbench's cycle watchdog kills the mutant. A build error or a wall-clock time-out is no kill. A row that survives needs a test that kills it or a proof that it is equivalent, and ``scripts/mutants.py equiv --id N`` tries the proof with Yosys (``equiv_simple`` and ``equiv_induct`` on the faulty module against the original). ``make ci`` runs the rows of the units in ``CI_MUTANT_UNITS`` (``dv/tests.mk``), which are the units whose rows are all killed or waived.
+
+Rows 11 to 30 were drawn across the exchange, servo, frame generator, trapped-frame path, RX and TX shims, peer delay, 1PPS and register units (the servo drew no row). Run against the tests first named, 13 were killed and 7 survived (rows 11, 19, 20, 22, 26, 27 and 29). ``tb_peer`` was then written for the peer-delay responder and kills rows 11 and 27, ``tb_pps_in`` kills row 26, ``tb_master`` kills row 29, and a two-step Sync with an out-of-range body, added to ``tb_wrap``, kills row 19. Row 22 is proved equivalent and waived for that reason. Row 20 (the peer-delay unit's store lookups) survives every test tried, including ``tb_peer`` with every port answering two-step at once, and no proof was found.
 
 Known issues
 ============
 
-Known issues with these tests are listed in ``dv/known_issues.txt``. A top-level testbench did not finish its C++ build within 15 minutes at Verilator's default optimization on eight cores, and builds in about 2.5 minutes at ``-O0``. At ``-O0`` it simulates about 1,600 cycles a second, so the tests that wait out the post-reset drain window (2^19 cycles) run for several minutes.
+Known issues with these tests are listed in ``dv/known_issues.txt``. The shared Verilator build of the default block (``VERILATOR_JOBS=4``, C++ at ``-O1`` with ``-O0`` for cold code) took 633 s in ``make coverage`` and 890 s in ``make test SIMS=verilator TESTS=tb_line_rate`` on the eight-core host, while other builds and simulations kept its load average between 25 and 55. An earlier build without split functions was stopped by the build time-out at 900 s, which is now 2,700 s. The unit benches' Verilator builds took 36 to 273 s each under the same load. A first form of the shared build, which instantiated the block once in every test module, had not finished verilating after 12 minutes and 6 GB, so the shared build holds a single block. Mutant row 20 survives and is not waived (see Mutants), so the peer-delay unit's rows are not yet run by CI.
 
 Targets and the servo model
 ===========================
