@@ -309,3 +309,38 @@ Status
 ------
 
 With seed 1 in the simulator named in ``tools/`` (``make test TESTS='tb_review_*' SIMS=simulator``), cases 1 and 3 to 6 pass. Case 2 fails: its Pdelay_Resp checks pass, but no measurement from the slave context on port 1 reaches the servo while the model expects three. The cause is not yet narrowed down, and the case is listed in ``dv/known_issues.txt``. In Verilator only case 1 has run (149 checks passed). The Verilator builds of the other cases did not finish within the build time limit on a loaded machine.
+
+Corner cases and the step epoch
+===============================
+
+Seven top-level tests check corner cases of the requirements. Five share one testbench source (``dv/top/tb_corner.sv``), which takes its case from the macro ``CORNER_CASE``, the number of steps from ``CORNER_STEPS`` and its module name from ``CORNER_TOP``. The negative path delay test (``dv/top/tb_corner_negative.sv``) reuses the servo testbench's log and double-precision comparison. Slave contexts are predicted by ``fz_slave_model``, fed in wire order from the monitors, and every frame by the shim models, so no expected value is taken from the design.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 50 30
+
+   * - test
+     - stimulus and checks
+     - rule
+   * - ``tb_corner_residence``
+     - In three rounds (UDP/IPv4 two-step Sync, UDP/IPv6 one-step Sync with a negative correctionField, Ethernet Delay_Req with two tags) software sets an E2E transparent time base 10 µs before a second boundary, a frame enters port 0 and the switch holds it for 3,000 cycles, and software steps the time base (+0.25 s, −1 s, −700 ns) while the frame is held and after the boundary has passed. Each of the seven copies must equal the shim models and gain in correctionField exactly the residence on the continuous count plus both latencies, with a valid FCS and UDP checksum. The test also checks that the step fell inside the residence and after the boundary.
+     - Time bases (Step), Receive shim (Transparent edit), Transmit shim
+   * - ``tb_corner_wrap``
+     - A slave context across the sequenceId wrap with ``pending_limit`` 0. Two-step master: Syncs 65532 and 65533, Sync 65534 with its Follow_Up held, Sync 65535 whose Follow_Up is lost, Sync 0 followed by the late Follow_Up of 65534, Sync 1 with a lost Follow_Up, Syncs 2 and 3. One-step master after a context restart: Syncs 65533 and 65534, 65535 lost, Sync 0 followed by a late copy of 65534, Sync 1 followed by a late copy of 0, Sync 2. Every measurement and IDENTITY_DISCARD must equal the model.
+     - Exchange protocol (Slave: Sync and Follow_Up)
+   * - ``tb_corner_negative``
+     - A slave port whose RX and TX latencies are set 3 µs above the true ones (zero), with asymmetry +1 µs, a master whose Syncs carry −200 ns and whose Delay_Resps carry −100 ns in correctionField, and a 500 ns link each way. Twelve exchanges with a two-step master, then twelve with a one-step master, with the servo enabled (window 4). Every measurement must equal the model bit for bit and have a negative path delay (about −4.7 µs), the servo must answer each with a rate command, and every command must agree with the double-precision model.
+     - Exchange protocol (Measurements), Servo (Gate, PI filter)
+   * - ``tb_corner_overflow``
+     - Aging off, every port's bank filled with 64 ingress timestamps that no consumer takes, then two-step master contexts on all eight ports started together. The first Sync of each port must be refused and counted once in TS_OVERFLOW, must get no Follow_Up, and its credit must return by timeout (FOLLOW_UP_TIMEOUT reads 8), with IRQ_STATUS.TS_OVERFLOW set. The fill is then aged out (TS_AGED reads 64 on each port), and the next two rounds of Syncs must each have their Follow_Up equal to the frame built from the model's egress time. No Follow_Up may appear that does not match its Sync.
+     - Timestamp store (Insert), Exchange protocol (Follow_Up path)
+   * - ``tb_corner_pps``
+     - The 1PPS input with a filter of 4 cycles and a window that accepts edges 100 µs to about 2 s apart, one time base set to another time. A clean edge, an edge after a 3-cycle glitch that ends 3 cycles before it, an edge that drops out for two cycles after two high ones, a 10-cycle glitch 16 µs after that edge, a 3-cycle glitch later, and a clean edge. Each accepted edge must give one record equal to the four time bases in the bus cycle in which the synchronized level first showed (two cycles after the pin, after the dropout for the third edge), less the input delay. The glitches must give no record, and the long one must be counted once in PPS_REJECTED with its interrupt bit set.
+     - Pulse per second (Inputs, Expected-second window), Registers (Timestamp records)
+   * - ``tb_corner_epoch4``, ``tb_corner_epoch5``
+     - A slave context runs four exchanges with a two-step master and four with a one-step master, the Sync of each exchange ahead of its Delay_Req. Between the second Sync's t2 and the second Delay_Req's t3 software steps the time base four times (or five) by +20 µs. No measurement at the servo input may pair timestamps across the steps (path delay more than 5 µs from the 1 µs link), and the measurements and EPOCH_DISCARD must equal the model, which tells the two sides of a burst apart whatever the number of steps.
+     - Time bases (Step epoch), Exchange protocol (Measurements)
+
+The sequenceId wrap is covered in part by ``tb_wrap``: a two-step master from 65532 with a held Follow_Up released after the next Sync (before the wrap), a held Follow_Up released after a Follow_Up from another clock at sequenceId 0, a one-step Sync and its duplicate after the wrap, and the pending-age clear. ``tb_corner_wrap`` adds a Follow_Up lost at the wrap with the previous Follow_Up arriving after Sync 0, and a one-step master across the wrap with a lost Sync and late copies of the previous Sync. ``tb_e2e`` already includes exchanges with a negative path delay, without the servo.
+
+With seed 1 in the simulator named in ``tools/`` (``make test TESTS='tb_corner_*' SIMS=simulator``) every test of this table passes except ``tb_corner_epoch4``. There the four steps leave the 2-bit step epoch unchanged, so the exchange pairs timestamps across them: 2 of 8 measurements reach the servo with a path delay near −40 µs and EPOCH_DISCARD does not count them. The Exchange protocol chapter states this as a limit, and the test is listed in ``dv/known_issues.txt`` until the step epoch is made safe for any number of steps. None of these tests has run in Verilator yet.

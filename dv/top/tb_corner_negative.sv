@@ -1,0 +1,106 @@
+module tb_corner_negative;
+
+  `include "fz_tb_harness.svh"
+  `include "tb_servo_bench.svh"
+  `include "tb_corner_slave.svh"
+
+  localparam int PER_MASTER = 12;
+  localparam real LATENCY_NS = 3000.0;
+  localparam real ASYMMETRY_NS = 1000.0;
+  localparam real SYNC_CORRECTION_NS = -200.0;
+  localparam real RESPONSE_CORRECTION_NS = -100.0;
+  localparam real LINK_NS = 500.0;
+  // slave ahead by this much, so the estimate (ahead less 950 ns) stays under the slew threshold
+  localparam real AHEAD_NS = 1150.0;
+
+  function automatic logic [31:0] scaled(real ns);
+    return 32'(longint'(ns * 65536.0));
+  endfunction
+
+  task automatic run_test();
+    fz_meas_t expected[$];
+    longint unsigned no_marks[$];
+    longint unsigned first;
+    int negative = 0;
+    int rate_commands = 0;
+    int other_commands = 0;
+    harness_setup("tb_corner_negative");
+    watchdog_edges = POST_RESET_DRAIN + 64'(2 * PER_MASTER + 20) * INTERVAL;
+    setup_master();
+    setup_servo_config();
+
+    // timestamps taken 3 us early on both sides, negative corrections and an asymmetry
+    cfg.port[PORT].rx_latency = scaled(LATENCY_NS);
+    cfg.port[PORT].tx_latency = scaled(LATENCY_NS);
+    cfg.port[PORT].asymmetry = scaled(ASYMMETRY_NS);
+    cfg.tb[TB].servo.window = 7'd4;
+    master.extra_sync = 64'(longint'(SYNC_CORRECTION_NS * 65536.0));
+    master.extra_follow_up = 0;
+    master.extra_delay_resp = 64'(longint'(RESPONSE_CORRECTION_NS * 65536.0));
+    link_ms.delay_ns = LINK_NS;
+    link_ms.mean_variation_ns = 0.0;
+    link_ms.outlier_prob = 0.0;
+    link_sm.delay_ns = LINK_NS;
+    link_sm.mean_variation_ns = 0.0;
+    link_sm.outlier_prob = 0.0;
+
+    servo_log_path = {outdir, "/tb_corner_negative_servo.log"};
+    servo_log = $fopen(servo_log_path, "w");
+    if (servo_log == 0) $fatal(1, "tb_corner_negative: cannot open %s", servo_log_path);
+    writer = new(env.host);
+    env.use_switch = 1;
+    run_edges(12);
+    writer.all(cfg, NUM_PORTS);
+    write_servo_config();
+    run_until_idle(40_000);
+    run_edges(POST_RESET_DRAIN + 1_000 - env.cycle_of(env.edge_count));
+    env.time_checker.domains_follow_free = 0;
+    master.clock.offset_ns = 0.0;
+    master.clock.offset_ns = slave_ns(env.edge_count - 2) - AHEAD_NS - master_ns(env.edge_count - 2);
+    first = env.edge_count;
+    cfg.ctx[PORT][TB].role = ROLE_SLAVE;
+    env.host.write(ctx_reg(PORT, TB, 16'h00), ROLE_SLAVE);
+
+    // two-step master first, then one-step
+    master.two_step = 1;
+    run_exchanges(PER_MASTER, watchdog_edges - 2 * INTERVAL);
+    master.two_step = 0;
+    run_exchanges(2 * PER_MASTER, watchdog_edges - 2 * INTERVAL);
+    cfg.ctx[PORT][TB].role = ROLE_DISABLED;
+    env.host.write(ctx_reg(PORT, TB, 16'h00), ROLE_DISABLED);
+    run_until_idle(20_000);
+    run_edges(INTERVAL);
+
+    begin
+      fz_slave_model slave = corner_predict(
+          PORT, TB, cfg, {master.clock_id, master.port_num}, first, env.edge_count, no_marks
+      );
+      expected = slave.measurements;
+    end
+    env.checks.check(meas_seen.size() == expected.size() && expected.size() >= 2 * PER_MASTER, $sformatf(
+                     "%0d measurements taken, model %0d", meas_seen.size(), expected.size()));
+    foreach (expected[i]) begin
+      if (i >= meas_seen.size()) break;
+      env.checks.check(meas_seen[i] == expected[i], $sformatf(
+                       "measurement %0d: seen %p model %p", i, meas_seen[i], expected[i]));
+      if (expected[i].delay < 0) negative++;
+    end
+    env.checks.check(negative == expected.size(), $sformatf(
+                     "%0d of %0d measurements with a negative path delay", negative, expected.size()));
+
+    // the gate passes them and the filter runs on every one
+    foreach (commands_seen[i]) begin
+      if (commands_seen[i].rate && !commands_seen[i].step && !commands_seen[i].slew) rate_commands++;
+      else other_commands++;
+    end
+    env.checks.check(
+        rate_commands >= meas_seen.size() - 1 && other_commands == 0, $sformatf(
+        "%0d rate commands and %0d others for %0d measurements", rate_commands, other_commands, meas_seen.size()));
+    servo_compare();
+    env.close(outdir);
+    env.checks.finish();
+  endtask
+
+  initial run_test();
+
+endmodule
