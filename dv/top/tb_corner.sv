@@ -47,6 +47,7 @@ module `CORNER_TOP;
 `endif
 
   `include "tb_corner_slave.svh"
+  `include "tb_irq.svh"
 
   // common set-up
 
@@ -311,6 +312,7 @@ module `CORNER_TOP;
     ACT_RELEASE,
     ACT_SKIP,
     ACT_LATE_COPY,
+    ACT_BAD_NS,
     ACT_SET_SEQ
   } action_e;
 
@@ -346,6 +348,23 @@ module `CORNER_TOP;
         master.hold_follow_up = 0;
       end
       ACT_RELEASE: master.release_held(env.rx_gen[PORT], edge_number);
+      ACT_BAD_NS: begin
+        fz_frame frame = new();
+        fz_xgmii_frame word_frame = new();
+        frame.enc = ENC_L2;
+        frame.src_mac = 48'h0050_C212_3401;
+        frame.dst_mac = 48'h011B_1900_0000;
+        frame.ptp = new(MSG_SYNC);
+        frame.ptp.domain = master.domain;
+        frame.ptp.clock_id = master.clock_id;
+        frame.ptp.port_num = master.port_num;
+        frame.ptp.sequence_id = master.sync_sequence;
+        frame.ptp.ts_sec = 48'd5;
+        frame.ptp.ts_ns = 32'(item.value);
+        word_frame.data = frame.build_with_fcs();
+        word_frame.not_before = edge_number;
+        env.rx_gen[PORT].push(word_frame);
+      end
       ACT_LATE_COPY: begin
         fz_xgmii_frame copy = new();
         copy.data = sync_words[item.value].data;
@@ -391,6 +410,7 @@ module `CORNER_TOP;
     longint unsigned first;
     longint unsigned last;
     int identity = 0;
+    int ns_range = 0;
     base_config();
     master.clock.offset_ns = 3.0e9 + $urandom_range(0, 999_999);
     master.clock.ppm = -25.0;
@@ -423,6 +443,7 @@ module `CORNER_TOP;
       fz_slave_model slave = corner_predict(PORT, TB, cfg, {master.clock_id, master.port_num}, first, last, no_marks);
       foreach (slave.measurements[i]) expected.push_back(slave.measurements[i]);
       identity += slave.identity_discards;
+      ns_range += slave.range_discards;
       env.checks.note($sformatf("two-step: %0d exchanges predicted", slave.measurements.size()));
     end
 
@@ -437,12 +458,14 @@ module `CORNER_TOP;
     add(3, ACT_LATE_COPY, 65534);
     add(4, ACT_SYNC);
     add(4, ACT_LATE_COPY, 0);
+    add(5, ACT_BAD_NS, 1_000_000_007);
     add(5, ACT_SYNC);
     run_script("one-step", first, last);
     begin
       fz_slave_model slave = corner_predict(PORT, TB, cfg, {master.clock_id, master.port_num}, first, last, no_marks);
       foreach (slave.measurements[i]) expected.push_back(slave.measurements[i]);
       identity += slave.identity_discards;
+      ns_range += slave.range_discards;
       env.checks.note($sformatf("one-step: %0d exchanges predicted", slave.measurements.size()));
     end
 
@@ -450,6 +473,8 @@ module `CORNER_TOP;
     read_counters();
     env.checks.check(global_count(GCNT_IDENTITY_DISCARD) == identity, $sformatf(
                      "IDENTITY_DISCARD reads %0d, model %0d", global_count(GCNT_IDENTITY_DISCARD), identity));
+    env.checks.check(global_count(GCNT_NS_RANGE_DISCARD) == ns_range && ns_range == 1, $sformatf(
+                     "NS_RANGE_DISCARD reads %0d, model %0d", global_count(GCNT_NS_RANGE_DISCARD), ns_range));
   endtask
 
   // eight two-step Syncs into full banks
@@ -523,10 +548,7 @@ module `CORNER_TOP;
     end
     env.checks.check(global_count(GCNT_FOLLOW_UP_TIMEOUT) == NUM_PORTS, $sformatf(
                      "FOLLOW_UP_TIMEOUT reads %0d, %0d credits owed", global_count(GCNT_FOLLOW_UP_TIMEOUT), NUM_PORTS));
-    begin
-      logic [31:0] irq = irq_status();
-      env.checks.check(irq[4] === 1'b1, $sformatf("IRQ_STATUS.TS_OVERFLOW set (0x%08h)", irq));
-    end
+    irq_cycle(4, 0, "TS_OVERFLOW");
 
     // age the fill out once, then stop aging so no later entry is taken by a tick
     env.host.write(REG_AGE, {12'd0, 4'd1, 16'd1_000});
@@ -698,6 +720,7 @@ module `CORNER_TOP;
     env.pps_source.schedule(edge_1);
     pps_wait_edge(1);
     run_edges(1_500);
+    irq_cycle(2, 1, "INPUT_TS with a record held");
     pps_read_record(100);
     run_until_idle(2_000);
     pps_check_record(100, edge_1 + 2, "clean edge");
@@ -740,10 +763,7 @@ module `CORNER_TOP;
     env.checks.check(read_result(350) == 0, "rejected and filtered glitches gave no record");
     env.checks.check(global_count(7) == 1, $sformatf(
                      "PPS_REJECTED reads %0d after one glitch outside the window", global_count(7)));
-    begin
-      logic [31:0] irq = irq_status();
-      env.checks.check(irq[9] === 1'b1, $sformatf("IRQ_STATUS.PPS_REJECTED set (0x%08h)", irq));
-    end
+    irq_cycle(9, 0, "PPS_REJECTED");
 
     // edge 4, clean again
     edge_4 = edge_3 + 2 * PPS_SPACING;

@@ -1,0 +1,520 @@
+module tb_swq;
+
+  `include "fz_tb_harness.svh"
+  import fz_model_pkg::*;
+  import fz_regmap_pkg::*;
+
+  `include "tb_irq.svh"
+
+  localparam int TB = 0;
+  localparam logic [7:0] DOMAIN = 8'd40;
+  localparam logic [7:0] DOMAIN_UNMAPPED = 8'd99;
+  localparam int TS_PORT = 1;
+  localparam int RATE_PORT = 2;
+  localparam int PLAIN_PORT = 3;
+  localparam int STREAM_PORT = 4;
+  localparam int MALFORMED_PORT = 5;
+  localparam int CUT_PORT = 6;
+  localparam int FULL_PORT = 7;
+  localparam int TX_PORT = 0;
+  localparam int RATE_BURST = 3;
+  localparam int RATE_PERIOD = 50_000;
+  localparam int RATE_FRAMES = 8;
+  localparam int QUEUE_RECORDS = 64;
+  localparam int FULL_FRAMES = 70;
+  localparam int PAIRS_PER_BATCH = 16;
+  // one record buffer, an output queue of four and a port queue of two
+  localparam int SW_TS_HELD = 7;
+  localparam int SW_TS_FRAMES = 10;
+  localparam logic [15:0] REG_IRQ_ENABLE = 16'h0014;
+  localparam logic [15:0] REG_IRQ_PENDING = 16'h0018;
+
+  fz_cfg_t cfg;
+  fz_rx_model rx_model;
+  fz_tx_model tx_model;
+  fz_config_writer writer;
+
+  // software's view of the queue: the word stream and the records cut from it
+  class swq_record;
+    logic [31:0] meta[6];
+    fz_bytes_t data;
+  endclass
+
+  logic [31:0] stream_words[$];
+  swq_record records[$];
+  int expected_malformed[NUM_PORTS];
+  int expected_duplicate[NUM_PORTS];
+  int expected_no_trailer[NUM_PORTS];
+  int expected_sw_ts_overflow;
+
+  // reads SWQ_STATUS and SWQ_DATA in pairs until a whole batch finds the queue empty
+  task automatic service_queue();
+    bit more = 1;
+    while (more) begin
+      int first = env.host.done.size();
+      more = 0;
+      for (int k = 0; k < PAIRS_PER_BATCH; k++) begin
+        env.host.read(REG_SWQ_STATUS, 5000);
+        env.host.read(REG_SWQ_DATA, 5001);
+      end
+      run_until_idle(20_000);
+      for (int k = 0; k < PAIRS_PER_BATCH; k++) begin
+        fz_axil_done_t status = env.host.done[first+2*k];
+        fz_axil_done_t data = env.host.done[first+2*k+1];
+        if (status.rdata[0]) begin
+          stream_words.push_back(data.rdata);
+          more = 1;
+        end
+      end
+    end
+    while (stream_words.size() >= 6) begin
+      int length = stream_words[0][11:0];
+      int frame_words = (length + 3) / 4;
+      swq_record record;
+      if (stream_words.size() < 6 + frame_words) break;
+      record = new();
+      foreach (record.meta[i]) record.meta[i] = stream_words.pop_front();
+      for (int k = 0; k < frame_words; k++) begin
+        logic [31:0] word = stream_words.pop_front();
+        for (int b = 0; b < 4; b++) if (4 * k + b < length) record.data.push_back(word[8*b+:8]);
+      end
+      records.push_back(record);
+    end
+  endtask
+
+  // the record the CPU path chapter gives for a trapped frame and its store entry
+  function automatic void expected_meta(const ref fz_bytes_t data, input int port, input bit ptp, input int tb,
+                                        input logic [3:0] msg_type, input bit hit, input fz_ts_entry_t entry,
+                                        output logic [31:0] meta[6]);
+    meta[0] = 32'(data.size());
+    meta[0][18:16] = 3'(port);
+    meta[0][20] = ptp;
+    meta[0][21] = tb >= 0;
+    meta[0][23:22] = tb >= 0 ? 2'(tb) : 2'd0;
+    meta[0][24] = hit;
+    meta[0][31:28] = ptp ? msg_type : 4'd0;
+    for (int i = 1; i < 6; i++) meta[i] = 0;
+    if (hit) begin
+      meta[0][25] = entry.tc_edit;
+      meta[0][27:26] = entry.epoch;
+      meta[1] = {entry.ts.frac, entry.ts.sec[47:32]};
+      meta[2] = entry.ts.sec[31:0];
+      meta[3] = {2'd0, entry.ts.ns};
+      meta[4] = entry.count[63:32];
+      meta[5] = entry.count[31:0];
+    end
+  endfunction
+
+  function automatic int find_record(const ref fz_bytes_t data, input int port, ref bit taken[int]);
+    foreach (records[i])
+    if (!taken.exists(i) && records[i].data == data && records[i].meta[0][18:16] == 3'(port)) begin
+      taken[i] = 1;
+      return i;
+    end
+    return -1;
+  endfunction
+
+  function automatic fz_frame ptp_frame(logic [3:0] msg_type, logic [7:0] domain, int seq_number, int port,
+                                        fz_enc_e enc = ENC_L2);
+    fz_frame frame = new();
+    frame.enc = enc;
+    frame.vlans = seq_number % 3;
+    frame.dst_mac = 48'h011B_1900_0000;
+    frame.src_mac = 48'h0200_0000_0F00 | port;
+    frame.ipv6_trailer = enc == ENC_IPV6 && fz_is_event(msg_type);
+    frame.ptp = new(msg_type);
+    frame.ptp.domain = domain;
+    frame.ptp.clock_id = 64'h0050_C2FF_FE00_0200 | port;
+    frame.ptp.port_num = 16'd1;
+    frame.ptp.sequence_id = 16'(seq_number);
+    frame.ptp.transport_specific = (enc == ENC_IPV4) ? 4'd1 : 4'd0;
+    frame.ptp.correction = 64'($urandom);
+    frame.udp_dst = fz_is_event(msg_type) ? 16'd319 : 16'd320;
+    frame.udp_src = frame.udp_dst;
+    return frame;
+  endfunction
+
+  function automatic void send_rx(int port, fz_frame frame, int gap = 40);
+    fz_xgmii_frame word_frame = new();
+    word_frame.data = frame.build_with_fcs();
+    word_frame.gap_request = gap;
+    env.rx_gen[port].push(word_frame);
+  endfunction
+
+  function automatic void send_stream(int port, fz_bytes_t data, bit sof_missing = 0);
+    fz_stream_frame frame = new();
+    frame.data = data;
+    frame.port = port;
+    frame.sof_missing = sof_missing;
+    env.cpu_in.push(frame);
+  endfunction
+
+  function automatic logic [31:0] read_result(int tag);
+    logic [31:0] value = 'x;
+    foreach (env.host.done[i])
+    if (!env.host.done[i].op.write && env.host.done[i].op.tag == tag) value = env.host.done[i].rdata;
+    return value;
+  endfunction
+
+  task automatic read_register(logic [15:0] address, output logic [31:0] value);
+    int first = env.host.done.size();
+    env.host.read(address, 7000);
+    run_until_idle(5_000);
+    value = env.host.done[first].rdata;
+  endtask
+
+  // records of every frame that entered the given ports since first_edge, against the models
+  function automatic int check_trapped(int port, longint unsigned first_edge, ref bit taken[int], input string what);
+    int checked = 0;
+    bit used[fz_ts_key_t];
+    foreach (env.rx_in_mon[port].frames[i]) begin
+      fz_xgmii_frame arrived = env.rx_in_mon[port].frames[i];
+      fz_bytes_t data = arrived.data;
+      fz_bytes_t body;
+      fz_rx_result rx;
+      logic [31:0] meta[6];
+      bit hit;
+      int found;
+      if (arrived.start_cycle < first_edge) continue;
+      rx   = rx_model.predict(port, data, 0, cfg, arrived.capture, 0);
+      body = data;
+      repeat (4) void'(body.pop_back());
+      // a duplicate key finds the first copy's entry gone or refused, so only the first copy hits
+      hit = rx.insert && !used.exists(rx.key);
+      if (rx.insert) used[rx.key] = 1;
+      expected_meta(body, port, rx.is_ptp, rx.tb, rx.is_ptp ? rx.ptp.msg_type : 4'd0, hit, rx.entry, meta);
+      found = find_record(body, port, taken);
+      env.checks.check(found >= 0, $sformatf("%s: frame %0d of port %0d reached software byte for byte", what, i, port
+                       ));
+      if (found < 0) continue;
+      checked++;
+      foreach (meta[w])
+      env.checks.check(records[found].meta[w] == meta[w], $sformatf(
+                       "%s: port %0d frame %0d record word %0d reads %08h, model %08h",
+                       what,
+                       port,
+                       i,
+                       w,
+                       records[found].meta[w],
+                       meta[w]
+                       ));
+    end
+    return checked;
+  endfunction
+
+  task automatic run_test();
+    bit taken[int];
+    int trapped_checked = 0;
+    int rate_passed = 0;
+    longint unsigned first_edge;
+    logic [31:0] value;
+    fz_bytes_t cut_data;
+    fz_bytes_t after_cut;
+    harness_setup("tb_swq");
+    watchdog_edges = POST_RESET_DRAIN + 1_000_000;
+    rx_model = new();
+    tx_model = new();
+    cfg = reset_config();
+    cfg.global_cfg.clock_id = 64'h00AA_BBFF_FECC_DD00;
+    cfg.global_cfg.drain_cycles = 0;
+    cfg.tb[TB].map_valid = 1;
+    cfg.tb[TB].domain = DOMAIN;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      cfg.port[p].enable = 1;
+      cfg.port[p].rx_latency = 32'($urandom_range(0, 1 << 22));
+      cfg.port[p].tx_latency = 32'($urandom_range(0, 1 << 22));
+      for (int t = 0; t < NUM_DOMAINS; t++) cfg.ctx[p][t].sync_phase = 32'h7FFF_FFFF;
+    end
+    cfg.port[TS_PORT].sw_timestamps = 1;
+    cfg.port[RATE_PORT].rate_burst = 8'(RATE_BURST);
+    cfg.port[RATE_PORT].rate_period = 24'(RATE_PERIOD);
+    cfg.port[FULL_PORT].rate_period = 0;
+    cfg.ctx[TX_PORT][TB].role = ROLE_MASTER;
+    writer = new(env.host);
+    env.use_switch = 1;
+    env.cpu_out.ready_percent = 100;
+    run_edges(12);
+    writer.all(cfg, NUM_PORTS);
+    run_until_idle(40_000);
+    run_edges(POST_RESET_DRAIN + 1_000 - env.cycle_of(env.edge_count));
+
+    // general, TLV-carrying, reserved and unmapped messages, timed and untimed event messages
+    first_edge = env.edge_count;
+    begin
+      fz_frame frame;
+      frame = ptp_frame(MSG_ANNOUNCE, DOMAIN, 1, TS_PORT, ENC_IPV4);
+      frame.ptp.add_org_tlv(20);
+      send_rx(TS_PORT, frame);
+      frame = ptp_frame(MSG_SIGNALING, DOMAIN, 2, TS_PORT, ENC_IPV6);
+      frame.ptp.add_org_tlv(9);
+      send_rx(TS_PORT, frame);
+      frame = ptp_frame(MSG_MANAGEMENT, DOMAIN, 3, PLAIN_PORT);
+      frame.ptp.add_null_management_tlv();
+      send_rx(PLAIN_PORT, frame);
+      frame = ptp_frame(MSG_FOLLOW_UP, DOMAIN, 4, TS_PORT, ENC_IPV4);
+      send_rx(TS_PORT, frame);
+      frame = ptp_frame(4'h5, DOMAIN, 5, TS_PORT);
+      send_rx(TS_PORT, frame);
+      frame = ptp_frame(MSG_SYNC, DOMAIN_UNMAPPED, 6, TS_PORT);
+      send_rx(TS_PORT, frame);
+      frame = ptp_frame(MSG_SYNC, DOMAIN, 7, TS_PORT, ENC_IPV6);
+      send_rx(TS_PORT, frame);
+      frame = ptp_frame(MSG_DELAY_REQ, DOMAIN, 8, PLAIN_PORT, ENC_IPV4);
+      send_rx(PLAIN_PORT, frame);
+      // the same Sync twice back to back: the second insert is refused while the first waits
+      frame = ptp_frame(MSG_SYNC, DOMAIN, 9, TS_PORT);
+      send_rx(TS_PORT, frame, 2);
+      send_rx(TS_PORT, frame);
+      expected_duplicate[TS_PORT]++;
+    end
+    // a frame of no protocol straight from the switch
+    begin
+      fz_bytes_t other;
+      push_be(other, 48'h0200_0000_00EE, 6);
+      push_be(other, 48'h0200_0000_0044, 6);
+      push_be(other, 16'h88B5, 2);
+      repeat (57) other.push_back(8'($urandom));
+      send_stream(STREAM_PORT, other);
+      run_until_idle(20_000);
+      run_edges(500);
+      service_queue();
+      foreach (records[i])
+      if (records[i].data == other) begin
+        logic [31:0] meta[6];
+        fz_ts_entry_t none = '0;
+        expected_meta(other, STREAM_PORT, 0, -1, 0, 0, none, meta);
+        taken[i] = 1;
+        trapped_checked++;
+        foreach (meta[w])
+        env.checks.check(records[i].meta[w] == meta[w], $sformatf(
+                         "non-PTP frame record word %0d reads %08h, model %08h", w, records[i].meta[w], meta[w]));
+      end
+    end
+    trapped_checked += check_trapped(TS_PORT, first_edge, taken, "trapped");
+    trapped_checked += check_trapped(PLAIN_PORT, first_edge, taken, "trapped");
+    env.checks.check(trapped_checked == records.size() && trapped_checked == 11, $sformatf(
+                     "%0d records read, %0d matched to their frames", records.size(), trapped_checked));
+    begin
+      int stamped = 0;
+      foreach (records[i]) if (records[i].meta[0][24]) stamped++;
+      env.checks.check(stamped == 2, $sformatf("%0d records carry a receive timestamp, 2 expected", stamped));
+    end
+
+    // malformed frames, beats without a start, and a frame cut by the next start
+    begin
+      fz_frame bad = ptp_frame(MSG_ANNOUNCE, DOMAIN, 20, MALFORMED_PORT);
+      fz_frame good = ptp_frame(MSG_ANNOUNCE, DOMAIN, 21, CUT_PORT);
+      fz_frame cut = ptp_frame(MSG_ANNOUNCE, DOMAIN, 22, CUT_PORT);
+      fz_bytes_t short_frame;
+      fz_bytes_t stray;
+      int records_before = records.size();
+      bad.ptp.version = 4'd1;
+      repeat (10) short_frame.push_back(8'($urandom));
+      send_stream(MALFORMED_PORT, short_frame);
+      send_stream(MALFORMED_PORT, bad.build());
+      expected_malformed[MALFORMED_PORT] += 2;
+      stray = good.build();
+      send_stream(CUT_PORT, stray, 1);
+      run_until_idle(20_000);
+      cut_data = cut.build();
+      after_cut = good.build();
+      env.cpu_in.valid_percent = 100;
+      send_stream(CUT_PORT, cut_data);
+      send_stream(CUT_PORT, after_cut);
+      while (!(env.cpu_in.current != null && env.cpu_in.current.data == cut_data && env.cpu_in.offset >= 24) &&
+             env.edge_count < watchdog_edges - 100_000)
+      run_edges(1);
+      env.cpu_in.abandon();
+      expected_malformed[CUT_PORT]++;
+      run_until_idle(20_000);
+      run_edges(500);
+      service_queue();
+      env.checks.check(records.size() == records_before + 1 && records[$].data == after_cut, $sformatf(
+                       "after malformed, stray and cut frames only the frame after the cut reached software (%0d)",
+                       records.size() - records_before
+                       ));
+    end
+
+    // the token bucket of one port
+    records.delete();
+    for (int k = 0; k < RATE_FRAMES; k++) send_rx(RATE_PORT, ptp_frame(MSG_ANNOUNCE, DOMAIN, 100 + k, RATE_PORT), 4);
+    run_until_idle(20_000);
+    run_edges(500);
+    service_queue();
+    foreach (records[i]) if (records[i].meta[0][18:16] == 3'(RATE_PORT)) rate_passed++;
+    env.checks.note($sformatf("%0d of %0d frames passed the bucket", rate_passed, RATE_FRAMES));
+    env.checks.check(rate_passed >= RATE_BURST && rate_passed <= RATE_BURST + 1, $sformatf(
+                     "%0d of %0d back-to-back frames passed a bucket of %0d", rate_passed, RATE_FRAMES, RATE_BURST));
+    for (int k = 0; k < RATE_BURST && k < records.size(); k++) begin
+      fz_bytes_t body = records[k].data;
+      fz_parsed  parsed = parse_frame(body);
+      env.checks.check(parsed.is_ptp && parsed.ptp.sequence_id == 16'(100 + k), $sformatf(
+                       "bucket passed frame %0d in order", k));
+    end
+
+    // a full queue: 64 records held, the rest dropped for room
+    records.delete();
+    for (int k = 0; k < FULL_FRAMES; k++) send_rx(FULL_PORT, ptp_frame(MSG_ANNOUNCE, DOMAIN, 200 + k, FULL_PORT), 4);
+    run_until_idle(50_000);
+    run_edges(1_000);
+    irq_cycle(5, 0, "SW_QUEUE_DROP");
+    irq_cycle(0, 1, "SWQ with words offered");
+    service_queue();
+    env.checks.check(records.size() == QUEUE_RECORDS, $sformatf(
+                     "%0d records held by the full queue, %0d expected", records.size(), QUEUE_RECORDS));
+    foreach (records[k]) begin
+      fz_bytes_t body = records[k].data;
+      fz_parsed  parsed = parse_frame(body);
+      if (!(parsed.is_ptp && parsed.ptp.sequence_id == 16'(200 + k))) begin
+        env.checks.check(0, $sformatf("full queue record %0d holds sequenceId %0d", k, parsed.ptp.sequence_id));
+        break;
+      end
+    end
+    env.host.write(REG_IRQ_STATUS, 32'h0000_0001);
+    run_until_idle(2_000);
+    read_register(REG_IRQ_STATUS, value);
+    env.checks.check(value[0] === 1'b0, $sformatf("SWQ cleared once the queue is empty (0x%08h)", value));
+
+    // a one-step IPv6 Sync of the port's own identity, sent by software without compensation octets
+    begin
+      fz_frame sync = ptp_frame(MSG_SYNC, DOMAIN, 300, TX_PORT, ENC_IPV6);
+      fz_bytes_t data;
+      int tx_first = env.pcs_tx_mon[TX_PORT].frames.size();
+      sync.ipv6_trailer = 0;
+      sync.vlans = 0;
+      sync.ptp.clock_id = cfg.global_cfg.clock_id;
+      sync.ptp.port_num = 16'(TX_PORT + 1);
+      sync.ptp.set_two_step(0);
+      data = sync.build();
+      for (int k = 0; k < (data.size() + 3) / 4; k++) begin
+        logic [31:0] word = 0;
+        for (int b = 0; b < 4; b++) if (4 * k + b < data.size()) word[8*b+:8] = data[4*k+b];
+        env.host.write(16'(16'h8000 + 4 * k), word);
+      end
+      env.host.write(16'h0100, {13'd0, 3'(TX_PORT), 3'd0, 1'b0, 2'd0, 10'(data.size())});
+      expected_no_trailer[TX_PORT]++;
+      run_until_idle(5_000);
+      run_edges(2_000);
+      env.checks.check(env.pcs_tx_mon[TX_PORT].frames.size() == tx_first + 1, "software Sync left its port once");
+      if (env.pcs_tx_mon[TX_PORT].frames.size() > tx_first) begin
+        fz_xgmii_frame seen = env.pcs_tx_mon[TX_PORT].frames[tx_first];
+        fz_bytes_t sent = data;
+        fz_drain_t drain = '0;
+        fz_tx_result tx;
+        append_fcs(sent);
+        tx = tx_model.predict(TX_PORT, sent, 0, cfg, seen.capture, drain);
+        env.checks.check(tx.one_step_sync && tx.no_trailer && seen.data == tx.out,
+                         "one-step Sync without compensation octets equals the model");
+        // its UDP checksum cannot be kept without the octets, as the chapter states
+        env.mark_bad_xgmii(seen.tag, "one-step IPv6 Sync without compensation octets");
+      end
+      irq_cycle(3, 0, "SWTX_DONE");
+    end
+
+    // egress timestamps of frames from the switch on a port with software timestamps, never read
+    // until the record buffer, the output queue and the port queue are full
+    begin
+      fz_xgmii_frame sent[$];
+      for (int k = 0; k < SW_TS_FRAMES; k++) begin
+        fz_frame frame = ptp_frame(MSG_DELAY_REQ, DOMAIN, 400 + k, PLAIN_PORT, fz_enc_e'(k % 3));
+        fz_xgmii_frame word_frame = new();
+        word_frame.data = frame.build_with_fcs();
+        word_frame.gap_request = 200;
+        env.tx_gen[TS_PORT].push(word_frame);
+      end
+      run_until_idle(20_000);
+      run_edges(500);
+      foreach (env.pcs_tx_mon[TS_PORT].frames[i]) begin
+        fz_bytes_t body = env.pcs_tx_mon[TS_PORT].frames[i].data;
+        fz_parsed  parsed;
+        repeat (4) void'(body.pop_back());
+        parsed = parse_frame(body);
+        if (parsed.is_ptp && parsed.ptp.msg_type == MSG_DELAY_REQ && parsed.ptp.sequence_id >= 400)
+          sent.push_back(env.pcs_tx_mon[TS_PORT].frames[i]);
+      end
+      env.checks.check(sent.size() == SW_TS_FRAMES, $sformatf("%0d frames left port %0d", sent.size(), TS_PORT));
+      irq_cycle(1, 1, "SW_TS with a record held");
+      irq_cycle(8, 0, "SW_TS_OVERFLOW");
+      for (int r = 0; r < SW_TS_HELD + 1; r++) begin
+        int first = env.host.done.size();
+        for (int w = 0; w < 9; w++) env.host.read(16'(16'h0090 + 4 * w), 6000 + w);
+        run_until_idle(5_000);
+        run_edges(20);
+        if (r < SW_TS_HELD && r < sent.size()) begin
+          fz_bytes_t data = sent[r].data;
+          fz_drain_t drain = '0;
+          fz_tx_result tx = tx_model.predict(TS_PORT, data, 0, cfg, sent[r].capture, drain);
+          logic [31:0] words[9];
+          words[0] = {
+            1'b1,
+            3'(TS_PORT),
+            tx.key.tx,
+            tx.key.event_type,
+            tx.key.tb,
+            tx.entry.epoch,
+            tx.entry.tc_edit,
+            4'd0,
+            tx.key.sequence_id
+          };
+          words[1] = tx.key.source[79:48];
+          words[2] = tx.key.source[47:16];
+          words[3] = {tx.key.source[15:0], tx.entry.ts.sec[47:32]};
+          words[4] = tx.entry.ts.sec[31:0];
+          words[5] = {2'd0, tx.entry.ts.ns};
+          words[6] = {16'd0, tx.entry.ts.frac};
+          words[7] = tx.entry.count[63:32];
+          words[8] = tx.entry.count[31:0];
+          env.checks.check(tx.insert && tx.consumer == CONS_SW, $sformatf("model timestamps frame %0d for software", r
+                           ));
+          for (int w = 0; w < 9; w++)
+          env.checks.check(env.host.done[first+w].rdata == words[w], $sformatf(
+                           "software timestamp record %0d word %0d reads %08h, model %08h",
+                           r,
+                           w,
+                           env.host.done[first+w].rdata,
+                           words[w]
+                           ));
+        end else begin
+          env.checks.check(env.host.done[first].rdata == 0, $sformatf(
+                           "no record after %0d, word 0 reads %08h", SW_TS_HELD, env.host.done[first].rdata));
+        end
+      end
+      expected_sw_ts_overflow = SW_TS_FRAMES - SW_TS_HELD;
+    end
+
+    // every port counter against the model of the frames that entered and the cases above
+    begin
+      int expected_counts[NUM_PORTS][PORT_COUNTERS];
+      foreach (expected_counts[p, k]) expected_counts[p][k] = 0;
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        foreach (env.rx_in_mon[p].frames[i]) begin
+          fz_bytes_t   data = env.rx_in_mon[p].frames[i].data;
+          fz_rx_result result = rx_model.parse(data, env.rx_in_mon[p].frames[i].error_char, cfg);
+          if (result.is_ptp) expected_counts[p][result.drop]++;
+        end
+        expected_counts[p][CNT_TS_DUPLICATE]  = expected_duplicate[p];
+        expected_counts[p][CNT_SW_RATE_DROP]  = p == RATE_PORT ? RATE_FRAMES - rate_passed : 0;
+        expected_counts[p][CNT_SW_QUEUE_DROP] = p == FULL_PORT ? FULL_FRAMES - QUEUE_RECORDS : 0;
+        expected_counts[p][CNT_CPU_MALFORMED] = expected_malformed[p];
+        expected_counts[p][CNT_TX_NO_TRAILER] = expected_no_trailer[p];
+      end
+      writer.read_counters(NUM_PORTS);
+      run_until_idle(50_000);
+      for (int p = 0; p < NUM_PORTS; p++)
+      for (int k = 0; k < PORT_COUNTERS; k++)
+      env.checks.check(
+          read_result(1000 + 100 * p + k) === 32'(expected_counts[p][k]), $sformatf(
+          "port %0d counter %0d reads %0d, model %0d", p, k, read_result(1000 + 100 * p + k), expected_counts[p][k]));
+      for (int k = 0; k < GLOBAL_COUNTERS; k++) begin
+        int model = k == 6 ? expected_sw_ts_overflow : 0;
+        env.checks.check(read_result(2000 + k) === 32'(model), $sformatf(
+                         "global counter %0d reads %0d, model %0d", k, read_result(2000 + k), model));
+      end
+    end
+    env.close(outdir);
+    env.checks.finish();
+  endtask
+
+  initial run_test();
+
+endmodule
