@@ -1165,6 +1165,10 @@ module tb_regs;
   endtask
 
   task automatic phase_drain();
+    // a short window on every time base first, because a mode write restarts nothing without
+    // the transparent clock and a long window from the random phase would outlast the phase
+    write_model(A_DRAIN_CYCLES, 8, 4'hF);
+    for (int tb = 0; tb < NUM_DOMAINS; tb++) write_model(A_CTX + 'h20 * tb, $urandom(), 4'hF);
     for (int trial = 0; trial < 10; trial++) begin
       int tb = trial < 4 ? trial : $urandom_range(0, NUM_DOMAINS - 1);
       write_model(A_DRAIN_CYCLES, $urandom_range(0, 40), 4'hF);
