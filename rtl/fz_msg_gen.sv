@@ -230,13 +230,14 @@ module fz_msg_gen
     take_sw = 1'b0;
     take_hw = 1'b0;
     pick = SRC_FOLLOW_UP;
-    // a software frame waits until every slot is free, so a follow-up never queues behind two of them
+    // a software frame waits until every slot is free, so a follow-up never queues behind two of
+    // them, and even a forced one yields to a follow-up to keep the follow-up latency bound
     if (i_rst_n && slot_free) begin
-      if (sw_forced) begin
-        take_sw = slots_idle;
-      end else if (source_valid[SRC_FOLLOW_UP]) begin
+      if (source_valid[SRC_FOLLOW_UP]) begin
         take_hw = 1'b1;
         pick = SRC_FOLLOW_UP;
+      end else if (sw_forced) begin
+        take_sw = slots_idle;
       end else if (reply_any) begin
         take_hw = 1'b1;
         pick = source_e'(SRC_W'(SRC_PDELAY_RESP_FU) + SRC_W'(reply_pick));

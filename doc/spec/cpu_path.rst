@@ -101,7 +101,7 @@ The domainNumber of a PTP frame is mapped to a time base through the domain tabl
      - 
      - software
 
-Announce, Signaling, Management and reserved message types therefore go to software, and so does a timed message whose context role does not consume it (a Sync on a master or disabled context, for example). A frame on a port whose time base is in a transparent mode is classified the same way.
+Announce, Signaling, Management and reserved message types therefore go to software, and so does a timed message whose context role does not consume it (a Sync on a master or disabled context, for example). A frame on a port whose time base is in a transparent mode is classified the same way. The destination does not depend on messageLength: a message that carries TLVs after its body goes to the destination of its type, and when that destination is hardware its TLVs are not delivered to software. Every frame for software is queued with all its octets as received, whatever its type, TLVs or length.
 
 Timestamp lookup
 ^^^^^^^^^^^^^^^^
@@ -139,7 +139,9 @@ Messages leave in frame order on each output. A message waits in its output regi
 Software receive queue
 ^^^^^^^^^^^^^^^^^^^^^^
 
-Frames for software pass a token bucket per ingress port and then enter the software receive queue. The bucket holds up to ``cfg.port[port].rate_burst`` tokens and gains one token every ``rate_period`` cycles. A frame that finds the bucket empty is dropped and pulses ``o_rate_drop[port]``. A frame that passes the bucket but finds too little room in the queue is dropped and pulses ``o_queue_drop[port]``, and it takes no token. A frame that is queued takes one token. With ``rate_period`` zero the bucket is off and every frame passes it. The bucket is full after reset, and lowering ``rate_burst`` takes effect on the next frame.
+Frames for software pass a token bucket per ingress port and then enter the software receive queue. Frames for a hardware destination and malformed frames never touch the bucket. The bucket holds up to ``cfg.port[port].rate_burst`` tokens and is read in the cycle in which the frame is decided. A frame that finds the bucket empty is dropped and pulses ``o_rate_drop[port]``. A frame that passes the bucket but finds too little room in the queue is dropped and pulses ``o_queue_drop[port]``, and it takes no token. A frame that is queued takes one token. With ``rate_period`` zero the bucket is off and every frame passes it. With ``rate_burst`` zero and ``rate_period`` not zero every frame for software is dropped by the rate limit.
+
+Each port has a period counter that is zero after reset and gains one every cycle. In a cycle in which ``rate_period`` is not zero and the counter plus one is at least ``rate_period``, the bucket gains one token unless it is full, and the counter restarts at zero. So with ``rate_period`` P unchanged since reset, the tokens come in cycles P − 1, 2P − 1 and so on after reset ends, and a token that finds the bucket full is lost, also when a frame takes a token in the same cycle. The bucket is full after reset. Lowering ``rate_burst`` takes effect on the next frame, and raising it adds no tokens.
 
 The queue holds 8 KiB of frame data in 1,024 words of 64 bits, and up to 64 records. A frame of L octets uses ceil(L / 8) data words and one record. Room is checked as the frame is written: a frame is dropped for room when its data would overwrite data that software has not yet read, or when 64 records are held or in flight.
 
@@ -361,7 +363,7 @@ Descriptors are served by class in strict priority:
 #. Sync, Delay_Req and Pdelay_Req, in round-robin order;
 #. software frames, in the order of their requests.
 
-A software request that is pending while 64 frames of other classes have been taken is served next, ahead of every class, and the count restarts. The generator takes a descriptor when fewer than three frames are taken and not yet fully sent, and a software request only when no frame is taken and unsent. Frames leave in the order they are taken, one beat per cycle while ``i_cpu_out_tready`` is high, back to back. ``o_follow_up_sent`` pulses for one cycle in the cycle after the last beat of a Follow_Up is accepted.
+A software request that is pending while 64 frames of other classes have been taken is served next, ahead of every class except Follow_Up, and the count restarts. Until it is taken no descriptor of the second and third classes is taken, and it is taken once no frame is taken and unsent and no Follow_Up descriptor is offered. The generator takes a descriptor when fewer than three frames are taken and not yet fully sent, and a software request only when no frame is taken and unsent. Frames leave in the order they are taken, one beat per cycle while ``i_cpu_out_tready`` is high, back to back. ``o_follow_up_sent`` pulses for one cycle in the cycle after the last beat of a Follow_Up is accepted.
 
 Latency
 ^^^^^^^
