@@ -10,6 +10,14 @@ package fz_model_pkg;
   localparam u128_t FRAC_SEC = NS_SEC << 32;
   localparam u128_t TIME_MOD = (u128_t'(1) << 48) * FRAC_SEC;
 
+  // build options of the block under test, set by the harness before any model is made
+  class fz_build;
+    static int num_ports = MAX_PORTS;
+    static bit use_tc = 1;
+    static bit use_p2p = 1;
+    static bit use_ipv6 = 1;
+  endclass
+
   // time arithmetic, 2^-32 ns
 
   function automatic u128_t time_total(fz_time_t value);
@@ -95,9 +103,9 @@ package fz_model_pkg;
   endclass
 
   class fz_rx_model;
-    bit use_tc   = 1;
-    bit use_p2p  = 1;
-    bit use_ipv6 = 1;
+    bit use_tc   = fz_build::use_tc;
+    bit use_p2p  = fz_build::use_p2p;
+    bit use_ipv6 = fz_build::use_ipv6;
 
     // framing: error_char set when the frame ended on another control character
     function fz_rx_result parse(const ref fz_bytes_t data, input bit error_char, const ref fz_cfg_t cfg);
@@ -277,9 +285,16 @@ package fz_model_pkg;
     fz_bytes_t out;
   endclass
 
+  function automatic void spoil_fcs(fz_tx_result result);
+    fz_bytes_t spoiled = result.out;
+    for (int i = 0; i < 4; i++) spoiled[spoiled.size()-4+i] ^= 8'hFF;
+    result.out = spoiled;
+    result.spoiled = 1;
+  endfunction
+
   class fz_tx_model;
-    bit use_tc = 1;
-    bit use_p2p = 1;
+    bit use_tc = fz_build::use_tc;
+    bit use_p2p = fz_build::use_p2p;
     fz_rx_model parser;
 
     function new();
@@ -298,7 +313,12 @@ package fz_model_pkg;
       fz_corr_t latency = {32'd0, port_cfg.tx_latency};
       result.parsed = parsed;
       result.out = data;
-      if (!parsed.is_ptp || !parsed.event_msg || parsed.tb < 0) return result;
+      if (!parsed.is_ptp || !parsed.event_msg) return result;
+      // the post-reset window spoils event messages of unmapped domains too
+      if (parsed.tb < 0) begin
+        if (drain.all) spoil_fcs(result);
+        return result;
+      end
       tb = parsed.tb;
       role = cfg.ctx[port][tb].role;
       result.egress = ts_from_units(time_units(capture.dom[tb]) + s128_t'(port_cfg.tx_latency));
@@ -326,12 +346,7 @@ package fz_model_pkg;
       end
 
       // drain spoils the fcs whatever the header checks say
-      if (drain.all || drain.tb[tb]) begin
-        fz_bytes_t spoiled = result.out;
-        for (int i = 0; i < 4; i++) spoiled[spoiled.size()-4+i] ^= 8'hFF;
-        result.out = spoiled;
-        result.spoiled = 1;
-      end
+      if (drain.all || drain.tb[tb]) spoil_fcs(result);
 
       // insertion
       if (parsed.drop == DROP_NONE && port_cfg.enable) begin
@@ -529,7 +544,8 @@ package fz_model_pkg;
       default: msg_type = 4'hA;
     endcase
     peer = msg_type inside {4'h2, 4'h3, 4'hA};
-    frame.enc = tpl.encap == ENCAP_IPV4 ? ENC_IPV4 : (tpl.encap == ENCAP_IPV6 ? ENC_IPV6 : ENC_L2);
+    frame.enc = tpl.encap == ENCAP_IPV4 ? ENC_IPV4 :
+        ((tpl.encap == ENCAP_IPV6 && fz_build::use_ipv6) ? ENC_IPV6 : ENC_L2);
     frame.vlans = tpl.vlans > 2 ? 2 : tpl.vlans;
     frame.tpid[0] = tpl.outer_tpid;
     frame.tpid[1] = 16'h8100;
