@@ -5,6 +5,7 @@ module tb_swq;
   import fz_regmap_pkg::*;
 
   `include "tb_irq.svh"
+  `include "tb_swq_host.svh"
 
   localparam int TB = 0;
   localparam logic [7:0] DOMAIN = 8'd40;
@@ -18,11 +19,12 @@ module tb_swq;
   localparam int FULL_PORT = 7;
   localparam int TX_PORT = 0;
   localparam int RATE_BURST = 3;
-  localparam int RATE_PERIOD = 50_000;
-  localparam int RATE_FRAMES = 8;
+  // the reset period, so the period counter's phase is the one it has had since reset
+  localparam int RATE_PERIOD = 3125;
+  localparam int RATE_FRAMES = 20;
+  localparam int RATE_GAP = 400;
   localparam int QUEUE_RECORDS = 64;
   localparam int FULL_FRAMES = 70;
-  localparam int PAIRS_PER_BATCH = 16;
   // one record buffer, an output queue of four and a port queue of two
   localparam int SW_TS_HELD = 7;
   localparam int SW_TS_FRAMES = 10;
@@ -34,76 +36,40 @@ module tb_swq;
   fz_tx_model tx_model;
   fz_config_writer writer;
 
-  // software's view of the queue: the word stream and the records cut from it
-  class swq_record;
-    logic [31:0] meta[6];
-    fz_bytes_t data;
-  endclass
-
-  logic [31:0] stream_words[$];
-  swq_record records[$];
   int expected_malformed[NUM_PORTS];
   int expected_duplicate[NUM_PORTS];
   int expected_no_trailer[NUM_PORTS];
   int expected_sw_ts_overflow;
 
-  // reads SWQ_STATUS and SWQ_DATA in pairs until a whole batch finds the queue empty
-  task automatic service_queue();
-    bit more = 1;
-    while (more) begin
-      int first = env.host.done.size();
-      more = 0;
-      for (int k = 0; k < PAIRS_PER_BATCH; k++) begin
-        env.host.read(REG_SWQ_STATUS, 5000);
-        env.host.read(REG_SWQ_DATA, 5001);
+  // token bucket of the CPU path chapter: tokens arrive in cycles k x period - 1 unless the bucket
+  // is full, and a frame reads the bucket in its decision cycle before that cycle's token
+  function automatic int bucket_admits(const ref longint decide[$], input int burst, input int period,
+                                       output bit admitted[$]);
+    int tokens = burst;
+    int passed = 0;
+    longint next_gain = period - 1;
+    admitted.delete();
+    foreach (decide[i]) begin
+      bit full_before;
+      bit pass;
+      while (next_gain < decide[i]) begin
+        if (tokens < burst) tokens++;
+        next_gain += period;
       end
-      run_until_idle(20_000);
-      for (int k = 0; k < PAIRS_PER_BATCH; k++) begin
-        fz_axil_done_t status = env.host.done[first+2*k];
-        fz_axil_done_t data = env.host.done[first+2*k+1];
-        if (status.rdata[0]) begin
-          stream_words.push_back(data.rdata);
-          more = 1;
-        end
+      full_before = tokens == burst;
+      pass = tokens > 0;
+      if (pass) tokens--;
+      if (next_gain == decide[i]) begin
+        if (!full_before) tokens++;
+        next_gain += period;
       end
+      admitted.push_back(pass);
+      passed += pass;
     end
-    while (stream_words.size() >= 6) begin
-      int length = stream_words[0][11:0];
-      int frame_words = (length + 3) / 4;
-      swq_record record;
-      if (stream_words.size() < 6 + frame_words) break;
-      record = new();
-      foreach (record.meta[i]) record.meta[i] = stream_words.pop_front();
-      for (int k = 0; k < frame_words; k++) begin
-        logic [31:0] word = stream_words.pop_front();
-        for (int b = 0; b < 4; b++) if (4 * k + b < length) record.data.push_back(word[8*b+:8]);
-      end
-      records.push_back(record);
-    end
-  endtask
-
-  // the record the CPU path chapter gives for a trapped frame and its store entry
-  function automatic void expected_meta(const ref fz_bytes_t data, input int port, input bit ptp, input int tb,
-                                        input logic [3:0] msg_type, input bit hit, input fz_ts_entry_t entry,
-                                        output logic [31:0] meta[6]);
-    meta[0] = 32'(data.size());
-    meta[0][18:16] = 3'(port);
-    meta[0][20] = ptp;
-    meta[0][21] = tb >= 0;
-    meta[0][23:22] = tb >= 0 ? 2'(tb) : 2'd0;
-    meta[0][24] = hit;
-    meta[0][31:28] = ptp ? msg_type : 4'd0;
-    for (int i = 1; i < 6; i++) meta[i] = 0;
-    if (hit) begin
-      meta[0][25] = entry.tc_edit;
-      meta[0][27:26] = entry.epoch;
-      meta[1] = {entry.ts.frac, entry.ts.sec[47:32]};
-      meta[2] = entry.ts.sec[31:0];
-      meta[3] = {2'd0, entry.ts.ns};
-      meta[4] = entry.count[63:32];
-      meta[5] = entry.count[31:0];
-    end
+    return passed;
   endfunction
+
+
 
   function automatic int find_record(const ref fz_bytes_t data, input int port, ref bit taken[int]);
     foreach (records[i])
@@ -335,21 +301,43 @@ module tb_swq;
                        ));
     end
 
-    // the token bucket of one port
+    // the token bucket of one port, frames spaced so that tokens come back during the run
     records.delete();
-    for (int k = 0; k < RATE_FRAMES; k++) send_rx(RATE_PORT, ptp_frame(MSG_ANNOUNCE, DOMAIN, 100 + k, RATE_PORT), 4);
-    run_until_idle(20_000);
+    for (int k = 0; k < RATE_FRAMES; k++)
+      send_rx(RATE_PORT, ptp_frame(MSG_ANNOUNCE, DOMAIN, 100 + k, RATE_PORT), RATE_GAP);
+    run_until_idle(100_000);
     run_edges(500);
     service_queue();
-    foreach (records[i]) if (records[i].meta[0][18:16] == 3'(RATE_PORT)) rate_passed++;
-    env.checks.note($sformatf("%0d of %0d frames passed the bucket", rate_passed, RATE_FRAMES));
-    env.checks.check(rate_passed >= RATE_BURST && rate_passed <= RATE_BURST + 1, $sformatf(
-                     "%0d of %0d back-to-back frames passed a bucket of %0d", rate_passed, RATE_FRAMES, RATE_BURST));
-    for (int k = 0; k < RATE_BURST && k < records.size(); k++) begin
-      fz_bytes_t body = records[k].data;
-      fz_parsed  parsed = parse_frame(body);
-      env.checks.check(parsed.is_ptp && parsed.ptp.sequence_id == 16'(100 + k), $sformatf(
-                       "bucket passed frame %0d in order", k));
+    begin
+      longint decide[$];
+      bit admitted[$];
+      int model_passed;
+      int seen_index = 0;
+      foreach (env.cpu_in.sent[i])
+      if (env.cpu_in.sent[i].port == RATE_PORT) decide.push_back(env.cycle_of(env.cpu_in.sent[i].last_cycle - 1) + 4);
+      model_passed = bucket_admits(decide, RATE_BURST, RATE_PERIOD, admitted);
+      foreach (records[i]) if (records[i].meta[0][18:16] == 3'(RATE_PORT)) rate_passed++;
+      env.checks.note($sformatf("%0d of %0d frames passed the bucket, model %0d", rate_passed, RATE_FRAMES, model_passed
+                      ));
+      env.checks.check(decide.size() == RATE_FRAMES && rate_passed == model_passed, $sformatf(
+                       "%0d of %0d frames passed a bucket of %0d per %0d cycles, model %0d",
+                       rate_passed,
+                       decide.size(),
+                       RATE_BURST,
+                       RATE_PERIOD,
+                       model_passed
+                       ));
+      foreach (admitted[k]) begin
+        if (!admitted[k]) continue;
+        if (seen_index < records.size()) begin
+          fz_bytes_t body = records[seen_index].data;
+          fz_parsed  parsed = parse_frame(body);
+          env.checks.check(parsed.is_ptp && parsed.ptp.sequence_id == 16'(100 + k), $sformatf(
+                           "bucket admitted frame %0d as the model does (record holds %0d)", k, parsed.ptp.sequence_id
+                           ));
+        end
+        seen_index++;
+      end
     end
 
     // a full queue: 64 records held, the rest dropped for room

@@ -1,0 +1,68 @@
+  localparam int PAIRS_PER_BATCH = 16;
+
+  // software's view of the queue: the word stream and the records cut from it
+  class swq_record;
+    logic [31:0] meta[6];
+    fz_bytes_t data;
+  endclass
+
+  logic [31:0] stream_words[$];
+  swq_record records[$];
+
+  // reads SWQ_STATUS and SWQ_DATA in pairs until a whole batch finds the queue empty
+  task automatic service_queue();
+    bit more = 1;
+    while (more) begin
+      int first = env.host.done.size();
+      more = 0;
+      for (int k = 0; k < PAIRS_PER_BATCH; k++) begin
+        env.host.read(REG_SWQ_STATUS, 5000);
+        env.host.read(REG_SWQ_DATA, 5001);
+      end
+      run_until_idle(20_000);
+      for (int k = 0; k < PAIRS_PER_BATCH; k++) begin
+        fz_axil_done_t status = env.host.done[first+2*k];
+        fz_axil_done_t data = env.host.done[first+2*k+1];
+        if (status.rdata[0]) begin
+          stream_words.push_back(data.rdata);
+          more = 1;
+        end
+      end
+    end
+    while (stream_words.size() >= 6) begin
+      int length = stream_words[0][11:0];
+      int frame_words = (length + 3) / 4;
+      swq_record record;
+      if (stream_words.size() < 6 + frame_words) break;
+      record = new();
+      foreach (record.meta[i]) record.meta[i] = stream_words.pop_front();
+      for (int k = 0; k < frame_words; k++) begin
+        logic [31:0] word = stream_words.pop_front();
+        for (int b = 0; b < 4; b++) if (4 * k + b < length) record.data.push_back(word[8*b+:8]);
+      end
+      records.push_back(record);
+    end
+  endtask
+
+  // the record the CPU path chapter gives for a trapped frame and its store entry
+  function automatic void expected_meta(const ref fz_bytes_t data, input int port, input bit ptp, input int tb,
+                                        input logic [3:0] msg_type, input bit hit, input fz_ts_entry_t entry,
+                                        output logic [31:0] meta[6]);
+    meta[0] = 32'(data.size());
+    meta[0][18:16] = 3'(port);
+    meta[0][20] = ptp;
+    meta[0][21] = tb >= 0;
+    meta[0][23:22] = tb >= 0 ? 2'(tb) : 2'd0;
+    meta[0][24] = hit;
+    meta[0][31:28] = ptp ? msg_type : 4'd0;
+    for (int i = 1; i < 6; i++) meta[i] = 0;
+    if (hit) begin
+      meta[0][25] = entry.tc_edit;
+      meta[0][27:26] = entry.epoch;
+      meta[1] = {entry.ts.frac, entry.ts.sec[47:32]};
+      meta[2] = entry.ts.sec[31:0];
+      meta[3] = {2'd0, entry.ts.ns};
+      meta[4] = entry.count[63:32];
+      meta[5] = entry.count[31:0];
+    end
+  endfunction
