@@ -34,6 +34,7 @@ module tb_drops;
 
   fz_cfg_t cfg;
   fz_rx_model model;
+  fz_rx_model capture_view;
   fz_link link;
   int expected_counts[NUM_PORTS][PORT_COUNTERS];
   int kinds_sent[KIND_COUNT];
@@ -168,6 +169,8 @@ module tb_drops;
     harness_setup("tb_drops");
     env.trace_words = 1;
     model = new();
+    capture_view = new();
+    capture_view.use_ipv6 = 1;
     link = new();
     setup_config();
     writer = new(env.host);
@@ -208,16 +211,19 @@ module tb_drops;
         fz_xgmii_frame sent = env.rx_in_mon[p].frames[i];
         fz_bytes_t data = sent.data;
         fz_rx_result result;
+        fz_rx_result on_wire;
         if (sent.error_index >= 0) begin
           while (data.size() > sent.error_index) void'(data.pop_back());
         end
         result = model.parse(data, sent.error_char, cfg);
         if (result.is_ptp) expected_counts[p][result.drop]++;
+        // the capture decoder sees a UDP/IPv6 frame as PTP whatever the build
+        on_wire = capture_view.parse(data, sent.error_char, cfg);
         if (i < env.mac_rx_mon[p].frames.size() && !env.mac_rx_mon[p].frames[i].error_char) begin
           fz_bytes_t seen = env.mac_rx_mon[p].frames[i].data;
-          if (!fcs_ok(seen) || (result.is_ptp && !(result.drop inside {DROP_NONE, DROP_DOMAIN})))
+          if (!fcs_ok(seen) || (on_wire.is_ptp && !(on_wire.drop inside {DROP_NONE, DROP_DOMAIN})))
             env.mark_bad_xgmii(env.mac_rx_mon[p].frames[i].tag, $sformatf(
-                               "made faulty on purpose, drop reason %0d", result.drop));
+                               "made faulty on purpose, drop reason %0d", on_wire.drop));
         end
       end
     end

@@ -204,8 +204,11 @@ module tb_e2e;
     run_edges(POST_RESET_DRAIN + 1_000 - env.cycle_of(env.edge_count));
 
     for (int two_step = 0; two_step < 2; two_step++)
-      for (int enc = 0; enc < 3; enc++)
+      for (int enc = 0; enc < 3; enc++) begin
+        // a build without IPv6 does not time UDP/IPv6 frames
+        if (!USE_IPV6 && fz_enc_e'(enc) == ENC_IPV6) continue;
         for (int vlans = 0; vlans < 3; vlans++) run_phase(fz_enc_e'(enc), vlans, two_step[0], phase++);
+      end
     run_edges(2_000);
 
     env.checks.check(seen_meas.size() == expected_meas.size(), $sformatf(

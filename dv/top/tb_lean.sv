@@ -183,13 +183,16 @@ module `LEAN_TOP;
     cfg.ctx[RX_PORT][TB].role = ROLE_SLAVE;
     cfg.ctx[RX_PORT][TB].parent = {64'h0050_C2FF_FE00_0300, 16'd1};
     cfg.ctx[RX_PORT][TB].sync_interval = 200_000;
-    cfg.ctx[MASTER_PORT][TB].role = ROLE_MASTER;
     cfg.ctx[MASTER_PORT][TB].two_step = 1;
     cfg.ctx[MASTER_PORT][TB].sync_interval = 50_000;
     cfg.ctx[MASTER_PORT][TB].sync_phase = 5_000;
     cfg.port[MASTER_PORT].template_hdr.encap = ENCAP_IPV6;
     cfg.port[MASTER_PORT].template_hdr.ipv6_src = 128'hFE80_0000_0000_0000_0000_0000_00AA_BB02;
+    // the master starts after the post-reset drain window, which would spoil its Syncs
+    cfg.ctx[MASTER_PORT][TB].role = ROLE_DISABLED;
     configure_and_wait_drain();
+    cfg.ctx[MASTER_PORT][TB].role = ROLE_MASTER;
+    env.host.write(ctx_reg(MASTER_PORT, TB, 16'h00), ROLE_MASTER);
 
     // the IPv6 template registers read zero
     env.host.write(port_reg(MASTER_PORT, 16'h48), 32'hFE80_1234);
