@@ -373,3 +373,36 @@ With seed 1 in the simulator named in ``tools/`` (``make test TESTS='tb_review_*
 
 Corner cases and the step epoch
 ========================
+Builds without options and with fewer ports
+===========================================
+
+The main-path testbenches also run on the build with ``USE_TC``, ``USE_P2P`` and ``USE_IPV6`` all 0 and on builds with 1, 2 and 4 ports. Each such run has its own file list, which names the testbench module in a ``// top:`` line, takes the build from ``rtl/fz_lean.f`` or a ``-GNUM_PORTS`` line, and sends the output files to a folder of its own under ``build/top/builds``. The harness passes the build to the block, the environment and the model, so every expected value follows the build under test.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 24 46
+
+   * - file lists
+     - testbench
+     - build and adaptation
+   * - ``tb_lean_line_rate``, ``tb_lean_drops``, ``tb_lean_reset``, ``tb_lean_master``, ``tb_lean_e2e``
+     - ``tb_line_rate``, ``tb_drops``, ``tb_reset``, ``tb_master``, ``tb_e2e``
+     - without the three options. ``tb_e2e`` leaves out its UDP/IPv6 phases when the build has no IPv6, and ``tb_drops`` marks faulty frames for the capture check as the decoder sees them, since it decodes UDP/IPv6 PTP whatever the build.
+   * - ``tb_ports1_line_rate``, ``tb_ports2_line_rate``, ``tb_ports4_line_rate``, ``tb_ports1_e2e``, ``tb_ports2_e2e``, ``tb_ports4_e2e``
+     - ``tb_line_rate``, ``tb_e2e``
+     - 1, 2 and 4 ports with every option
+
+Three further tests (``dv/top/tb_lean.sv``, case from ``LEAN_CASE``) check what the build without options does with what it leaves out, as the interface's "Builds without options" section gives. Each one also checks that no frame through any shim is altered or delayed beyond its 12 cycles, and reads every port and global counter against the model.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 84
+
+   * - test
+     - stimulus and checks
+   * - ``tb_lean_ipv6``
+     - UDP/IPv6 Syncs and Follow_Ups with zero to two tags into a port with software timestamps and a slave context, and UDP/IPv6 Delay_Req out of another. Every frame must pass both shims untouched, reach software as a frame of no protocol (record word 0 with bits 20 and 24 clear), give no software transmit timestamp and change no counter. The TPL_IPV6 registers must read zero after writes, and a master context with an IPv6 template must send Ethernet Syncs whose Follow_Ups equal the model's.
+   * - ``tb_lean_tc``
+     - TB_TC_MODE must read zero after a write of E2E and start no drain window. Syncs and Delay_Reqs flooded by the switch as in a transparent domain must leave all seven ports untouched, and the same frames trapped to software must carry store entries with ``tc_edit`` 0 and the continuous count, equal to the model.
+   * - ``tb_lean_p2p``
+     - PORT_CTRL bits 2 and 3 must read zero after writes of one, PORT_PDELAY_INTERVAL and the peer template registers must keep their values, and BUILD must read the port count with bits 8 to 10 clear. Pdelay_Req, Pdelay_Resp and Pdelay_Resp_Follow_Up into a port must reach software with the looked-up timestamp and produce no generated frame. An own Pdelay_Req sent through the software transmit buffer must leave untouched with a software transmit timestamp equal to the model, and counters 19 to 25 must read zero.
