@@ -35,6 +35,8 @@ module fz_regs_counters
   end
 
   assign global_pulse = {
+    i_global_events.delay_req_no_ts,
+    i_global_events.sync_no_ts,
     i_global_events.event_rejected,
     i_global_events.pps_rejected,
     i_global_events.sw_ts_overflow,

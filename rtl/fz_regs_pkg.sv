@@ -113,7 +113,7 @@ package fz_regs_pkg;
 
   // counters
   localparam int PORT_COUNTERS = 19;
-  localparam int GLOBAL_COUNTERS = 9;
+  localparam int GLOBAL_COUNTERS = 11;
 
   // interrupt bits
   localparam int IRQ_SWQ = 0;

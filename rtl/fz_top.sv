@@ -182,6 +182,8 @@ module fz_top
   logic                                              xchg_identity_discard;
   logic                                              xchg_ns_discard;
   logic                                              xchg_follow_up_timeout;
+  logic                                              xchg_sync_no_ts;
+  logic                                              xchg_delay_req_no_ts;
   logic                                              note_overflow;
   logic                                              sw_ts_overflow;
 
@@ -412,6 +414,8 @@ module fz_top
       .o_epoch_discard      (xchg_epoch_discard),
       .o_identity_discard   (xchg_identity_discard),
       .o_ns_range_discard   (xchg_ns_discard),
+      .o_sync_no_ts         (xchg_sync_no_ts),
+      .o_delay_req_no_ts    (xchg_delay_req_no_ts),
       .o_follow_up_timeout  (xchg_follow_up_timeout)
   );
 
@@ -522,7 +526,9 @@ module fz_top
           note_overflow: note_overflow,
           sw_ts_overflow: sw_ts_overflow,
           pps_rejected: pps_rejected,
-          event_rejected: event_rejected
+          event_rejected: event_rejected,
+          sync_no_ts: xchg_sync_no_ts,
+          delay_req_no_ts: xchg_delay_req_no_ts
       };
 
   // registers

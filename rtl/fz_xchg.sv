@@ -46,6 +46,8 @@ module fz_xchg
     output logic                                o_epoch_discard,
     output logic                                o_identity_discard,
     output logic                                o_ns_range_discard,
+    output logic                                o_sync_no_ts,
+    output logic                                o_delay_req_no_ts,
     output logic                                o_follow_up_timeout
 );
 
@@ -88,7 +90,8 @@ module fz_xchg
       .i_msg       (i_delay_req_msg),
       .o_desc_valid(o_delay_resp_valid),
       .i_desc_ready(i_delay_resp_ready),
-      .o_desc      (o_delay_resp)
+      .o_desc      (o_delay_resp),
+      .o_no_ts     (o_delay_req_no_ts)
   );
 
   // store notifications, lookups and follow-up descriptors
@@ -166,7 +169,8 @@ module fz_xchg
       .i_meas_taken      (o_meas_valid && i_meas_ready),
       .o_epoch_discard   (o_epoch_discard),
       .o_identity_discard(o_identity_discard),
-      .o_ns_range_discard(o_ns_range_discard)
+      .o_ns_range_discard(o_ns_range_discard),
+      .o_sync_no_ts      (o_sync_no_ts)
   );
 
   fz_fifo #(

@@ -38,7 +38,8 @@ module fz_xchg_ctx
     input  logic                               i_meas_taken,
     output logic                               o_epoch_discard,
     output logic                               o_identity_discard,
-    output logic                               o_ns_range_discard
+    output logic                               o_ns_range_discard,
+    output logic                               o_sync_no_ts
 );
 
   localparam int ROW_W = $bits(fz_xchg_ctx_t);
@@ -271,6 +272,7 @@ module fz_xchg_ctx
   logic no_job;
   logic identity_discard;
   logic ns_discard;
+  logic sync_no_ts;
   logic sync_push;
   logic delay_req_push;
   logic credit_take;
@@ -285,6 +287,7 @@ module fz_xchg_ctx
     delay_req_done = 1'b0;
     identity_discard = 1'b0;
     ns_discard = 1'b0;
+    sync_no_ts = 1'b0;
     sync_push = 1'b0;
     delay_req_push = 1'b0;
     credit_take = 1'b0;
@@ -299,6 +302,7 @@ module fz_xchg_ctx
           end else begin
             unique case (p2_msg_r.msg_type)
               MSG_SYNC: begin
+                sync_no_ts = !p2_msg_r.rx_valid;
                 if (p2_msg_r.rx_valid && !(p2_row_r.last_valid && !p2_ahead_last_r)) begin
                   row_upd.last_valid = 1'b1;
                   row_upd.last_seq = p2_msg_r.sequence_id;
@@ -500,11 +504,13 @@ module fz_xchg_ctx
       o_epoch_discard <= 1'b0;
       o_identity_discard <= 1'b0;
       o_ns_range_discard <= 1'b0;
+      o_sync_no_ts <= 1'b0;
     end else begin
       o_job_valid <= p2_valid_r && job_go;
       o_epoch_discard <= p2_valid_r && pair && pair_epoch_bad;
       o_identity_discard <= p2_valid_r && identity_discard;
       o_ns_range_discard <= p2_valid_r && ns_discard;
+      o_sync_no_ts <= p2_valid_r && sync_no_ts;
     end
   end
 

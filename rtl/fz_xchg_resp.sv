@@ -15,7 +15,8 @@ module fz_xchg_resp
     /* verilator lint_on UNUSEDSIGNAL */
     output logic         o_desc_valid,
     input  logic         i_desc_ready,
-    output fz_gen_desc_t o_desc
+    output fz_gen_desc_t o_desc,
+    output logic         o_no_ts
 );
 
   localparam int QUEUE_DEPTH = 2;
@@ -24,14 +25,15 @@ module fz_xchg_resp
   /* verilator lint_off UNUSEDSIGNAL */
   fz_ctx_cfg_t ctx_cfg;
   /* verilator lint_on UNUSEDSIGNAL */
+  logic request;
   logic answer;
   logic queue_ready;
   fz_gen_desc_t desc;
   logic [COUNT_W-1:0] queue_count;
 
   assign ctx_cfg = i_cfg.ctx[i_msg.port][i_msg.tb];
-  assign answer = (ctx_cfg.role == ROLE_MASTER) && i_msg.rx_valid
-      && (i_msg.msg_type == MSG_DELAY_REQ);
+  assign request = (ctx_cfg.role == ROLE_MASTER) && (i_msg.msg_type == MSG_DELAY_REQ);
+  assign answer  = request && i_msg.rx_valid;
 
   always_comb begin
     desc = '0;
@@ -47,6 +49,15 @@ module fz_xchg_resp
 
   // a request that gets no answer is still taken
   assign o_msg_ready = i_rst_n && (queue_ready || !answer);
+
+  // request without t4, dropped and counted
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_no_ts <= 1'b0;
+    end else begin
+      o_no_ts <= i_msg_valid && request && !i_msg.rx_valid;
+    end
+  end
 
   fz_fifo #(
       .WIDTH($bits(fz_gen_desc_t)),

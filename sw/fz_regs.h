@@ -277,7 +277,9 @@ enum fz_global_counter {
   FZ_CNT_SW_TS_OVERFLOW = 6,
   FZ_CNT_PPS_REJECTED = 7,
   FZ_CNT_EVENT_REJECTED = 8,
-  FZ_GLOBAL_COUNTERS = 9
+  FZ_CNT_SYNC_NO_TS = 9,
+  FZ_CNT_DELAY_REQ_NO_TS = 10,
+  FZ_GLOBAL_COUNTERS = 11
 };
 
 /* software transmit buffer: word k of buffer b, frame octets 4k to 4k + 3, the first in bits 7:0 */

@@ -148,7 +148,7 @@ A message for a context whose role is not slave is taken and dropped without a c
 
 1. its sourcePortIdentity must equal ``ctx.parent``, or it is discarded and counted as an identity discard;
 2. its body nanoseconds must be below 10^9, or it is discarded and counted as a range discard (for a Sync the check applies to a one-step Sync only);
-3. a Sync must carry an RX timestamp (``rx_valid``), or it is discarded.
+3. a Sync must carry an RX timestamp (``rx_valid``), or it is discarded and counted (``o_sync_no_ts``).
 
 .. list-table:: Sync and Follow_Up handling
    :header-rows: 1
@@ -247,7 +247,7 @@ In both kinds ``delay = (master_to_slave + slave_to_master) / 2`` and ``offset =
 Delay_Resp responder
 ~~~~~~~~~~~~~~~~~~~~
 
-A Delay_Req for a master context becomes a Delay_Resp descriptor (see the table above) without reading the context. The responder is a two-entry queue in front of the descriptor output, so it accepts a Delay_Req every cycle while the generator accepts descriptors, and Delay_Resp descriptors leave in request order. A message is taken and dropped without a response when its context's role is not master, it is not a Delay_Req, or it carries no RX timestamp. The epoch of t4 is not checked, because t4 is only reported.
+A Delay_Req for a master context becomes a Delay_Resp descriptor (see the table above) without reading the context. The responder is a two-entry queue in front of the descriptor output, so it accepts a Delay_Req every cycle while the generator accepts descriptors, and Delay_Resp descriptors leave in request order. A message is taken and dropped without a response when its context's role is not master, it is not a Delay_Req, or it carries no RX timestamp. A Delay_Req for a master context that is dropped for want of an RX timestamp is counted (``o_delay_req_no_ts``). The epoch of t4 is not checked, because t4 is only reported.
 
 Counters
 ~~~~~~~~
@@ -266,6 +266,10 @@ Counters
      - exchanges whose t2 and t3 step epochs differ
    * - ``o_follow_up_timeout``
      - Follow_Up credits returned by timeout
+   * - ``o_sync_no_ts``
+     - Sync for a slave context that passed the identity and range checks but carries no RX timestamp
+   * - ``o_delay_req_no_ts``
+     - Delay_Req for a master context that carries no RX timestamp, so no t4
 
 Each pulse is one cycle long per event. Two events of one counter never fall in the same cycle.
 

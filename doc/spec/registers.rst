@@ -313,6 +313,8 @@ Global counter *k* is at 0x1400 + 4 x *k*:
 6    SW_TS_OVERFLOW      software transmit timestamp lost
 7    PPS_REJECTED        1PPS edge rejected
 8    EVENT_REJECTED      event input edge rejected
+9    SYNC_NO_TS          Sync for a slave context discarded without an RX timestamp
+10   DELAY_REQ_NO_TS     Delay_Req for a master context dropped without an RX timestamp
 ===  ==================  =====================================================================
 
 Interrupts

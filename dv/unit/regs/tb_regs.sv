@@ -497,9 +497,9 @@ module tb_regs;
   logic rvalid_prev;
   logic bvalid_prev;
   int unsigned port_count[NUM_PORTS][19];
-  int unsigned global_count[9];
+  int unsigned global_count[11];
   int unsigned port_count_prev[NUM_PORTS][19];
-  int unsigned global_count_prev[9];
+  int unsigned global_count_prev[11];
   int read_counter_index;
   int read_counter_port;
   int reset_release;
@@ -519,8 +519,10 @@ module tb_regs;
     };
   endfunction
 
-  function automatic logic [8:0] global_pulses(input fz_global_events_t value);
+  function automatic logic [10:0] global_pulses(input fz_global_events_t value);
     return {
+      value.delay_req_no_ts,
+      value.sync_no_ts,
       value.event_rejected,
       value.pps_rejected,
       value.sw_ts_overflow,
@@ -535,7 +537,7 @@ module tb_regs;
 
   // counter model: a read returns the count before the pulses of its execution cycle
   logic [18:0] pulses;
-  logic [ 8:0] global_pulse;
+  logic [10:0] global_pulse;
   always @(posedge clk) begin
     if (!rst_n) begin
       foreach (port_count[port, index]) port_count[port][index] = 0;
@@ -560,7 +562,7 @@ module tb_regs;
         for (int index = 0; index < 19; index++) port_count[port][index] += pulses[index];
       end
       global_pulse = global_pulses(global_events);
-      for (int index = 0; index < 9; index++) global_count[index] += global_pulse[index];
+      for (int index = 0; index < 11; index++) global_count[index] += global_pulse[index];
       rvalid_prev <= rvalid;
       bvalid_prev <= bvalid;
     end
@@ -670,7 +672,7 @@ module tb_regs;
       for (int port = 0; port < NUM_PORTS; port++) begin
         port_events[port] = fz_port_events_t'(19'($urandom() & $urandom() & $urandom()));
       end
-      global_events = fz_global_events_t'(9'($urandom() & $urandom() & $urandom()));
+      global_events = fz_global_events_t'(11'($urandom() & $urandom() & $urandom()));
     end
   end
 
@@ -802,7 +804,7 @@ module tb_regs;
         'h087C,
         'h1000 + 4 * 19,
         'h107C,
-        'h1424,
+        'h142C,
         'h143C,
         'h2000,
         'h7FFC,
@@ -972,14 +974,14 @@ module tb_regs;
     repeat (300) @(posedge clk);
     // reads while counting
     repeat (60) begin
-      if ($urandom_range(0, 3) == 0) read_counter(-1, $urandom_range(0, 8));
+      if ($urandom_range(0, 3) == 0) read_counter(-1, $urandom_range(0, 10));
       else read_counter($urandom_range(0, NUM_PORTS - 1), $urandom_range(0, 18));
     end
     // clear while counting
     counter_clear_pending = 1'b1;
     axi_write(A_CONTROL, 32'h1, 4'h1, response);
     repeat (20) begin
-      if ($urandom_range(0, 3) == 0) read_counter(-1, $urandom_range(0, 8));
+      if ($urandom_range(0, 3) == 0) read_counter(-1, $urandom_range(0, 10));
       else read_counter($urandom_range(0, NUM_PORTS - 1), $urandom_range(0, 18));
     end
     events_on = 1'b0;
@@ -990,7 +992,7 @@ module tb_regs;
     for (int port = 0; port < NUM_PORTS; port++) begin
       for (int index = 0; index < 19; index++) read_counter(port, index);
     end
-    for (int index = 0; index < 9; index++) read_counter(-1, index);
+    for (int index = 0; index < 11; index++) read_counter(-1, index);
   endtask
 
   task automatic phase_interrupts();
