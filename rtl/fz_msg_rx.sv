@@ -497,7 +497,7 @@ module fz_msg_rx
     meta.words[0][23:22] = send_frame_r.tb;
     meta.words[0][24] = send_hit_r;
     meta.words[0][25] = send_entry_r.tc_edit;
-    meta.words[0][27:26] = send_entry_r.epoch;
+    meta.words[0][27:26] = send_entry_r.epoch[1:0];
     meta.words[0][31:28] = send_frame_r.msg_type;
     meta.words[1] = {send_entry_r.ts.frac, send_entry_r.ts.sec[47:32]};
     meta.words[2] = send_entry_r.ts.sec[31:0];

@@ -240,7 +240,7 @@ module fz_regs
         sw_ts_r.key.tx,
         sw_ts_r.key.event_type,
         sw_ts_r.key.tb,
-        sw_ts_r.entry.epoch,
+        sw_ts_r.entry.epoch[1:0],
         sw_ts_r.entry.tc_edit,
         4'h0,
         sw_ts_r.key.sequence_id
@@ -293,10 +293,10 @@ module fz_regs
       REG_TB_STATUS: begin
         local_data = {
           16'h0,
-          i_time_bus.epoch[3],
-          i_time_bus.epoch[2],
-          i_time_bus.epoch[1],
-          i_time_bus.epoch[0],
+          i_time_bus.epoch[3][1:0],
+          i_time_bus.epoch[2][1:0],
+          i_time_bus.epoch[1][1:0],
+          i_time_bus.epoch[0][1:0],
           i_servo_status.holdover,
           i_servo_status.locked
         };

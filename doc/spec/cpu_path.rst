@@ -175,7 +175,7 @@ Software reads the queue through ``o_swq_valid``, ``i_swq_ready`` and ``o_swq_da
      - ``tc_edit`` of the entry
    * - 0
      - 27:26
-     - step epoch of the entry
+     - step epoch of the entry, bits 1:0
    * - 0
      - 31:28
      - messageType (zero when not PTP)

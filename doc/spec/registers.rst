@@ -92,9 +92,9 @@ address      name                 access  reset        fields
 0x0040       TB_COMMAND           WO      0            3:0 set_time, 7:4 step, 11:8 rate, 15:12 slew,
                                                        bit *t* of each group for time base *t*,
                                                        16 snapshot
-0x0044       TB_STATUS            RO      0            3:0 locked, 7:4 holdover, 9:8 epoch of time
-                                                       base 0, 11:10, 13:12, 15:14 of time bases 1 to
-                                                       3
+0x0044       TB_STATUS            RO      0            3:0 locked, 7:4 holdover, 9:8 epoch bits 1:0
+                                                       of time base 0, 11:10, 13:12, 15:14 of time
+                                                       bases 1 to 3
 0x0050       SNAP_FREE_SEC_HI     RO      0            15:0 snapshot of F, seconds 47:32
 0x0054       SNAP_FREE_SEC_LO     RO      0            31:0 seconds 31:0
 0x0058       SNAP_FREE_NS         RO      0            29:0 nanoseconds
@@ -375,7 +375,7 @@ Software transmit timestamp record (SW_TS_0 at 0x0090, last word SW_TS_8 at 0x00
 word  address  fields
 ====  =======  ==================================================================================
 0     0x0090   31 valid, 30:28 port, 27 ``tx``, 26:25 ``event_type``, 24:23 time base, 22:21
-               epoch, 20 ``tc_edit``, 15:0 sequenceId
+               epoch bits 1:0, 20 ``tc_edit``, 15:0 sequenceId
 1     0x0094   sourcePortIdentity clockIdentity 63:32
 2     0x0098   clockIdentity 31:0
 3     0x009C   31:16 sourcePortIdentity portNumber, 15:0 timestamp seconds 47:32

@@ -721,7 +721,7 @@ module tb_regs;
         value.key.tx,
         value.key.event_type,
         value.key.tb,
-        value.entry.epoch,
+        value.entry.epoch[1:0],
         value.entry.tc_edit,
         4'h0,
         value.key.sequence_id
@@ -921,6 +921,16 @@ module tb_regs;
       $urandom(),
       $urandom(),
       $urandom(),
+      $urandom(),
+      $urandom(),
+      $urandom(),
+      $urandom(),
+      $urandom(),
+      $urandom(),
+      $urandom(),
+      $urandom(),
+      $urandom(),
+      $urandom(),
       $urandom()
     };
     servo_status.locked = 4'($urandom());
@@ -942,10 +952,10 @@ module tb_regs;
     end
     read_expect(A_TB_STATUS, {
                 16'h0,
-                time_bus.epoch[3],
-                time_bus.epoch[2],
-                time_bus.epoch[1],
-                time_bus.epoch[0],
+                time_bus.epoch[3][1:0],
+                time_bus.epoch[2][1:0],
+                time_bus.epoch[1][1:0],
+                time_bus.epoch[0][1:0],
                 servo_status.holdover,
                 servo_status.locked
                 }, OKAY);
