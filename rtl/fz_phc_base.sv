@@ -24,6 +24,7 @@ module fz_phc_base
   localparam logic [31:0] NS_STEP_LESS_WRAP = NS_STEP - NS_WRAP;
   localparam logic [31:0] NS_STEP_LESS_TWO_WRAPS = NS_STEP - NS_WRAP - NS_WRAP;
   localparam logic [31:0] NS_MINUS_WRAP = 32'd0 - NS_WRAP;
+  localparam int EPOCH_HI_W = EPOCH_W - 32;
 
   typedef struct packed {
     logic [47:0] sec;
@@ -145,6 +146,7 @@ module fz_phc_base
   logic signed [31:0] c3_rate_word_r;
   logic c4_set_r;
   logic c4_step_r;
+  logic c4_slew_r;
   fz_time_t c4_set_value_r;
   floor_time_t c4_step_value_r;
 
@@ -156,6 +158,7 @@ module fz_phc_base
       c3_slew_r <= 1'b0;
       c4_set_r  <= 1'b0;
       c4_step_r <= 1'b0;
+      c4_slew_r <= 1'b0;
     end else begin
       c3_set_r  <= c2_set_r;
       c3_step_r <= c2_step_r;
@@ -163,6 +166,7 @@ module fz_phc_base
       c3_slew_r <= c2_slew_r;
       c4_set_r  <= c3_set_r;
       c4_step_r <= c3_step_r;
+      c4_slew_r <= c3_slew_r;
     end
   end
 
@@ -200,9 +204,9 @@ module fz_phc_base
   logic slew_inc_neg_r;
 
   assign pending_less_bound = {1'b0, pending_lo_r} - {2'b00, i_slew_bound};
-  assign pending_hi_nz      = !((pending_hi_r == 32'd0) || (pending_hi_r == 32'd1 && pending_borrow_r));
-  assign pending_ge_bound   = pending_hi_nz || !pending_less_bound[32];
-  assign slew_consume       = !(c3_step_r || c3_set_r);
+  assign pending_hi_nz = !((pending_hi_r == 32'd0) || (pending_hi_r == 32'd1 && pending_borrow_r));
+  assign pending_ge_bound = pending_hi_nz || !pending_less_bound[32];
+  assign slew_consume = !(c3_step_r || c3_set_r);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -281,7 +285,7 @@ module fz_phc_base
     end else begin
       x_r       <= x_nxt;
       x_load_r  <= c4_set_r;
-      x_phase_r <= c4_set_r || c4_step_r;
+      x_phase_r <= c4_set_r || c4_step_r || c4_slew_r;
     end
   end
 
@@ -399,7 +403,10 @@ module fz_phc_base
   logic [31:0] time_sec_lo_r;
   logic time_carry3_r;
   logic [15:0] time_sec_hi_r;
-  fz_epoch_t epoch_r;
+  // the epoch high word takes the carry a cycle late, like the time pieces
+  logic [31:0] epoch_lo_r;
+  logic epoch_carry_r;
+  logic [EPOCH_HI_W-1:0] epoch_hi_r;
   logic [32:0] time_frac_sum;
   logic [29:0] time_ns_plain;
   logic [30:0] time_ns_wrap;
@@ -419,7 +426,9 @@ module fz_phc_base
       time_sec_lo_r <= '0;
       time_carry3_r <= 1'b0;
       time_sec_hi_r <= '0;
-      epoch_r       <= '0;
+      epoch_lo_r    <= '0;
+      epoch_carry_r <= 1'b0;
+      epoch_hi_r    <= '0;
     end else begin
       if (load0_r) begin
         time_frac_r   <= load0_value_r.frac;
@@ -455,8 +464,11 @@ module fz_phc_base
       end
 
       if (phase0_r) begin
-        epoch_r <= epoch_r + 2'd1;
+        {epoch_carry_r, epoch_lo_r} <= {1'b0, epoch_lo_r} + 33'd1;
+      end else begin
+        epoch_carry_r <= 1'b0;
       end
+      epoch_hi_r <= epoch_hi_r + EPOCH_HI_W'(epoch_carry_r);
     end
   end
 
@@ -464,24 +476,27 @@ module fz_phc_base
   logic [2:0][31:0] frac_skew_r;
   logic [1:0][29:0] ns_skew_r;
   logic [31:0] sec_lo_skew_r;
-  fz_epoch_t [2:0] epoch_skew_r;
+  logic [2:0][31:0] epoch_lo_skew_r;
+  logic [1:0][EPOCH_HI_W-1:0] epoch_hi_skew_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      frac_skew_r   <= '0;
-      ns_skew_r     <= '0;
-      sec_lo_skew_r <= '0;
-      epoch_skew_r  <= '0;
+      frac_skew_r     <= '0;
+      ns_skew_r       <= '0;
+      sec_lo_skew_r   <= '0;
+      epoch_lo_skew_r <= '0;
+      epoch_hi_skew_r <= '0;
     end else begin
-      frac_skew_r   <= {frac_skew_r[1:0], time_frac_r};
-      ns_skew_r     <= {ns_skew_r[0], time_ns_r};
-      sec_lo_skew_r <= time_sec_lo_r;
-      epoch_skew_r  <= {epoch_skew_r[1:0], epoch_r};
+      frac_skew_r     <= {frac_skew_r[1:0], time_frac_r};
+      ns_skew_r       <= {ns_skew_r[0], time_ns_r};
+      sec_lo_skew_r   <= time_sec_lo_r;
+      epoch_lo_skew_r <= {epoch_lo_skew_r[1:0], epoch_lo_r};
+      epoch_hi_skew_r <= {epoch_hi_skew_r[0], epoch_hi_r};
     end
   end
 
   assign o_time  = '{sec: {time_sec_hi_r, sec_lo_skew_r}, ns: ns_skew_r[1], frac: frac_skew_r[2]};
-  assign o_epoch = epoch_skew_r[2];
+  assign o_epoch = {epoch_hi_skew_r[1], epoch_lo_skew_r[2]};
 
 `ifndef SYNTHESIS
   a_ns_range :
@@ -495,6 +510,14 @@ module fz_phc_base
   a_borrow_has_high :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) pending_borrow_r |-> pending_hi_r != 32'd0)
   else $error("fz_phc_base: slew borrow without a high word");
+
+  a_epoch_advance :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_epoch == $past(
+      o_epoch
+  )) || (o_epoch == $past(
+      o_epoch
+  ) + EPOCH_W'(1)))
+  else $error("fz_phc_base: epoch moved by more than one");
 
   a_step_not_set :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_set && i_step))

@@ -29,8 +29,8 @@ Formats
      - signed 64 bits
      - in units of 2^-32 ns
    * - step epoch
-     - 2 bits
-     - advances by one, modulo 4, on every step and set-time
+     - 64 bits
+     - advances by one on every step, set-time and slew
 
 For the arithmetic below, a time is taken as the integer T = (sec x 10^9 + ns) x 2^32 + frac, in units of 2^-32 ns. Time-base arithmetic is modulo M = 2^48 x 10^9 x 2^32, and a total is shown on the bus in the normalized form sec = floor(T / (10^9 x 2^32)), ns = floor(T / 2^32) mod 10^9, frac = T mod 2^32, for T in [0, M). A count is the integer (ns x 2^32 + frac) modulo 2^80. A signed time is ±((sec x 10^9 + ns) x 2^32 + frac), negative when ``neg`` is set.
 
@@ -95,7 +95,26 @@ A set-time command makes D_i equal the written time V in the cycle after its ste
 Step epoch
 ^^^^^^^^^^
 
-E_i is zero after reset. It advances by one, modulo 4, with every step and set-time that is applied, and the new epoch appears on the bus in the same cycle as the stepped or written time, cycle k + 1. Rate and slew commands do not change it.
+E_i counts the phase changes of time base i. It is zero after reset and advances by one with every command that applies a step, a set-time or a slew to time base i, once per command whichever of these it carries. The new epoch appears on the bus in cycle k + 1, together with the stepped or written time, or with the first increment of a slew. Rate commands, and steps and set-times that are ignored for their ``ns`` field, leave it unchanged. So the epoch advances exactly when ``o_phase_change[i]`` is asserted, ten cycles later.
+
+The epoch never wraps. At most one command per time base takes effect in a cycle, so 2^64 advances take at least 2^64 cycles, which is over 1,800 years at 312.5 MHz, and reset clears the epochs together with every timestamp that the block holds. Two timestamps of time base i therefore carry equal epochs exactly when no step, set-time or slew of time base i took effect between the bus cycles in which they were taken. The argument needs no bound on how long a timestamp is held in the store, a context or a queue, and it holds for any number of commands. The units rely on it as follows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - unit
+     - use of the epoch
+   * - exchange
+     - pairs t2 with t3 only when their epochs are equal, and a measurement carries that epoch
+   * - servo
+     - applies a measurement only when its epoch equals the time base's epoch on the bus at the check and no phase change of the time base is on its way to the bus (servo, Epoch check)
+   * - 1PPS
+     - a measurement carries the epoch of its edge to the servo's check
+   * - peer delay
+     - uses counts of C alone, which no command moves, so it holds no timestamp of a time base
+
+A measurement is thus never formed from timestamps on both sides of a phase change, nor applied after a phase change that followed its timestamps. Software reads only the low two bits of an epoch (TB_STATUS, the receive record and the software timestamp record), which tell apart timestamps fewer than four phase changes apart.
 
 Commands
 ~~~~~~~~
@@ -128,7 +147,7 @@ A command presented in cycle a has its step cycle k = a + 10. So the first bus v
    * - rate R
      - x_i(n) uses R for ordinary n ≥ a + 10 (n ≥ a + 11 with a step or set-time in the same command)
    * - slew P
-     - P_i = P before the increment of cycle a + 10 (of cycle a + 11 with a step or set-time in the same command)
+     - P_i = P before the increment of cycle a + 10 (of cycle a + 11 with a step or set-time in the same command), E_i(a + 11) = E_i(a + 10) + 1, once for the whole command
    * - snapshot
      - ``o_snapshot`` holds F(a), C(a) and D_0(a) to D_3(a) from cycle a + 1 until the next snapshot
 

@@ -7,6 +7,8 @@ module tb_phc;
   localparam int STEP_DELAY = 10;
   localparam int BOUND_DELAY = 7;
   localparam int HISTORY = 16;
+  localparam int BURST_AT = 30_000;
+  localparam int BURST_CYCLES = 300;
 
   typedef logic [127:0] wide_t;
 
@@ -61,7 +63,10 @@ module tb_phc;
   wide_t dom_total[NUM_DOMAINS];
   int rate_word[NUM_DOMAINS];
   longint pending[NUM_DOMAINS];
-  int epoch[NUM_DOMAINS];
+  fz_epoch_t epoch[NUM_DOMAINS];
+  fz_epoch_t epoch_preset[NUM_DOMAINS];
+  fz_epoch_t epoch_seen[NUM_DOMAINS];
+  int phase_changes[NUM_DOMAINS];
   cmd_t scheduled[HISTORY][NUM_DOMAINS];
   bit snapshot_due;
   fz_snapshot_t snapshot_expected;
@@ -131,9 +136,14 @@ module tb_phc;
       if (time_bus.dom[tb] !== expect_dom) begin
         fail($sformatf("time base %0d %h, expected %h", tb, time_bus.dom[tb], expect_dom));
       end
-      if (time_bus.epoch[tb] !== 2'(epoch[tb])) begin
+      if (time_bus.epoch[tb] !== epoch[tb]) begin
         fail($sformatf("time base %0d epoch %0d, expected %0d", tb, time_bus.epoch[tb], epoch[tb]));
       end
+      if (cycle > 0 && time_bus.epoch[tb] - epoch_seen[tb] > fz_epoch_t'(1)) begin
+        fail($sformatf(
+             "time base %0d epoch moved from %h to %h", tb, epoch_seen[tb], time_bus.epoch[tb]));
+      end
+      epoch_seen[tb] = time_bus.epoch[tb];
       if (time_bus.dom[tb].ns >= 30'd1_000_000_000) fail("domain nanoseconds out of range");
       if (cycle > 5 && !jumped[tb] && to_total(
               time_bus.dom[tb]
@@ -141,14 +151,18 @@ module tb_phc;
         fail($sformatf("time base %0d ran backward without a step", tb));
       end
       seen_total[tb] = to_total(time_bus.dom[tb]);
-      checks += 3;
+      checks += 4;
     end
   endtask
 
   task automatic check_responses();
     if (servo_done !== expect_done || servo_dropped !== expect_dropped) begin
       fail($sformatf(
-           "servo done %b dropped %b, expected %b %b", servo_done, servo_dropped, expect_done, expect_dropped
+           "servo done %b dropped %b, expected %b %b",
+           servo_done,
+           servo_dropped,
+           expect_done,
+           expect_dropped
            ));
     end
     if (phase_change !== expect_phase) begin
@@ -170,16 +184,19 @@ module tb_phc;
       ordinary                 = 1'b1;
       cmd                      = scheduled[n%HISTORY][tb];
       scheduled[n%HISTORY][tb] = '{default: 0};
+      if (n == 0) begin
+        epoch[tb]      = epoch_preset[tb];
+        epoch_seen[tb] = epoch_preset[tb];
+      end
+      if (cmd.set || cmd.step || cmd.slew) epoch[tb] = epoch[tb] + 1;
       if (cmd.set) begin
         dom_total[tb] = cmd.set_total;
-        epoch[tb]     = (epoch[tb] + 1) % 4;
         ordinary      = 1'b0;
         if (!cmd.slew) pending[tb] = 0;
         sets_seen++;
       end else if (cmd.step) begin
         dom_total[tb] = add_signed((dom_total[tb] + tick(n)) % MODULUS, cmd.step_neg, cmd.step_mag);
-        epoch[tb]     = (epoch[tb] + 1) % 4;
-        ordinary      = 1'b0;
+        ordinary = 1'b0;
         steps_seen++;
       end
       jumped[tb] = !ordinary;
@@ -297,8 +314,16 @@ module tb_phc;
     expect_phase = '0;
 
     for (int tb = 0; tb < NUM_DOMAINS; tb++) begin
+      if (n >= BURST_AT && n < BURST_AT + BURST_CYCLES) begin
+        shadow[tb].step_value = random_step();
+        shadow[tb].slew_value = random_slew();
+        sw_cmd.step[tb]       = $urandom_range(0, 1);
+        sw_cmd.slew[tb]       = !sw_cmd.step[tb] || $urandom_range(0, 1);
+        continue;
+      end
       if ($urandom_range(0, 499) == 0) begin
-        cfg.tb[tb].slew_bound = $urandom_range(0, 3) == 0 ? 31'($urandom()) : 31'($urandom_range(0, 4096));
+        cfg.tb[tb].slew_bound = $urandom_range(0, 3) == 0 ? 31'($urandom()) :
+            31'($urandom_range(0, 4096));
       end
       if ($urandom_range(0, density - 1) == 0) begin
         shadow[tb].set_value  = random_time();
@@ -355,7 +380,8 @@ module tb_phc;
             servo_cmd.slew_value
         );
       end
-      expect_phase[tb]                      = cmd.set | cmd.step | cmd.slew;
+      expect_phase[tb] = cmd.set | cmd.step | cmd.slew;
+      if (expect_phase[tb]) phase_changes[tb]++;
       scheduled[(n+STEP_DELAY)%HISTORY][tb] = cmd;
       bound_history[n%HISTORY][tb]          = cfg.tb[tb].slew_bound;
     end
@@ -376,7 +402,7 @@ module tb_phc;
       dom_total[tb]  = '0;
       rate_word[tb]  = 0;
       pending[tb]    = 0;
-      epoch[tb]      = 0;
+      epoch[tb]      = '0;
       jumped[tb]     = 1'b0;
       seen_total[tb] = '0;
       for (int h = 0; h < HISTORY; h++) begin
@@ -392,12 +418,60 @@ module tb_phc;
     expect_phase      = '0;
   endtask
 
-  task automatic run_from_reset(input int length);
+  // the epoch cannot reach its carries in a run, so the second run starts it just below them
+  task automatic preset_epochs(input bit on);
+    for (int tb = 0; tb < NUM_DOMAINS; tb++) begin
+      epoch_preset[tb] = '0;
+      if (on)
+        epoch_preset[tb] = {
+          tb == 0 ? 32'hFFFF_FFFF : $urandom(), 32'hFFFF_FFFF - $urandom_range(0, 7)
+        };
+    end
+    force u_dut.g_base[0].u_base.epoch_lo_r = epoch_preset[0][31:0];
+    force u_dut.g_base[0].u_base.epoch_lo_skew_r = {3{epoch_preset[0][31:0]}};
+    force u_dut.g_base[0].u_base.epoch_hi_r = epoch_preset[0][63:32];
+    force u_dut.g_base[0].u_base.epoch_hi_skew_r = {2{epoch_preset[0][63:32]}};
+    force u_dut.g_base[1].u_base.epoch_lo_r = epoch_preset[1][31:0];
+    force u_dut.g_base[1].u_base.epoch_lo_skew_r = {3{epoch_preset[1][31:0]}};
+    force u_dut.g_base[1].u_base.epoch_hi_r = epoch_preset[1][63:32];
+    force u_dut.g_base[1].u_base.epoch_hi_skew_r = {2{epoch_preset[1][63:32]}};
+    force u_dut.g_base[2].u_base.epoch_lo_r = epoch_preset[2][31:0];
+    force u_dut.g_base[2].u_base.epoch_lo_skew_r = {3{epoch_preset[2][31:0]}};
+    force u_dut.g_base[2].u_base.epoch_hi_r = epoch_preset[2][63:32];
+    force u_dut.g_base[2].u_base.epoch_hi_skew_r = {2{epoch_preset[2][63:32]}};
+    force u_dut.g_base[3].u_base.epoch_lo_r = epoch_preset[3][31:0];
+    force u_dut.g_base[3].u_base.epoch_lo_skew_r = {3{epoch_preset[3][31:0]}};
+    force u_dut.g_base[3].u_base.epoch_hi_r = epoch_preset[3][63:32];
+    force u_dut.g_base[3].u_base.epoch_hi_skew_r = {2{epoch_preset[3][63:32]}};
+  endtask
+
+  task automatic release_epochs();
+    release u_dut.g_base[0].u_base.epoch_lo_r;
+    release u_dut.g_base[0].u_base.epoch_lo_skew_r;
+    release u_dut.g_base[0].u_base.epoch_hi_r;
+    release u_dut.g_base[0].u_base.epoch_hi_skew_r;
+    release u_dut.g_base[1].u_base.epoch_lo_r;
+    release u_dut.g_base[1].u_base.epoch_lo_skew_r;
+    release u_dut.g_base[1].u_base.epoch_hi_r;
+    release u_dut.g_base[1].u_base.epoch_hi_skew_r;
+    release u_dut.g_base[2].u_base.epoch_lo_r;
+    release u_dut.g_base[2].u_base.epoch_lo_skew_r;
+    release u_dut.g_base[2].u_base.epoch_hi_r;
+    release u_dut.g_base[2].u_base.epoch_hi_skew_r;
+    release u_dut.g_base[3].u_base.epoch_lo_r;
+    release u_dut.g_base[3].u_base.epoch_lo_skew_r;
+    release u_dut.g_base[3].u_base.epoch_hi_r;
+    release u_dut.g_base[3].u_base.epoch_hi_skew_r;
+  endtask
+
+  task automatic run_from_reset(input int length, input bit preset);
     sw_cmd    = '0;
     servo_cmd = '0;
     rst_n     = 1'b0;
+    preset_epochs(preset);
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
+    release_epochs();
     model_reset();
     for (int n = 0; n < length; n++) begin
       cycle = n;
@@ -420,22 +494,30 @@ module tb_phc;
   initial begin
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
-    cfg        = '0;
-    sw_cmd     = '0;
-    shadow     = '0;
-    servo_cmd  = '0;
-    checks     = 0;
-    steps_seen = 0;
-    sets_seen  = 0;
-    drops_seen = 0;
-    slews_done = 0;
+    cfg           = '0;
+    sw_cmd        = '0;
+    shadow        = '0;
+    servo_cmd     = '0;
+    checks        = 0;
+    steps_seen    = 0;
+    sets_seen     = 0;
+    drops_seen    = 0;
+    slews_done    = 0;
+    phase_changes = '{default: 0};
     for (int tb = 0; tb < NUM_DOMAINS; tb++) cfg.tb[tb].slew_bound = 31'd1000;
     @(negedge clk);
-    run_from_reset(RESET_AT);
-    run_from_reset(CYCLES - RESET_AT);
+    run_from_reset(RESET_AT, 1'b0);
+    run_from_reset(CYCLES - RESET_AT, 1'b1);
     if (steps_seen < 100 || sets_seen < 20 || drops_seen < 10 || slews_done < 20) begin
-      $fatal(1, "tb_phc: stimulus too thin (steps %0d, sets %0d, drops %0d, slews %0d)", steps_seen,
-             sets_seen, drops_seen, slews_done);
+      $fatal(1, "tb_phc: stimulus too thin (steps %0d, sets %0d, drops %0d, slews %0d)",
+             steps_seen, sets_seen, drops_seen, slews_done);
+    end
+    // the second run must take every time base across the carry out of the low epoch word
+    for (int tb = 0; tb < NUM_DOMAINS; tb++) begin
+      if (epoch[tb][63:32] == epoch_preset[tb][63:32]) begin
+        $fatal(1, "tb_phc: time base %0d epoch never carried (%h to %h)", tb, epoch_preset[tb],
+               epoch[tb]);
+      end
     end
     $display("tb_phc: %0d checks passed", checks);
     $finish;
