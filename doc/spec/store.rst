@@ -85,7 +85,7 @@ An entry is found by its full key of 101 bits. Two keys are equal only when ever
      - 80
      - sourcePortIdentity of the message (clockIdentity and portNumber)
 
-.. list-table:: Entry (``fz_ts_entry_t``), one RAM row of 161 bits
+.. list-table:: Entry (``fz_ts_entry_t``), one RAM row of 223 bits
    :header-rows: 1
    :widths: 22 10 68
 
@@ -96,7 +96,7 @@ An entry is found by its full key of 101 bits. Two keys are equal only when ever
      - 94
      - timestamp in the time base: seconds, nanoseconds and 2^-16 ns
    * - ``epoch``
-     - 2
+     - 64
      - step epoch of the time base at capture
    * - ``tc_edit``
      - 1

@@ -175,7 +175,7 @@ module tb_ts_store;
     entry.ts.sec  = {$urandom(), $urandom()};
     entry.ts.ns   = 30'($urandom_range(999_999_999, 0));
     entry.ts.frac = 16'($urandom());
-    entry.epoch   = 2'($urandom());
+    entry.epoch   = {$urandom(), $urandom()};
     entry.tc_edit = 1'($urandom());
     entry.count   = {$urandom(), $urandom()};
     return entry;
