@@ -197,6 +197,8 @@ Measurements
 
 An exchange is formed when the second of the two halves completes: one complete Sync half and one complete Delay_Req half, neither used before. Both halves are then cleared, and the last sequenceId stays. If t2 and t3 carry different step epochs, the exchange is discarded and counted (``o_epoch_discard``), the half that was already waiting is cleared, and the one that just completed stays for the next exchange.
 
+Each half keeps the full 64-bit epoch of its timestamp. Because the epoch of a time base never wraps (Time bases, Step epoch), equal epochs mean that no step, set-time or slew of the time base took effect between t2 and t3, however long either half waited in the store or in the context. So a formed exchange never straddles a phase change, and one that did is always discarded. The measurement carries the common epoch, and the servo discards it if a phase change took effect after its timestamps were taken. A measurement of a peer-delay slave context carries the epoch of t2, and its link delay, which is measured on the continuous count, needs none.
+
 A slave context on a port with peer delay on (``port.peer_enable``) launches no Delay_Req. It forms an exchange from every complete Sync half while the port's link delay is valid (``i_link_delay_valid``), with the link delay ``L`` (signed, 2^-16 ns) in place of the Delay_Req half. Without a valid link delay the half stays until it is replaced.
 
 An exchange goes to the arithmetic only when its context is the source of its time base (``tb[t].source_pps`` clear and ``tb[t].source_port`` equal to the port). Otherwise its halves are cleared and nothing is sent. The measurement queue has 16 entries, and while it has no place for an exchange that a message or store result could form, those events wait at issue.
@@ -276,4 +278,4 @@ Each pulse is one cycle long per event. Two events of one counter never fall in 
 Limits
 ~~~~~~
 
-The 2-bit epoch wraps after four steps, so an exchange whose halves are four steps apart is not detected. A slave context accepts messages from its configured parent only, so master selection in software must write ``ctx.parent`` before messages can be matched. Message-level behaviour was model-checked as described in the protocol models chapter.
+A slave context accepts messages from its configured parent only, so master selection in software must write ``ctx.parent`` before messages can be matched. Message-level behaviour was model-checked as described in the protocol models chapter.
