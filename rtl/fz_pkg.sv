@@ -39,16 +39,16 @@ package fz_pkg;
   localparam logic [15:0] UDP_PORT_GENERAL = 16'd320;
 
   typedef enum logic [3:0] {
-    MSG_SYNC           = 4'h0,
-    MSG_DELAY_REQ      = 4'h1,
-    MSG_PDELAY_REQ     = 4'h2,
-    MSG_PDELAY_RESP    = 4'h3,
-    MSG_FOLLOW_UP      = 4'h8,
-    MSG_DELAY_RESP     = 4'h9,
-    MSG_PDELAY_RESP_FU = 4'hA,
-    MSG_ANNOUNCE       = 4'hB,
-    MSG_SIGNALING      = 4'hC,
-    MSG_MANAGEMENT     = 4'hD
+    MSG_SYNC            = 4'h0,
+    MSG_DELAY_REQ       = 4'h1,
+    MSG_PDELAY_REQ      = 4'h2,
+    MSG_PDELAY_RESP     = 4'h3,
+    MSG_FOLLOW_UP       = 4'h8,
+    MSG_DELAY_RESP      = 4'h9,
+    MSG_PDELAY_RESP_FU  = 4'hA,
+    MSG_ANNOUNCE        = 4'hB,
+    MSG_SIGNALING       = 4'hC,
+    MSG_MANAGEMENT      = 4'hD
   } fz_msg_type_e;
 
   // ptp header offsets
@@ -103,9 +103,9 @@ package fz_pkg;
   } fz_count_t;
 
   typedef struct packed {
-    fz_time_t                    free_time;
-    fz_count_t                   count;
-    fz_time_t [NUM_DOMAINS-1:0]  dom;
+    fz_time_t                   free_time;
+    fz_count_t                  count;
+    fz_time_t [NUM_DOMAINS-1:0] dom;
     fz_epoch_t [NUM_DOMAINS-1:0] epoch;
   } fz_time_bus_t;
 
@@ -127,8 +127,8 @@ package fz_pkg;
 
   // time-base commands
   typedef struct packed {
-    fz_time_t           set_value;
-    fz_stime_t          step_value;
+    fz_time_t         set_value;
+    fz_stime_t        step_value;
     logic signed [31:0] rate_word;
     logic signed [63:0] slew_value;
   } fz_tb_shadow_t;
@@ -193,17 +193,17 @@ package fz_pkg;
   } fz_ptp_hdr_t;
 
   typedef enum logic [3:0] {
-    DROP_NONE      = 4'd0,
-    DROP_XGMII     = 4'd1,
-    DROP_FCS       = 4'd2,
-    DROP_VERSION   = 4'd3,
-    DROP_LEN_FRAME = 4'd4,
-    DROP_LEN_TYPE  = 4'd5,
-    DROP_DOMAIN    = 4'd6,
-    DROP_IPV4_OPT  = 4'd7,
-    DROP_IPV4_FRAG = 4'd8,
-    DROP_UDP_LEN   = 4'd9,
-    DROP_IPV6_EXT  = 4'd10
+    DROP_NONE       = 4'd0,
+    DROP_XGMII      = 4'd1,
+    DROP_FCS        = 4'd2,
+    DROP_VERSION    = 4'd3,
+    DROP_LEN_FRAME  = 4'd4,
+    DROP_LEN_TYPE   = 4'd5,
+    DROP_DOMAIN     = 4'd6,
+    DROP_IPV4_OPT   = 4'd7,
+    DROP_IPV4_FRAG  = 4'd8,
+    DROP_UDP_LEN    = 4'd9,
+    DROP_IPV6_EXT   = 4'd10
   } fz_drop_e;
 
   localparam int NUM_DROP = 11;
@@ -447,10 +447,10 @@ package fz_pkg;
   } fz_global_cfg_t;
 
   typedef struct packed {
-    fz_global_cfg_t                               global_cfg;
-    fz_tb_cfg_t [NUM_DOMAINS-1:0]                 tb;
-    fz_port_cfg_t [MAX_PORTS-1:0]                 port;
-    fz_ctx_cfg_t [MAX_PORTS-1:0][NUM_DOMAINS-1:0] ctx;
+    fz_global_cfg_t                                   global_cfg;
+    fz_tb_cfg_t [NUM_DOMAINS-1:0]                     tb;
+    fz_port_cfg_t [MAX_PORTS-1:0]                     port;
+    fz_ctx_cfg_t [MAX_PORTS-1:0][NUM_DOMAINS-1:0]     ctx;
   } fz_cfg_t;
 
   typedef struct packed {
@@ -492,8 +492,8 @@ package fz_pkg;
   } fz_servo_status_t;
 
   typedef struct packed {
-    logic [1:0]               source;
-    fz_ts_t [NUM_DOMAINS-1:0] ts;
+    logic [1:0]                 source;
+    fz_ts_t [NUM_DOMAINS-1:0]   ts;
   } fz_input_ts_t;
 
 endpackage
