@@ -5,7 +5,7 @@ package fz_pkg;
   localparam int NUM_DOMAINS = 4;
   localparam int PORT_W = 3;
   localparam int TB_W = 2;
-  // wide enough never to wrap between resets, so equal epochs mean no phase change between
+  // never wraps between resets, so equal epochs mean no phase change lies between two timestamps
   localparam int EPOCH_W = 64;
   localparam int NUM_LOOKUPS = 3;
   localparam int SHIM_LATENCY = 12;
