@@ -197,6 +197,9 @@ module fz_xchg_ctx
   logic p2_out_equal_msg_r;
   logic p2_out_equal_t3_r;
   logic p2_requesting_ok_r;
+  logic p2_sync_epoch_equal_r;
+  logic p2_t3_epoch_equal_r;
+  logic p2_row_epoch_equal_r;
   logic p2_sync_reached_r;
   logic p2_delay_req_reached_r;
   logic [31:0] p2_sync_due_next_r;
@@ -224,6 +227,9 @@ module fz_xchg_ctx
     p2_out_equal_msg_r <= (p1_row.out_seq == p1_msg_r.sequence_id);
     p2_out_equal_t3_r <= (p1_row.out_seq == p1_t3_r.sequence_id);
     p2_requesting_ok_r <= (p1_msg_r.requesting == p1_own);
+    p2_sync_epoch_equal_r <= (p1_msg_r.rx.epoch == p1_row.t3_epoch);
+    p2_t3_epoch_equal_r <= (p1_t3_r.entry.epoch == p1_row.t2_epoch);
+    p2_row_epoch_equal_r <= (p1_row.t2_epoch == p1_row.t3_epoch);
     p2_sync_reached_r <= !p1_init && !sync_since[31];
     p2_delay_req_reached_r <= !p1_init && !delay_req_since[31];
     p2_sync_due_next_r <= ram_rdata.sync_due + p1_cfg.sync_interval;
@@ -407,8 +413,15 @@ module fz_xchg_ctx
 
   // pairing: the second half to complete forms the exchange
   logic delay_half_complete;
+  logic sync_last_epoch_equal;
+  logic delay_last_epoch_equal;
 
   assign delay_half_complete = p2_row_r.out_valid && p2_row_r.t3_valid && p2_row_r.resp_valid;
+
+  // epochs are compared a stage early, t2 new with a Sync and t3 new with a store result
+  assign sync_last_epoch_equal = ((p2_kind_r == EV_MSG) && (p2_msg_r.msg_type == MSG_SYNC)) ?
+      p2_sync_epoch_equal_r : p2_row_epoch_equal_r;
+  assign delay_last_epoch_equal = (p2_kind_r == EV_T3) ? p2_t3_epoch_equal_r : p2_row_epoch_equal_r;
 
   always_comb begin
     row_nxt = row_upd;
@@ -417,7 +430,7 @@ module fz_xchg_ctx
     if (p2_valid_r && p2_slave && !p2_peer) begin
       if (sync_done && delay_half_complete) begin
         pair = 1'b1;
-        pair_epoch_bad = (row_upd.t2_epoch != p2_row_r.t3_epoch);
+        pair_epoch_bad = !sync_last_epoch_equal;
         if (pair_epoch_bad) begin
           row_nxt.out_valid  = 1'b0;
           row_nxt.t3_valid   = 1'b0;
@@ -425,7 +438,7 @@ module fz_xchg_ctx
         end
       end else if (delay_req_done && (p2_row_r.sync_half == HALF_COMPLETE)) begin
         pair = 1'b1;
-        pair_epoch_bad = (row_upd.t3_epoch != p2_row_r.t2_epoch);
+        pair_epoch_bad = !delay_last_epoch_equal;
         if (pair_epoch_bad) begin
           row_nxt.sync_half = HALF_EMPTY;
         end

@@ -239,14 +239,17 @@ module tb_xchg_ctx;
     end
   endfunction
 
-  // one exchange whose t2 and t3 carry the given epochs, the Sync first or last
+  // one exchange whose t2 and t3 carry the given epochs, in one of four arrival orders:
+  // 0 Sync, t3, Delay_Resp; 1 t3, Delay_Resp, Sync; 2 Sync, Delay_Resp, t3;
+  // 3 two-step Sync, t3, Delay_Resp, Follow_Up
   task automatic exchange_once(input fz_epoch_t t2_epoch, input fz_epoch_t t3_epoch,
-                               input string name, input bit sync_last);
+                               input string name, input int order);
     fz_msg_t sync;
+    fz_msg_t follow_up;
     fz_msg_t response;
     int launches_before = launches;
     logic [15:0] request_seq;
-    string label = $sformatf("%s, Sync %s", name, sync_last ? "last" : "first");
+    string label = $sformatf("%s, order %0d", name, order);
 
     visit();
     model_delay_complete = 1'b0;
@@ -256,19 +259,41 @@ module tb_xchg_ctx;
     sync.rx_valid = 1'b1;
     sync.rx.ts = '{sec: 48'd1000, ns: 30'd7_000, frac: 16'h0042};
     sync.rx.epoch = t2_epoch;
+    sync.flags[FLAG_TWO_STEP] = (order == 3);
+    follow_up = base_msg(MSG_FOLLOW_UP, 16'(launches));
     response = base_msg(MSG_DELAY_RESP, request_seq);
     response.requesting = '{clock_id: CLOCK_ID, port_num: 16'(PORT + 1)};
-    if (!sync_last) begin
-      send_msg(sync);
-      model_sync(t2_epoch);
-    end
-    send_t3(request_seq, t3_epoch);
-    send_msg(response);
-    model_delay(t3_epoch);
-    if (sync_last) begin
-      send_msg(sync);
-      model_sync(t2_epoch);
-    end
+    case (order)
+      0: begin
+        send_msg(sync);
+        model_sync(t2_epoch);
+        send_t3(request_seq, t3_epoch);
+        send_msg(response);
+        model_delay(t3_epoch);
+      end
+      1: begin
+        send_t3(request_seq, t3_epoch);
+        send_msg(response);
+        model_delay(t3_epoch);
+        send_msg(sync);
+        model_sync(t2_epoch);
+      end
+      2: begin
+        send_msg(sync);
+        model_sync(t2_epoch);
+        send_msg(response);
+        send_t3(request_seq, t3_epoch);
+        model_delay(t3_epoch);
+      end
+      default: begin
+        send_msg(sync);
+        send_t3(request_seq, t3_epoch);
+        send_msg(response);
+        model_delay(t3_epoch);
+        send_msg(follow_up);
+        model_sync(t2_epoch);
+      end
+    endcase
 
     check(jobs == expected_jobs, $sformatf(
           "%s: %0d measurements, %0d expected", label, jobs, expected_jobs));
@@ -284,8 +309,7 @@ module tb_xchg_ctx;
   endtask
 
   task automatic exchange(input fz_epoch_t t2_epoch, input fz_epoch_t t3_epoch, input string name);
-    exchange_once(t2_epoch, t3_epoch, name, 1'b0);
-    exchange_once(t2_epoch, t3_epoch, name, 1'b1);
+    for (int order = 0; order < 4; order++) exchange_once(t2_epoch, t3_epoch, name, order);
   endtask
 
   initial begin
@@ -346,7 +370,7 @@ module tb_xchg_ctx;
     end
     exchange(base + fz_epoch_t'(5), base + fz_epoch_t'(5), "equal epochs after the steps");
 
-    check(expected_jobs >= 3 && expected_discards >= 15, $sformatf(
+    check(expected_jobs >= 8 && expected_discards >= 30, $sformatf(
           "%0d measurements and %0d discards predicted", expected_jobs, expected_discards));
 
     // a Sync without an RX timestamp is discarded and counted, one from another source is not
@@ -385,7 +409,8 @@ module tb_xchg_ctx;
           ));
 
     if (failures != 0) $fatal(1, "tb_xchg_ctx: %0d of %0d checks failed", failures, checks);
-    $display("tb_xchg_ctx: %0d checks passed", checks);
+    $display("tb_xchg_ctx: %0d checks passed, %0d measurements and %0d epoch discards", checks,
+             jobs, epoch_discards);
     $finish;
   end
 
