@@ -108,7 +108,7 @@ The epoch never wraps. At most one command per time base takes effect in a cycle
    * - exchange
      - pairs t2 with t3 only when their epochs are equal, and a measurement carries that epoch
    * - servo
-     - applies a measurement only when its epoch equals the time base's epoch on the bus at the check and no phase change of the time base is on its way to the bus (servo, Epoch check)
+     - applies a measurement only when its epoch equals the time base's epoch on the bus at the check and no phase change of the time base is on its way to the bus, and clears the window minima that earlier measurements left on every phase change (Servo, Epoch check and Window)
    * - 1PPS
      - a measurement carries the epoch of its edge to the servo's check
    * - peer delay
