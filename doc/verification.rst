@@ -339,17 +339,17 @@ Seven top-level tests check corner cases of the requirements. Five share one tes
      - The 1PPS input with a filter of 4 cycles and a window that accepts edges 100 µs to about 2 s apart, one time base set to another time. A clean edge, an edge after a 3-cycle glitch that ends 3 cycles before it, an edge that drops out for two cycles after two high ones, a 10-cycle glitch 16 µs after that edge, a 3-cycle glitch later, and a clean edge. Each accepted edge must give one record equal to the four time bases in the bus cycle in which the synchronized level first showed (two cycles after the pin, after the dropout for the third edge), less the input delay. The glitches must give no record, and the long one must be counted once in PPS_REJECTED. The INPUT_TS and PPS_REJECTED interrupts are raised, masked and cleared.
      - Pulse per second (Inputs, Expected-second window), Registers (Timestamp records)
    * - ``tb_corner_epoch4``, ``tb_corner_epoch5``
-     - A slave context runs four exchanges with a two-step master and four with a one-step master, the Sync of each exchange ahead of its Delay_Req. Between the second Sync's t2 and the second Delay_Req's t3 software steps the time base four times (or five) by +20 µs. No measurement at the servo input may pair timestamps across the steps (path delay more than 5 µs from the 1 µs link), and the measurements and EPOCH_DISCARD must equal the model, which tells the two sides of a burst apart whatever the number of steps.
+     - A slave context runs four exchanges with a two-step master and four with a one-step master, the Sync of each exchange ahead of its Delay_Req. Between the second Sync's t2 and the second Delay_Req's t3 software steps the time base four times (or five) by +20 µs. No measurement at the servo input may pair timestamps across the steps (path delay more than 5 µs from the 1 µs link), and the measurements and EPOCH_DISCARD must equal the model, which tells the two sides of a burst apart whatever the number of steps. The expected epoch of each measurement is the number of steps before it.
      - Time bases (Step epoch), Exchange protocol (Measurements)
 
 The sequenceId wrap is covered in part by ``tb_wrap``: a two-step master from 65532 with a held Follow_Up released after the next Sync (before the wrap), a held Follow_Up released after a Follow_Up from another clock at sequenceId 0, a one-step Sync and its duplicate after the wrap, and the pending-age clear. ``tb_corner_wrap`` adds a Follow_Up lost at the wrap with the previous Follow_Up arriving after Sync 0, and a one-step master across the wrap with a lost Sync and late copies of the previous Sync. ``tb_e2e`` already includes exchanges with a negative path delay, without the servo.
 
-With seed 1 in the simulator named in ``tools/`` (``make test TESTS='tb_corner_*' SIMS=simulator``) every test of this table passes except ``tb_corner_epoch4``. There the four steps leave the 2-bit step epoch unchanged, so the exchange pairs timestamps across them: 2 of 8 measurements reach the servo with a path delay near −40 µs and EPOCH_DISCARD does not count them. The Exchange protocol chapter states this as a limit, and the test is listed in ``dv/known_issues.txt`` until the step epoch is made safe for any number of steps. None of these tests has run in Verilator yet.
+With seed 1 and seed 2 in the simulator named in ``tools/`` (``make test TESTS='tb_corner_*' SIMS=simulator``) every test of this table passes. ``tb_corner_epoch4`` failed while the step epoch had two bits, which four steps bring back to its value, so the exchange paired timestamps across the steps (2 of 8 measurements reached the servo with a path delay near −40 µs, and EPOCH_DISCARD did not count them). It passes with the 64-bit step epoch of the Time bases chapter. None of these tests has run in Verilator yet.
 
 Links, the software queue and counters
 ======================================
 
-Two top-level tests cover the environment's faulty links and the software side of the CPU path.
+Three top-level tests cover the environment's faulty links, resets in mid-traffic and the software side of the CPU path.
 
 .. list-table::
    :header-rows: 1
@@ -364,6 +364,9 @@ Two top-level tests cover the environment's faulty links and the software side o
    * - ``tb_swq``
      - General, TLV-carrying (Announce, Signaling with an organization TLV, Management), reserved-type, unmapped-domain and event messages enter two ports and are trapped by the switch, a Sync twice back to back, and a frame of no protocol comes straight from the switch. A host model reads the queue through SWQ_STATUS and SWQ_DATA. Each record must hold the frame byte for byte as it entered, with the metadata and receive timestamp of the CPU path chapter from the receive model (the second copy of the Sync has none, and counts once in TS_DUPLICATE). A 10-octet frame and a PTP frame with versionPTP 1 must count in CPU_MALFORMED, beats without a start bit must be dropped uncounted, and a frame cut by the next start must count once while the next frame reaches software. Eight back-to-back frames into a bucket of 3 tokens per 50,000 cycles, and 70 frames into a queue that is not read (64 records held, 6 dropped). A one-step IPv6 Sync of the port's own identity, sent by software without compensation octets, must equal the transmit model and count in TX_NO_TRAILER. Ten Delay_Req leave a port with software timestamps on while no record is read: the first seven records (record buffer, output queue and port queue) must equal the transmit model's key and entry, and the other three count in SW_TS_OVERFLOW. The SWQ, SW_TS, SWTX_DONE, SW_QUEUE_DROP and SW_TS_OVERFLOW interrupts are each raised, masked and cleared (IRQ_STATUS, IRQ_ENABLE, IRQ_PENDING and ``o_irq``), and the level sources stay set while their level holds. Every port and global counter is then read and compared with the model.
      - CPU path (Receive unit, Software receive queue), Registers (Counters, Interrupts, Software transmit buffer), Transmit shim
+   * - ``tb_env_reset``
+     - Three resets, each while a 512-octet software frame is on the generated stream (ready 20 %), a 900-octet frame is on the trapped-frame stream, 1,500-octet frames are on both XGMII inputs of four ports and reads are queued. In the first cycle after each reset the environment offers an Announce on one receive input, a frame on one transmit input, a frame on the trapped-frame stream and a write of IRQ_ENABLE. Both XGMII frames must leave untouched 12 cycles later, the receive one counted once under its drop reason, the write must be taken in that cycle and read back, the generated stream must open with the abort beat, and the stream frame must reach software as a frame of no protocol. The environment checks every output while reset is held.
+     - Interface (Clock and reset), Registers (Bus interface), CPU path (Streams)
 
 The token bucket's phase is not given by the CPU path chapter, so ``tb_swq`` accepts 3 or 4 admitted frames from the burst and checks that the first three pass and that SW_RATE_DROP counts the rest. Port counter 0 follows the Receive parsing chapter, which counts good PTP frames there. The Registers chapter still calls it a counter that a correct design never pulses.
 

@@ -20,7 +20,7 @@ package fz_regmap_pkg;
   localparam logic [15:0] REG_SWQ_STATUS = 16'h0084;
 
   localparam int PORT_COUNTERS = 26;
-  localparam int GLOBAL_COUNTERS = 9;
+  localparam int GLOBAL_COUNTERS = 11;
 
   // port counter indices after the drop reasons
   localparam int CNT_TS_DUPLICATE = 11;
@@ -48,6 +48,8 @@ package fz_regmap_pkg;
   localparam int GCNT_SW_TS_OVERFLOW = 6;
   localparam int GCNT_PPS_REJECTED = 7;
   localparam int GCNT_EVENT_REJECTED = 8;
+  localparam int GCNT_SYNC_NO_TS = 9;
+  localparam int GCNT_DELAY_REQ_NO_TS = 10;
 
   localparam int POST_RESET_DRAIN = 1 << 19;
 

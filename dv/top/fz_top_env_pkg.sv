@@ -214,6 +214,10 @@ package fz_top_env_pkg;
     bit cpu_in_after_reset;
     bit cpu_in_abandon_at_reset;
     fz_bytes_t cpu_in_first_frame;
+    // offered in the first cycle after each reset: one frame per XGMII input and AXI4-Lite accesses
+    fz_bytes_t rx_after_reset[PORTS];
+    fz_bytes_t tx_after_reset[PORTS];
+    fz_axil_op_t axil_after_reset[$];
     longint unsigned release_edges[$];
     int cut_frames;
 
@@ -370,6 +374,18 @@ package fz_top_env_pkg;
         frame.tag = 1;
         cpu_in.queue.push_front(frame);
       end
+      for (int i = axil_after_reset.size() - 1; i >= 0; i--) host.queue.push_front(axil_after_reset[i]);
+      for (int p = 0; p < PORTS; p++) begin
+        if (rx_after_reset[p].size() != 0) queue_first(rx_gen[p], rx_after_reset[p]);
+        if (tx_after_reset[p].size() != 0) queue_first(tx_gen[p], tx_after_reset[p]);
+      end
+    endfunction
+
+    local function void queue_first(fz_xgmii_gen gen, fz_bytes_t data);
+      fz_xgmii_frame frame = new();
+      frame.data = data;
+      frame.not_before = edge_count + 1;
+      gen.queue.push_front(frame);
     endfunction
 
     // bus value of the cycle before a start character, the shims' capture register

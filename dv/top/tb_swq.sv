@@ -439,7 +439,7 @@ module tb_swq;
             tx.key.tx,
             tx.key.event_type,
             tx.key.tb,
-            tx.entry.epoch,
+            tx.entry.epoch[1:0],
             tx.entry.tc_edit,
             4'd0,
             tx.key.sequence_id

@@ -58,7 +58,7 @@
     for (int i = 1; i < 6; i++) meta[i] = 0;
     if (hit) begin
       meta[0][25] = entry.tc_edit;
-      meta[0][27:26] = entry.epoch;
+      meta[0][27:26] = entry.epoch[1:0];
       meta[1] = {entry.ts.frac, entry.ts.sec[47:32]};
       meta[2] = entry.ts.sec[31:0];
       meta[3] = {2'd0, entry.ts.ns};
