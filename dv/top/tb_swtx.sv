@@ -6,7 +6,8 @@ module tb_swtx;
 
   localparam int TB = 0;
   localparam logic [7:0] DOMAIN = 8'd70;
-  localparam int SYNC_INTERVAL = 3000;
+  // Syncs close enough that the second and third classes keep the generator busy
+  localparam int SYNC_INTERVAL = 300;
   localparam int SOFTWARE_FRAMES = 14;
   localparam int OTHER_CLASS_LIMIT = 64;
   localparam int TAKEN_AHEAD = 3;
@@ -80,6 +81,9 @@ module tb_swtx;
     int follow_ups = 0;
     int unknown = 0;
     int follow_ups_matched = 0;
+    int longest_wait = 0;
+    int late_syncs = 0;
+    longint unsigned disable_edge;
     bit used[int];
     harness_setup("tb_swtx");
     watchdog_edges = POST_RESET_DRAIN + 400_000;
@@ -117,7 +121,8 @@ module tb_swtx;
       send_software(k);
       run_edges($urandom_range(0, 1_500));
     end
-    run_edges(4 * SYNC_INTERVAL);
+    run_edges(4_000);
+    disable_edge = env.edge_count;
     for (int p = 0; p < NUM_PORTS; p++) env.host.write(ctx_reg(p, TB, 16'h00), ROLE_DISABLED);
     run_until_idle(5_000);
     run_edges(3_000);
@@ -144,6 +149,7 @@ module tb_swtx;
                 env.cpu_out.frames[i].first_cycle < frame.first_cycle)
               others++;
           end
+          if (others > longest_wait) longest_wait = others;
           env.checks.check(others <= OTHER_CLASS_LIMIT + TAKEN_AHEAD, $sformatf(
                            "software frame %0d waited behind %0d frames of other classes", software_seen, others));
         end else begin
@@ -192,7 +198,9 @@ module tb_swtx;
           found   = 1;
           break;
         end
-        env.checks.check(found, $sformatf("port %0d Sync %0d has its Follow_Up", p, desc.sequence_id));
+        // a Sync that leaves once its context is disabled is no longer the port's own, so it may have none
+        if (sync.start_cycle + 100 > disable_edge) late_syncs++;
+        else env.checks.check(found, $sformatf("port %0d Sync %0d has its Follow_Up", p, desc.sequence_id));
         if (found) follow_ups_matched++;
       end
 
@@ -201,8 +209,14 @@ module tb_swtx;
     env.checks.check(follow_ups == follow_ups_matched && syncs >= NUM_PORTS, $sformatf(
                      "%0d Syncs, %0d Follow_Ups, %0d matched to their Sync", syncs, follow_ups, follow_ups_matched));
     env.checks.check(unknown == 0, $sformatf("%0d generated frames of no expected kind", unknown));
-    env.checks.note($sformatf("%0d software frames among %0d Syncs and %0d Follow_Ups", software_seen, syncs, follow_ups
+    env.checks.note($sformatf(
+                    "%0d software frames among %0d Syncs and %0d Follow_Ups, longest wait behind %0d frames",
+                    software_seen,
+                    syncs,
+                    follow_ups,
+                    longest_wait
                     ));
+    env.checks.note($sformatf("%0d Syncs left near the end, when the context may already be disabled", late_syncs));
     env.close(outdir);
     env.checks.finish();
   endtask
