@@ -327,10 +327,10 @@ Seven top-level tests check corner cases of the requirements. Five share one tes
      - In three rounds (UDP/IPv4 two-step Sync, UDP/IPv6 one-step Sync with a negative correctionField, Ethernet Delay_Req with two tags) software sets an E2E transparent time base 10 µs before a second boundary, a frame enters port 0 and the switch holds it for 3,000 cycles, and software steps the time base (+0.25 s, −1 s, −700 ns) while the frame is held and after the boundary has passed. Each of the seven copies must equal the shim models and gain in correctionField exactly the residence on the continuous count plus both latencies, with a valid FCS and UDP checksum. The test also checks that the step fell inside the residence and after the boundary.
      - Time bases (Step), Receive shim (Transparent edit), Transmit shim
    * - ``tb_corner_wrap``
-     - A slave context across the sequenceId wrap with ``pending_limit`` 0. Two-step master: Syncs 65532 and 65533, Sync 65534 with its Follow_Up held, Sync 65535 whose Follow_Up is lost, Sync 0 followed by the late Follow_Up of 65534, Sync 1 with a lost Follow_Up, Syncs 2 and 3. One-step master after a context restart: Syncs 65533 and 65534, 65535 lost, Sync 0 followed by a late copy of 65534, Sync 1 followed by a late copy of 0, a Sync from the parent with 1,000,000,007 ns in its body, Sync 2. Every measurement, IDENTITY_DISCARD and NS_RANGE_DISCARD must equal the model.
+     - A slave context across the sequenceId wrap with ``pending_limit`` 0. Two-step master: Syncs 65532 and 65533, Sync 65534 with its Follow_Up held, Sync 65535 whose Follow_Up is lost, Sync 0 followed by the late Follow_Up of 65534, Sync 1 with a lost Follow_Up, Syncs 2 and 3. One-step master after a context restart: Syncs 65533 and 65534, 65535 lost, Sync 0 followed by a late copy of 65534, Sync 1 followed by a late copy of 0, a Sync from the parent with 1,000,000,007 ns in its body, Sync 2 sent twice back to back. Every measurement, IDENTITY_DISCARD and NS_RANGE_DISCARD must equal the model, and the copy of Sync 2, whose insert finds the first entry still stored, must count once in TS_DUPLICATE and once in SYNC_NO_TS.
      - Exchange protocol (Slave: Sync and Follow_Up)
    * - ``tb_corner_negative``
-     - A slave port whose RX and TX latencies are set 3 µs above the true ones (zero), with asymmetry +1 µs, a master whose Syncs carry −200 ns and whose Delay_Resps carry −100 ns in correctionField, and a 500 ns link each way. Twelve exchanges with a two-step master, then twelve with a one-step master, with the servo enabled (window 4). Every measurement must equal the model bit for bit and have a negative path delay (about −4.7 µs), the servo must answer each with a rate command, and every command must agree with the double-precision model.
+     - A slave port whose RX and TX latencies are set 3 µs above the true ones (zero), with asymmetry +1 µs, a master whose Syncs carry −200 ns and whose Delay_Resps carry −100 ns in correctionField, and a 500 ns link each way. Twelve exchanges with a two-step master, then twelve with a one-step master, with the servo enabled (window 4). Every measurement must equal the model bit for bit and have a negative path delay (about −4.7 µs), the servo must answer each with a rate command, and every command must agree with the double-precision model. The slave starts 965 ns ahead, so the estimate lies within the lock threshold and the loop locks. When the exchanges stop, TB_STATUS must show holdover without lock, and the LOCKED, LOCK_LOST and HOLDOVER interrupts of the time base are raised, masked and cleared. The holdover command itself is left to the servo tests.
      - Exchange protocol (Measurements), Servo (Gate, PI filter)
    * - ``tb_corner_overflow``
      - Aging off, every port's bank filled with 64 ingress timestamps that no consumer takes, then two-step master contexts on all eight ports started together. The first Sync of each port must be refused and counted once in TS_OVERFLOW, must get no Follow_Up, and its credit must return by timeout (FOLLOW_UP_TIMEOUT reads 8), and the TS_OVERFLOW interrupt must be raised, masked and cleared. The fill is then aged out (TS_AGED reads 64 on each port), and the next two rounds of Syncs must each have their Follow_Up equal to the frame built from the model's egress time. No Follow_Up may appear that does not match its Sync.
@@ -362,7 +362,7 @@ Four top-level tests cover the environment's faulty links, resets in mid-traffic
      - A slave context exchanges with a master whose clock runs at +40 ppm and drifts by 20 ppm per ms, two-step for 15 measurements and one-step for 15 more, with the servo enabled (window 4). On the link from the master every fifth frame gets one bit flipped and every seventh other frame arrives twice, the copy 600 cycles later. Then 48 transparent Sync and Delay_Req frames (three encapsulations) enter another port of an E2E time base through the same faults. Every measurement must equal the model fed with the frames in wire order, every servo command must agree with the double-precision model, every frame towards the switch must equal the receive model (a bad FCS stays bad), every transparent copy must equal the transmit model's edit of one good frame, the copies must number seven per good frame, and counters 0 to 12 of every port must equal the model of every frame that entered.
      - Receive parsing (Checks), Exchange protocol, Transmit shim
    * - ``tb_swq``
-     - General, TLV-carrying (Announce, Signaling with an organization TLV, Management), reserved-type, unmapped-domain and event messages enter two ports and are trapped by the switch, a Sync twice back to back, and a frame of no protocol comes straight from the switch. A host model reads the queue through SWQ_STATUS and SWQ_DATA. Each record must hold the frame byte for byte as it entered, with the metadata and receive timestamp of the CPU path chapter from the receive model (the second copy of the Sync has none, and counts once in TS_DUPLICATE). A 10-octet frame and a PTP frame with versionPTP 1 must count in CPU_MALFORMED, beats without a start bit must be dropped uncounted, and a frame cut by the next start must count once while the next frame reaches software. Eight back-to-back frames into a bucket of 3 tokens per 50,000 cycles, and 70 frames into a queue that is not read (64 records held, 6 dropped). A one-step IPv6 Sync of the port's own identity, sent by software without compensation octets, must equal the transmit model and count in TX_NO_TRAILER. Ten Delay_Req leave a port with software timestamps on while no record is read: the first seven records (record buffer, output queue and port queue) must equal the transmit model's key and entry, and the other three count in SW_TS_OVERFLOW. The SWQ, SW_TS, SWTX_DONE, SW_QUEUE_DROP and SW_TS_OVERFLOW interrupts are each raised, masked and cleared (IRQ_STATUS, IRQ_ENABLE, IRQ_PENDING and ``o_irq``), and the level sources stay set while their level holds. Every port and global counter is then read and compared with the model.
+     - General, TLV-carrying (Announce, Signaling with an organization TLV, Management), reserved-type, unmapped-domain and event messages enter two ports and are trapped by the switch, a Sync twice back to back, and a frame of no protocol comes straight from the switch. A host model reads the queue through SWQ_STATUS and SWQ_DATA. Each record must hold the frame byte for byte as it entered, with the metadata and receive timestamp of the CPU path chapter from the receive model (the second copy of the Sync has none, and counts once in TS_DUPLICATE). A 10-octet frame and a PTP frame with versionPTP 1 must count in CPU_MALFORMED, beats without a start bit must be dropped uncounted, and a frame cut by the next start must count once while the next frame reaches software. Eight back-to-back frames into a bucket of 3 tokens per 50,000 cycles, and 70 frames into a queue that is not read (64 records held, 6 dropped). A one-step IPv6 Sync of the port's own identity, sent by software without compensation octets, must equal the transmit model and count in TX_NO_TRAILER. Ten Delay_Req leave a port with software timestamps on while no record is read: the first seven records (record buffer, output queue and port queue) must equal the transmit model's key and entry, and the other three count in SW_TS_OVERFLOW. The DRAIN_DONE, SWQ, SW_TS, SWTX_DONE, SW_QUEUE_DROP and SW_TS_OVERFLOW interrupts are each raised, masked and cleared (IRQ_STATUS, IRQ_ENABLE, IRQ_PENDING and ``o_irq``), and the level sources stay set while their level holds. Every port and global counter is then read and compared with the model.
      - CPU path (Receive unit, Software receive queue), Registers (Counters, Interrupts, Software transmit buffer), Transmit shim
    * - ``tb_env_reset``
      - Three resets, each while a 512-octet software frame is on the generated stream (ready 20 %), a 900-octet frame is on the trapped-frame stream, 1,500-octet frames are on both XGMII inputs of four ports and reads are queued. In the first cycle after each reset the environment offers an Announce on one receive input, a frame on one transmit input, a frame on the trapped-frame stream and a write of IRQ_ENABLE. Both XGMII frames must leave untouched 12 cycles later, the receive one counted once under its drop reason, the write must be taken in that cycle and read back, the generated stream must open with the abort beat, and the stream frame must reach software as a frame of no protocol. The environment checks every output while reset is held.
@@ -373,7 +373,7 @@ Four top-level tests cover the environment's faulty links, resets in mid-traffic
 
 The token bucket's phase is not given by the CPU path chapter, so ``tb_swq`` accepts 3 or 4 admitted frames from the burst and checks that the first three pass and that SW_RATE_DROP counts the rest. Port counter 0 follows the Receive parsing chapter, which counts good PTP frames there. The Registers chapter still calls it a counter that a correct design never pulses.
 
-Every port counter and every global counter is read over AXI4-Lite and compared with the model in at least one top-level test. Three global counters are compared only at zero, because no test provokes them yet: SERVO_CMD_DROPPED (a software command in the cycle of a servo command), NOTE_OVERFLOW, and EVENT_REJECTED, whose event inputs the environment holds low. The interrupt bits NOTE_OVERFLOW, EVENT_REJECTED, SERVO_CMD_DROPPED, DRAIN_DONE and the servo's LOCKED, LOCK_LOST, HOLDOVER and STEPPED bits are not yet raised, masked and cleared by a test.
+Every port counter and every global counter is read over AXI4-Lite and compared with the model in at least one top-level test. Four global counters are compared only at zero, because no test provokes them yet: SERVO_CMD_DROPPED (a software command in the cycle of a servo command), NOTE_OVERFLOW, EVENT_REJECTED, whose event inputs the environment holds low, and DELAY_REQ_NO_TS. The interrupt bits NOTE_OVERFLOW, EVENT_REJECTED, SERVO_CMD_DROPPED and STEPPED are not yet raised, masked and cleared by a test, and the LOCKED, LOCK_LOST and HOLDOVER bits only for time base 0.
 =======
 With seed 1 in the simulator named in ``tools/`` (``make test TESTS='tb_review_*' SIMS=simulator``), all six cases pass. Case 2 failed while the testbench set ``source_port`` only in its model configuration. The register writes left TB_SERVO_CTRL at its reset value (source port 0), so the exchange unit correctly sent nothing from port 1. The testbench now writes the register. In Verilator only case 1 has run (149 checks passed). The Verilator builds of the other cases did not finish within the build time limit on a loaded machine.
 

@@ -313,6 +313,7 @@ module `CORNER_TOP;
     ACT_SKIP,
     ACT_LATE_COPY,
     ACT_BAD_NS,
+    ACT_SYNC_TWICE,
     ACT_SET_SEQ
   } action_e;
 
@@ -348,6 +349,13 @@ module `CORNER_TOP;
         master.hold_follow_up = 0;
       end
       ACT_RELEASE: master.release_held(env.rx_gen[PORT], edge_number);
+      ACT_SYNC_TWICE: begin
+        fz_xgmii_frame copy = new();
+        master.hold_follow_up = 0;
+        master.send_sync(env.rx_gen[PORT], edge_number);
+        copy.data = env.rx_gen[PORT].queue[env.rx_gen[PORT].queue.size()-1].data;
+        env.rx_gen[PORT].push(copy);
+      end
       ACT_BAD_NS: begin
         fz_frame frame = new();
         fz_xgmii_frame word_frame = new();
@@ -459,7 +467,7 @@ module `CORNER_TOP;
     add(4, ACT_SYNC);
     add(4, ACT_LATE_COPY, 0);
     add(5, ACT_BAD_NS, 1_000_000_007);
-    add(5, ACT_SYNC);
+    add(5, ACT_SYNC_TWICE);
     run_script("one-step", first, last);
     begin
       fz_slave_model slave = corner_predict(PORT, TB, cfg, {master.clock_id, master.port_num}, first, last, no_marks);
@@ -473,6 +481,16 @@ module `CORNER_TOP;
     read_counters();
     env.checks.check(global_count(GCNT_IDENTITY_DISCARD) == identity, $sformatf(
                      "IDENTITY_DISCARD reads %0d, model %0d", global_count(GCNT_IDENTITY_DISCARD), identity));
+    // the copy right behind a Sync finds the first entry still stored, so it has no timestamp
+    env.checks.check(global_count(GCNT_SYNC_NO_TS) == 1 && port_count(PORT, CNT_TS_DUPLICATE) == 1, $sformatf(
+                     "SYNC_NO_TS reads %0d and TS_DUPLICATE %0d after a Sync sent twice back to back",
+                     global_count(
+                         GCNT_SYNC_NO_TS
+                     ),
+                     port_count(
+                         PORT, CNT_TS_DUPLICATE
+                     )
+                     ));
     env.checks.check(global_count(GCNT_NS_RANGE_DISCARD) == ns_range && ns_range == 1, $sformatf(
                      "NS_RANGE_DISCARD reads %0d, model %0d", global_count(GCNT_NS_RANGE_DISCARD), ns_range));
   endtask

@@ -3,6 +3,7 @@ module tb_corner_negative;
   `include "fz_tb_harness.svh"
   `include "tb_servo_bench.svh"
   `include "tb_corner_slave.svh"
+  `include "tb_irq.svh"
 
   localparam int PER_MASTER = 12;
   localparam real LATENCY_NS = 3000.0;
@@ -10,8 +11,8 @@ module tb_corner_negative;
   localparam real SYNC_CORRECTION_NS = -200.0;
   localparam real RESPONSE_CORRECTION_NS = -100.0;
   localparam real LINK_NS = 500.0;
-  // slave ahead by this much, so the estimate (ahead less 950 ns) stays under the slew threshold
-  localparam real AHEAD_NS = 1150.0;
+  // slave ahead by this much, so the estimate (ahead less 950 ns) starts inside the lock threshold
+  localparam real AHEAD_NS = 965.0;
 
   function automatic logic [31:0] scaled(real ns);
     return 32'(longint'(ns * 65536.0));
@@ -25,7 +26,7 @@ module tb_corner_negative;
     int rate_commands = 0;
     int other_commands = 0;
     harness_setup("tb_corner_negative");
-    watchdog_edges = POST_RESET_DRAIN + 64'(2 * PER_MASTER + 20) * INTERVAL;
+    watchdog_edges = POST_RESET_DRAIN + 64'(2 * PER_MASTER + 60) * INTERVAL;
     setup_master();
     setup_servo_config();
 
@@ -97,6 +98,22 @@ module tb_corner_negative;
         rate_commands >= meas_seen.size() - 1 && other_commands == 0, $sformatf(
         "%0d rate commands and %0d others for %0d measurements", rate_commands, other_commands, meas_seen.size()));
     servo_compare();
+
+    // the loop locked on the negative delays; without measurements it enters holdover and loses the lock.
+    // The holdover command is left to the servo tests, so the log ends before it.
+    run_edges(cfg.tb[TB].servo.holdover_timeout + 2 * INTERVAL);
+    begin
+      int first = env.host.done.size();
+      logic [31:0] status;
+      env.host.read(REG_TB_STATUS, 0);
+      run_until_idle(5_000);
+      status = env.host.done[first].rdata;
+      env.checks.check(status[TB] === 1'b0 && status[4+TB] === 1'b1, $sformatf(
+                       "TB_STATUS shows holdover and no lock (0x%08h)", status));
+    end
+    irq_cycle(12 + TB, 0, "LOCKED");
+    irq_cycle(16 + TB, 0, "LOCK_LOST");
+    irq_cycle(20 + TB, 0, "HOLDOVER");
     env.close(outdir);
     env.checks.finish();
   endtask

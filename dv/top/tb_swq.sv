@@ -203,6 +203,7 @@ module tb_swq;
     writer.all(cfg, NUM_PORTS);
     run_until_idle(40_000);
     run_edges(POST_RESET_DRAIN + 1_000 - env.cycle_of(env.edge_count));
+    irq_cycle(11, 0, "DRAIN_DONE");
 
     // general, TLV-carrying, reserved and unmapped messages, timed and untimed event messages
     first_edge = env.edge_count;
