@@ -75,7 +75,8 @@ Reference model
 * the transmit shim's decision: own and transparent frames, the one-step Sync timestamp and fraction, the one-step Pdelay_Resp and transparent corrections, the drain window's spoiled FCS and the insertion with its consumer;
 * the edit engine's byte changes: correctionField modulo 2^64, the incremental UDP checksum with a zero IPv4 checksum kept and a computed zero sent as 0xFFFF, the zeroed IPv4 checksum of a one-step Sync, the IPv6 compensation octets, and the FCS corrected by the CRC of the change so that a bad FCS stays bad;
 * the frame generator's Sync, Follow_Up, Delay_Req, Delay_Resp and peer-delay frames from a descriptor and the egress port's template (``gen_frame``);
-* the exchange unit's measurement (master to slave, slave to master, delay and offset in 2^-17 ns, with saturation) from t1 to t4, the correction fields and the asymmetry, and the slave context's matching of Sync, Follow_Up and Delay_Resp across sequenceId wrap (``fz_slave_model``).
+* the exchange unit's measurement (master to slave, slave to master, delay and offset in 2^-17 ns, with saturation) from t1 to t4, the correction fields and the asymmetry, and the slave context's matching of Sync, Follow_Up and Delay_Resp across sequenceId wrap (``fz_slave_model``);
+* the software receive queue's record metadata for a frame and its store entry (``swq_meta``), and the frames that a port's token bucket admits from their decision cycles (``bucket_admits``).
 
 The model reads the time from the time bus (``u_phc.o_time_bus``), which the specification defines as a boundary, at the cycles that the shim chapters give for their capture registers.
 
@@ -344,7 +345,7 @@ Seven top-level tests check corner cases of the requirements. Five share one tes
 
 The sequenceId wrap is covered in part by ``tb_wrap``: a two-step master from 65532 with a held Follow_Up released after the next Sync (before the wrap), a held Follow_Up released after a Follow_Up from another clock at sequenceId 0, a one-step Sync and its duplicate after the wrap, and the pending-age clear. ``tb_corner_wrap`` adds a Follow_Up lost at the wrap with the previous Follow_Up arriving after Sync 0, and a one-step master across the wrap with a lost Sync and late copies of the previous Sync. ``tb_e2e`` already includes exchanges with a negative path delay, without the servo.
 
-With seed 1 and seed 2 in the simulator named in ``tools/`` (``make test TESTS='tb_corner_*' SIMS=simulator``) every test of this table passes. ``tb_corner_epoch4`` failed while the step epoch had two bits, which four steps bring back to its value, so the exchange paired timestamps across the steps (2 of 8 measurements reached the servo with a path delay near −40 µs, and EPOCH_DISCARD did not count them). It passes with the 64-bit step epoch of the Time bases chapter. None of these tests has run in Verilator yet.
+With seed 1 and seed 2 in the simulator named in ``tools/`` (``make test TESTS='tb_corner_*' SIMS=simulator``) every test of this table passes. ``tb_corner_epoch4`` failed while the step epoch had two bits, which four steps bring back to its value, so the exchange paired timestamps across the steps (2 of 8 measurements reached the servo with a path delay near −40 µs, and EPOCH_DISCARD did not count them). It passes with the 64-bit step epoch of the Time bases chapter. In Verilator, ``tb_corner_pps`` passes with seed 1 (28 checks, built in about 8 minutes with two compile jobs on a loaded host). The others have not run in Verilator yet.
 
 Links, the software queue and counters
 ======================================
@@ -362,7 +363,7 @@ Four top-level tests cover the environment's faulty links, resets in mid-traffic
      - A slave context exchanges with a master whose clock runs at +40 ppm and drifts by 20 ppm per ms, two-step for 15 measurements and one-step for 15 more, with the servo enabled (window 4). On the link from the master every fifth frame gets one bit flipped and every seventh other frame arrives twice, the copy 600 cycles later. Then 48 transparent Sync and Delay_Req frames (three encapsulations) enter another port of an E2E time base through the same faults. Every measurement must equal the model fed with the frames in wire order, every servo command must agree with the double-precision model, every frame towards the switch must equal the receive model (a bad FCS stays bad), every transparent copy must equal the transmit model's edit of one good frame, the copies must number seven per good frame, and counters 0 to 12 of every port must equal the model of every frame that entered.
      - Receive parsing (Checks), Exchange protocol, Transmit shim
    * - ``tb_swq``
-     - General, TLV-carrying (Announce, Signaling with an organization TLV, Management), reserved-type, unmapped-domain and event messages enter two ports and are trapped by the switch, a Sync twice back to back, and a frame of no protocol comes straight from the switch. A host model reads the queue through SWQ_STATUS and SWQ_DATA. Each record must hold the frame byte for byte as it entered, with the metadata and receive timestamp of the CPU path chapter from the receive model (the second copy of the Sync has none, and counts once in TS_DUPLICATE). A 10-octet frame and a PTP frame with versionPTP 1 must count in CPU_MALFORMED, beats without a start bit must be dropped uncounted, and a frame cut by the next start must count once while the next frame reaches software. Eight back-to-back frames into a bucket of 3 tokens per 50,000 cycles, and 70 frames into a queue that is not read (64 records held, 6 dropped). A one-step IPv6 Sync of the port's own identity, sent by software without compensation octets, must equal the transmit model and count in TX_NO_TRAILER. Ten Delay_Req leave a port with software timestamps on while no record is read: the first seven records (record buffer, output queue and port queue) must equal the transmit model's key and entry, and the other three count in SW_TS_OVERFLOW. The DRAIN_DONE, SWQ, SW_TS, SWTX_DONE, SW_QUEUE_DROP and SW_TS_OVERFLOW interrupts are each raised, masked and cleared (IRQ_STATUS, IRQ_ENABLE, IRQ_PENDING and ``o_irq``), and the level sources stay set while their level holds. Every port and global counter is then read and compared with the model.
+     - General, TLV-carrying (Announce, Signaling with an organization TLV, Management), reserved-type, unmapped-domain and event messages enter two ports and are trapped by the switch, a Sync twice back to back, and a frame of no protocol comes straight from the switch. A host model reads the queue through SWQ_STATUS and SWQ_DATA. Each record must hold the frame byte for byte as it entered, with the metadata and receive timestamp of the CPU path chapter from the receive model (the second copy of the Sync has none, and counts once in TS_DUPLICATE). A Delay_Req sent twice back to back into a master context must be answered once, with the model's Delay_Resp, and the copy must count in TS_DUPLICATE and DELAY_REQ_NO_TS. A 10-octet frame and a PTP frame with versionPTP 1 must count in CPU_MALFORMED, beats without a start bit must be dropped uncounted, and a frame cut by the next start must count once while the next frame reaches software. Eight back-to-back frames into a bucket of 3 tokens per 50,000 cycles, and 70 frames into a queue that is not read (64 records held, 6 dropped). A one-step IPv6 Sync of the port's own identity, sent by software without compensation octets, must equal the transmit model and count in TX_NO_TRAILER. Ten Delay_Req leave a port with software timestamps on while no record is read: the first seven records (record buffer, output queue and port queue) must equal the transmit model's key and entry, and the other three count in SW_TS_OVERFLOW. The DRAIN_DONE, SWQ, SW_TS, SWTX_DONE, SW_QUEUE_DROP and SW_TS_OVERFLOW interrupts are each raised, masked and cleared (IRQ_STATUS, IRQ_ENABLE, IRQ_PENDING and ``o_irq``), and the level sources stay set while their level holds. Every port and global counter is then read and compared with the model.
      - CPU path (Receive unit, Software receive queue), Registers (Counters, Interrupts, Software transmit buffer), Transmit shim
    * - ``tb_env_reset``
      - Three resets, each while a 512-octet software frame is on the generated stream (ready 20 %), a 900-octet frame is on the trapped-frame stream, 1,500-octet frames are on both XGMII inputs of four ports and reads are queued. In the first cycle after each reset the environment offers an Announce on one receive input, a frame on one transmit input, a frame on the trapped-frame stream and a write of IRQ_ENABLE. Both XGMII frames must leave untouched 12 cycles later, the receive one counted once under its drop reason, the write must be taken in that cycle and read back, the generated stream must open with the abort beat, and the stream frame must reach software as a frame of no protocol. The environment checks every output while reset is held.
@@ -373,7 +374,7 @@ Four top-level tests cover the environment's faulty links, resets in mid-traffic
 
 The token bucket's phase is not given by the CPU path chapter, so ``tb_swq`` accepts 3 or 4 admitted frames from the burst and checks that the first three pass and that SW_RATE_DROP counts the rest. Port counter 0 follows the Receive parsing chapter, which counts good PTP frames there. The Registers chapter still calls it a counter that a correct design never pulses.
 
-Every port counter and every global counter is read over AXI4-Lite and compared with the model in at least one top-level test. Four global counters are compared only at zero, because no test provokes them yet: SERVO_CMD_DROPPED (a software command in the cycle of a servo command), NOTE_OVERFLOW, EVENT_REJECTED, whose event inputs the environment holds low, and DELAY_REQ_NO_TS. The interrupt bits NOTE_OVERFLOW, EVENT_REJECTED, SERVO_CMD_DROPPED and STEPPED are not yet raised, masked and cleared by a test, and the LOCKED, LOCK_LOST and HOLDOVER bits only for time base 0.
+Every port counter and every global counter is read over AXI4-Lite and compared with the model in at least one top-level test. Three global counters are compared only at zero, because no test provokes them yet: SERVO_CMD_DROPPED (a software command in the cycle of a servo command), NOTE_OVERFLOW, and EVENT_REJECTED, whose event inputs the environment holds low. The interrupt bits NOTE_OVERFLOW, EVENT_REJECTED, SERVO_CMD_DROPPED and STEPPED are not yet raised, masked and cleared by a test, and the LOCKED, LOCK_LOST and HOLDOVER bits only for time base 0.
 =======
 With seed 1 in the simulator named in ``tools/`` (``make test TESTS='tb_review_*' SIMS=simulator``), all six cases pass. Case 2 failed while the testbench set ``source_port`` only in its model configuration. The register writes left TB_SERVO_CTRL at its reset value (source port 0), so the exchange unit correctly sent nothing from port 1. The testbench now writes the register. In Verilator only case 1 has run (149 checks passed). The Verilator builds of the other cases did not finish within the build time limit on a loaded machine.
 

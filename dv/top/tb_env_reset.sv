@@ -175,7 +175,7 @@ module tb_env_reset;
                          "round %0d: stream frame offered in the first cycle", round));
         records.delete();
         service_queue();
-        expected_meta(first_stream, 0, 0, -1, 0, 0, none, meta);
+        swq_meta(first_stream, 0, 0, -1, 0, 0, none, meta);
         foreach (records[r])
         if (records[r].data == first_stream) begin
           seen = 1;

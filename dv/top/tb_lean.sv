@@ -240,7 +240,7 @@ module `LEAN_TOP;
       int found = -1;
       if (arrived.start_cycle < first_edge) continue;
       repeat (4) void'(body.pop_back());
-      expected_meta(body, RX_PORT, 0, -1, 0, 0, none, meta);
+      swq_meta(body, RX_PORT, 0, -1, 0, 0, none, meta);
       foreach (records[r])
       if (!taken.exists(r) && records[r].data == body) begin
         found = r;
@@ -372,7 +372,7 @@ module `LEAN_TOP;
         rx   = rx_model.predict(RX_PORT, data, 0, cfg, arrived.capture, 0);
         body = data;
         repeat (4) void'(body.pop_back());
-        expected_meta(body, RX_PORT, 1, rx.tb, rx.ptp.msg_type, rx.insert, rx.entry, meta);
+        swq_meta(body, RX_PORT, 1, rx.tb, rx.ptp.msg_type, rx.insert, rx.entry, meta);
         foreach (records[r])
         if (!taken.exists(r) && records[r].data == body) begin
           found = r;
@@ -455,7 +455,7 @@ module `LEAN_TOP;
       rx   = rx_model.predict(RX_PORT, data, 0, cfg, arrived.capture, 0);
       body = data;
       repeat (4) void'(body.pop_back());
-      expected_meta(body, RX_PORT, 1, rx.tb, rx.ptp.msg_type, rx.insert, rx.entry, meta);
+      swq_meta(body, RX_PORT, 1, rx.tb, rx.ptp.msg_type, rx.insert, rx.entry, meta);
       foreach (records[r])
       if (!taken.exists(r) && records[r].data == body) begin
         found = r;

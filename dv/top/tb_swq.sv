@@ -40,36 +40,7 @@ module tb_swq;
   int expected_duplicate[NUM_PORTS];
   int expected_no_trailer[NUM_PORTS];
   int expected_sw_ts_overflow;
-
-  // token bucket of the CPU path chapter: tokens arrive in cycles k x period - 1 unless the bucket
-  // is full, and a frame reads the bucket in its decision cycle before that cycle's token
-  function automatic int bucket_admits(const ref longint decide[$], input int burst, input int period,
-                                       output bit admitted[$]);
-    int tokens = burst;
-    int passed = 0;
-    longint next_gain = period - 1;
-    admitted.delete();
-    foreach (decide[i]) begin
-      bit full_before;
-      bit pass;
-      while (next_gain < decide[i]) begin
-        if (tokens < burst) tokens++;
-        next_gain += period;
-      end
-      full_before = tokens == burst;
-      pass = tokens > 0;
-      if (pass) tokens--;
-      if (next_gain == decide[i]) begin
-        if (!full_before) tokens++;
-        next_gain += period;
-      end
-      admitted.push_back(pass);
-      passed += pass;
-    end
-    return passed;
-  endfunction
-
-
+  int expected_delay_req_no_ts;
 
   function automatic int find_record(const ref fz_bytes_t data, input int port, ref bit taken[int]);
     foreach (records[i])
@@ -148,7 +119,7 @@ module tb_swq;
       // a duplicate key finds the first copy's entry gone or refused, so only the first copy hits
       hit = rx.insert && !used.exists(rx.key);
       if (rx.insert) used[rx.key] = 1;
-      expected_meta(body, port, rx.is_ptp, rx.tb, rx.is_ptp ? rx.ptp.msg_type : 4'd0, hit, rx.entry, meta);
+      swq_meta(body, port, rx.is_ptp, rx.tb, rx.is_ptp ? rx.ptp.msg_type : 4'd0, hit, rx.entry, meta);
       found = find_record(body, port, taken);
       env.checks.check(found >= 0, $sformatf("%s: frame %0d of port %0d reached software byte for byte", what, i, port
                        ));
@@ -233,6 +204,12 @@ module tb_swq;
       send_rx(TS_PORT, frame, 2);
       send_rx(TS_PORT, frame);
       expected_duplicate[TS_PORT]++;
+      // a Delay_Req twice back to back into a master context: the copy has no timestamp and no answer
+      frame = ptp_frame(MSG_DELAY_REQ, DOMAIN, 11, TX_PORT);
+      send_rx(TX_PORT, frame, 2);
+      send_rx(TX_PORT, frame);
+      expected_duplicate[TX_PORT]++;
+      expected_delay_req_no_ts++;
     end
     // a frame of no protocol straight from the switch
     begin
@@ -249,7 +226,7 @@ module tb_swq;
       if (records[i].data == other) begin
         logic [31:0] meta[6];
         fz_ts_entry_t none = '0;
-        expected_meta(other, STREAM_PORT, 0, -1, 0, 0, none, meta);
+        swq_meta(other, STREAM_PORT, 0, -1, 0, 0, none, meta);
         taken[i] = 1;
         trapped_checked++;
         foreach (meta[w])
@@ -265,6 +242,42 @@ module tb_swq;
       int stamped = 0;
       foreach (records[i]) if (records[i].meta[0][24]) stamped++;
       env.checks.check(stamped == 2, $sformatf("%0d records carry a receive timestamp, 2 expected", stamped));
+    end
+
+    // the responder answered the first Delay_Req only, with the model's frame
+    begin
+      int answers = 0;
+      int matched = 0;
+      foreach (env.rx_in_mon[TX_PORT].frames[i]) begin
+        fz_xgmii_frame arrived = env.rx_in_mon[TX_PORT].frames[i];
+        fz_bytes_t data = arrived.data;
+        fz_rx_result rx;
+        fz_gen_desc_t desc = '0;
+        fz_bytes_t expected;
+        if (arrived.start_cycle < first_edge) continue;
+        rx = rx_model.predict(TX_PORT, data, 0, cfg, arrived.capture, 0);
+        if (!rx.insert || rx.ptp.msg_type != MSG_DELAY_REQ) continue;
+        desc.kind = GEN_DELAY_RESP;
+        desc.port = fz_port_t'(TX_PORT);
+        desc.tb = fz_tb_t'(TB);
+        desc.sequence_id = rx.ptp.sequence_id;
+        desc.log_interval = cfg.ctx[TX_PORT][TB].log_delay_req_interval;
+        desc.correction = rx.ptp.correction;
+        desc.timestamp = rx.entry.ts;
+        desc.requesting = {rx.ptp.clock_id, rx.ptp.port_num};
+        expected = gen_frame(cfg, desc);
+        foreach (env.cpu_out.frames[j])
+        if (env.cpu_out.frames[j].data == expected && env.cpu_out.frames[j].port == TX_PORT) matched++;
+        break;
+      end
+      foreach (env.cpu_out.frames[j]) begin
+        fz_bytes_t body = env.cpu_out.frames[j].data;
+        fz_parsed  parsed = parse_frame(body);
+        if (parsed.is_ptp && parsed.ptp.msg_type == MSG_DELAY_RESP) answers++;
+      end
+      env.checks.check(
+          answers == 1 && matched == 1, $sformatf(
+          "%0d Delay_Resp for a Delay_Req sent twice, %0d equal to the model's answer to the first", answers, matched));
     end
 
     // malformed frames, beats without a start, and a frame cut by the next start
@@ -495,7 +508,8 @@ module tb_swq;
           read_result(1000 + 100 * p + k) === 32'(expected_counts[p][k]), $sformatf(
           "port %0d counter %0d reads %0d, model %0d", p, k, read_result(1000 + 100 * p + k), expected_counts[p][k]));
       for (int k = 0; k < GLOBAL_COUNTERS; k++) begin
-        int model = k == 6 ? expected_sw_ts_overflow : 0;
+        int model = k == GCNT_SW_TS_OVERFLOW ? expected_sw_ts_overflow :
+            (k == GCNT_DELAY_REQ_NO_TS ? expected_delay_req_no_ts : 0);
         env.checks.check(read_result(2000 + k) === 32'(model), $sformatf(
                          "global counter %0d reads %0d, model %0d", k, read_result(2000 + k), model));
       end

@@ -43,26 +43,3 @@
       records.push_back(record);
     end
   endtask
-
-  // the record the CPU path chapter gives for a trapped frame and its store entry
-  function automatic void expected_meta(const ref fz_bytes_t data, input int port, input bit ptp, input int tb,
-                                        input logic [3:0] msg_type, input bit hit, input fz_ts_entry_t entry,
-                                        output logic [31:0] meta[6]);
-    meta[0] = 32'(data.size());
-    meta[0][18:16] = 3'(port);
-    meta[0][20] = ptp;
-    meta[0][21] = tb >= 0;
-    meta[0][23:22] = tb >= 0 ? 2'(tb) : 2'd0;
-    meta[0][24] = hit;
-    meta[0][31:28] = ptp ? msg_type : 4'd0;
-    for (int i = 1; i < 6; i++) meta[i] = 0;
-    if (hit) begin
-      meta[0][25] = entry.tc_edit;
-      meta[0][27:26] = entry.epoch[1:0];
-      meta[1] = {entry.ts.frac, entry.ts.sec[47:32]};
-      meta[2] = entry.ts.sec[31:0];
-      meta[3] = {2'd0, entry.ts.ns};
-      meta[4] = entry.count[63:32];
-      meta[5] = entry.count[31:0];
-    end
-  endfunction
