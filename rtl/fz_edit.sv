@@ -29,12 +29,19 @@ module fz_edit
   localparam int DEPTH = SHIM_LATENCY;
   localparam int CAPTURE_STAGE = 2;
   localparam int EDIT_STAGE = DEPTH - 1;
+  localparam int SELECT_STAGE = EDIT_STAGE - 1;
+  localparam int DECODE_STAGE = SELECT_STAGE - 1;
   localparam int LANES = 4;
   localparam int SLOTS = 2;
   localparam int INDEX_W = 10;
   localparam int OFFSET_W = EDIT_OFF_W + 1;
   localparam int CORR_BYTES = 8;
   localparam int CSUM_BYTES = 2;
+  localparam int FIELDS = 4;
+  localparam int FIELD_CORR = 0;
+  localparam int FIELD_OVR = 1;
+  localparam int FIELD_CSUM = 2;
+  localparam int FIELD_TRAILER = 3;
   localparam fz_xgmii_t XGMII_ERROR_WORD = '{data: 32'hFEFE_FEFE, ctrl: 4'hF};
 
   typedef logic [INDEX_W-1:0] index_t;
@@ -138,28 +145,28 @@ module fz_edit
 
   assign o_word = line_r[DEPTH];
 
-  // frame positions at the capture and edit stages
+  // frame positions at the capture and select stages
   logic   capture_open_r;
   index_t capture_index_r;
-  logic   edit_open_r;
-  index_t edit_index_r;
+  logic   select_open_r;
+  index_t select_index_r;
   logic   capture_in_frame;
-  logic   edit_in_frame;
+  logic   select_in_frame;
 
   assign capture_in_frame = is_start(line_r[CAPTURE_STAGE]) || capture_open_r;
-  assign edit_in_frame = is_start(line_r[EDIT_STAGE]) || edit_open_r;
+  assign select_in_frame  = is_start(line_r[SELECT_STAGE]) || select_open_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       capture_open_r  <= 1'b0;
       capture_index_r <= '1;
-      edit_open_r     <= 1'b0;
-      edit_index_r    <= '1;
+      select_open_r   <= 1'b0;
+      select_index_r  <= '1;
     end else begin
       capture_open_r  <= capture_in_frame && term_lanes(line_r[CAPTURE_STAGE]) == '0;
       capture_index_r <= is_start(line_r[CAPTURE_STAGE-1]) ? '0 : next_index(capture_index_r);
-      edit_open_r     <= edit_in_frame && term_lanes(line_r[EDIT_STAGE]) == '0;
-      edit_index_r    <= is_start(line_r[EDIT_STAGE-1]) ? '0 : next_index(edit_index_r);
+      select_open_r   <= select_in_frame && term_lanes(line_r[SELECT_STAGE]) == '0;
+      select_index_r  <= is_start(line_r[DECODE_STAGE]) ? '0 : next_index(select_index_r);
     end
   end
 
@@ -224,56 +231,55 @@ module fz_edit
     );
   end
 
-  // lanes of the word entering the edit stage, decoded a cycle ahead
-  fz_edit_off_t                     next_corr_off;
-  fz_edit_off_t                     next_ovr_off;
-  fz_edit_off_t                     next_csum_off;
-  fz_edit_off_t                     next_trailer_off;
-  fz_xgmii_t                        next_word;
-  logic                             next_start;
-  logic                             next_in_frame;
-  index_t                           next_index_value;
-  logic         [   LANES-1:0]      next_term;
-  logic         [   LANES-1:0]      after_term;
-  logic         [OFFSET_W-1:0]      next_offset;
-  logic         [   LANES-1:0]      data_lanes;
-  logic         [   LANES-1:0]      fcs_lanes;
-  logic         [   LANES-1:0][1:0] fcs_byte;
-  logic         [   LANES-1:0][7:0] corr_select;
-  logic         [   LANES-1:0][9:0] ovr_select;
-  logic         [   LANES-1:0][1:0] csum_select;
-  logic         [   LANES-1:0][1:0] trailer_select;
-  logic         [   LANES-1:0]      data_lanes_r;
-  logic         [   LANES-1:0]      fcs_lanes_r;
-  logic         [   LANES-1:0][1:0] fcs_byte_r;
-  logic         [   LANES-1:0][7:0] corr_select_r;
-  logic         [   LANES-1:0][9:0] ovr_select_r;
-  logic         [   LANES-1:0][1:0] csum_select_r;
-  logic         [   LANES-1:0][1:0] trailer_select_r;
-  logic                             first_ovr_r;
+  // decode of the word entering the select stage
+  fz_edit_off_t                                               decode_corr_off;
+  fz_edit_off_t                                               decode_ovr_off;
+  fz_edit_off_t                                               decode_csum_off;
+  fz_edit_off_t                                               decode_trailer_off;
+  logic                                                       decode_layout_valid;
+  fz_xgmii_t                                                  decode_word;
+  logic                                                       decode_tag;
+  logic                                                       decode_start;
+  logic                                                       decode_in_frame;
+  index_t                                                     decode_index;
+  logic         [   LANES-1:0]                                decode_term;
+  logic         [   LANES-1:0]                                after_term;
+  logic         [OFFSET_W-1:0]                                decode_offset;
+  logic         [   LANES-1:0]                                data_lanes;
+  logic         [   LANES-1:0]                                fcs_lanes;
+  logic         [   LANES-1:0][      1:0]                     fcs_byte;
+  logic         [   LANES-1:0][SLOTS-1:0][    CORR_BYTES-1:0] corr_select;
+  logic         [   LANES-1:0][SLOTS-1:0][EDIT_OVR_BYTES-1:0] ovr_select;
+  logic         [   LANES-1:0][SLOTS-1:0][    CSUM_BYTES-1:0] csum_select;
+  logic         [   LANES-1:0][SLOTS-1:0][    CSUM_BYTES-1:0] trailer_select;
+  logic                                                       first_ovr;
 
-  assign next_word = line_r[EDIT_STAGE-1];
-  assign next_start = is_start(next_word);
-  assign next_in_frame = next_start || (edit_in_frame && term_lanes(line_r[EDIT_STAGE]) == '0);
-  assign next_index_value = next_start ? '0 : next_index(edit_index_r);
-  assign next_term = term_lanes(next_word);
-  assign after_term = term_lanes(line_r[EDIT_STAGE-2]);
-  assign next_offset = {next_index_value, 2'b00} - OFFSET_W'(8);
-  assign next_corr_off = slot_layout[tag_r[EDIT_STAGE-1]].corr_off;
-  assign next_ovr_off = slot_layout[tag_r[EDIT_STAGE-1]].ovr_off;
-  assign next_csum_off = slot_layout[tag_r[EDIT_STAGE-1]].csum_off;
-  assign next_trailer_off = slot_layout[tag_r[EDIT_STAGE-1]].trailer_off;
+  assign decode_word = line_r[DECODE_STAGE];
+  assign decode_tag = tag_r[DECODE_STAGE];
+  assign decode_corr_off = slot_layout[decode_tag].corr_off;
+  assign decode_ovr_off = slot_layout[decode_tag].ovr_off;
+  assign decode_csum_off = slot_layout[decode_tag].csum_off;
+  assign decode_trailer_off = slot_layout[decode_tag].trailer_off;
+  assign decode_layout_valid = slot_layout_valid[decode_tag];
+  assign decode_start = is_start(decode_word);
+  assign decode_in_frame = decode_start || (select_in_frame && term_lanes(
+      line_r[SELECT_STAGE]
+  ) == '0);
+  assign decode_index = decode_start ? '0 : next_index(select_index_r);
+  assign decode_term = term_lanes(decode_word);
+  assign after_term = term_lanes(line_r[DECODE_STAGE-1]);
+  assign decode_offset = {decode_index, 2'b00} - OFFSET_W'(8);
 
   // the fcs is the four bytes before the terminate, which is in this word or the one after
   always_comb begin
     data_lanes = '0;
     fcs_lanes  = '0;
     fcs_byte   = '0;
-    if (next_in_frame && next_index_value >= index_t'(2)) begin
-      if (next_term != '0) begin
-        fcs_lanes = before_term(next_term);
+    if (decode_in_frame && decode_index >= index_t'(2)) begin
+      if (decode_term != '0) begin
+        fcs_lanes = before_term(decode_term);
         for (int lane = 0; lane < LANES; lane++) begin
-          fcs_byte[lane] = 2'(lane - $countones(before_term(next_term)) + LANES);
+          fcs_byte[lane] = 2'(lane - $countones(before_term(decode_term)) + LANES);
         end
       end else if (after_term != '0) begin
         data_lanes = before_term(after_term);
@@ -287,7 +293,7 @@ module fz_edit
     end
   end
 
-  // which field byte each data lane would take
+  // which field byte each data lane would take, and from which slot
   always_comb begin
     corr_select = '0;
     ovr_select = '0;
@@ -299,25 +305,47 @@ module fz_edit
       logic [OFFSET_W-1:0] ovr_index;
       logic [OFFSET_W-1:0] csum_index;
       logic [OFFSET_W-1:0] trailer_index;
-      offset = next_offset + OFFSET_W'(lane);
-      corr_index = offset - OFFSET_W'(next_corr_off);
-      ovr_index = offset - OFFSET_W'(next_ovr_off);
-      csum_index = offset - OFFSET_W'(next_csum_off);
-      trailer_index = offset - OFFSET_W'(next_trailer_off);
-      if (data_lanes[lane] && !next_word.ctrl[lane] && slot_layout_valid[tag_r[EDIT_STAGE-1]]) begin
+      logic                open;
+      offset = decode_offset + OFFSET_W'(lane);
+      corr_index = offset - OFFSET_W'(decode_corr_off);
+      ovr_index = offset - OFFSET_W'(decode_ovr_off);
+      csum_index = offset - OFFSET_W'(decode_csum_off);
+      trailer_index = offset - OFFSET_W'(decode_trailer_off);
+      open = data_lanes[lane] && !decode_word.ctrl[lane] && decode_layout_valid;
+      for (int slot = 0; slot < SLOTS; slot++) begin
+        logic own;
+        own = open && decode_tag == 1'(slot);
         for (int i = 0; i < CORR_BYTES; i++) begin
-          corr_select[lane][i] = corr_index == OFFSET_W'(i);
+          corr_select[lane][slot][i] = own && corr_index == OFFSET_W'(i);
         end
         for (int i = 0; i < EDIT_OVR_BYTES; i++) begin
-          ovr_select[lane][i] = ovr_index == OFFSET_W'(i);
+          ovr_select[lane][slot][i] = own && ovr_index == OFFSET_W'(i);
         end
         for (int i = 0; i < CSUM_BYTES; i++) begin
-          csum_select[lane][i] = csum_index == OFFSET_W'(i);
-          trailer_select[lane][i] = trailer_index == OFFSET_W'(i);
+          csum_select[lane][slot][i] = own && csum_index == OFFSET_W'(i);
+          trailer_select[lane][slot][i] = own && trailer_index == OFFSET_W'(i);
         end
       end
     end
   end
+
+  always_comb begin
+    first_ovr = 1'b0;
+    for (int lane = 0; lane < LANES; lane++) begin
+      for (int slot = 0; slot < SLOTS; slot++) begin
+        first_ovr = first_ovr | ovr_select[lane][slot][0];
+      end
+    end
+  end
+
+  logic [LANES-1:0]                                data_lanes_r;
+  logic [LANES-1:0]                                fcs_lanes_r;
+  logic [LANES-1:0][      1:0]                     fcs_byte_r;
+  logic [LANES-1:0][SLOTS-1:0][    CORR_BYTES-1:0] corr_select_r;
+  logic [LANES-1:0][SLOTS-1:0][EDIT_OVR_BYTES-1:0] ovr_select_r;
+  logic [LANES-1:0][SLOTS-1:0][    CSUM_BYTES-1:0] csum_select_r;
+  logic [LANES-1:0][SLOTS-1:0][    CSUM_BYTES-1:0] trailer_select_r;
+  logic                                            first_ovr_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -330,71 +358,132 @@ module fz_edit
       trailer_select_r <= '0;
       first_ovr_r      <= 1'b0;
     end else begin
-      data_lanes_r <= data_lanes;
-      fcs_lanes_r <= fcs_lanes;
-      fcs_byte_r <= fcs_byte;
-      corr_select_r <= corr_select;
-      ovr_select_r <= ovr_select;
-      csum_select_r <= csum_select;
+      data_lanes_r     <= data_lanes;
+      fcs_lanes_r      <= fcs_lanes;
+      fcs_byte_r       <= fcs_byte;
+      corr_select_r    <= corr_select;
+      ovr_select_r     <= ovr_select;
+      csum_select_r    <= csum_select;
       trailer_select_r <= trailer_select;
-      first_ovr_r <= ovr_select[0][0] || ovr_select[1][0] || ovr_select[2][0] || ovr_select[3][0];
+      first_ovr_r      <= first_ovr;
     end
   end
 
-  // field edits
-  fz_xgmii_t             edit_word;
-  logic                  edit_tag;
-  logic      [LANES-1:0] changed;
-  logic      [     31:0] crc_r;
-  logic      [     31:0] crc_nxt;
-  logic      [     31:0] fcs_mask;
-  logic      [     31:0] difference;
+  // difference from the arriving bytes, a cycle ahead of the edit
+  // the slot select is folded into the registered lane selects, so no tag fans out here
+  logic [     31:0]             select_data;
+  logic                         select_tag;
+  logic [LANES-1:0][       7:0] difference;
+  logic [LANES-1:0][FIELDS-1:0] field_hit;
 
-  assign edit_word = line_r[EDIT_STAGE];
-  assign edit_tag  = tag_r[EDIT_STAGE];
+  assign select_data = line_r[SELECT_STAGE].data;
+  assign select_tag  = tag_r[SELECT_STAGE];
 
   always_comb begin
-    edited  = edit_word;
-    changed = '0;
+    difference = '0;
+    field_hit  = '0;
     for (int lane = 0; lane < LANES; lane++) begin
-      for (int i = 0; i < CORR_BYTES; i++) begin
-        if (slot_corr_write[edit_tag] && corr_select_r[lane][i]) begin
-          edited.data[8*lane+:8] = slot_corr[edit_tag][8*(CORR_BYTES-1-i)+:8];
-          changed[lane] = 1'b1;
+      logic [7:0] value;
+      value = '0;
+      for (int slot = 0; slot < SLOTS; slot++) begin
+        logic [7:0] corr_byte;
+        logic [7:0] ovr_byte;
+        logic [7:0] csum_byte;
+        logic [7:0] trailer_byte;
+        corr_byte = '0;
+        ovr_byte = '0;
+        csum_byte = '0;
+        trailer_byte = '0;
+        for (int i = 0; i < CORR_BYTES; i++) begin
+          corr_byte = corr_byte
+              | ({8{corr_select_r[lane][slot][i]}} & slot_corr[slot][8*(CORR_BYTES-1-i)+:8]);
+        end
+        for (int i = 0; i < EDIT_OVR_BYTES; i++) begin
+          ovr_byte = ovr_byte
+              | ({8{ovr_select_r[lane][slot][i]}} & slot_ovr[slot][8*(EDIT_OVR_BYTES-1-i)+:8]);
+        end
+        for (int i = 0; i < CSUM_BYTES; i++) begin
+          csum_byte = csum_byte
+              | ({8{csum_select_r[lane][slot][i]}} & slot_csum[slot][8*(CSUM_BYTES-1-i)+:8]);
+          trailer_byte = trailer_byte
+              | ({8{trailer_select_r[lane][slot][i]}} & slot_trailer[slot][8*(CSUM_BYTES-1-i)+:8]);
+        end
+        if (slot_corr_write[slot] && corr_select_r[lane][slot] != '0) begin
+          field_hit[lane][FIELD_CORR] = 1'b1;
+          value = value | corr_byte;
+        end
+        if (slot_ovr_write[slot] && ovr_select_r[lane][slot] != '0) begin
+          field_hit[lane][FIELD_OVR] = 1'b1;
+          value = value | ovr_byte;
+        end
+        if (slot_csum_write[slot] && csum_select_r[lane][slot] != '0) begin
+          field_hit[lane][FIELD_CSUM] = 1'b1;
+          value = value | csum_byte;
+        end
+        if (slot_trailer_write[slot] && trailer_select_r[lane][slot] != '0) begin
+          field_hit[lane][FIELD_TRAILER] = 1'b1;
+          value = value | trailer_byte;
         end
       end
-      for (int i = 0; i < EDIT_OVR_BYTES; i++) begin
-        if (slot_ovr_write[edit_tag] && ovr_select_r[lane][i]) begin
-          edited.data[8*lane+:8] = slot_ovr[edit_tag][8*(EDIT_OVR_BYTES-1-i)+:8];
-          changed[lane] = 1'b1;
-        end
-      end
-      for (int i = 0; i < CSUM_BYTES; i++) begin
-        if (slot_csum_write[edit_tag] && csum_select_r[lane][i]) begin
-          edited.data[8*lane+:8] = slot_csum[edit_tag][8*(CSUM_BYTES-1-i)+:8];
-          changed[lane] = 1'b1;
-        end
-        if (slot_trailer_write[edit_tag] && trailer_select_r[lane][i]) begin
-          edited.data[8*lane+:8] = slot_trailer[edit_tag][8*(CSUM_BYTES-1-i)+:8];
-          changed[lane] = 1'b1;
-        end
+      if (field_hit[lane] != '0) begin
+        difference[lane] = value ^ select_data[8*lane+:8];
       end
     end
+  end
 
-    // fcs of the edited data, spoiled on request
-    // one flat crc per byte count, so no byte step waits on the select of the one before
-    difference = edited.data ^ edit_word.data;
-    unique case (data_lanes_r)
-      4'b0001: crc_nxt = fz_crc32_step(crc_r, {32'h0, difference}, 4'd1);
-      4'b0011: crc_nxt = fz_crc32_step(crc_r, {32'h0, difference}, 4'd2);
-      4'b0111: crc_nxt = fz_crc32_step(crc_r, {32'h0, difference}, 4'd3);
-      4'b1111: crc_nxt = fz_crc32_step(crc_r, {32'h0, difference}, 4'd4);
+  logic [LANES-1:0][7:0] difference_r;
+  logic [LANES-1:0]      changed_r;
+  logic [LANES-1:0]      edit_data_lanes_r;
+  logic [LANES-1:0]      edit_fcs_lanes_r;
+  logic [LANES-1:0][1:0] edit_fcs_byte_r;
+  logic                  edit_spoil_r;
+  logic                  edit_no_trailer_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      difference_r      <= '0;
+      changed_r         <= '0;
+      edit_data_lanes_r <= '0;
+      edit_fcs_lanes_r  <= '0;
+      edit_fcs_byte_r   <= '0;
+      edit_spoil_r      <= 1'b0;
+      edit_no_trailer_r <= 1'b0;
+    end else begin
+      difference_r <= difference;
+      for (int lane = 0; lane < LANES; lane++) begin
+        changed_r[lane] <= field_hit[lane] != '0;
+      end
+      edit_data_lanes_r <= data_lanes_r;
+      edit_fcs_lanes_r <= fcs_lanes_r;
+      edit_fcs_byte_r <= fcs_byte_r;
+      edit_spoil_r <= slot_spoil[select_tag];
+      edit_no_trailer_r <= first_ovr_r && slot_ovr_write[select_tag] && slot_no_trailer[select_tag];
+    end
+  end
+
+  // edit: apply the difference and fold it into the fcs
+  fz_xgmii_t        edit_word;
+  logic      [31:0] crc_r;
+  logic      [31:0] crc_nxt;
+  logic      [31:0] fcs_mask;
+
+  assign edit_word = line_r[EDIT_STAGE];
+
+  // one flat crc per byte count, so no byte step waits on the select of the one before
+  always_comb begin
+    edited = edit_word;
+    edited.data = edit_word.data ^ difference_r;
+    unique case (edit_data_lanes_r)
+      4'b0001: crc_nxt = fz_crc32_step(crc_r, {32'h0, difference_r}, 4'd1);
+      4'b0011: crc_nxt = fz_crc32_step(crc_r, {32'h0, difference_r}, 4'd2);
+      4'b0111: crc_nxt = fz_crc32_step(crc_r, {32'h0, difference_r}, 4'd3);
+      4'b1111: crc_nxt = fz_crc32_step(crc_r, {32'h0, difference_r}, 4'd4);
       default: crc_nxt = crc_r;
     endcase
-    fcs_mask = crc_nxt ^ (slot_spoil[edit_tag] ? 32'hFFFF_FFFF : 32'h0);
+    fcs_mask = crc_nxt ^ (edit_spoil_r ? 32'hFFFF_FFFF : 32'h0);
     for (int lane = 0; lane < LANES; lane++) begin
-      if (fcs_lanes_r[lane] && !edit_word.ctrl[lane]) begin
-        edited.data[8*lane+:8] = edit_word.data[8*lane+:8] ^ fcs_mask[8*fcs_byte_r[lane]+:8];
+      if (edit_fcs_lanes_r[lane] && !edit_word.ctrl[lane]) begin
+        edited.data[8*lane+:8] = edit_word.data[8*lane+:8] ^ fcs_mask[8*edit_fcs_byte_r[lane]+:8];
       end
     end
   end
@@ -413,15 +502,15 @@ module fz_edit
   logic no_trailer_r;
   logic spoiled_r;
 
-  assign first_fcs = fcs_lanes_r != '0 && term_lanes(edit_word) == '0;
+  assign first_fcs = edit_fcs_lanes_r != '0 && term_lanes(edit_word) == '0;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       no_trailer_r <= 1'b0;
       spoiled_r    <= 1'b0;
     end else begin
-      no_trailer_r <= first_ovr_r && slot_ovr_write[edit_tag] && slot_no_trailer[edit_tag];
-      spoiled_r    <= first_fcs && slot_spoil[edit_tag];
+      no_trailer_r <= edit_no_trailer_r;
+      spoiled_r    <= first_fcs && edit_spoil_r;
     end
   end
 
@@ -434,7 +523,10 @@ module fz_edit
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       edit_word.ctrl[lane] |-> edited.data[8*lane+:8] == edit_word.data[8*lane+:8]);
     a_edit_in_data :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) changed[lane] |-> data_lanes_r[lane]);
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      changed_r[lane] |-> edit_data_lanes_r[lane]);
+    a_fields_apart :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(field_hit[lane]));
   end
 
   // deadlines of the head frame's requests, in words from its start

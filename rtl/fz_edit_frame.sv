@@ -52,67 +52,88 @@ module fz_edit_frame
 
   // requests
   fz_edit_layout_t        layout_r;
+  fz_edit_layout_t        layout_nxt;
   logic                   layout_valid_r;
+  logic                   layout_valid_nxt;
   fz_corr_t               addend_r;
+  fz_corr_t               addend_nxt;
   logic                   apply_r;
+  logic                   apply_nxt;
   logic                   ovr_r;
+  logic                   ovr_nxt;
   logic            [79:0] ovr_value_r;
+  logic            [79:0] ovr_value_nxt;
   logic                   spoil_r;
+  logic                   spoil_nxt;
+
+  always_comb begin
+    layout_nxt = layout_r;
+    if (i_layout_valid) begin
+      layout_nxt = i_layout;
+    end else if (i_clear) begin
+      layout_nxt = '0;
+    end
+    layout_valid_nxt = i_layout_valid | (layout_valid_r & ~i_clear);
+    apply_nxt = i_corr_apply | (apply_r & ~i_clear);
+    ovr_nxt = i_ovr_valid | (ovr_r & ~i_clear);
+    spoil_nxt = i_spoil | (spoil_r & ~i_clear);
+    addend_nxt = i_corr_valid ? i_corr_addend : addend_r;
+    ovr_value_nxt = i_ovr_valid ? i_ovr_value : ovr_value_r;
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      layout_r <= '0;
+      layout_r       <= '0;
       layout_valid_r <= 1'b0;
-      apply_r  <= 1'b0;
-      ovr_r    <= 1'b0;
-      spoil_r  <= 1'b0;
+      apply_r        <= 1'b0;
+      ovr_r          <= 1'b0;
+      spoil_r        <= 1'b0;
     end else begin
-      if (i_layout_valid) begin
-        layout_r <= i_layout;
-      end else if (i_clear) begin
-        layout_r <= '0;
-      end
-      layout_valid_r <= i_layout_valid | (layout_valid_r & ~i_clear);
-      apply_r <= i_corr_apply | (apply_r & ~i_clear);
-      ovr_r <= i_ovr_valid | (ovr_r & ~i_clear);
-      spoil_r <= i_spoil | (spoil_r & ~i_clear);
+      layout_r       <= layout_nxt;
+      layout_valid_r <= layout_valid_nxt;
+      apply_r        <= apply_nxt;
+      ovr_r          <= ovr_nxt;
+      spoil_r        <= spoil_nxt;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (i_corr_valid) begin
-      addend_r <= i_corr_addend;
-    end
-    if (i_ovr_valid) begin
-      ovr_value_r <= i_ovr_value;
-    end
+    addend_r    <= addend_nxt;
+    ovr_value_r <= ovr_value_nxt;
   end
 
   // old field values
   logic [CORR_BYTES-1:0][7:0] old_corr_r;
+  logic [CORR_BYTES-1:0][7:0] old_corr_nxt;
   logic [CSUM_BYTES-1:0][7:0] old_csum_r;
+  logic [CSUM_BYTES-1:0][7:0] old_csum_nxt;
 
-  always_ff @(posedge i_clk) begin
-    if (i_capture) begin
-      for (int lane = 0; lane < LANES; lane++) begin
-        logic [OFFSET_W-1:0] offset;
-        logic [OFFSET_W-1:0] corr_index;
-        logic [OFFSET_W-1:0] csum_index;
-        offset = i_capture_offset + OFFSET_W'(lane);
-        corr_index = offset - OFFSET_W'(layout_r.corr_off);
-        csum_index = offset - OFFSET_W'(layout_r.csum_off);
-        for (int i = 0; i < CORR_BYTES; i++) begin
-          if (corr_index == OFFSET_W'(i)) begin
-            old_corr_r[CORR_BYTES-1-i] <= i_capture_data[8*lane+:8];
-          end
+  always_comb begin
+    old_corr_nxt = old_corr_r;
+    old_csum_nxt = old_csum_r;
+    for (int lane = 0; lane < LANES; lane++) begin
+      logic [OFFSET_W-1:0] offset;
+      logic [OFFSET_W-1:0] corr_index;
+      logic [OFFSET_W-1:0] csum_index;
+      offset = i_capture_offset + OFFSET_W'(lane);
+      corr_index = offset - OFFSET_W'(layout_r.corr_off);
+      csum_index = offset - OFFSET_W'(layout_r.csum_off);
+      for (int i = 0; i < CORR_BYTES; i++) begin
+        if (i_capture && corr_index == OFFSET_W'(i)) begin
+          old_corr_nxt[CORR_BYTES-1-i] = i_capture_data[8*lane+:8];
         end
-        for (int i = 0; i < CSUM_BYTES; i++) begin
-          if (csum_index == OFFSET_W'(i)) begin
-            old_csum_r[CSUM_BYTES-1-i] <= i_capture_data[8*lane+:8];
-          end
+      end
+      for (int i = 0; i < CSUM_BYTES; i++) begin
+        if (i_capture && csum_index == OFFSET_W'(i)) begin
+          old_csum_nxt[CSUM_BYTES-1-i] = i_capture_data[8*lane+:8];
         end
       end
     end
+  end
+
+  always_ff @(posedge i_clk) begin
+    old_corr_r <= old_corr_nxt;
+    old_csum_r <= old_csum_nxt;
   end
 
   // fields that the frame's data bytes end before
@@ -125,41 +146,56 @@ module fz_edit_frame
     return OFFSET_W'(offset) + OFFSET_W'(length + FCS_BYTES) > end_offset;
   endfunction
 
+  logic corr_cut_nxt;
+  logic ovr_cut_nxt;
+  logic trailer_cut_nxt;
+
+  always_comb begin
+    corr_cut_nxt    = corr_cut_r;
+    ovr_cut_nxt     = ovr_cut_r;
+    trailer_cut_nxt = trailer_cut_r;
+    if (i_clear) begin
+      corr_cut_nxt    = 1'b0;
+      ovr_cut_nxt     = 1'b0;
+      trailer_cut_nxt = 1'b0;
+    end else if (i_capture && i_capture_end) begin
+      corr_cut_nxt    = cut(layout_r.corr_off, CORR_BYTES, i_capture_end_offset);
+      ovr_cut_nxt     = cut(layout_r.ovr_off, EDIT_OVR_BYTES, i_capture_end_offset);
+      trailer_cut_nxt = cut(layout_r.trailer_off, CSUM_BYTES, i_capture_end_offset);
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       corr_cut_r    <= 1'b0;
       ovr_cut_r     <= 1'b0;
       trailer_cut_r <= 1'b0;
-    end else if (i_clear) begin
-      corr_cut_r    <= 1'b0;
-      ovr_cut_r     <= 1'b0;
-      trailer_cut_r <= 1'b0;
-    end else if (i_capture && i_capture_end) begin
-      corr_cut_r    <= cut(layout_r.corr_off, CORR_BYTES, i_capture_end_offset);
-      ovr_cut_r     <= cut(layout_r.ovr_off, EDIT_OVR_BYTES, i_capture_end_offset);
-      trailer_cut_r <= cut(layout_r.trailer_off, CSUM_BYTES, i_capture_end_offset);
+    end else begin
+      corr_cut_r    <= corr_cut_nxt;
+      ovr_cut_r     <= ovr_cut_nxt;
+      trailer_cut_r <= trailer_cut_nxt;
     end
   end
 
-  logic        ipv4;
-  logic        ipv6;
-  logic        apply;
-  logic        ovr_request;
-  logic        ovr;
-
   // correction add, low then high half
-  logic [32:0] corr_low_r;
-  logic [32:0] corr_high_r;
-  logic        carry;
+  logic [32:0] corr_low_nxt;
+  logic [32:0] corr_high_nxt;
+  logic        low_carry_r;
+  logic        carry_r;
+
+  assign corr_low_nxt  = {1'b0, old_corr_r[3:0]} + {1'b0, addend_r[31:0]};
+  assign corr_high_nxt = {1'b0, old_corr_r[7:4]} + {1'b0, addend_r[63:32]} + 33'(low_carry_r);
 
   always_ff @(posedge i_clk) begin
-    corr_low_r  <= {1'b0, old_corr_r[3:0]} + {1'b0, addend_r[31:0]};
-    corr_high_r <= {1'b0, old_corr_r[7:4]} + {1'b0, addend_r[63:32]} + 33'(corr_low_r[32]);
+    low_carry_r <= corr_low_nxt[32];
+    carry_r     <= corr_high_nxt[32];
   end
 
-  assign carry = corr_high_r[32];
+  logic apply;
 
-  // addend modulo 65535, before and after the carry
+  assign apply = apply_r && layout_valid_r && !corr_cut_r;
+
+  // addend modulo 65535, before and after the carry_r
   logic [18:0] csum_sum_r;
   logic [18:0] csum_sum_less_r;
   logic [16:0] csum_fold_r;
@@ -167,7 +203,7 @@ module fz_edit_frame
   logic [15:0] csum_residue_r;
   logic [15:0] csum_residue_less_r;
   logic [15:0] csum_select;
-  logic [15:0] csum_new_r;
+  logic [15:0] csum_new_nxt;
   logic [15:0] csum_inverse;
 
   assign csum_inverse = ~old_csum_r;
@@ -183,14 +219,12 @@ module fz_edit_frame
     csum_residue_less_r <= csum_fold_less_r[15:0] + 16'(csum_fold_less_r[16]);
   end
 
-  assign csum_select = carry ? csum_residue_less_r : csum_residue_r;
-
-  always_ff @(posedge i_clk) begin
-    csum_new_r <= (csum_select == 16'h0000 || csum_select == 16'hFFFF) ? 16'hFFFF : ~csum_select;
-  end
+  assign csum_select = carry_r ? csum_residue_less_r : csum_residue_r;
+  assign csum_new_nxt = (csum_select == 16'h0000 || csum_select == 16'hFFFF) ? 16'hFFFF
+                                                                             : ~csum_select;
 
   // trailer
-  logic [15:0] trailer_new;
+  logic [15:0] trailer_new_nxt;
 
   if (USE_IPV6) begin : g_trailer
     logic [EDIT_OVR_BYTES-1:0][7:0] old_ovr_r;
@@ -204,7 +238,6 @@ module fz_edit_frame
     logic [              15:0]      delta_inverse;
     logic                           delta_zero_r;
     logic [              16:0]      trailer_sum_r;
-    logic [              15:0]      trailer_new_r;
 
     always_ff @(posedge i_clk) begin
       if (i_capture) begin
@@ -239,7 +272,7 @@ module fz_edit_frame
       end
       ts_sum_r <= sum;
       corr_sum_r <= apply ? 19'(addend_r[63:48]) + 19'(addend_r[47:32]) + 19'(addend_r[31:16])
-          + 19'(addend_r[15:0]) + (carry ? 19'(16'hFFFE) : 19'd0) : 19'd0;
+          + 19'(addend_r[15:0]) + (carry_r ? 19'(16'hFFFE) : 19'd0) : 19'd0;
       delta_sum_r <= 21'(ts_sum_r) + 21'(corr_sum_r);
       delta_fold_r <= 17'(delta_sum_r[15:0]) + 17'(delta_sum_r[20:16]);
       delta_r <= delta_fold_r[15:0] + 16'(delta_fold_r[16]);
@@ -251,35 +284,41 @@ module fz_edit_frame
     always_ff @(posedge i_clk) begin
       delta_zero_r  <= delta_aligned == 16'h0000 || delta_aligned == 16'hFFFF;
       trailer_sum_r <= 17'(old_trailer_r) + 17'(delta_inverse);
-      trailer_new_r <= delta_zero_r ? old_trailer_r : trailer_sum_r[15:0] + 16'(trailer_sum_r[16]);
     end
 
-    assign trailer_new = trailer_new_r;
+    assign trailer_new_nxt = delta_zero_r ? old_trailer_r
+                                          : trailer_sum_r[15:0] + 16'(trailer_sum_r[16]);
   end else begin : g_no_trailer
-    assign trailer_new = '0;
+    assign trailer_new_nxt = '0;
   end
 
-  // edits, only once the layout is known and only inside the data bytes
 
-  assign ipv4 = layout_r.csum == CSUM_IPV4;
-  assign ipv6 = USE_IPV6 && layout_r.csum == CSUM_IPV6;
-  assign apply = apply_r && layout_valid_r && !corr_cut_r;
-  assign ovr_request = ovr_r && layout_valid_r;
-  assign ovr = ovr_request && !ovr_cut_r;
+  // edits as they stand in the next cycle, only once the layout is known and inside the data bytes
+  logic next_ipv4;
+  logic next_ipv6;
+  logic next_apply;
+  logic next_ovr_request;
+  logic next_ovr;
+
+  assign next_ipv4 = layout_nxt.csum == CSUM_IPV4;
+  assign next_ipv6 = USE_IPV6 && layout_nxt.csum == CSUM_IPV6;
+  assign next_apply = apply_nxt && layout_valid_nxt && !corr_cut_nxt;
+  assign next_ovr_request = ovr_nxt && layout_valid_nxt;
+  assign next_ovr = next_ovr_request && !ovr_cut_nxt;
 
   assign o_layout_valid = layout_valid_r;
   assign o_layout = layout_r;
-  assign o_corr_write = apply;
-  assign o_corr = {corr_high_r[31:0], corr_low_r[31:0]};
-  assign o_ovr_write = ovr;
-  assign o_ovr = ovr_value_r;
-  assign o_csum_write = (ipv4 && ovr_request) || (ipv4 && apply && old_csum_r != '0)
-      || (ipv6 && apply && !ovr_request);
-  assign o_csum = (ipv4 && ovr_request) ? 16'h0000 : csum_new_r;
-  assign o_trailer_write = ipv6 && ovr && layout_r.trailer && !trailer_cut_r;
-  assign o_trailer = trailer_new;
-  assign o_no_trailer = ipv6 && ovr_request && !layout_r.trailer;
-  assign o_spoil = spoil_r;
+  assign o_corr_write = next_apply;
+  assign o_corr = {corr_high_nxt[31:0], corr_low_nxt[31:0]};
+  assign o_ovr_write = next_ovr;
+  assign o_ovr = ovr_value_nxt;
+  assign o_csum_write = (next_ipv4 && next_ovr_request) || (next_ipv4 && next_apply && old_csum_nxt != '0)
+      || (next_ipv6 && next_apply && !next_ovr_request);
+  assign o_csum = (next_ipv4 && next_ovr_request) ? 16'h0000 : csum_new_nxt;
+  assign o_trailer_write = next_ipv6 && next_ovr && layout_nxt.trailer && !trailer_cut_nxt;
+  assign o_trailer = trailer_new_nxt;
+  assign o_no_trailer = next_ipv6 && next_ovr_request && !layout_nxt.trailer;
+  assign o_spoil = spoil_nxt;
 
 `ifndef SYNTHESIS
   a_even_offsets :

@@ -8,7 +8,15 @@ Frame positions
 
 On the 32-bit XGMII used here a start character is always in lane 0. The word that holds the start character is word 0 of the frame, word 1 holds the rest of the preamble and the start frame delimiter, and the destination address begins in lane 0 of word 2. Offsets in this chapter are frame byte offsets with destination address byte 0 at offset 0, so byte ``b`` is in lane ``b mod 4`` of word ``2 + floor(b / 4)``. Lane 0 is ``data[7:0]`` and ``ctrl[0]``.
 
-Timing is stated in cycles relative to the frame: word ``n`` is at the input ``i_word`` in cycle ``n``, at stage ``k`` of the line in cycle ``n + k`` and on ``o_word`` in cycle ``n + 12``. Edits are made as a word moves from stage 11 into the output register.
+Timing is stated in cycles relative to the frame: word ``n`` is at the input ``i_word`` in cycle ``n``, at stage ``k`` of the line in cycle ``n + k`` and on ``o_word`` in cycle ``n + 12``.
+
+The last three steps of the line make the edits, each starting from registers:
+
+1. From stage 9 to stage 10 the word is decoded. The engine finds the lanes that hold data bytes and FCS bytes, and for each data lane the field byte it would take and the request slot of its frame.
+2. From stage 10 to stage 11 the field bytes of the requested edits are chosen and exclusive-ored with the arriving bytes, which gives the word's difference.
+3. From stage 11 into the output register the difference is applied, the CRC of the difference is advanced and the FCS bytes are corrected.
+
+The request slots give step 2 each edit as it will stand one cycle later, so a request takes effect as though every edit were made in step 3, and the deadlines below count from that step.
 
 The frame's data bytes are the bytes from offset 0 up to the last byte before the FCS. The FCS is the four bytes before the terminate character. Only data bytes of the edited fields and FCS bytes are ever changed, and only where their lane carries a data character (``ctrl`` bit clear).
 
@@ -107,6 +115,8 @@ The head frame is the frame whose start character was at ``i_word`` most recentl
    * - ``trailer_off``
      - 11
      - offset of the compensation octets, even or odd
+
+The fields that a frame's requests change must not overlap. An assertion flags a data lane that two requested fields would write.
 
 Correction edit
 ~~~~~~~~~~~~~~~
