@@ -2,6 +2,13 @@
 lassign $argv top file_list sdc netlist
 set libraries [lrange $argv 4 end]
 
+# threads from the environment, four unless told, since whole-design runs share the machine
+set threads 4
+if {[info exists ::env(SYNTH_THREADS)]} {
+  set threads $::env(SYNTH_THREADS)
+}
+set_thread_count $threads
+
 foreach library $libraries {
   read_liberty $library
 }

@@ -11,7 +11,8 @@ SIMULATOR_RUN = simulator@@@@$(POPPY) sim -f {flist} --top {top} --seed {seed} +
 # design rule lint of the elaborated design, macros as black boxes
 SYNTH_LINT = $(GATESYN) lint --rules chip --no-latches --ours $(MACRO_STUBS) --empty-blackboxes
 
-# synthesis at the slow corner
-SYNTH_RUN = $(GATESYN) $(CURDIR)/tools/synth.tcl
+# synthesis at the slow corner, on four threads unless told, since a whole-design run is large
+SYNTH_THREADS ?= 4
+SYNTH_RUN = SYNTH_THREADS=$(SYNTH_THREADS) $(GATESYN) $(CURDIR)/tools/synth.tcl
 
 TOOL_VERSIONS = $(POPPY) --version; $(GATESYN) --version; $(LAYPNR) -version; $(EQCHECK) --version
