@@ -191,10 +191,6 @@ module fz_edit_frame
     carry_r     <= corr_high_nxt[32];
   end
 
-  logic apply;
-
-  assign apply = apply_r && layout_valid_r && !corr_cut_r;
-
   // addend modulo 65535, before and after the carry_r
   logic [18:0] csum_sum_r;
   logic [18:0] csum_sum_less_r;
@@ -238,6 +234,9 @@ module fz_edit_frame
     logic [              15:0]      delta_inverse;
     logic                           delta_zero_r;
     logic [              16:0]      trailer_sum_r;
+    logic                           apply;
+
+    assign apply = apply_r && layout_valid_r && !corr_cut_r;
 
     always_ff @(posedge i_clk) begin
       if (i_capture) begin
