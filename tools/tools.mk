@@ -15,4 +15,7 @@ SYNTH_LINT = $(GATESYN) lint --rules chip --no-latches --ours $(MACRO_STUBS) --e
 SYNTH_THREADS ?= 4
 SYNTH_RUN = SYNTH_THREADS=$(SYNTH_THREADS) $(GATESYN) $(CURDIR)/tools/synth.tcl
 
+# table of the per-unit runs, read from their logs
+SYNTH_TABLE = $(PYTHON) $(CURDIR)/tools/synth_table.py
+
 TOOL_VERSIONS = $(POPPY) --version; $(GATESYN) --version; $(LAYPNR) -version; $(EQCHECK) --version
