@@ -9,6 +9,7 @@ PACKAGES := rtl/fz_pkg.sv $(filter-out rtl/fz_pkg.sv,$(sort $(wildcard rtl/*_pkg
 
 VERILATOR ?= verilator
 SLANG ?= slang
+VERIBLE_FORMAT ?= verible-verilog-format
 PYTHON ?= python3
 RUMUR ?= rumur
 CC ?= gcc
@@ -67,6 +68,14 @@ lint:
 	  echo "lint: slang $$build"; \
 	  $(SLANG_LINT) -f rtl/$$build.f --top $(TOP) || status=1; \
 	done; \
+	echo "lint: format"; \
+	if command -v $(VERIBLE_FORMAT) > /dev/null; then \
+	  for file in rtl/*.sv; do \
+	    $(VERIBLE_FORMAT) --verify $$file > /dev/null 2>&1 || { echo "lint: $$file is not formatted"; status=1; }; \
+	  done; \
+	else \
+	  echo "lint: $(VERIBLE_FORMAT) not found"; status=1; \
+	fi; \
 	if [ $$status = 0 ]; then echo "lint passed"; else echo "lint FAILED"; fi; \
 	exit $$status
 
@@ -134,7 +143,7 @@ pcap-check:
 	$(PYTHON) scripts/pcap_check.py $(PCAP_FLAGS) $(PCAPS)
 
 versions:
-	@$(VERILATOR) --version; $(SLANG) --version; $(TOOL_VERSIONS); $(RUMUR) --version; tshark --version | head -1
+	@$(VERILATOR) --version; $(SLANG) --version; $(VERIBLE_FORMAT) --version | head -2 | paste -sd ' '; $(TOOL_VERSIONS); $(RUMUR) --version; tshark --version | head -1
 
 clean:
 	rm -rf $(BUILD)
