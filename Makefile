@@ -42,7 +42,7 @@ MACROS := fakeram7_64x256 fakeram7_128x64 fakeram_256x64 fakeram7_256x32 fakeram
 MACRO_LIBS := $(foreach macro,$(MACROS),$(LIB_DIR)/$(macro).lib)
 MACRO_STUBS := $(BUILD)/macros/fz_macros.sv
 
-.PHONY: ci lint lint-unit test elab synth model mutants pcap-check versions clean check-platform
+.PHONY: ci lint lint-unit test elab synth synth-units model mutants pcap-check versions clean check-platform
 
 CI_STEPS := lint test elab mutants
 
@@ -118,6 +118,25 @@ synth: check-platform
 	awk '/^==== /{part=$$2; next} part=="cells"' $(BUILD)/synth/synth.log > $(BUILD)/synth/cells.txt
 	awk '/^==== /{part=$$2; next} part=="paths"' $(BUILD)/synth/synth.log > $(BUILD)/synth/paths.txt
 	@cat $(BUILD)/synth/results.txt
+
+# each unit alone with the same script, constraints and libraries, then one table of them all
+SYNTH_UNIT_LIST := syn/units.tsv
+SYNTH_UNITS := $(shell grep -v '^\#' $(SYNTH_UNIT_LIST) | cut -f1)
+SYNTH_UNIT_DIR := $(BUILD)/synth-units
+SYNTH_UNIT_PACKAGES := $(shell grep -E '^rtl/.*_pkg\.sv' rtl/fz.f)
+
+synth-units: check-platform
+	@mkdir -p $(SYNTH_UNIT_DIR); status=0; \
+	for unit in $(SYNTH_UNITS); do \
+	  dir=$(SYNTH_UNIT_DIR)/$$unit; mkdir -p $$dir; \
+	  { echo "-y rtl"; echo "+libext+.sv"; printf '%s\n' $(SYNTH_UNIT_PACKAGES) rtl/$$unit.sv; } > $$dir/files.f; \
+	  echo "synth-units: $$unit"; \
+	  TMPDIR=/tmp $(SYNTH_RUN) $$unit $$dir/files.f syn/fz_top.sdc $$dir/$$unit.v \
+	    $(STD_LIBS) $(MACRO_LIBS) > $$dir/synth.log 2>&1 || \
+	    { echo "synth-units: $$unit FAILED"; tail -5 $$dir/synth.log; status=1; }; \
+	done; \
+	$(SYNTH_TABLE) --units $(SYNTH_UNIT_LIST) --logs $(SYNTH_UNIT_DIR) --out $(SYNTH_UNIT_DIR)/units.md || status=1; \
+	exit $$status
 
 model:
 	@models="$(wildcard dv/model/murphi/*.m)"; \
