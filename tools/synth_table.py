@@ -59,7 +59,7 @@ def main():
             totals[figure] += figures[figure] * copies
         rows.append(f'| {name} | `{module}` | {copies} | {int(figures["cells"]):,} | '
                     f'{int(figures["registers"]):,} | {figures["area"]:,.1f} | '
-                    f'{figures["worst slack"]:.0f} |')
+                    f'{figures["worst slack"]:.1f} |')
 
     with open(args.out, 'w') as out:
         out.write('| unit | module | copies | cells | registers | area (um²) | worst slack (ps) |\n')
