@@ -59,6 +59,8 @@ puts "==== results"
 report_results
 puts "==== cells"
 report_cell_usage
+puts "==== failing"
+report_checks -path_count 1000000 -slack_max 0 -format end
 puts "==== paths"
 report_checks -path_count 20 -format full
 puts "==== end"
