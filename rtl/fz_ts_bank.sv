@@ -18,10 +18,10 @@ module fz_ts_bank
     input fz_ts_insert_t i_tx,
 
     // shared lookup pipeline
+    output logic         o_compare_busy,
     input  logic         i_compare,
     input  fz_ts_key_t   i_compare_key,
     output logic         o_hit,
-    output logic         o_write,
     input  logic         i_read,
     output fz_ts_entry_t o_rdata,
 
@@ -85,6 +85,10 @@ module fz_ts_bank
   logic          [            TS_DEPTH-1:0]            valid_vec;
   logic          [            TS_DEPTH-1:0]            free_vec;
   logic          [            TS_DEPTH-1:0]            expired;
+
+  // key compare
+  fz_ts_key_t                                          compare_key;
+  logic          [            TS_DEPTH-1:0]            key_equal;
 
   // insert pipeline
   logic                                                skid_valid_r;
@@ -176,12 +180,18 @@ module fz_ts_bank
     end
   end
 
-  // insert stage 1: full-key compare and first free entry
+  // one full-key compare per cycle, for insert stage 1 or else for the lookup
+  assign compare_key = ins1_valid_r ? ins1_r.key : i_compare_key;
+  assign o_compare_busy = ins1_valid_r;
+
   always_comb begin
     for (int i = 0; i < TS_DEPTH; i++) begin
-      ins1_dup[i] = valid_vec[i] && (key_r[i] == ins1_r.key);
+      key_equal[i] = valid_vec[i] && (key_r[i] == compare_key);
     end
   end
+
+  // insert stage 1: duplicate and first free entry
+  assign ins1_dup = key_equal;
 
   // the entry that stage 2 writes in this cycle is not free for stage 1. Both the lowest and the
   // second-lowest free entry are found first, so the stage 2 decision only drives the final select.
@@ -223,12 +233,8 @@ module fz_ts_bank
     end
   end
 
-  // lookup compare, a disabled port matches nothing
-  always_comb begin
-    for (int i = 0; i < TS_DEPTH; i++) begin
-      match_vec[i] = i_enable && valid_vec[i] && (key_r[i] == i_compare_key);
-    end
-  end
+  // lookup match, a disabled port matches nothing
+  assign match_vec = i_enable ? key_equal : '0;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -240,7 +246,6 @@ module fz_ts_bank
 
   assign o_hit = |match_r;
   assign match_index = index_of(match_r);
-  assign o_write = ins2_store;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -315,8 +320,9 @@ module fz_ts_bank
       .o_pulse(o_aged)
   );
 
-  // data ram, the insert write has priority over the lookup read. The enable is
-  // held low in reset because the pipeline registers are unknown before the first reset edge.
+  // data ram. A lookup compares only while insert stage 1 is empty, so its read never meets an
+  // insert write. The enable is held low in reset because the pipeline registers are unknown
+  // before the first reset edge.
   assign ram_en   = i_rst_n && (ins2_store || i_read);
   assign ram_addr = ins2_store ? ins2_index : match_index;
 
@@ -438,6 +444,10 @@ module fz_ts_bank
       ins2_alloc_r
   ) && ((ins2_alloc_r & ~free_vec) == '0))
   else $error("fz_ts_bank: insert into a live entry");
+
+  a_compare_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_compare |-> !ins1_valid_r)
+  else $error("fz_ts_bank: lookup compared while an insert held the compare");
 
   a_one_match :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(match_r))

@@ -19,39 +19,47 @@ module fz_ts_merge #(
   logic [          WIDTH-1:0] push_data;
   logic [         PORT_W-1:0] last_r;
   logic [         PORT_W-1:0] pick;
+  logic [      NUM_PORTS-1:0] after_last;
+  logic [      NUM_PORTS-1:0] waiting_after;
+  logic [      NUM_PORTS-1:0] grant;
   logic                       found;
   /* verilator lint_off UNUSEDSIGNAL */
   logic [$clog2(DEPTH+1)-1:0] out_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
+  function automatic logic [NUM_PORTS-1:0] lowest_one(input logic [NUM_PORTS-1:0] bits);
+    logic [NUM_PORTS-1:0] prefix;
+    prefix = bits;
+    for (int span = 1; span < NUM_PORTS; span = span * 2) begin
+      prefix = prefix | (prefix << span);
+    end
+    return bits & ~(prefix << 1);
+  endfunction
+
   // round robin after the last port served
   always_comb begin
-    found     = 1'b0;
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      after_last[port] = PORT_W'(port) > last_r;
+    end
+  end
+
+  assign waiting_after = i_valid & after_last;
+  assign grant = (waiting_after != '0) ? lowest_one(waiting_after) : lowest_one(i_valid);
+  assign found = i_valid != '0;
+
+  always_comb begin
     pick      = '0;
     push_data = '0;
-    for (int step = 1; step <= NUM_PORTS; step++) begin
-      int position;
-      position = int'(last_r) + step;
-      if (position >= NUM_PORTS) begin
-        position = position - NUM_PORTS;
-      end
-      for (int port = 0; port < NUM_PORTS; port++) begin
-        if (!found && (position == port) && i_valid[port]) begin
-          found     = 1'b1;
-          pick      = PORT_W'(port);
-          push_data = i_data[port];
-        end
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      if (grant[port]) begin
+        pick      = pick | PORT_W'(port);
+        push_data = push_data | i_data[port];
       end
     end
   end
 
   assign push = found && out_ready;
-
-  always_comb begin
-    for (int port = 0; port < NUM_PORTS; port++) begin
-      o_ready[port] = push && (pick == PORT_W'(port));
-    end
-  end
+  assign o_ready = push ? grant : '0;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -80,6 +88,10 @@ module fz_ts_merge #(
   a_one_grant :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(o_ready))
   else $error("fz_ts_merge: more than one port served");
+
+  a_grant_onehot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) found |-> $onehot(grant))
+  else $error("fz_ts_merge: grant not one-hot");
 
   a_grant_valid :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_ready & ~i_valid) == '0)

@@ -44,11 +44,13 @@ module fz_ts_store
 );
 
   localparam int CLIENT_W = $clog2(NUM_LOOKUPS);
+  localparam int BANK_W = (NUM_PORTS > 1) ? $clog2(NUM_PORTS) : 1;
   localparam int OUT_DEPTH = 4;
   localparam int NOTE_W = $bits(fz_ts_note_t);
   localparam int SW_W = $bits(fz_ts_sw_t);
 
   typedef logic [CLIENT_W-1:0] client_t;
+  typedef logic [BANK_W-1:0] bank_t;
 
   // age tick
   logic          [         15:0]             tick_count_r;
@@ -64,24 +66,23 @@ module fz_ts_store
   // compare stage
   logic                                      compare_valid_r;
   client_t                                   compare_client_r;
-  fz_port_t                                  compare_port_r;
+  bank_t                                     compare_bank_r;
   logic                                      compare_in_range_r;
   fz_ts_key_t                                compare_key_r;
+  logic                                      compare_wait;
   logic                                      compare_fire;
 
   // read stage
   logic                                      read_valid_r;
   client_t                                   read_client_r;
-  fz_port_t                                  read_port_r;
+  bank_t                                     read_bank_r;
   logic                                      read_in_range_r;
   logic                                      read_hit;
-  logic                                      read_busy;
-  logic                                      read_advance;
 
   // data stage
   logic                                      data_valid_r;
   client_t                                   data_client_r;
-  fz_port_t                                  data_port_r;
+  bank_t                                     data_bank_r;
   logic                                      data_hit_r;
 
   // result
@@ -90,9 +91,9 @@ module fz_ts_store
   fz_ts_result_t                             result_r;
 
   // bank signals
+  logic          [NUM_PORTS-1:0]             bank_busy;
   logic          [NUM_PORTS-1:0]             bank_compare;
   logic          [NUM_PORTS-1:0]             bank_hit;
-  logic          [NUM_PORTS-1:0]             bank_write;
   logic          [NUM_PORTS-1:0]             bank_read;
   fz_ts_entry_t  [NUM_PORTS-1:0]             bank_rdata;
   logic          [NUM_PORTS-1:0]             note_xchg_valid;
@@ -175,47 +176,47 @@ module fz_ts_store
   always_ff @(posedge i_clk) begin
     if (compare_ready && pick_found) begin
       compare_client_r   <= pick;
-      compare_port_r     <= pick_request.port;
+      compare_bank_r     <= bank_t'(pick_request.port);
       compare_in_range_r <= int'(pick_request.port) < NUM_PORTS;
       compare_key_r      <= pick_request.key;
     end
   end
 
-  // compare stage: the target bank compares and takes a matching entry
-  assign compare_fire = compare_valid_r && read_advance;
+  // compare stage: the target bank compares and takes a matching entry. A bank has one key
+  // comparator, so the lookup waits while the bank's first insert stage holds an insert.
+  assign compare_wait = compare_in_range_r && bank_busy[compare_bank_r];
+  assign compare_fire = compare_valid_r && !compare_wait;
 
   always_comb begin
     bank_compare = '0;
     if (compare_fire && compare_in_range_r) begin
-      bank_compare[compare_port_r] = 1'b1;
+      bank_compare[compare_bank_r] = 1'b1;
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       read_valid_r <= 1'b0;
-    end else if (read_advance) begin
-      read_valid_r <= compare_valid_r;
+    end else begin
+      read_valid_r <= compare_fire;
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (compare_fire) begin
       read_client_r   <= compare_client_r;
-      read_port_r     <= compare_port_r;
+      read_bank_r     <= compare_bank_r;
       read_in_range_r <= compare_in_range_r;
     end
   end
 
-  // read stage: a hit waits while an insert writes the same bank
-  assign read_hit = read_in_range_r && bank_hit[read_port_r];
-  assign read_busy = read_valid_r && read_hit && bank_write[read_port_r];
-  assign read_advance = !read_busy;
+  // read stage: a hit reads the row of its entry
+  assign read_hit = read_in_range_r && bank_hit[read_bank_r];
 
   always_comb begin
     bank_read = '0;
-    if (read_valid_r && read_hit && read_advance) begin
-      bank_read[read_port_r] = 1'b1;
+    if (read_valid_r && read_hit) begin
+      bank_read[read_bank_r] = 1'b1;
     end
   end
 
@@ -223,14 +224,14 @@ module fz_ts_store
     if (!i_rst_n) begin
       data_valid_r <= 1'b0;
     end else begin
-      data_valid_r <= read_valid_r && !read_busy;
+      data_valid_r <= read_valid_r;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (read_valid_r && !read_busy) begin
+    if (read_valid_r) begin
       data_client_r <= read_client_r;
-      data_port_r   <= read_port_r;
+      data_bank_r   <= read_bank_r;
       data_hit_r    <= read_hit;
     end
   end
@@ -248,7 +249,7 @@ module fz_ts_store
     if (data_valid_r) begin
       result_client_r <= data_client_r;
       result_r.hit    <= data_hit_r;
-      result_r.entry  <= data_hit_r ? bank_rdata[data_port_r] : '0;
+      result_r.entry  <= data_hit_r ? bank_rdata[data_bank_r] : '0;
     end
   end
 
@@ -277,10 +278,10 @@ module fz_ts_store
         .i_rx             (i_rx_ins[port]),
         .i_tx_valid       (i_tx_ins_valid[port]),
         .i_tx             (i_tx_ins[port]),
+        .o_compare_busy   (bank_busy[port]),
         .i_compare        (bank_compare[port]),
         .i_compare_key    (compare_key_r),
         .o_hit            (bank_hit[port]),
-        .o_write          (bank_write[port]),
         .i_read           (bank_read[port]),
         .o_rdata          (bank_rdata[port]),
         .o_note_xchg_valid(note_xchg_valid[port]),
@@ -395,21 +396,18 @@ module fz_ts_store
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_lookup_ready & ~i_lookup_valid) == '0)
   else $error("fz_ts_store: lookup granted without a request");
 
-  a_read_not_written :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (bank_read & bank_write) == '0)
-  else $error("fz_ts_store: ram read and write in one cycle");
-
   a_result_one_client :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(o_result_valid))
   else $error("fz_ts_store: result for two clients");
 
-  a_read_stall_bound :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) read_busy ##1 read_busy |=> !read_busy)
+  a_compare_wait_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    compare_valid_r && compare_wait ##1 compare_wait |=> !compare_wait)
   else $error("fz_ts_store: lookup held by inserts for three cycles");
 
   a_data_defined :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) data_valid_r && data_hit_r |-> !$isunknown(
-      bank_rdata[data_port_r]
+      bank_rdata[data_bank_r]
   ))
   else $error("fz_ts_store: lookup read undefined data");
 `endif

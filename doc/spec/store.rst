@@ -1,7 +1,7 @@
 Timestamp store
 ---------------
 
-The timestamp store (fz_ts_store) holds the timestamps that the shims capture until the unit that needs each one takes it. It has one bank per port, ``NUM_PORTS`` banks of ``TS_DEPTH`` entries (64 by default). A bank keeps the key of every entry in flops and compares all keys in parallel, and keeps the entry data in a one-port RAM, so a lookup reads at most one RAM row. Each timestamp goes to exactly one consumer: a lookup that hits removes the entry, and a key can be stored only once at a time.
+The timestamp store (fz_ts_store) holds the timestamps that the shims capture until the unit that needs each one takes it. It has one bank per port, ``NUM_PORTS`` banks of ``TS_DEPTH`` entries (64 by default). A bank keeps the key of every entry in flops and compares all keys in parallel, and keeps the entry data in a one-port RAM, so a lookup reads at most one RAM row. Each bank has one full-key comparator, which serves the duplicate check of an insert and the key compare of a lookup in turn, with the insert first. Each timestamp goes to exactly one consumer: a lookup that hits removes the entry, and a key can be stored only once at a time.
 
 Each bank takes inserts from its port's RX and TX shims. Lookups come from three clients (msg_rx, fz_xchg and fz_p2p) through one arbiter and one lookup pipeline shared by all banks. Entries that a hardware unit must fetch without a message to prompt it are announced by a notification. Egress timestamps of frames that software sent go to the software timestamp queue instead of a bank.
 
@@ -142,12 +142,14 @@ The second stage handles an insert in this order of precedence:
 #. If no entry was free at the start of the compare cycle, not counting one that the insert ahead of it writes in that cycle, the insert is refused and ``o_overflow[p]`` pulses. The register unit counts it and raises its interrupt.
 #. Otherwise the entry is written, its age is zero, and a notification is queued for ``CONS_XCHG`` and ``CONS_P2P``.
 
-An entry that a lookup has taken but not yet read (two to four cycles) is neither free nor compared. An insert presented in cycle t without waiting is decided in cycle t+2, and a lookup accepted in cycle t+2 or later finds it. An insert that waited is one cycle later. ``o_duplicate`` and ``o_overflow`` pulse in the cycle after the decision.
+An entry that a lookup has taken but not yet read (two cycles) is neither free nor compared. An insert presented in cycle t without waiting is decided in cycle t+2, and a lookup accepted in cycle t+2 or later finds it. An insert that waited is one cycle later. ``o_duplicate`` and ``o_overflow`` pulse in the cycle after the decision.
 
 Lookup
 ~~~~~~
 
-Lookups from the three clients are granted round robin, starting after the client served last, one per cycle for all banks together, and pass one pipeline: the key is compared with the bank's keys, a hit takes the entry, the entry's RAM row is read, and the result is presented. A lookup accepted in cycle c presents its result in cycle c+4. A hit waits in the read stage for every cycle in which an insert writes the same bank, and the lookup behind it waits too. Since inserts write a bank in at most two consecutive cycles, a hit waits at most two cycles, and a result is at most four cycles late (two for the lookup ahead of it and two for its own). Results reach each client in the order of its requests.
+Lookups from the three clients are granted round robin, starting after the client served last, one per cycle for all banks together, and pass one pipeline: the key is compared with the bank's keys, a hit takes the entry, the entry's RAM row is read, and the result is presented. A lookup accepted in cycle c presents its result in cycle c+4 unless it waits at the compare.
+
+A lookup waits in the compare stage for every cycle in which the first insert stage of its bank holds an insert, because that insert uses the bank's comparator. A lookup for a port of ``NUM_PORTS`` or more never waits. Since a shim inserts at most once in three cycles, the first insert stage of a bank is busy in at most two consecutive cycles, so a lookup waits at most two cycles and presents its result by cycle c+6. A new lookup is accepted only in a cycle in which the compare stage is empty or its lookup compares, so a request also waits while the lookup ahead of it waits. The shared comparator therefore adds up to two cycles (6.4 ns) to a lookup, hit or miss. In exchange the RAM read of a hit never meets an insert write, because the insert that writes a bank in the read cycle held the bank's first insert stage in the compare cycle, and no lookup compared then. Results reach each client in the order of its requests.
 
 A hit removes the entry, which is free again once its row has been read. A miss returns ``hit`` 0 and an entry of zeros. A lookup for a port of ``NUM_PORTS`` or more misses.
 
@@ -181,8 +183,8 @@ Requests that meet
      - outcome
    * - RX and TX insert of one port
      - RX first, TX one cycle later. If one entry is free, RX takes it and TX overflows.
-   * - insert compare and a lookup that takes the same key
-     - the lookup hits, and the insert is refused as a duplicate
+   * - insert compare and a lookup compare in one bank
+     - the lookup waits. If the lookup's key is the insert's key and is stored, the insert is refused as a duplicate and the lookup then hits.
    * - insert compare and a tick that expires the same key
      - the entry expires, and the insert is refused as a duplicate
    * - insert write and a tick
@@ -197,8 +199,6 @@ Requests that meet
      - the lookup misses
    * - two lookups of one key
      - the one accepted first hits, the other misses
-   * - insert write and lookup read on one bank's RAM
-     - the write goes first, the read waits one cycle
    * - notification pushes of several ports
      - order across ports is free
 
@@ -210,4 +210,4 @@ Reset empties every bank, every queue and the lookup pipeline, clears the tick c
 Testbench
 ~~~~~~~~~
 
-The store has its own testbench, ``tb_ts_store``, run by ``make test`` in both simulators. A reference inside the testbench applies the rules of this chapter cycle by cycle, with the stored set of each bank held in an associative array keyed by the full key. It predicts every ready, every result with its entry, and every duplicate and overflow pulse in its cycle, and checks each notification and software timestamp against its port's expected queue in order. Queue losses are counted against ``o_note_overflow`` and ``o_sw_overflow``, and aged entries against ``o_aged``. The random phases insert from the RX and TX shims of all ports (RX and TX together included), look up from the three clients with waiting requests, hold the queues back, age entries, disable ports and reset the block in mid-traffic with requests waiting for the first cycle after reset. Directed cases cover the counterexamples of the store model (an RX and a TX insert one cycle apart into a bank with free entries, a hit whose read waits behind two insert writes that would otherwise take its entry, a lookup in the cycle of the tick that expires its entry), an insert compared in the cycle a lookup takes the same key, a full bank, and Delay_Req keys with one sequenceId from 32 sources on one port, two of which collide in CRC-16/CCITT. The run fails if a directed case does not meet its collision.
+The store has its own testbench, ``tb_ts_store``, run by ``make test`` in both simulators. A reference inside the testbench applies the rules of this chapter cycle by cycle, with the stored set of each bank held in an associative array keyed by the full key. It predicts every ready, every result with its entry, and every duplicate and overflow pulse in its cycle, and checks each notification and software timestamp against its port's expected queue in order. Queue losses are counted against ``o_note_overflow`` and ``o_sw_overflow``, and aged entries against ``o_aged``. The random phases insert from the RX and TX shims of all ports (RX and TX together included), look up from the three clients with waiting requests, hold the queues back, age entries, disable ports and reset the block in mid-traffic with requests waiting for the first cycle after reset. Directed cases cover the counterexamples of the store model (an RX and a TX insert one cycle apart into a bank with free entries, a lookup in the cycle of the tick that expires its entry), a lookup whose compare waits two cycles behind an RX and a TX insert of its bank, a lookup of a stored key that waits while a duplicate insert of that key is compared, a full bank, and Delay_Req keys with one sequenceId from 32 sources on one port, two of which collide in CRC-16/CCITT. The run fails if a directed case does not meet its collision.

@@ -22,6 +22,7 @@ type
   Client: 0..1;
   Stage: 0..2;
   Age: 0..AGE_LIMIT-1;
+  Gap: 0..2;
   Tok: scalarset(NUM_TOKENS);
 
   Kind: enum {K_SYNC, K_DREQ};
@@ -71,6 +72,7 @@ type
     v: boolean;
     client: Client;
     key: Key;
+    held: Gap;
   end;
 
   Look: record
@@ -107,8 +109,8 @@ var
   skid: Ins;
   i1: Ins;
   i2: Ins2;
-  rx_last: boolean;
-  tx_last: boolean;
+  rx_gap: Gap;
+  tx_gap: Gap;
   req: array [Client] of Req;
   rr: Client;
   la: LookA;
@@ -227,7 +229,7 @@ var
   enable: boolean;
   store2: boolean;
   note_pop: boolean;
-  l2_adv: boolean;
+  fire: boolean;
   a_adv: boolean;
   hit: boolean;
   idx: EntryIdx;
@@ -349,9 +351,9 @@ begin
     ClearIns(i1);
   end;
 
-  -- lookup pipeline advance; a hit in stage 2 waits while an insert writes
-  l2_adv := !ol2.v | !(ol2.hit & store2);
-  a_adv := !ola.v | l2_adv;
+  -- the bank's one comparator serves insert stage 1 first, and the lookup waits
+  fire := ola.v & !oi1.v;
+  a_adv := !ola.v | fire;
 
   -- lookup stage 3: capture read data, free the entry
   if ol3.v then
@@ -379,9 +381,10 @@ begin
   undefine ram_q;
 
   -- lookup stage 2: read the ram row
-  if ol2.v & l2_adv then
+  if ol2.v then
     l3 := ol2;
     if ol2.hit then
+      assert !store2 "ram read and write in one cycle";
       ram_q := ram[ol2.idx];
     end;
   else
@@ -390,7 +393,7 @@ begin
   end;
 
   -- lookup stage 1: compare and consume
-  if ola.v & l2_adv then
+  if fire then
     hit := false;
     if enable then
       for e: EntryIdx do
@@ -419,9 +422,13 @@ begin
         FreeEntry(ne[idx]);
       end;
     end;
-  elsif l2_adv then
+  else
     undefine l2;
     l2.v := false;
+    if ola.v then
+      assert la.held < 2 "lookup held at the compare for three cycles";
+      la.held := la.held + 1;
+    end;
   end;
 
   -- lookup arbiter
@@ -439,6 +446,7 @@ begin
     if sel then
       la.client := client;
       la.key := req[client].key;
+      la.held := 0;
       undefine req[client];
       req[client].v := false;
       rr := 1 - client;
@@ -619,8 +627,17 @@ begin
     undefine txp[inp.c];
     txp[inp.c].v := false;
   end;
-  rx_last := rx.v;
-  tx_last := tx.v;
+  -- a shim inserts at most once in three cycles
+  if rx.v then
+    rx_gap := 2;
+  elsif rx_gap > 0 then
+    rx_gap := rx_gap - 1;
+  end;
+  if tx.v then
+    tx_gap := 2;
+  elsif tx_gap > 0 then
+    tx_gap := tx_gap - 1;
+  end;
 
   entry := ne;
   for e: EntryIdx do
@@ -678,7 +695,7 @@ ruleset c: Ctx do
 
   ruleset t: Tok do
     rule "rx insert"
-      tokst[t] = T_FREE & !rx_last
+      tokst[t] = T_FREE & rx_gap = 0
     ==>
     begin
       inp.ev := N_RX;
@@ -688,7 +705,7 @@ ruleset c: Ctx do
     end;
 
     rule "tx insert"
-      tokst[t] = T_FREE & !tx_last & txp[c].v
+      tokst[t] = T_FREE & tx_gap = 0 & txp[c].v
     ==>
     begin
       inp.ev := N_TX;
@@ -699,7 +716,7 @@ ruleset c: Ctx do
 
     ruleset u: Tok do
       rule "rx and tx insert"
-        t != u & tokst[t] = T_FREE & tokst[u] = T_FREE & !rx_last & !tx_last & txp[c].v
+        t != u & tokst[t] = T_FREE & tokst[u] = T_FREE & rx_gap = 0 & tx_gap = 0 & txp[c].v
       ==>
       begin
         inp.ev := N_RXTX;
@@ -726,8 +743,8 @@ begin
   ClearIns(i1);
   undefine i2;
   i2.v := false;
-  rx_last := false;
-  tx_last := false;
+  rx_gap := 0;
+  tx_gap := 0;
   for c: Client do
     undefine req[c];
     req[c].v := false;

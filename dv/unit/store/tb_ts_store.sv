@@ -126,7 +126,7 @@ module tb_ts_store;
   // collision counters for the directed cases
   int hits;
   int misses;
-  int read_stalls;
+  int compare_waits;
   int consume_at_expiry;
   int dup_against_lookup;
   int stored_same_cycle_pairs;
@@ -197,7 +197,6 @@ module tb_ts_store;
     bit write[NUM_PORTS];
     bit consumed_port[NUM_PORTS];
     key_bits_t consumed_key[NUM_PORTS];
-    bit read_adv;
     bit cmp_fire;
     int free_next[NUM_PORTS];
     look_stage_t new_result;
@@ -291,17 +290,17 @@ module tb_ts_store;
       end
     end
 
-    read_adv = !(read_stage.valid && read_stage.hit && write[read_stage.port]);
-    if (!read_adv) begin
-      read_stalls++;
-    end
-    if (read_stage.valid && read_adv) begin
+    if (read_stage.valid) begin
       new_data = read_stage;
     end else begin
       new_data.valid = 1'b0;
     end
 
-    cmp_fire = cmp_stage.valid && read_adv;
+    // the bank's one comparator serves insert stage 1 first
+    cmp_fire = cmp_stage.valid && !(cmp_stage.port < NUM_PORTS && stage1[cmp_stage.port].valid);
+    if (cmp_stage.valid && !cmp_fire) begin
+      compare_waits++;
+    end
     if (cmp_fire) begin
       new_read = cmp_stage;
       new_read.hit = 1'b0;
@@ -318,10 +317,8 @@ module tb_ts_store;
       end else begin
         misses++;
       end
-    end else if (read_adv) begin
-      new_read.valid = 1'b0;
     end else begin
-      new_read = read_stage;
+      new_read.valid = 1'b0;
     end
 
     // arbiter
@@ -696,11 +693,11 @@ module tb_ts_store;
     wait_lookup_done(LOOKUP_MSG_RX);
   endtask
 
-  // murphi: a hit whose entry is freed and written again around its read
-  task automatic case_hold_until_read();
+  // murphi: a lookup whose compare waits behind an rx and a tx insert of its bank
+  task automatic case_compare_wait();
     fz_ts_key_t keys[4];
-    int stalls_before;
-    stalls_before = read_stalls;
+    int waits_before;
+    waits_before = compare_waits;
     for (int i = 0; i < 4; i++) begin
       keys[i] = random_key();
       keys[i].tx = 1'(i);
@@ -708,13 +705,12 @@ module tb_ts_store;
     insert_rx(4, keys[0], CONS_STORE);
     cycle();
     idle(4);
-    // the rx write holds the read, and without the reservation the tx insert would take the entry
     request(LOOKUP_MSG_RX, 4, keys[0]);
     insert_rx(4, keys[2], CONS_STORE);
     insert_tx(4, keys[3], CONS_STORE);
     cycle();
     idle(8);
-    check(read_stalls > stalls_before, "read stall case did not meet");
+    check(compare_waits >= waits_before + 2, "compare wait case did not meet");
     request(LOOKUP_XCHG, 4, keys[2]);
     wait_lookup_done(LOOKUP_XCHG);
     request(LOOKUP_P2P, 4, keys[3]);
@@ -745,7 +741,7 @@ module tb_ts_store;
     idle(4);
   endtask
 
-  // an insert compared while a lookup takes the same key
+  // a lookup of a stored key that waits for a duplicate insert of that key
   task automatic case_dup_against_lookup();
     fz_ts_key_t key;
     int count_before;
@@ -884,7 +880,7 @@ module tb_ts_store;
 
     // directed cases
     case_free_bypass();
-    case_hold_until_read();
+    case_compare_wait();
     case_consume_at_expiry();
     case_dup_against_lookup();
     case_equal_sequence_ids();
@@ -961,8 +957,8 @@ module tb_ts_store;
     check(hits > 1000 && misses > 100, "too few lookups");
     check(resets == 4, "mid-traffic resets not applied");
 
-    $display("tb_ts_store: hits %0d misses %0d read stalls %0d lost notes %0d lost sw %0d", hits,
-             misses, read_stalls, lost_notes, lost_sw);
+    $display("tb_ts_store: hits %0d misses %0d compare waits %0d lost notes %0d lost sw %0d", hits,
+             misses, compare_waits, lost_notes, lost_sw);
     $display("tb_ts_store: %0d checks passed", checks);
     $finish;
   end
