@@ -28,12 +28,7 @@ module fz_ts_merge #(
   /* verilator lint_on UNUSEDSIGNAL */
 
   function automatic logic [NUM_PORTS-1:0] lowest_one(input logic [NUM_PORTS-1:0] bits);
-    logic [NUM_PORTS-1:0] prefix;
-    prefix = bits;
-    for (int span = 1; span < NUM_PORTS; span = span * 2) begin
-      prefix = prefix | (prefix << span);
-    end
-    return bits & ~(prefix << 1);
+    return bits & (~bits + NUM_PORTS'(1));
   endfunction
 
   // round robin after the last port served

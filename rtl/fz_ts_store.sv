@@ -96,6 +96,9 @@ module fz_ts_store
   logic          [NUM_PORTS-1:0]             bank_hit;
   logic          [NUM_PORTS-1:0]             bank_read;
   fz_ts_entry_t  [NUM_PORTS-1:0]             bank_rdata;
+  logic                                      compare_bank_busy;
+  logic                                      read_bank_hit;
+  fz_ts_entry_t                              data_bank_rdata;
   logic          [NUM_PORTS-1:0]             note_xchg_valid;
   logic          [NUM_PORTS-1:0]             note_xchg_ready;
   fz_ts_note_t   [NUM_PORTS-1:0]             note_xchg;
@@ -184,7 +187,7 @@ module fz_ts_store
 
   // compare stage: the target bank compares and takes a matching entry. A bank has one key
   // comparator, so the lookup waits while the bank's first insert stage holds an insert.
-  assign compare_wait = compare_in_range_r && bank_busy[compare_bank_r];
+  assign compare_wait = compare_in_range_r && compare_bank_busy;
   assign compare_fire = compare_valid_r && !compare_wait;
 
   always_comb begin
@@ -211,7 +214,7 @@ module fz_ts_store
   end
 
   // read stage: a hit reads the row of its entry
-  assign read_hit = read_in_range_r && bank_hit[read_bank_r];
+  assign read_hit = read_in_range_r && read_bank_hit;
 
   always_comb begin
     bank_read = '0;
@@ -249,7 +252,7 @@ module fz_ts_store
     if (data_valid_r) begin
       result_client_r <= data_client_r;
       result_r.hit    <= data_hit_r;
-      result_r.entry  <= data_hit_r ? bank_rdata[data_bank_r] : '0;
+      result_r.entry  <= data_hit_r ? data_bank_rdata : '0;
     end
   end
 
@@ -260,6 +263,24 @@ module fz_ts_store
     end
     for (int client = 0; client < NUM_LOOKUPS; client++) begin
       o_result[client] = o_result_valid[client] ? result_r : '0;
+    end
+  end
+
+  // bank selects, written as loops so that one port needs no index past the end
+  always_comb begin
+    compare_bank_busy = 1'b0;
+    read_bank_hit     = 1'b0;
+    data_bank_rdata   = '0;
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      if (compare_bank_r == bank_t'(port)) begin
+        compare_bank_busy = bank_busy[port];
+      end
+      if (read_bank_r == bank_t'(port)) begin
+        read_bank_hit = bank_hit[port];
+      end
+      if (data_bank_r == bank_t'(port)) begin
+        data_bank_rdata = bank_rdata[port];
+      end
     end
   end
 
@@ -407,7 +428,7 @@ module fz_ts_store
 
   a_data_defined :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) data_valid_r && data_hit_r |-> !$isunknown(
-      bank_rdata[data_bank_r]
+      data_bank_rdata
   ))
   else $error("fz_ts_store: lookup read undefined data");
 `endif
