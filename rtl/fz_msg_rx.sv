@@ -57,6 +57,7 @@ module fz_msg_rx
   localparam int MAX_BEATS = FRAME_MAX / 8;
   localparam int TOKEN_W = 8;
   localparam int PERIOD_W = 24;
+  localparam int PORT_INDEX_W = (NUM_PORTS > 1) ? $clog2(NUM_PORTS) : 1;
 
   // input beats
   logic                  accept;
@@ -273,7 +274,9 @@ module fz_msg_rx
 
   always_comb begin
     consume = '0;
-    consume[dport] = commit && (i_cfg.port[dport].rate_period != '0);
+    if (int'(dport) < NUM_PORTS) begin
+      consume[PORT_INDEX_W'(dport)] = commit && (i_cfg.port[dport].rate_period != '0);
+    end
   end
 
   assign decided = '{dest: dest, lookup: timed && fz_is_event(parsed.msg_type), frame: parsed};
@@ -290,9 +293,9 @@ module fz_msg_rx
       rate_drop_r <= '0;
       queue_drop_r <= '0;
       if (int'(dport) < NUM_PORTS) begin
-        malformed_r[dport]  <= malformed;
-        rate_drop_r[dport]  <= rate_drop;
-        queue_drop_r[dport] <= queue_drop;
+        malformed_r[PORT_INDEX_W'(dport)]  <= malformed;
+        rate_drop_r[PORT_INDEX_W'(dport)]  <= rate_drop;
+        queue_drop_r[PORT_INDEX_W'(dport)] <= queue_drop;
       end
     end
   end

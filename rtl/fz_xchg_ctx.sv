@@ -42,6 +42,7 @@ module fz_xchg_ctx
 );
 
   localparam int ROW_W = $bits(fz_xchg_ctx_t);
+  localparam int PORT_INDEX_W = (NUM_PORTS > 1) ? $clog2(NUM_PORTS) : 1;
   localparam int PENDING_W = $clog2(MEAS_DEPTH + 1);
   localparam logic [31:0] NS_LIMIT = 32'd1_000_000_000;
 
@@ -432,7 +433,8 @@ module fz_xchg_ctx
         row_nxt.t3_valid   = 1'b0;
         row_nxt.resp_valid = 1'b0;
       end
-    end else if (p2_valid_r && p2_slave && p2_peer && sync_done && i_link_delay_valid[p2_port]) begin
+    end else if (p2_valid_r && p2_slave && p2_peer && sync_done
+        && i_link_delay_valid[PORT_INDEX_W'(p2_port)]) begin
       pair = 1'b1;
       row_nxt.sync_half = HALF_EMPTY;
     end
