@@ -4,7 +4,7 @@ SHELL := /bin/bash
 
 BUILD := build
 TOP := fz_top
-BUILDS := fz fz_lean
+BUILDS := fz fz_lean fz_ports1 fz_ports2 fz_ports4
 PACKAGES := rtl/fz_pkg.sv $(filter-out rtl/fz_pkg.sv,$(sort $(wildcard rtl/*_pkg.sv)))
 
 VERILATOR ?= verilator

@@ -108,6 +108,61 @@ Parameters
 
 The number of domain time bases is fixed at four. The build with ``USE_TC``, ``USE_P2P`` and ``USE_IPV6`` all 0 is linted and tested beside the default build.
 
+Reduced port counts
+-------------------
+
+Builds with ``NUM_PORTS`` of 1, 2 and 4 are linted and elaborated beside the default build. Their file lists are ``rtl/fz_ports1.f``, ``rtl/fz_ports2.f`` and ``rtl/fz_ports4.f``, which set the parameter and read the default file list, and ``make lint`` and ``make elab`` take them with the other builds. The XGMII ports, the shims, the store banks, the exchange contexts, the peer-delay state and the per-port counters scale with ``NUM_PORTS``. The quantities that change with the port count are these:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 15 15 15 15
+
+   * - quantity
+     - 1 port
+     - 2 ports
+     - 4 ports
+     - 8 ports
+   * - exchange contexts (port and time base)
+     - 4
+     - 8
+     - 16
+     - 32
+   * - longest time between two scheduler visits of a context, cycles (``8 x 4 x NUM_PORTS``)
+     - 32
+     - 64
+     - 128
+     - 256
+   * - timestamp store banks
+     - 1
+     - 2
+     - 4
+     - 8
+   * - timestamp store entries in all (``TS_DEPTH`` 64 per bank)
+     - 64
+     - 128
+     - 256
+     - 512
+   * - mapped port, context and port counter blocks
+     - 1
+     - 2
+     - 4
+     - 8
+   * - BUILD register, default options
+     - 0x00040701
+     - 0x00040702
+     - 0x00040704
+     - 0x00040708
+
+Everything else is the same at every port count:
+
+* the register map. Every block keeps its address and size, and the blocks of ports at or above ``NUM_PORTS`` are unmapped, as the Registers chapter states for any unmapped address. Port fields stay three bits wide (SWTX_SEND egress port, software timestamp port, time base source port).
+* the C header ``sw/fz_regs.h``. ``FZ_MAX_PORTS`` stays 8 and the port macros keep their addresses, so software reads the port count from BUILD bits 7:0 and must not address a port at or above it.
+* the configuration type ``fz_cfg_t``, which holds eight ports. The entries of ports at or above ``NUM_PORTS`` are never written and stay at their reset values.
+* the timestamp store's depth per bank, its three lookup clients and single lookup pipeline, and its queue depths (four notifications and two software timestamps per port, four per output).
+* the four time bases, the exchange's interval limits, its eight Follow_Up credits and its queue depths.
+
+A port index at or above ``NUM_PORTS`` in a message or request is handled as the chapters state: a trapped frame is malformed, a store lookup misses, and a time base whose ``source_port`` is at or above ``NUM_PORTS`` receives no measurement from any exchange, because no context of that port exists.
+
 Builds without options
 ----------------------
 

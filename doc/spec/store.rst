@@ -3,7 +3,7 @@ Timestamp store
 
 The timestamp store (fz_ts_store) holds the timestamps that the shims capture until the unit that needs each one takes it. It has one bank per port, ``NUM_PORTS`` banks of ``TS_DEPTH`` entries (64 by default). A bank keeps the key of every entry in flops and compares all keys in parallel, and keeps the entry data in a one-port RAM, so a lookup reads at most one RAM row. Each bank has one full-key comparator, which serves the duplicate check of an insert and the key compare of a lookup in turn, with the insert first. Each timestamp goes to exactly one consumer: a lookup that hits removes the entry, and a key can be stored only once at a time.
 
-Each bank takes inserts from its port's RX and TX shims. Lookups come from three clients (msg_rx, fz_xchg and fz_p2p) through one arbiter and one lookup pipeline shared by all banks. Entries that a hardware unit must fetch without a message to prompt it are announced by a notification. Egress timestamps of frames that software sent go to the software timestamp queue instead of a bank.
+Each bank takes inserts from its port's RX and TX shims. Lookups come from three clients (msg_rx, fz_xchg and fz_p2p) through one arbiter and one lookup pipeline shared by all banks. Entries that a hardware unit must fetch without a message to prompt it are announced by a notification. Egress timestamps of frames that software sent go to the software timestamp queue instead of a bank. Only the number of banks and of port queues follows ``NUM_PORTS``. The depth of a bank, the three lookup clients, the single lookup pipeline and the output queues are the same at every port count.
 
 Ports
 ~~~~~

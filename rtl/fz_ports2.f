@@ -1,0 +1,3 @@
+// reduced build for layout, 2 ports
+-GNUM_PORTS=2
+-f rtl/fz.f
