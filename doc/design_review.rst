@@ -115,7 +115,7 @@ The exchange messages and one store bank with the exchange context pipeline are 
      - An entry freed when its key matches, before its row is read, is taken by a new insert, and the lookup returns the new insert's data.
      - high
      - An entry stays reserved until its row has been read.
-     - store model, and a directed case in ``tb_ts_store`` (passes)
+     - store model. The case needs a read that waits behind insert writes, which the shared key comparator removed, so the model no longer reaches it and ``tb_ts_store`` has no directed case for it. The reservation is kept.
    * - M3
      - A lookup and the age expiry of the same entry in one cycle lose the row.
      - medium

@@ -1,7 +1,7 @@
 module tb_ts_store;
   import fz_pkg::*;
 
-  localparam int NUM_PORTS = 8;
+  parameter int NUM_PORTS = 8;
   localparam int TS_DEPTH = 64;
   localparam int QUEUE_DEPTH = 4;
   localparam int WATCHDOG = 400_000;
@@ -152,6 +152,11 @@ module tb_ts_store;
     if (!ok) begin
       $error("tb_ts_store: cycle %0d: %s", cycle_count, what);
     end
+  endfunction
+
+  // the directed cases name ports of the eight-port build, folded into a smaller one
+  function automatic int case_port(int port);
+    return port % NUM_PORTS;
   endfunction
 
   function automatic int count_at_start(int port);
@@ -608,6 +613,10 @@ module tb_ts_store;
         lookup_valid[client] = 1'b1;
         lookup[client].port = fz_port_t'(port);
         lookup[client].key = pick_lookup_key(port);
+        // a build with fewer ports also sees lookups for the ports it lacks
+        if (NUM_PORTS < MAX_PORTS && $urandom_range(99, 0) < 5) begin
+          lookup[client].port = fz_port_t'($urandom_range(MAX_PORTS - 1, NUM_PORTS));
+        end
       end
     end
     note_xchg_ready = $urandom_range(99, 0) < ready_rate;
@@ -665,7 +674,16 @@ module tb_ts_store;
     fz_ts_key_t a;
     fz_ts_key_t b;
     fz_ts_key_t c;
+    fz_ts_key_t d;
+    int first;
+    int second;
+    int first_before;
+    int second_before;
     int pairs_before;
+    first = case_port(2);
+    second = case_port(3);
+    first_before = stored[first].num();
+    second_before = stored[second].num();
     pairs_before = stored_same_cycle_pairs;
     a = random_key();
     a.tx = 1'b0;
@@ -673,45 +691,58 @@ module tb_ts_store;
     b.tx = 1'b1;
     c = random_key();
     c.tx = 1'b1;
-    insert_rx(2, a, CONS_STORE);
+    // one bank would refuse a second copy of a
+    d = a;
+    if (first == second) begin
+      d = random_key();
+      d.tx = 1'b0;
+    end
+    insert_rx(first, a, CONS_STORE);
     cycle();
-    insert_tx(2, b, CONS_STORE);
+    insert_tx(first, b, CONS_STORE);
     cycle();
     idle(4);
-    insert_rx(3, a, CONS_STORE);
-    insert_tx(3, c, CONS_STORE);
+    insert_rx(second, d, CONS_STORE);
+    insert_tx(second, c, CONS_STORE);
     cycle();
     idle(4);
-    check(stored[2].num() == 2 && stored[3].num() == 2, "directed inserts not stored");
+    if (first == second) begin
+      check(stored[first].num() == first_before + 4, "directed inserts not stored");
+    end else begin
+      check(stored[first].num() == first_before + 2 && stored[second].num() == second_before + 2,
+            "directed inserts not stored");
+    end
     check(stored_same_cycle_pairs > pairs_before, "back-to-back insert case did not meet");
-    request(LOOKUP_MSG_RX, 2, a);
-    request(LOOKUP_XCHG, 2, b);
-    request(LOOKUP_P2P, 3, c);
+    request(LOOKUP_MSG_RX, first, a);
+    request(LOOKUP_XCHG, first, b);
+    request(LOOKUP_P2P, second, c);
     cycle();
     while (lookup_valid != '0) cycle();
-    request(LOOKUP_MSG_RX, 3, a);
+    request(LOOKUP_MSG_RX, second, d);
     wait_lookup_done(LOOKUP_MSG_RX);
   endtask
 
   // murphi: a lookup whose compare waits behind an rx and a tx insert of its bank
   task automatic case_compare_wait();
     fz_ts_key_t keys[4];
+    int port;
     int waits_before;
+    port = case_port(4);
     waits_before = compare_waits;
     for (int i = 0; i < 4; i++) begin
       keys[i] = random_key();
       keys[i].tx = 1'(i);
     end
-    insert_rx(4, keys[0], CONS_STORE);
+    insert_rx(port, keys[0], CONS_STORE);
     cycle();
     idle(4);
-    request(LOOKUP_MSG_RX, 4, keys[0]);
-    insert_rx(4, keys[2], CONS_STORE);
-    insert_tx(4, keys[3], CONS_STORE);
+    request(LOOKUP_MSG_RX, port, keys[0]);
+    insert_rx(port, keys[2], CONS_STORE);
+    insert_tx(port, keys[3], CONS_STORE);
     cycle();
     idle(8);
     check(compare_waits >= waits_before + 2, "compare wait case did not meet");
-    request(LOOKUP_XCHG, 4, keys[2]);
+    request(LOOKUP_XCHG, port, keys[2]);
     wait_lookup_done(LOOKUP_XCHG);
     request(LOOKUP_P2P, 4, keys[3]);
     wait_lookup_done(LOOKUP_P2P);
@@ -720,7 +751,9 @@ module tb_ts_store;
   // murphi: a lookup and the tick that expires its entry in one cycle
   task automatic case_consume_at_expiry();
     fz_ts_key_t key;
+    int port;
     int count_before;
+    port = case_port(5);
     count_before = consume_at_expiry;
     cfg.global_cfg.age_tick = 16'd12;
     cfg.global_cfg.age_limit = 4'd1;
@@ -728,11 +761,11 @@ module tb_ts_store;
       key = random_key();
       key.tx = 1'b0;
       while (tick_count != 0) cycle();
-      insert_rx(5, key, CONS_STORE);
+      insert_rx(port, key, CONS_STORE);
       cycle();
       // accept the request in the cycle count_before the tick, so it compares in the tick cycle
       while (tick_count != int'(cfg.global_cfg.age_tick) - 1) cycle();
-      request(LOOKUP_MSG_RX, 5, key);
+      request(LOOKUP_MSG_RX, port, key);
       wait_lookup_done(LOOKUP_MSG_RX);
     end
     check(consume_at_expiry > count_before, "lookup at expiry case did not meet");
@@ -744,17 +777,19 @@ module tb_ts_store;
   // a lookup of a stored key that waits for a duplicate insert of that key
   task automatic case_dup_against_lookup();
     fz_ts_key_t key;
+    int port;
     int count_before;
+    port = case_port(6);
     count_before = dup_against_lookup;
     for (int attempt = 0; attempt < 6 && dup_against_lookup == count_before; attempt++) begin
       key = random_key();
       key.tx = 1'b0;
-      insert_rx(6, key, CONS_STORE);
+      insert_rx(port, key, CONS_STORE);
       cycle();
       idle(4);
-      request(LOOKUP_MSG_RX, 6, key);
+      request(LOOKUP_MSG_RX, port, key);
       idle(attempt);
-      insert_rx(6, key, CONS_STORE);
+      insert_rx(port, key, CONS_STORE);
       cycle();
       wait_lookup_done(LOOKUP_MSG_RX);
       idle(4);
@@ -770,6 +805,10 @@ module tb_ts_store;
     fz_port_id_t candidate;
     fz_ts_key_t key;
     bit found;
+    int port;
+    int stored_before;
+    port = case_port(7);
+    stored_before = stored[port].num();
     found = 1'b0;
     while (!found) begin
       candidate.clock_id = {$urandom(), $urandom()};
@@ -792,15 +831,16 @@ module tb_ts_store;
     key.event_type = EV_DELAY_REQ;
     for (int i = 0; i < 32; i++) begin
       key.source = ids[i];
-      insert_rx(7, key, CONS_STORE);
+      insert_rx(port, key, CONS_STORE);
       cycle();
       idle(2);
     end
     idle(4);
-    check(stored[7].num() == 32, "equal sequenceIds from 32 sources not all stored");
+    check(stored[port].num() == stored_before + 32,
+          "equal sequenceIds from 32 sources not all stored");
     for (int i = 31; i >= 0; i--) begin
       key.source = ids[i];
-      request(i % NUM_LOOKUPS, 7, key);
+      request(i % NUM_LOOKUPS, port, key);
       wait_lookup_done(i % NUM_LOOKUPS);
     end
   endtask
@@ -808,27 +848,31 @@ module tb_ts_store;
   // fill one bank past its depth
   task automatic case_overflow();
     fz_ts_key_t key;
+    int port;
+    int overflows_before;
+    port = case_port(1);
+    overflows_before = exp_ovf[port];
     for (int i = 0; i < TS_DEPTH + 6; i++) begin
       key = random_key();
       key.sequence_id = 16'(i);
       if (i % 2 == 0) begin
-        insert_rx(1, key, CONS_STORE);
+        insert_rx(port, key, CONS_STORE);
       end else begin
-        insert_tx(1, key, CONS_STORE);
+        insert_tx(port, key, CONS_STORE);
       end
       cycle();
       idle(2);
     end
     idle(4);
-    check(exp_ovf[1] >= 6, "overflow case did not overflow");
+    check(exp_ovf[port] >= overflows_before + 6, "overflow case did not overflow");
   endtask
 
   task automatic case_flush();
     cfg.port[0].enable = 1'b0;
-    cfg.port[3].enable = 1'b0;
+    cfg.port[case_port(3)].enable = 1'b0;
     run_random(30);
     cfg.port[0].enable = 1'b1;
-    cfg.port[3].enable = 1'b1;
+    cfg.port[case_port(3)].enable = 1'b1;
   endtask
 
   initial begin
@@ -895,12 +939,15 @@ module tb_ts_store;
     ready_rate = 80;
     run_random(6000);
 
-    // heavy inserts and backpressure on the queues
+    // heavy inserts and backpressure on the queues, with as many software timestamps per cycle
+    // in a smaller build
     rx_rate = 60;
     tx_rate = 60;
     lookup_rate = 20;
     ready_rate = 5;
+    sw_share = 80 / NUM_PORTS;
     run_random(3000);
+    sw_share = 10;
     drain();
 
     // aging
@@ -919,7 +966,7 @@ module tb_ts_store;
     rst_n = 1'b1;
     run_random(1000);
     for (int client = 0; client < NUM_LOOKUPS; client++) begin
-      request(client, client, key_pool[client][0]);
+      request(client, client, key_pool[case_port(client)][0]);
     end
     rst_n = 1'b0;
     cycle();

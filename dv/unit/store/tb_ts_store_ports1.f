@@ -1,0 +1,4 @@
+// top: tb_ts_store
+// dut: fz_ts_store
+-GNUM_PORTS=1
+-f dv/unit/store/tb_ts_store.f
