@@ -54,7 +54,7 @@ The checks are:
 * context pipeline: each event reads the context row as the previous event of that context wrote it;
 * deadlock: from every reachable state the pipelines can drain with every timestamp taken, refused, aged or flushed (a liveness property).
 
-The model explores 1,483,635 states in 227 seconds on three threads and finds no error, the liveness property included. It leaves out the following:
+The model explores 1,483,635 states and finds no error, the liveness property included. On a loaded eight-core machine with the verifier held to three threads (``make model RUMUR="rumur --threads 3"``) it took 227 to 256 seconds. It leaves out the following:
 
 * more than two entries, more than one bank and the round-robin merge of notifications across ports, which only adds latency;
 * the fz_p2p client and ``CONS_P2P``, which behave as fz_xchg and ``CONS_XCHG``, and ``CONS_SW``, which bypasses the bank;
