@@ -151,6 +151,16 @@ module fz_servo
     return x[47:0];
   endfunction
 
+  // guard less one slew bound, zero once the bound covers what is left
+  function automatic logic [63:0] guard_next(input logic [63:0] guard, input logic [30:0] bound);
+    logic [32:0] low;
+    logic [31:0] high;
+    low  = {1'b0, guard[31:0]} - {2'b0, bound};
+    high = low[32] ? guard[63:32] - 32'd1 : guard[63:32];
+    if (guard[63:32] == '0 && low[32]) return '0;
+    return {high, low[31:0]};
+  endfunction
+
   function automatic logic [31:0] rate_from(input logic [63:0] y);
     logic [31:0] high;
     high = y[63:32];
@@ -172,6 +182,8 @@ module fz_servo
   logic [NUM_DOMAINS-1:0] tracking_r;
   logic [NUM_DOMAINS-1:0][31:0] idle_cycles_r;
   logic [NUM_DOMAINS-1:0][3:0] blackout_r;
+  logic [NUM_DOMAINS-1:0] fresh_r;
+  logic [NUM_DOMAINS-1:0][63:0] guard_r;
 
   // measurement in flight
   stage_e stage_r;
@@ -201,6 +213,8 @@ module fz_servo
   logic within_lock_r;
   logic [3:0] settle_r;
   logic step_sent_r;
+  logic slew_sent_r;
+  logic [63:0] guard_load_r;
   fz_servo_cmd_t cmd_r;
   logic commit_pi_r;
 
@@ -212,6 +226,7 @@ module fz_servo
   logic [31:0] cfg_step_threshold_r;
   logic [31:0] cfg_slew_threshold_r;
   logic [15:0] cfg_lock_threshold_r;
+  logic [30:0] cfg_slew_bound_r;
   logic [4:0] sub_size;
   logic [4:0] log2;
   logic [NUM_DOMAINS-1:0] hold_request;
@@ -234,6 +249,7 @@ module fz_servo
     cfg_step_threshold_r <= i_cfg.tb[tb_r].servo.step_threshold;
     cfg_slew_threshold_r <= i_cfg.tb[tb_r].servo.slew_threshold;
     cfg_lock_threshold_r <= i_cfg.tb[tb_r].servo.lock_threshold;
+    cfg_slew_bound_r <= i_cfg.tb[tb_r].slew_bound;
   end
 
   // holdover requests, lowest time base first
@@ -301,9 +317,11 @@ module fz_servo
   assign do_step = window_full && cfg_step_threshold_r != '0 && at_least64(
       ext48(magnitude_r), {15'd0, cfg_step_threshold_r, 17'd0}
   );
-  assign do_slew = window_full && !do_step && cfg_slew_threshold_r != '0 && at_least64(
+  // the first decision after a clear slews whatever offset is left, so a phase error never reaches the integrator
+  assign do_slew = window_full && !do_step && cfg_slew_threshold_r != '0 && cfg_slew_bound_r != '0
+                   && (fresh_r[tb_r] || at_least64(
       ext48(magnitude_r), {15'd0, cfg_slew_threshold_r, 17'd0}
-  );
+  ));
   assign window_clear = (stage_r == ST_GATE_CMP && !busy_tb_phase && gate_reject
                          && rejects_r[tb_r] + 7'd1 >= cfg_window_r)
                         || (stage_r == ST_DECIDE && !busy_tb_phase && (do_step || do_slew))
@@ -316,6 +334,7 @@ module fz_servo
       from_pps_r      <= 1'b0;
       settle_r        <= '0;
       step_sent_r     <= 1'b0;
+      slew_sent_r     <= 1'b0;
       cmd_r           <= '0;
       commit_pi_r     <= 1'b0;
       o_epoch_discard <= 1'b0;
@@ -341,7 +360,7 @@ module fz_servo
           end
 
           ST_CHECK: begin
-            if (!i_cfg.tb[tb_r].servo_enable || i_cfg.tb[tb_r].source_pps != from_pps_r) begin
+            if (!i_cfg.tb[tb_r].servo_enable || i_cfg.tb[tb_r].source_pps != from_pps_r || guard_r[tb_r] != '0) begin
               stage_r <= ST_IDLE;
             end else if (epoch_r != i_time_bus.epoch[tb_r] || blackout_r[tb_r] != '0 || i_phase_change[tb_r]) begin
               o_epoch_discard <= 1'b1;
@@ -420,6 +439,7 @@ module fz_servo
           ST_ISSUE: begin
             cmd_r.valid <= 1'b1;
             step_sent_r <= cmd_r.step;
+            slew_sent_r <= cmd_r.slew;
             stage_r     <= ST_WAIT;
           end
 
@@ -519,6 +539,15 @@ module fz_servo
     if (stage_r == ST_PI_OUT_LIMIT) begin
       output_r <= sat_finish(parts_r);
     end
+
+    // slew guard: the slew at the bound plus two intervals
+    if (stage_r == ST_DECIDE) begin
+      guard_load_r <= 64'(cfg_slew_bound_r) << (6'(log2) + 6'd1);
+    end
+
+    if (stage_r == ST_ISSUE) begin
+      guard_load_r <= add64(guard_load_r, {1'b0, magnitude_r, 15'd0}, 1'b0);
+    end
   end
 
   // gate
@@ -543,17 +572,32 @@ module fz_servo
       tracking_r      <= '0;
       idle_cycles_r   <= '0;
       blackout_r      <= '0;
+      fresh_r         <= '1;
+      guard_r         <= '0;
     end else begin
       for (int tb = 0; tb < NUM_DOMAINS; tb++) begin
         logic here;
         here = tb_r == TB_W'(tb);
 
-        if (!i_cfg.tb[tb].servo_enable || holdover_r[tb] || !tracking_r[tb]) begin
+        if (!i_cfg.tb[tb].servo_enable || holdover_r[tb] || !tracking_r[tb] || guard_r[tb] != '0) begin
           idle_cycles_r[tb] <= '0;
         end else if (here && window_update) begin
           idle_cycles_r[tb] <= '0;
         end else if (idle_cycles_r[tb] != '1) begin
           idle_cycles_r[tb] <= idle_cycles_r[tb] + 32'd1;
+        end
+
+        // the phase change of the servo's own slew comes with its answer and leaves the time base settled
+        if (here && stage_r == ST_WAIT && i_cmd_done && slew_sent_r) begin
+          fresh_r[tb] <= 1'b0;
+          guard_r[tb] <= guard_load_r;
+        end else begin
+          if (i_phase_change[tb] || (here && window_clear)) begin
+            fresh_r[tb] <= 1'b1;
+          end else if (here && stage_r == ST_ISSUE && commit_pi_r) begin
+            fresh_r[tb] <= 1'b0;
+          end
+          if (guard_r[tb] != '0) guard_r[tb] <= guard_next(guard_r[tb], i_cfg.tb[tb].slew_bound);
         end
 
         if (i_phase_change[tb]) begin
@@ -641,6 +685,10 @@ module fz_servo
   a_answer_awaited :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_cmd_done || i_cmd_dropped) |-> stage_r == ST_WAIT)
   else $error("fz_servo: command answer while not waiting");
+
+  a_guard_holds_window :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) window_update |-> guard_r[tb_r] == '0)
+  else $error("fz_servo: measurement entered the window during the servo's own slew");
 
   a_take_one :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(take_pps && take_meas))

@@ -15,7 +15,7 @@ The datapath takes one measurement at a time and holds ``o_meas_ready`` and ``o_
 Epoch check
 ~~~~~~~~~~~
 
-A measurement is handed over in cycle t, the cycle in which its valid and ready are both high, and the datapath checks it in cycle t + 1. A measurement that is dropped for its source or for ``servo_enable`` (see Measurements) is not counted. Any other is discarded and counted on ``o_epoch_discard`` when:
+A measurement is handed over in cycle t, the cycle in which its valid and ready are both high, and the datapath checks it in cycle t + 1. A measurement that is dropped for its source, for ``servo_enable`` (see Measurements) or for a running slew guard (see Slew guard) is not counted. Any other is discarded and counted on ``o_epoch_discard`` when:
 
 * its ``epoch`` differs from E_i(t + 1), the time base's epoch on the time bus in the cycle of the check,
 * ``i_phase_change`` for its time base is asserted in any cycle from t − 11 to t + 1, because a step that the time unit has taken shows its new epoch on the bus only ten cycles after the pulse, or
@@ -81,12 +81,23 @@ and n, the number of accepted measurements since the last clear, goes up by one,
      - action
    * - ``step_threshold`` ≠ 0 and \|θ\| ≥ ``step_threshold`` x 2^17
      - step by −θ, limited to a magnitude of (10^9 − 1) x 2^17. The step value has ``neg`` set when θ > 0, ``sec`` 0, ``ns`` = floor(m / 2^17) and ``frac`` = (m mod 2^17) x 2^15, where m is the limited magnitude. The window is cleared, the lock is lost and ``o_status.stepped`` pulses for one cycle.
-   * - otherwise ``slew_threshold`` ≠ 0 and \|θ\| ≥ ``slew_threshold`` x 2^17
-     - slew by −θ x 2^15 (2^-32 ns). The window is cleared and the lock is lost.
+   * - otherwise ``slew_threshold`` ≠ 0, ``tb[i].slew_bound`` ≠ 0, and either the time base is fresh or \|θ\| ≥ ``slew_threshold`` x 2^17
+     - slew by −θ x 2^15 (2^-32 ns). The window is cleared and the lock is lost. When the time unit answers the command as done, the time base stops being fresh and its slew guard is loaded (see Slew guard).
    * - otherwise
      - PI filter, then a rate command
 
 A larger offset than 10^9 − 1 ns is removed by several steps, each after the window has filled to S again.
+
+A time base is fresh after reset and after every window clear, and it stops being fresh with the done answer to its own slew and with a PI update. So the first decision after a clear removes what is left of the offset by a slew, whatever its size, and the PI filter sees only the residual error. This matters because the filter turns a phase error into an excursion of the integrator, which then takes several loop time constants to unwind (see Loop dynamics). The phase change that the servo's own slew causes arrives with the done answer and does not make the time base fresh again. A dropped slew leaves it fresh.
+
+Slew guard
+~~~~~~~~~~
+
+Measurements taken while the servo's own slew is still moving the time base would enter the window with part of the slew in them, so the servo holds them off. The guard of a time base is a count in units of 2^-32 ns, zero after reset. When the time unit answers a slew of the servo as done in cycle d, the guard is loaded with
+
+  G = \|θ\| x 2^15 + B x 2^(L + 1),
+
+where B is ``tb[i].slew_bound`` and L the limited ``interval_log2``, so that it covers the slew at the bound and two Sync intervals after it, during which an exchange can still hold a timestamp from before the slew ended. In every following cycle the guard decreases by the current value of B and becomes zero once B covers what is left. With B constant, the guard in cycle d + 1 + j is max(0, G − j x B). A measurement checked in a cycle in which its time base's guard is not zero is dropped without effect and is not counted, like one for a disabled servo. The holdover count is held at zero while the guard runs.
 
 PI filter
 ~~~~~~~~~
@@ -102,6 +113,19 @@ The gains are per exchange and the Sync interval is taken as 2^L cycles, L = ``i
 
 So a time base that is ahead (θ > 0) is slowed. In real terms the filter applies a rate correction of −(kp x e + Σ ki x e) nanoseconds per exchange, with e in nanoseconds, spread over the 2^L cycles of the interval. The integrator keeps its value through steps, slews, holdover and changes of the gains. A PI update takes effect in cycle t + 19, the cycle before its rate command is presented: the integrator and the lock count take their new values then, even if the time unit drops the command.
 
+Loop dynamics
+~~~~~~~~~~~~~
+
+With kp' = kp / 2^16 and ki' = ki / 2^24, the PI filter acting on a time error θ_k (ns) at exchange k gives
+
+  θ_(k+1) = θ_k − kp' x θ_k − I_k,    I_k = I_(k−1) + ki' x θ_k,
+
+whose characteristic equation is z^2 − (2 − kp' − ki') z + (1 − kp') = 0. With ki' near kp'^2 / 2 the two roots are complex with magnitude sqrt(1 − kp'), so the loop time constant is
+
+  τ = 2 / kp' = 2^17 / kp exchanges,
+
+57 exchanges (0.75 ms at 2^12 cycles per exchange) with the defaults. The window estimate lags a moving offset by about half of its span, which lowers the damping below the value that kp' and ki' alone give, and kp x W ≤ 1.3 keeps the loop stable. A phase error handed to the filter decays with τ and first overshoots, so a step of a few hundred nanoseconds would stay outside ±16 ns for several τ. That is why the first decision after every window clear slews. After a clear, the time error returns within the noise of the estimate after S measurements to form the estimate and ceil(\|θ\| / (B x 2^L)) intervals of slew, 11 exchanges for 700 ns at the defaults, well inside τ. The slew guard and the next S measurements follow before the next PI update, during which the rate word stays as it was.
+
 Lock
 ~~~~
 
@@ -110,7 +134,7 @@ Each time base keeps a lock count. A PI update with \|θ\| ≤ ``lock_threshold`
 Holdover
 ~~~~~~~~
 
-Each time base keeps a holdover count of cycles. The count is zero in cycle t + 6 when a measurement handed over in cycle t is accepted, and zero in every cycle up to and including the one in which the first rate command since reset for the time base is presented. It is also zero in every cycle that follows one in which ``servo_enable`` is clear or the time base is in holdover. In every other cycle it goes up by one. So with T = ``holdover_timeout`` not zero, the time base requests holdover in cycle t + 6 + T, where t is the cycle in which its last accepted measurement was handed over, or in cycle c + T if that is later, where c is the cycle of its first rate command. A value of zero turns holdover off.
+Each time base keeps a holdover count of cycles. The count is zero in cycle t + 6 when a measurement handed over in cycle t is accepted, and zero in every cycle up to and including the one in which the first rate command since reset for the time base is presented. It is also zero in every cycle that follows one in which ``servo_enable`` is clear, the time base is in holdover or its slew guard is not zero. In every other cycle it goes up by one. So with T = ``holdover_timeout`` not zero, the time base requests holdover in cycle t + 6 + T, where t is the cycle in which its last accepted measurement was handed over, or in cycle c + T if that is later, where c is the cycle of its first rate command. A value of zero turns holdover off.
 
 The request is served in the first cycle from then on in which the datapath is idle, the lowest-numbered time base first, and no measurement is taken in that cycle. So every measurement handed over in or after the cycle of the request finds the time base in holdover. A measurement handed over before it and accepted restarts the count, which withdraws the request, and one that is rejected or discarded does not. On entry the window is cleared, the lock is lost, ``holdover`` is set, and a rate command sets the rate word to floor(−I / 2^32) limited to the signed 32-bit range, the integrator alone. The time base then runs at its last frequency estimate.
 
@@ -191,7 +215,7 @@ With these defaults the slew bound of the time unit (``tb[i].slew_bound``) shoul
 Double-precision model
 ~~~~~~~~~~~~~~~~~~~~~~
 
-A model that follows this chapter in double precision, fed with the measurements that the servo took, reproduces every decision, every step and slew value and the integrator exactly, and the rate words to within a rounding bound. The argument is as follows. Every input is an integer below 2^48 in magnitude. The window, the gate, θ and the thresholds are comparisons and differences of such integers, which double precision holds exactly, so the decisions and the step and slew values agree bit for bit. In the PI filter, p and q are products below 2^47 in magnitude and are exact. P is exact before it is limited. For L ≤ 23, Q is exact and the integrator is a sum of integers. A double holds an integer exactly up to 2^53, so the model is exact while \|I\| stays below 2^53, which is a rate word of 2^21 (about 150 ppm). Beyond that each addition rounds by at most half a unit in the last place, 2^-22 of a rate-word step for \|I\| < 2^63, so after k updates the model's integrator is within k x 2^-22 of the servo's. For L > 23 the servo rounds Q down in every update, by less than one unit of 2^-32 of a step. The only other rounding is the final floor.
+A model that follows this chapter in double precision, fed with the measurements that the servo took, reproduces every decision, every step and slew value and the integrator exactly, and the rate words to within a rounding bound. The argument is as follows. Every input is an integer below 2^48 in magnitude. The window, the gate, θ and the thresholds are comparisons and differences of such integers, which double precision holds exactly, so the decisions and the step and slew values agree bit for bit. In the PI filter, p and q are products below 2^47 in magnitude and are exact. P is exact before it is limited. For L ≤ 23, Q is exact and the integrator is a sum of integers. A double holds an integer exactly up to 2^53, so the model is exact while \|I\| stays below 2^53, which is a rate word of 2^21 (about 150 ppm). Beyond that each addition rounds by at most half a unit in the last place, 2^-22 of a rate-word step for \|I\| < 2^63, so after k updates the model's integrator is within k x 2^-22 of the servo's. For L > 23 the servo rounds Q down in every update, by less than one unit of 2^-32 of a step. The only other rounding is the final floor. The slew guard can exceed 2^53, so a model keeps it as an integer, as it does the cycle numbers.
 
 Let r be the model's rate word before rounding, −(P + I) / 2^32 computed in double precision, and w the servo's. Then, unless either is limited,
 
