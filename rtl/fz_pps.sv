@@ -35,6 +35,7 @@ module fz_pps
   // 1pps outputs
   logic [NUM_DOMAINS-1:0][29:0] threshold_r;
   logic [NUM_DOMAINS-1:0][47:0] previous_sec_r;
+  logic [NUM_DOMAINS-1:0][47:0] next_sec_r;
   logic [NUM_DOMAINS-1:0][29:0] previous_ns_r;
   logic [NUM_DOMAINS-1:0][31:0] remaining_r;
   logic [NUM_DOMAINS-1:0] pulse_r;
@@ -44,10 +45,13 @@ module fz_pps
     for (int tb = 0; tb < NUM_DOMAINS; tb++) begin
       logic [29:0] ns;
       ns = i_time_bus.dom[tb].ns;
+      // a jump back never pulses, the threshold is met again on the way forward
       if (i_time_bus.dom[tb].sec == previous_sec_r[tb]) begin
         crossing[tb] = previous_ns_r[tb] < threshold_r[tb] && threshold_r[tb] <= ns;
-      end else begin
+      end else if (i_time_bus.dom[tb].sec == next_sec_r[tb]) begin
         crossing[tb] = previous_ns_r[tb] < threshold_r[tb] || ns >= threshold_r[tb];
+      end else begin
+        crossing[tb] = i_time_bus.dom[tb].sec > previous_sec_r[tb];
       end
     end
   end
@@ -56,6 +60,7 @@ module fz_pps
     if (!i_rst_n) begin
       threshold_r    <= '0;
       previous_sec_r <= '0;
+      next_sec_r     <= {NUM_DOMAINS{48'd1}};
       previous_ns_r  <= '0;
       remaining_r    <= '0;
       pulse_r        <= '0;
@@ -72,6 +77,7 @@ module fz_pps
         end
 
         previous_sec_r[tb] <= i_time_bus.dom[tb].sec;
+        next_sec_r[tb]     <= i_time_bus.dom[tb].sec + 48'd1;
         previous_ns_r[tb]  <= i_time_bus.dom[tb].ns;
 
         if (!i_cfg.tb[tb].pps_enable) begin
@@ -411,18 +417,26 @@ module fz_pps
 
 `ifndef SYNTHESIS
   a_report_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   o_input_ts_valid && !i_input_ts_ready |=> o_input_ts_valid)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_input_ts_valid && !i_input_ts_ready |=> o_input_ts_valid)
   else $error("fz_pps: report withdrawn before it was taken");
 
   a_meas_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   o_pps_meas_valid && !i_pps_meas_ready |=> o_pps_meas_valid)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_pps_meas_valid && !i_pps_meas_ready |=> o_pps_meas_valid)
   else $error("fz_pps: measurement withdrawn before it was taken");
 
   a_adjusted_ns :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(adjusted_r[0].ns) < NS_WRAP)
   else $error("fz_pps: adjusted nanoseconds out of range");
+
+  for (genvar tb = 0; tb < NUM_DOMAINS; tb++) begin : g_check
+    a_crossing_forward :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                     crossing[tb] |-> i_time_bus.dom[tb].sec == next_sec_r[tb]
+                                      || i_time_bus.dom[tb].sec > previous_sec_r[tb]
+                                      || (i_time_bus.dom[tb].sec == previous_sec_r[tb]
+                                          && i_time_bus.dom[tb].ns > previous_ns_r[tb]))
+    else $error("fz_pps: pulse started by a time base that moved back");
+  end
 
   a_enable_low :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(!i_cfg.tb[0].pps_enable) |-> !o_pps[0])
