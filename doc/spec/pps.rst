@@ -50,7 +50,7 @@ Reports
 
 Every accepted edge is reported on ``o_input_ts`` with its source (0 for 1PPS, 1 and 2 for events 0 and 1) and its timestamps in the four time bases. Each input has one report register. An accepted edge that finds its input's register full, even if it is read in the same cycle, is dropped and counted (``o_pps_rejected`` for the 1PPS input, ``o_event_rejected`` for the events). When several registers are full, the lowest source goes first.
 
-An accepted 1PPS edge also becomes a servo measurement for every time base i with ``tb[i].source_pps`` set. With t the edge's timestamp in time base i, the offset θ (2^-16 ns) is t's nanoseconds and fraction taken as ns x 2^16 + frac when ns < 5 x 10^8, and (ns − 10^9) x 2^16 + frac otherwise, so θ is the distance to the nearest second, positive when the time base is ahead of the 1PPS input (its second began before the edge). The servo then slows it. The measurement (fz_meas_t, units of 2^-17 ns) has ``tb`` i, ``kind`` PPS, ``epoch`` the epoch kept with t, ``saturated`` 0, ``master_to_slave`` 2θ, ``slave_to_master`` −2θ, ``delay`` 0 and ``offset`` 2θ. Each time base has one measurement register, which a newer edge overwrites. Waiting measurements are offered in order of time base.
+An accepted 1PPS edge also becomes a servo measurement for every time base i with ``tb[i].source_pps`` set. With t the edge's timestamp in time base i, the offset θ (2^-16 ns) is t's nanoseconds and fraction taken as ns x 2^16 + frac when ns < 5 x 10^8, and (ns − 10^9) x 2^16 + frac otherwise, so θ is the distance to the nearest second, positive when the time base is ahead of the 1PPS input (its second began before the edge). The servo then slows it. The measurement (fz_meas_t, units of 2^-17 ns) has ``tb`` i, ``kind`` PPS, ``epoch`` the epoch kept with t, ``saturated`` 0, ``master_to_slave`` 2θ, ``slave_to_master`` −2θ, ``delay`` 0 and ``offset`` 2θ. Each time base has one measurement register, which a newer edge overwrites. Waiting measurements are offered in order of time base. The settings that the servo needs for this source, and the bound to which it then holds the time base at the edges, are given in the Servo chapter (1PPS source).
 
 Counters
 ~~~~~~~~

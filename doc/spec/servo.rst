@@ -212,6 +212,47 @@ The fields are per time base (``tb[i].servo``). The defaults place the loop in t
 
 With these defaults the slew bound of the time unit (``tb[i].slew_bound``) should be at least 2^28 (0.0625 ns per cycle), so that a slew of up to 5 µs ends within 20 exchanges.
 
+1PPS source
+~~~~~~~~~~~
+
+With ``source_pps`` set, the servo takes one measurement per accepted 1PPS edge, one every 312,500,000 cycles. L = 28 is the nearest setting, and the gains then act 1.16 times as strongly as for an exact interval. Each reading is the time error at the edge less the quantization of the synchronizer: the edge falls anywhere within a cycle, and the timestamp removes the full two cycles (see Pulse per second), so a reading lies between 0 and 3.2 ns below the time error. Because a = 2θ and b = −2θ, the window minima are the lowest and the highest reading, and the estimate is their midpoint. The loop drives that midpoint to zero, which leaves the time error at the edges between 0 and 3.2 ns, the time base ahead of the edge. The filter's response to the spread of the readings adds up to 0.5 ns on each side with the settings below. The bound for a time base steered from the 1PPS input is therefore −0.5 ns to +3.7 ns at every edge once the loop has settled, for an edge source without jitter, a constant oscillator frequency and a ``pps_in_delay`` equal to the board's delay. Jitter of the source adds the midpoint error of its readings over the window.
+
+The defaults are set for exchanges every 4,096 cycles and do not suit this source. With them an oscillator error of about 1 ppm already carries the time base past the step threshold within one sub-window, so every decision steps and the integrator never learns the frequency, and the holdover timeout of 65,536 cycles expires between edges. A 1PPS source needs these settings:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 20 56
+
+   * - field
+     - value
+     - reason
+   * - ``interval_log2``
+     - 28
+     - 2^28 cycles is the nearest power of two to one second
+   * - ``window``
+     - 4
+     - S = 1, so every edge is a decision and the window spans 3 to 4 s
+   * - ``kp``
+     - 32,768
+     - 0.5 per exchange
+   * - ``ki``
+     - 65,535
+     - the largest, about 2^-8 per exchange
+   * - ``gate``
+     - 0
+     - the expected-second window of the 1PPS unit already removes outlying edges
+   * - ``step_threshold``
+     - 0, or above \|y\| x 10^9 ns
+     - for an oscillator error y, so that the drift of one second is never stepped
+   * - ``slew_threshold``
+     - above \|y\| x 10^9 ns, not 0
+     - only the first decision after a clear slews
+   * - ``holdover_timeout``
+     - 10^9 or more
+     - at least three seconds without an edge
+
+ki cannot exceed about 2^-8 per exchange, so the integrator learns a frequency error with a time constant of about kp' / ki' = 128 exchanges (see Loop dynamics). The time base takes of the order of 1,000 s to settle from an error of 1 ppm, and 2,000 s from 40 ppm.
+
 Double-precision model
 ~~~~~~~~~~~~~~~~~~~~~~
 
