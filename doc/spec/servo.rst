@@ -1,7 +1,7 @@
 Servo
 -----
 
-The servo (fz_servo) steers the four domain time bases from measurements. One datapath serves all four, and each time base keeps its state in registers: the window minima, the integrator, the lock and holdover status and the holdover timer. For every measurement the servo checks the step epoch, applies an outlier gate against the window minimum, updates the minima of each direction, forms the offset estimate and then either steps, slews or runs a fixed-point PI filter that sets the rate word. Every value below is an integer, and every operation is stated with its rounding and saturation, so that a double-precision model of the same loop can follow it.
+The servo (fz_servo) steers the four domain time bases from measurements. One datapath serves all four, and each time base keeps its state in registers: the window minima, the integrator, the lock and holdover status, the holdover count and the slew guard. For every measurement the servo checks the step epoch, applies an outlier gate against the window minimum, updates the minima of each direction, forms the offset estimate and then either steps, slews or runs a fixed-point PI filter that sets the rate word. Every value below is an integer, and every operation is stated with its rounding and saturation, so that a double-precision model of the same loop can follow it.
 
 Measurements
 ~~~~~~~~~~~~
@@ -21,7 +21,7 @@ A measurement is handed over in cycle t, the cycle in which its valid and ready 
 * ``i_phase_change`` for its time base is asserted in any cycle from t − 11 to t + 1, because a step that the time unit has taken shows its new epoch on the bus only ten cycles after the pulse, or
 * ``i_phase_change`` for its time base is asserted while the measurement is still in the datapath, from t + 2 to t + 4 when the gate rejects it, to t + 10 when the decision is a step, a slew or no command, and to t + 18 when it is a rate command. No command results from it.
 
-A measurement discarded at the check or in cycles t + 2 to t + 5 has no effect. One discarded from t + 6 on has already been accepted in cycle t + 5, so it has ended holdover and restarted the holdover count (see Holdover), and the phase change clears the window it entered. The epoch on the bus changes only ten cycles after a phase change, so E_i(t + 1) differs from E_i(t) only when the second condition holds. A log of E_i(t) therefore decides the check as well as E_i(t + 1).
+A measurement discarded at the check, or by a phase change in cycles t + 2 to t + 5, has no effect. One discarded by a phase change from t + 6 on has already been accepted in cycle t + 5, so it has ended holdover and restarted the holdover count (see Holdover), and the phase change clears the window it entered. The epoch on the bus changes only ten cycles after a phase change, so E_i(t + 1) differs from E_i(t) only when the second condition holds. A log of E_i(t) therefore decides the check as well as E_i(t + 1).
 
 Timeline
 ^^^^^^^^
