@@ -159,6 +159,11 @@ Test plan
      - design review finding 8, requirement corner case on wrap, the exchange message model's first, second, third and sixth cases
      - late, lost, early, duplicate and foreign messages across the wrap
      - written, not yet run on the RTL. The fourth and fifth cases (t3 after the Delay_Resp, a t3 miss, a stale t3) need the store held back and are not covered.
+   * - ``tb_drain``
+     - inside the post-reset drain window, three rounds of nine frames on the transmit path of every port in random order: Sync of a mapped domain, Sync, Delay_Req over UDP/IPv4, Pdelay_Req over UDP/IPv6 and a tagged Pdelay_Resp of an unmapped domain, a Follow_Up, a Sync sent to UDP port 320, a Sync with versionPTP 1, and a frame that is not PTP. Every frame on the link equals the transmit model's output, its FCS is spoiled exactly when the model spoils it, DRAIN_STATUS shows the windows, and TX_DRAINED of every port equals the model's count
+     - Transmit shim chapter (Drain), Registers chapter (Drain windows)
+     - event messages of an unmapped domain and with failed header checks spoiled, general messages and port 320 kept
+     - passes on the RTL in the simulator, seed 1
 
 The benches that use the stand-in under ``dv/top/selfcheck`` (an ideal delay line with the block's ports, an abort beat after reset and a simple register responder) check the testbench code itself. ``tb_line_rate`` and ``tb_reset`` pass against it in both simulators. They are not part of ``make test``.
 
@@ -290,7 +295,7 @@ Cases
      - Six Syncs (Ethernet, UDP/IPv4, UDP/IPv6, one- and two-step) enter a port whose contexts are disabled and are flooded to the seven other ports. In a time base with transparent mode off, with reserved bytes 0x80000000 and correctionField 0, every copy must leave byte for byte unchanged, FCS included. In an E2E transparent time base, with reserved bytes 0x00000001, correctionField must gain exactly the egress count plus the egress TX latency less the ingress count plus the ingress RX latency (2^-16 ns, fraction included), every byte outside correctionField, the UDP checksum and the FCS must be unchanged, and the checksum and FCS must be valid.
      - Receive shim (Transparent edit), Transmit shim
    * - ``tb_review_2``
-     - A Pdelay_Req with correctionField 0 arrives at a port with peer delay enabled (one-step) in a P2P transparent time base about 2.3 ms after reset. The one-step Pdelay_Resp leaving the port must carry exactly the turnaround (egress count plus TX latency less the ingress count less RX latency), zero body timestamps and a valid FCS. Then a slave context on another port, in an E2E transparent time base, runs three exchanges with a master whose Syncs carry a correctionField of 7,000,000. Every measurement at the servo input must equal the model's, which uses the correctionField as it arrived.
+     - A Pdelay_Req with correctionField 0 arrives at a port with peer delay enabled (one-step) in a P2P transparent time base about 2.3 ms after reset. The one-step Pdelay_Resp leaving the port must carry exactly the turnaround (egress count plus TX latency less the ingress count less RX latency), zero body timestamps and a valid FCS. Then a slave context on another port, made the source of its E2E transparent time base through TB_SERVO_CTRL, runs three exchanges with a master whose Syncs carry a correctionField of 7,000,000. Every measurement at the servo input must equal the model's, which uses the correctionField as it arrived.
      - CPU path (restore), Peer delay (Responder)
    * - ``tb_review_3``
      - Three bursts of 64 back-to-back minimum-size (64-byte) Delay_Req in an E2E transparent time base enter a port (context disabled, software timestamps off) while the port's slave context in another time base runs three exchanges. The model must predict no insertion for any transit frame, TS_OVERFLOW and TS_DUPLICATE must read zero on every port, and every measurement must equal the model's.
@@ -308,4 +313,4 @@ Cases
 Status
 ------
 
-With seed 1 in the simulator named in ``tools/`` (``make test TESTS='tb_review_*' SIMS=simulator``), cases 1 and 3 to 6 pass. Case 2 fails: its Pdelay_Resp checks pass, but no measurement from the slave context on port 1 reaches the servo while the model expects three. The cause is not yet narrowed down, and the case is listed in ``dv/known_issues.txt``. In Verilator only case 1 has run (149 checks passed). The Verilator builds of the other cases did not finish within the build time limit on a loaded machine.
+With seed 1 in the simulator named in ``tools/`` (``make test TESTS='tb_review_*' SIMS=simulator``), all six cases pass. Case 2 failed while the testbench set ``source_port`` only in its model configuration. The register writes left TB_SERVO_CTRL at its reset value (source port 0), so the exchange unit correctly sent nothing from port 1. The testbench now writes the register. In Verilator only case 1 has run (149 checks passed). The Verilator builds of the other cases did not finish within the build time limit on a loaded machine.
