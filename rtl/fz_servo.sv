@@ -184,6 +184,7 @@ module fz_servo
   logic [NUM_DOMAINS-1:0][3:0] blackout_r;
   logic [NUM_DOMAINS-1:0] fresh_r;
   logic [NUM_DOMAINS-1:0][63:0] guard_r;
+  logic [NUM_DOMAINS-1:0][30:0] guard_bound_r;
 
   // measurement in flight
   stage_e stage_r;
@@ -464,6 +465,13 @@ module fz_servo
     end
   end
 
+  // both sums on fixed operands, so the stage decode only selects a result
+  sum_parts_t parts_integrator;
+  sum_parts_t parts_output;
+
+  assign parts_integrator = add_parts(integrator_old_r, q_term_r);
+  assign parts_output = add_parts(p_term_r, integrator_nxt_r);
+
   // measurement registers
   always_ff @(posedge i_clk) begin
     if (stage_r == ST_IDLE) begin
@@ -525,7 +533,7 @@ module fz_servo
     end
 
     if (stage_r == ST_PI_INT) begin
-      parts_r <= add_parts(integrator_old_r, q_term_r);
+      parts_r <= parts_integrator;
     end
 
     if (stage_r == ST_PI_INT_LIMIT) begin
@@ -533,7 +541,7 @@ module fz_servo
     end
 
     if (stage_r == ST_PI_OUT) begin
-      parts_r <= add_parts(p_term_r, integrator_nxt_r);
+      parts_r <= parts_output;
     end
 
     if (stage_r == ST_PI_OUT_LIMIT) begin
@@ -574,10 +582,12 @@ module fz_servo
       blackout_r      <= '0;
       fresh_r         <= '1;
       guard_r         <= '0;
+      guard_bound_r   <= '0;
     end else begin
       for (int tb = 0; tb < NUM_DOMAINS; tb++) begin
         logic here;
         here = tb_r == TB_W'(tb);
+        guard_bound_r[tb] <= i_cfg.tb[tb].slew_bound;
 
         if (!i_cfg.tb[tb].servo_enable || holdover_r[tb] || !tracking_r[tb] || guard_r[tb] != '0) begin
           idle_cycles_r[tb] <= '0;
@@ -597,7 +607,7 @@ module fz_servo
           end else if (here && stage_r == ST_ISSUE && commit_pi_r) begin
             fresh_r[tb] <= 1'b0;
           end
-          if (guard_r[tb] != '0) guard_r[tb] <= guard_next(guard_r[tb], i_cfg.tb[tb].slew_bound);
+          if (guard_r[tb] != '0) guard_r[tb] <= guard_next(guard_r[tb], guard_bound_r[tb]);
         end
 
         if (i_phase_change[tb]) begin

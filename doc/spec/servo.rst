@@ -97,7 +97,7 @@ Measurements taken while the servo's own slew is still moving the time base woul
 
   G = \|θ\| x 2^15 + B x 2^(L + 1),
 
-where B is ``tb[i].slew_bound`` and L the limited ``interval_log2``, so that it covers the slew at the bound and two Sync intervals after it, during which an exchange can still hold a timestamp from before the slew ended. In every following cycle the guard decreases by the current value of B and becomes zero once B covers what is left. With B constant, the guard in cycle d + 1 + j is max(0, G − j x B). A measurement checked in a cycle in which its time base's guard is not zero is dropped without effect and is not counted, like one for a disabled servo. The holdover count is held at zero while the guard runs.
+where B is ``tb[i].slew_bound`` and L the limited ``interval_log2``, so that it covers the slew at the bound and two Sync intervals after it, during which an exchange can still hold a timestamp from before the slew ended. In every following cycle the guard decreases by B and becomes zero once B covers what is left. A change of ``slew_bound`` reaches the guard one cycle after it reaches the time base's configuration. With B constant, the guard in cycle d + 1 + j is max(0, G − j x B). A measurement checked in a cycle in which its time base's guard is not zero is dropped without effect and is not counted, like one for a disabled servo. The holdover count is held at zero while the guard runs.
 
 PI filter
 ~~~~~~~~~
