@@ -318,7 +318,7 @@ module fz_servo
   assign do_step = window_full && cfg_step_threshold_r != '0 && at_least64(
       ext48(magnitude_r), {15'd0, cfg_step_threshold_r, 17'd0}
   );
-  // the first decision after a clear slews whatever offset is left, so a phase error never reaches the integrator
+  // the first decision after a clear slews whatever offset is left, which keeps a phase error out of the integrator
   assign do_slew = window_full && !do_step && cfg_slew_threshold_r != '0 && cfg_slew_bound_r != '0
                    && (fresh_r[tb_r] || at_least64(
       ext48(magnitude_r), {15'd0, cfg_slew_threshold_r, 17'd0}
@@ -597,7 +597,7 @@ module fz_servo
           idle_cycles_r[tb] <= idle_cycles_r[tb] + 32'd1;
         end
 
-        // the phase change of the servo's own slew comes with its answer and leaves the time base settled
+        // the servo's own slew is answered together with its phase change, which must not make the time base fresh again
         if (here && stage_r == ST_WAIT && i_cmd_done && slew_sent_r) begin
           fresh_r[tb] <= 1'b0;
           guard_r[tb] <= guard_load_r;
