@@ -124,7 +124,7 @@ whose characteristic equation is z^2 − (2 − kp' − ki') z + (1 − kp') = 0
 
   τ = 2 / kp' = 2^17 / kp exchanges,
 
-57 exchanges (0.75 ms at 2^12 cycles per exchange) with the defaults. The window estimate lags a moving offset by about half of its span, which lowers the damping below the value that kp' and ki' alone give, and kp x W ≤ 1.3 keeps the loop stable. A phase error handed to the filter decays with τ and first overshoots, so a step of a few hundred nanoseconds would stay outside ±16 ns for several τ. That is why the first decision after every window clear slews. After a clear, the time error is back within the error of the estimate no later than S + ceil(\|θ\| / (B x 2^L)) + 1 exchanges after the clear: S measurements form the estimate, and the slew then takes ceil(\|θ\| / (B x 2^L)) intervals. For a software step of 700 ns at the defaults that is 12 exchanges, well inside τ. The error of an estimate from S measurements is a few nanoseconds at the defaults but can reach a few tens of nanoseconds when the delay variation of the S exchanges is unusually one-sided, and the PI filter then removes the remainder with its time constant. The slew guard and the next S measurements follow before the next PI update, during which the rate word stays as it was.
+57 exchanges (0.75 ms at 2^12 cycles per exchange) with the defaults. The window estimate lags a moving offset by about half of its span, which lowers the damping below the value that kp' and ki' alone give. This is why the configuration keeps kp' x W at most 1.3. A phase error handed to the filter decays with τ and first overshoots, so a step of a few hundred nanoseconds would stay outside ±16 ns for several τ. That is why the first decision after every window clear slews. After a clear, the time error is back within the error of the estimate no later than S + ceil(\|θ\| / (B x 2^L)) + 1 exchanges after the clear: S measurements form the estimate, and the slew then takes ceil(\|θ\| / (B x 2^L)) intervals. For a software step of 700 ns at the defaults that is 12 exchanges, well inside τ. The error of an estimate from S measurements is a few nanoseconds at the defaults but can reach a few tens of nanoseconds when the delay variation of the S exchanges is unusually one-sided, and the PI filter then removes the remainder with its time constant. The slew guard and the next S measurements follow before the next PI update, during which the rate word stays as it was.
 
 Lock
 ~~~~
