@@ -209,7 +209,8 @@ module fz_servo
   logic [63:0] q_term_r;
   logic [63:0] integrator_nxt_r;
   logic [63:0] integrator_old_r;
-  sum_parts_t parts_r;
+  sum_parts_t parts_integrator_r;
+  sum_parts_t parts_output_r;
   logic [63:0] output_r;
   logic within_lock_r;
   logic [3:0] settle_r;
@@ -465,13 +466,6 @@ module fz_servo
     end
   end
 
-  // both sums on fixed operands, so the stage decode only selects a result
-  sum_parts_t parts_integrator;
-  sum_parts_t parts_output;
-
-  assign parts_integrator = add_parts(integrator_old_r, q_term_r);
-  assign parts_output = add_parts(p_term_r, integrator_nxt_r);
-
   // measurement registers
   always_ff @(posedge i_clk) begin
     if (stage_r == ST_IDLE) begin
@@ -532,20 +526,21 @@ module fz_servo
       q_term_r <= q_shifted;
     end
 
+    // each sum has a register of its own, so one adder is not shared behind the stage decode
     if (stage_r == ST_PI_INT) begin
-      parts_r <= parts_integrator;
+      parts_integrator_r <= add_parts(integrator_old_r, q_term_r);
     end
 
     if (stage_r == ST_PI_INT_LIMIT) begin
-      integrator_nxt_r <= sat_finish(parts_r);
+      integrator_nxt_r <= sat_finish(parts_integrator_r);
     end
 
     if (stage_r == ST_PI_OUT) begin
-      parts_r <= parts_output;
+      parts_output_r <= add_parts(p_term_r, integrator_nxt_r);
     end
 
     if (stage_r == ST_PI_OUT_LIMIT) begin
-      output_r <= sat_finish(parts_r);
+      output_r <= sat_finish(parts_output_r);
     end
 
     // slew guard: the slew at the bound plus two intervals
