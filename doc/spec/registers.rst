@@ -278,7 +278,7 @@ Port *p* counter *k* is at 0x1000 + 0x80 x *p* + 4 x *k*:
 ===  =====================  ====================================================================
 *k*  name                   event
 ===  =====================  ====================================================================
-0    DROP_NONE              ``rx_drop`` bit 0, never pulsed by a correct design
+0    DROP_NONE              PTP frame that passed every receive check (``rx_drop`` bit 0)
 1    DROP_XGMII             receive frame dropped for an XGMII error character
 2    DROP_FCS               bad FCS
 3    DROP_VERSION           versionPTP not 2
@@ -292,8 +292,8 @@ Port *p* counter *k* is at 0x1000 + 0x80 x *p* + 4 x *k*:
 11   TS_DUPLICATE           store insert refused as duplicate
 12   TS_OVERFLOW            store insert refused, bank full
 13   TS_AGED                store entry aged out
-14   SW_RATE_DROP           software frame dropped by the rate limit
-15   SW_QUEUE_DROP          software frame dropped, queue full
+14   SW_RATE_DROP           frame or copy for software dropped by the rate limit
+15   SW_QUEUE_DROP          frame or copy for software dropped, queue full
 16   CPU_MALFORMED          malformed frame on the CPU stream
 17   TX_NO_TRAILER          IPv6 one-step frame without compensation octets
 18   TX_DRAINED             event message whose FCS was spoiled in a drain window
