@@ -68,6 +68,7 @@ package fz_cpu_pkg;
     logic             mapped;
     fz_tb_t           tb;
     logic [3:0]       msg_type;
+    logic             tlvs;
     logic [15:0]      sequence_id;
     fz_port_id_t      source;
     logic [15:0]      flags;
@@ -81,6 +82,7 @@ package fz_cpu_pkg;
   // frame waiting for its lookup
   typedef struct packed {
     fz_rx_dest_e  dest;
+    logic         copy;
     logic         lookup;
     fz_rx_frame_t frame;
   } fz_rx_decided_t;

@@ -233,6 +233,7 @@ module fz_msg_rx
   fz_rx_dest_e                    dest;
   logic                           port_enable;
   logic                           timed;
+  logic                           to_software;
   logic                           rate_ok;
   logic                           queue_ok;
   logic                           frame_fits;
@@ -263,12 +264,14 @@ module fz_msg_rx
     end
   end
 
+  // a timed message with tlvs also goes to software as a copy, and losing the copy loses nothing else
+  assign to_software = (dest == DEST_SW) || parsed.tlvs;
   assign rate_ok = (i_cfg.port[dport].rate_period == '0) || (tokens_held[dport] != '0);
   assign queue_ok = frame_fits && record_room;
   assign malformed = parsed_valid && parsed.malformed;
-  assign rate_drop = parsed_valid && !parsed.malformed && (dest == DEST_SW) && !rate_ok;
-  assign queue_drop = parsed_valid && !parsed.malformed && (dest == DEST_SW) && rate_ok && !queue_ok;
-  assign commit = parsed_valid && !parsed.malformed && (dest == DEST_SW) && rate_ok && queue_ok;
+  assign rate_drop = parsed_valid && !parsed.malformed && to_software && !rate_ok;
+  assign queue_drop = parsed_valid && !parsed.malformed && to_software && rate_ok && !queue_ok;
+  assign commit = parsed_valid && !parsed.malformed && to_software && rate_ok && queue_ok;
   assign decided_push = parsed_valid && !parsed.malformed && ((dest != DEST_SW) || commit);
 
   always_comb begin
@@ -276,7 +279,12 @@ module fz_msg_rx
     consume[dport] = commit && (i_cfg.port[dport].rate_period != '0);
   end
 
-  assign decided = '{dest: dest, lookup: timed && fz_is_event(parsed.msg_type), frame: parsed};
+  assign decided = '{
+          dest: dest,
+          copy: (dest != DEST_SW) && commit,
+          lookup: timed && fz_is_event(parsed.msg_type),
+          frame: parsed
+      };
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -401,6 +409,7 @@ module fz_msg_rx
   // correctionField restore, low half then high half
   logic                send_valid_r;
   fz_rx_dest_e         send_dest_r;
+  logic                send_copy_r;
   // a frame that gets this far is never malformed
   /* verilator lint_off UNUSEDSIGNAL */
   fz_rx_frame_t        send_frame_r;
@@ -459,6 +468,7 @@ module fz_msg_rx
   always_ff @(posedge i_clk) begin
     if (waiting_pop) begin
       send_dest_r <= waiting.dest;
+      send_copy_r <= waiting.copy;
       send_frame_r <= waiting.frame;
       send_hit_r <= entry_hit;
       send_entry_r <= entry_hit ? result.entry : '0;
@@ -492,6 +502,7 @@ module fz_msg_rx
     meta = '0;
     meta.words[0][LEN_W-1:0] = send_frame_r.length;
     meta.words[0][18:16] = send_frame_r.port;
+    meta.words[0][19] = send_copy_r;
     meta.words[0][20] = send_frame_r.ptp;
     meta.words[0][21] = send_frame_r.mapped;
     meta.words[0][23:22] = send_frame_r.tb;
@@ -506,7 +517,8 @@ module fz_msg_rx
     meta.words[5] = send_entry_r.count[31:0];
   end
 
-  assign meta_valid = send_valid_r && (send_dest_r == DEST_SW);
+  // a copy's record is written as its message leaves, so records stay in frame order
+  assign meta_valid = send_valid_r && send_go && ((send_dest_r == DEST_SW) || send_copy_r);
 
   // output registers
   always_ff @(posedge i_clk) begin
@@ -588,9 +600,19 @@ module fz_msg_rx
 
   a_one_outcome :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
-      {malformed, rate_drop, queue_drop, decided_push}
+      {malformed, rate_drop, queue_drop, commit}
   ))
   else $error("fz_msg_rx: frame with two outcomes");
+
+  a_drop_not_pushed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (rate_drop || queue_drop) && decided_push |-> (dest != DEST_SW))
+  else $error("fz_msg_rx: software frame both dropped and queued");
+
+  a_copy_has_tlvs :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (send_valid_r && send_copy_r) |-> ((send_dest_r != DEST_SW) && send_frame_r.tlvs))
+  else $error("fz_msg_rx: software copy of a message without tlvs");
 `endif
 
 endmodule

@@ -285,6 +285,7 @@ module fz_msg_rx_parse
       frame.mapped = mapped;
       frame.tb = mapped ? tb : '0;
       frame.msg_type = fields_r.msg_type;
+      frame.tlvs = fields_r.msg_len > fz_min_msg_len(fields_r.msg_type);
       frame.sequence_id = fields_r.sequence_id;
       frame.source = fields_r.source;
       frame.flags = fields_r.flags;

@@ -101,14 +101,16 @@ The domainNumber of a PTP frame is mapped to a time base through the domain tabl
      - 
      - software
 
-Announce, Signaling, Management and reserved message types therefore go to software, and so does a timed message whose context role does not consume it (a Sync on a master or disabled context, for example). A frame on a port whose time base is in a transparent mode is classified the same way. The destination does not depend on messageLength: a message that carries TLVs after its body goes to the destination of its type, and when that destination is hardware its TLVs are not delivered to software. Every frame for software is queued with all its octets as received, whatever its type, TLVs or length.
+Announce, Signaling, Management and reserved message types therefore go to software, and so does a timed message whose context role does not consume it (a Sync on a master or disabled context, for example). A frame on a port whose time base is in a transparent mode is classified the same way. Every frame for software is queued with all its octets as received, whatever its type, TLVs or length.
+
+The destination does not depend on messageLength. A message for a hardware destination whose messageLength is above the minimum for its type carries TLVs after its body, which the hardware does not read. Such a message goes to its hardware destination as any other, and a copy of the frame also goes to software, with all its octets as received and with the receive timestamp of the message when it has one. The copy passes the token bucket and the room check of the software receive queue like any frame for software. When the copy is dropped, the drop is counted as for any frame for software, and the message still goes to its hardware destination.
 
 Timestamp lookup
 ^^^^^^^^^^^^^^^^
 
 A PTP event message (messageType 0 to 3) that comes from an enabled port, has a mapped domain and is not dropped looks up its receive timestamp, whatever its destination. The request on ``o_lookup`` carries the ingress port and the key: ``tx`` 0, ``event_type`` equal to messageType, ``tb`` the mapped time base, sequenceId and sourcePortIdentity. Lookups are issued in frame order, and a hit removes the entry from the store. No other frame is looked up.
 
-When the result hits, the message carries ``rx_valid`` 1 and the entry. With ``USE_TC`` set and the entry's ``tc_edit`` flag set, the entry's ``count`` is added back to correctionField modulo 2^64 before the message is passed to a hardware destination, because the receive shim subtracted exactly that amount. A message for software keeps its frame octets as received, and the record carries the entry, ``tc_edit`` and ``count`` included, so software can restore the field itself.
+When the result hits, the message carries ``rx_valid`` 1 and the entry. The software copy of a message with TLVs carries the same entry in its record, from the same lookup. With ``USE_TC`` set and the entry's ``tc_edit`` flag set, the entry's ``count`` is added back to correctionField modulo 2^64 before the message is passed to a hardware destination, because the receive shim subtracted exactly that amount. A message for software keeps its frame octets as received, and the record carries the entry, ``tc_edit`` and ``count`` included, so software can restore the field itself.
 
 Messages to hardware
 ^^^^^^^^^^^^^^^^^^^^
@@ -139,7 +141,7 @@ Messages leave in frame order on each output. A message waits in its output regi
 Software receive queue
 ^^^^^^^^^^^^^^^^^^^^^^
 
-Frames for software pass a token bucket per ingress port and then enter the software receive queue. Frames for a hardware destination and malformed frames never touch the bucket. The bucket holds up to ``cfg.port[port].rate_burst`` tokens and is read in the cycle in which the frame is decided. A frame that finds the bucket empty is dropped and pulses ``o_rate_drop[port]``. A frame that passes the bucket but finds too little room in the queue is dropped and pulses ``o_queue_drop[port]``, and it takes no token. A frame that is queued takes one token. With ``rate_period`` zero the bucket is off and every frame passes it. With ``rate_burst`` zero and ``rate_period`` not zero every frame for software is dropped by the rate limit.
+Frames for software, copies included, pass a token bucket per ingress port and then enter the software receive queue. Malformed frames and messages for a hardware destination that carry no TLVs never touch the bucket. The bucket holds up to ``cfg.port[port].rate_burst`` tokens and is read in the cycle in which the frame is decided. A frame that finds the bucket empty is dropped and pulses ``o_rate_drop[port]``. A frame that passes the bucket but finds too little room in the queue is dropped and pulses ``o_queue_drop[port]``, and it takes no token. A frame that is queued takes one token. With ``rate_period`` zero the bucket is off and every frame passes it. With ``rate_burst`` zero and ``rate_period`` not zero every frame for software is dropped by the rate limit.
 
 Each port has a period counter that is zero after reset and gains one every cycle. In a cycle in which ``rate_period`` is not zero and the counter plus one is at least ``rate_period``, the bucket gains one token unless it is full, and the counter restarts at zero. So with ``rate_period`` P unchanged since reset, the tokens come in cycles P − 1, 2P − 1 and so on after reset ends, and a token that finds the bucket full is lost, also when a frame takes a token in the same cycle. The bucket is full after reset. Lowering ``rate_burst`` takes effect on the next frame, and raising it adds no tokens.
 
@@ -156,10 +158,13 @@ Software reads the queue through ``o_swq_valid``, ``i_swq_ready`` and ``o_swq_da
      - content
    * - 0
      - 11:0
-     - frame length L in octets (1 to 2,048)
+     - frame length L in octets (14 to 2,048)
    * - 0
      - 18:16
      - ingress port
+   * - 0
+     - 19
+     - the frame is a copy of a message that also went to its hardware destination
    * - 0
      - 20
      - the frame is PTP
@@ -200,7 +205,7 @@ Software reads the queue through ``o_swq_valid``, ``i_swq_ready`` and ``o_swq_da
      - 31:0
      - entry count, bits 31:0
 
-Words 1 to 5 are zero when the timestamp is not valid. All other bits are zero. A record becomes readable only after its lookup has returned, and records are read in frame order. A pop and a new record in the same cycle never conflict: the pop takes the oldest readable word, and the new record is readable from the next cycle at the earliest.
+Bits 27:25 of word 0 and words 1 to 5 are zero when the timestamp is not valid, which is always the case for a general message and for a frame that is not PTP. All other bits are zero. A record becomes readable only after its lookup has returned, and the record of a copy only once its message has entered the output register of its hardware destination. Records are read in frame order. A pop and a new record in the same cycle never conflict: the pop takes the oldest readable word, and the new record is readable from the next cycle at the earliest.
 
 Stalls
 ^^^^^^
