@@ -36,6 +36,7 @@ module fz_p2p
     output fz_gen_desc_t                    o_pdelay_resp_fu,
     output logic            [NUM_PORTS-1:0] o_link_delay_valid,
     output fz_link_delay_t  [NUM_PORTS-1:0] o_link_delay,
+    output logic            [NUM_PORTS-1:0] o_link_delay_saturated,
     output fz_peer_events_t [NUM_PORTS-1:0] o_events
 );
 
@@ -58,6 +59,9 @@ module fz_p2p
 
   logic exchange_valid;
   fz_p2p_exchange_t exchange;
+
+  fz_peer_events_t [NUM_PORTS-1:0] req_events;
+  logic [NUM_PORTS-1:0] body_discard;
 
   // notifications become lookups
   assign note_request = i_note.key.tx && (i_note.key.event_type == EV_PDELAY_REQ);
@@ -118,7 +122,7 @@ module fz_p2p
       .o_desc          (o_pdelay_req),
       .o_exchange_valid(exchange_valid),
       .o_exchange      (exchange),
-      .o_events        (o_events)
+      .o_events        (req_events)
   );
 
   fz_p2p_resp #(
@@ -147,14 +151,24 @@ module fz_p2p
   fz_p2p_delay #(
       .NUM_PORTS(NUM_PORTS)
   ) u_delay (
-      .i_clk             (i_clk),
-      .i_rst_n           (i_rst_n),
-      .i_cfg             (i_cfg),
-      .i_exchange_valid  (exchange_valid),
-      .i_exchange        (exchange),
-      .o_link_delay_valid(o_link_delay_valid),
-      .o_link_delay      (o_link_delay)
+      .i_clk                 (i_clk),
+      .i_rst_n               (i_rst_n),
+      .i_cfg                 (i_cfg),
+      .i_exchange_valid      (exchange_valid),
+      .i_exchange            (exchange),
+      .o_link_delay_valid    (o_link_delay_valid),
+      .o_link_delay          (o_link_delay),
+      .o_link_delay_saturated(o_link_delay_saturated),
+      .o_body_discard        (body_discard)
   );
+
+  // the requester never raises a body discard, the delay pipeline does
+  always_comb begin
+    o_events = req_events;
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      o_events[port].body_discard = body_discard[port];
+    end
+  end
 
 `ifndef SYNTHESIS
   a_lookup_stable :

@@ -13,7 +13,9 @@ module fz_p2p_delay
     input  logic                             i_exchange_valid,
     input  fz_p2p_exchange_t                 i_exchange,
     output logic             [NUM_PORTS-1:0] o_link_delay_valid,
-    output fz_link_delay_t   [NUM_PORTS-1:0] o_link_delay
+    output fz_link_delay_t   [NUM_PORTS-1:0] o_link_delay,
+    output logic             [NUM_PORTS-1:0] o_link_delay_saturated,
+    output logic             [NUM_PORTS-1:0] o_body_discard
 );
 
   localparam logic [31:0] NS_PER_SEC_32 = 32'd1_000_000_000;
@@ -98,6 +100,8 @@ module fz_p2p_delay
 
   logic             [NUM_PORTS-1:0] link_delay_valid_r;
   fz_link_delay_t   [NUM_PORTS-1:0] link_delay_r;
+  logic             [NUM_PORTS-1:0] saturated_r;
+  logic             [NUM_PORTS-1:0] body_discard_r;
 
   // operands
   always_ff @(posedge i_clk) begin
@@ -250,14 +254,23 @@ module fz_p2p_delay
     if (!i_rst_n) begin
       link_delay_valid_r <= '0;
       link_delay_r <= '0;
+      saturated_r <= '0;
+      body_discard_r <= '0;
     end else begin
       for (int port = 0; port < NUM_PORTS; port++) begin
+        body_discard_r[port] <= 1'b0;
         if (!i_cfg.port[port].peer_enable) begin
           link_delay_valid_r[port] <= 1'b0;
           link_delay_r[port] <= '0;
-        end else if (s5_valid_r && (s5_port_r == fz_port_t'(port)) && s5_body_ok_r) begin
-          link_delay_valid_r[port] <= 1'b1;
-          link_delay_r[port] <= clamped;
+          saturated_r[port] <= 1'b0;
+        end else if (s5_valid_r && (s5_port_r == fz_port_t'(port))) begin
+          if (s5_body_ok_r) begin
+            link_delay_valid_r[port] <= 1'b1;
+            link_delay_r[port] <= clamped;
+            saturated_r[port] <= above || below;
+          end else begin
+            body_discard_r[port] <= 1'b1;
+          end
         end
       end
     end
@@ -265,6 +278,8 @@ module fz_p2p_delay
 
   assign o_link_delay_valid = link_delay_valid_r;
   assign o_link_delay = link_delay_r;
+  assign o_link_delay_saturated = saturated_r;
+  assign o_body_discard = body_discard_r;
 
 `ifndef SYNTHESIS
   a_valid_known :
@@ -279,6 +294,18 @@ module fz_p2p_delay
   else $error("fz_p2p_delay: link delay past its limit");
 
   for (genvar port = 0; port < NUM_PORTS; port++) begin : g_check
+    a_saturated_is_valid :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_link_delay_saturated[port] |-> (o_link_delay_valid[port]
+        && ((o_link_delay[port] == LINK_DELAY_LIMIT) || (o_link_delay[port] == -LINK_DELAY_LIMIT))))
+    else $error("fz_p2p_delay: saturated flag without a limited link delay");
+
+    a_discard_keeps_delay :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) o_body_discard[port] |-> $stable(
+        o_link_delay[port]
+    ))
+    else $error("fz_p2p_delay: discarded exchange changed the link delay");
+
     a_valid_has_enable :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) o_link_delay_valid[port] |-> $past(
         i_cfg.port[port].peer_enable

@@ -464,6 +464,7 @@ package fz_pkg;
 
   // peer-delay discards of one port
   typedef struct packed {
+    logic body_discard;
     logic foreign;
     logic follow_up_duplicate;
     logic follow_up_late;

@@ -37,6 +37,8 @@ module fz_regs
     input  fz_time_bus_t                        i_time_bus,
     input  fz_servo_status_t                    i_servo_status,
     input  fz_port_events_t   [  NUM_PORTS-1:0] i_port_events,
+    input  logic              [  NUM_PORTS-1:0] i_link_delay_valid,
+    input  logic              [  NUM_PORTS-1:0] i_link_saturated,
     input  fz_global_events_t                   i_global_events,
     input  logic                                i_swq_valid,
     output logic                                o_swq_ready,
@@ -326,6 +328,15 @@ module fz_regs
         end
         if (exec_addr[15:10] == SWTX_BASE[15:10]) begin
           local_hit = 1'b1;
+        end
+        if ((exec_addr[15:10] == PORT_BASE[15:10]) && (int'(exec_addr[9:7]) < NUM_PORTS)
+            && ({exec_addr[6:2], 2'b00} == PORT_PEER_STATUS)) begin
+          local_hit = 1'b1;
+          if (USE_P2P) begin
+            local_data = {
+              30'h0, i_link_saturated[exec_addr[9:7]], i_link_delay_valid[exec_addr[9:7]]
+            };
+          end
         end
       end
     endcase

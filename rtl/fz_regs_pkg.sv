@@ -100,6 +100,7 @@ package fz_regs_pkg;
   localparam logic [6:0] TPL_IPV6_SRC = 7'h48;
   localparam logic [6:0] TPL_IPV6_DST = 7'h58;
   localparam logic [6:0] TPL_IPV6_PEER = 7'h68;
+  localparam logic [6:0] PORT_PEER_STATUS = 7'h78;
 
   // context offsets
   localparam logic [4:0] CTX_ROLE = 5'h00;
@@ -112,7 +113,7 @@ package fz_regs_pkg;
   localparam logic [4:0] CTX_PARENT_PORT = 5'h1C;
 
   // counters
-  localparam int PORT_COUNTERS = 26;
+  localparam int PORT_COUNTERS = 27;
   localparam int GLOBAL_COUNTERS = 9;
 
   // interrupt bits

@@ -164,6 +164,7 @@ module fz_top
   // peer delay
   logic              [  NUM_PORTS-1:0]               link_delay_valid;
   fz_link_delay_t    [  NUM_PORTS-1:0]               link_delay;
+  logic              [  NUM_PORTS-1:0]               link_delay_saturated;
   fz_peer_events_t   [  NUM_PORTS-1:0]               peer_events;
 
   // servo inputs
@@ -448,6 +449,7 @@ module fz_top
         .o_pdelay_resp_fu      (gen_pdelay_resp_fu),
         .o_link_delay_valid    (link_delay_valid),
         .o_link_delay          (link_delay),
+        .o_link_delay_saturated(link_delay_saturated),
         .o_events              (peer_events)
     );
   end else begin : g_no_p2p
@@ -463,6 +465,7 @@ module fz_top
     assign gen_pdelay_resp_fu = '0;
     assign link_delay_valid = '0;
     assign link_delay = '0;
+    assign link_delay_saturated = '0;
     assign peer_events = '0;
 
     // peer traffic is never produced without peer delay
@@ -566,6 +569,8 @@ module fz_top
       .i_time_bus        (time_bus),
       .i_servo_status    (servo_status),
       .i_port_events     (port_events),
+      .i_link_delay_valid(link_delay_valid),
+      .i_link_saturated  (link_delay_saturated),
       .i_global_events   (global_events),
       .i_swq_valid       (swq_valid),
       .o_swq_ready       (swq_ready),

@@ -218,6 +218,9 @@
 #define FZ_TPL_IPV6_SRC(p, k) (FZ_PORT(p) + 0x48u + 4u * (k))
 #define FZ_TPL_IPV6_DST(p, k) (FZ_PORT(p) + 0x58u + 4u * (k))
 #define FZ_TPL_IPV6_PEER(p, k) (FZ_PORT(p) + 0x68u + 4u * (k))
+#define FZ_PORT_PEER_STATUS(p) (FZ_PORT(p) + 0x78u)
+#define FZ_PORT_PEER_STATUS_VALID (1u << 0)
+#define FZ_PORT_PEER_STATUS_SATURATED (1u << 1)
 
 /* context of port p and time base t */
 #define FZ_CTX(p, t) (0x0C00u + 0x20u * (4u * (p) + (t)))
@@ -271,7 +274,8 @@ enum fz_port_counter {
   FZ_CNT_PDELAY_FU_LATE = 23,
   FZ_CNT_PDELAY_FU_DUPLICATE = 24,
   FZ_CNT_PDELAY_FOREIGN = 25,
-  FZ_PORT_COUNTERS = 26
+  FZ_CNT_PDELAY_BODY_DISCARD = 26,
+  FZ_PORT_COUNTERS = 27
 };
 
 enum fz_global_counter {

@@ -45,9 +45,12 @@ Ports
    * - ``o_link_delay_valid[p]``, ``o_link_delay[p]``
      - out
      - mean link delay of port p (``fz_link_delay_t``, signed 40 bits in units of 2^-16 ns) and its valid bit
+   * - ``o_link_delay_saturated[p]``
+     - out
+     - the link delay of port p was limited to ±1 ms
    * - ``o_events[p]``
      - out
-     - discard pulses of port p (``fz_peer_events_t``) for counters 19 to 25
+     - discard pulses of port p (``fz_peer_events_t``) for counters 19 to 26
 
 Every output handshake holds valid and data stable until ready. The port identity of port p is {``global_cfg.clock_id``, p + 1}.
 
@@ -158,7 +161,9 @@ The exchange is discarded, and the link delay keeps its value, when either of th
 * the response is two-step and ``ns2`` or ``ns3`` is 10^9 or more;
 * the response is two-step and sec3 − sec2, modulo 2^48, is neither 0 nor 1, so a turnaround that spans more than one second boundary, or a peer clock stepped between t2 and t3, is not measured.
 
-These discards are not counted. The presented link delay is M limited to ±1 ms, that is to the range −65,536,000,000 to 65,536,000,000 (10^6 ns x 2^16). A larger M is presented as 65,536,000,000 and a smaller one as −65,536,000,000, with the valid bit set as for any other result. A negative M within the range is a valid result and is presented as it is. Each computed exchange that is not discarded writes the limited M to ``o_link_delay[p]`` and sets ``o_link_delay_valid[p]``, at most 16 cycles after the message or lookup result that completed it. The value is held until the next good exchange. ``o_link_delay_valid[p]`` and ``o_link_delay[p]`` are zero after reset, and they are cleared in the cycle after any cycle in which ``peer_enable`` of the port is clear. The RX shim reads ``o_link_delay[p]`` whatever the valid bit says.
+A discarded exchange pulses ``o_events[p].body_discard`` (PDELAY_BODY_DISCARD) once, in the cycle in which a good exchange would have written its result, unless ``peer_enable`` of the port is clear in the cycle before.
+
+The presented link delay is M limited to ±1 ms, that is to the range −65,536,000,000 to 65,536,000,000 (10^6 ns x 2^16). A larger M is presented as 65,536,000,000 and a smaller one as −65,536,000,000, with the valid bit set as for any other result, and ``o_link_delay_saturated[p]`` set. A negative M within the range is a valid result and is presented as it is, with ``o_link_delay_saturated[p]`` clear. Each computed exchange that is not discarded writes the limited M to ``o_link_delay[p]``, sets ``o_link_delay_valid[p]`` and writes ``o_link_delay_saturated[p]``, at most 16 cycles after the message or lookup result that completed it. The values are held until the next good exchange. ``o_link_delay_valid[p]``, ``o_link_delay[p]`` and ``o_link_delay_saturated[p]`` are zero after reset, and they are cleared in the cycle after any cycle in which ``peer_enable`` of the port is clear. The RX shim reads ``o_link_delay[p]`` whatever the valid bit says. Software reads the valid and saturated bits in PORT_PEER_STATUS (see Registers).
 
 Use of the link delay
 ~~~~~~~~~~~~~~~~~~~~~
@@ -223,9 +228,9 @@ Every notification of a TX Pdelay_Req or Pdelay_Resp entry becomes a lookup of t
 Limits
 ~~~~~~
 
-Discarded messages and requests that end without a result are counted as stated above. An exchange discarded for its body timestamps is not counted, and shows only in that ``o_link_delay`` keeps its last value.
+Discarded messages, requests that end without a result and exchanges discarded for their body timestamps are counted as stated above.
 
-The link delay saturates at ±1 ms, about 200 km of fibre, so every fronthaul or backhaul span is measured exactly. A saturated value is wrong by the excess, and the unit does not flag it.
+The link delay saturates at ±1 ms, about 200 km of fibre, so every fronthaul or backhaul span is measured exactly. A saturated value is wrong by the excess, which the saturated bit shows.
 
 Complete requests of several ports are computed one per cycle, lowest port first, so a request can wait up to seven cycles. The launch of its port waits for it in that time.
 

@@ -218,10 +218,16 @@ offset  name                  access  reset        fields
                                                    127 − 32 x *k* to 96 − 32 x *k*
 0x58    TPL_IPV6_DST_0 to 3   RW      FF0E::181    ``ipv6_dst``, same order
 0x68    TPL_IPV6_PEER_0 to 3  RW      FF02::6B     ``ipv6_dst_peer``, same order
+0x78    PORT_PEER_STATUS      RO      0            0 link delay valid, 1 link delay saturated. Zero
+                                                   when ``USE_P2P`` is 0.
 ======  ====================  ======  ===========  ==================================================
 
 When ``USE_IPV6`` is 0 the three IPv6 address groups read zero and ignore writes. The template
 fields are used as the message generator chapter describes.
+
+PORT_PEER_STATUS shows ``o_link_delay_valid[p]`` and ``o_link_delay_saturated[p]`` of the
+peer-delay unit as they are in the cycle in which the read executes. The peer delay chapter
+defines both. A write is ignored.
 
 Context registers
 -----------------
@@ -304,9 +310,10 @@ Port *p* counter *k* is at 0x1000 + 0x80 x *p* + 4 x *k*:
 23   PDELAY_FU_LATE         Pdelay_Resp_Follow_Up without a two-step response for its sequenceId
 24   PDELAY_FU_DUPLICATE    second Pdelay_Resp_Follow_Up for one request
 25   PDELAY_FOREIGN         peer-delay response for another requester or from another responder
+26   PDELAY_BODY_DISCARD    two-step exchange discarded for its body timestamps
 ===  =====================  ====================================================================
 
-Counters 19 to 25 count the peer-delay discards that the peer delay chapter defines, with the
+Counters 19 to 26 count the peer-delay discards that the peer delay chapter defines, with the
 precedence given there. They read zero when ``USE_P2P`` is 0.
 
 Global counter *k* is at 0x1400 + 4 x *k*:

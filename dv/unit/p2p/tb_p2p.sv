@@ -30,6 +30,7 @@ module tb_p2p;
   fz_gen_desc_t fu_desc;
   logic [0:0] link_valid;
   fz_link_delay_t [0:0] link_delay;
+  logic [0:0] link_saturated;
   fz_peer_events_t [0:0] events;
 
   fz_p2p #(
@@ -61,13 +62,14 @@ module tb_p2p;
       .o_pdelay_resp_fu      (fu_desc),
       .o_link_delay_valid    (link_valid),
       .o_link_delay          (link_delay),
+      .o_link_delay_saturated(link_saturated),
       .o_events              (events)
   );
 
   int checks;
   int errors;
-  int seen[7];
-  int expected[7];
+  int seen[8];
+  int expected[8];
 
   localparam int RESP_LOST = 0;
   localparam int RESP_LATE = 1;
@@ -76,6 +78,7 @@ module tb_p2p;
   localparam int FU_LATE = 4;
   localparam int FU_DUPLICATE = 5;
   localparam int FOREIGN = 6;
+  localparam int BODY_DISCARD = 7;
 
   // counter pulses, in the order of the register map
   always @(posedge clk) begin
@@ -87,6 +90,7 @@ module tb_p2p;
       seen[FU_LATE] += events[0].follow_up_late;
       seen[FU_DUPLICATE] += events[0].follow_up_duplicate;
       seen[FOREIGN] += events[0].foreign;
+      seen[BODY_DISCARD] += events[0].body_discard;
     end
   end
 
@@ -145,7 +149,8 @@ module tb_p2p;
 
   task automatic send(input fz_msg_type_e kind, input logic [15:0] sequence_id, input bit two_step,
                       input longint correction, input longint t4,
-                      input logic [15:0] requesting_port, input logic [63:0] responder);
+                      input logic [15:0] requesting_port, input logic [63:0] responder,
+                      input logic [47:0] body_sec = '0, input logic [31:0] body_ns = '0);
     msg = '0;
     msg.port = '0;
     msg.tb = '0;
@@ -155,6 +160,8 @@ module tb_p2p;
     msg.flags = two_step ? 16'(1 << FLAG_TWO_STEP) : '0;
     msg.correction = correction;
     msg.requesting = '{clock_id: CLOCK_ID, port_num: requesting_port};
+    msg.body_sec = body_sec;
+    msg.body_ns = body_ns;
     msg.rx_valid = (kind == MSG_PDELAY_RESP);
     msg.rx.count = t4;
     msg_valid = 1'b1;
@@ -168,6 +175,20 @@ module tb_p2p;
     repeat (20) @(posedge clk);
     check(link_valid[0] && $signed(link_delay[0]) == value, $sformatf(
           "%s: link delay %0d, expected %0d", text, $signed(link_delay[0]), value));
+    check(link_saturated[0] == (value == 64'sd65_536_000_000 || value == -64'sd65_536_000_000),
+          $sformatf("%s: saturated flag %b", text, link_saturated[0]));
+  endtask
+
+  // a two-step exchange whose bodies carry t2 and t3
+  task automatic two_step_bodies(input longint t1, input longint t4, input longint resp_correction,
+                                 input longint fu_correction, input logic [47:0] sec2,
+                                 input logic [31:0] ns2, input logic [47:0] sec3,
+                                 input logic [31:0] ns3);
+    logic [15:0] sequence_id;
+    launch(sequence_id);
+    egress(sequence_id, t1);
+    send(MSG_PDELAY_RESP, sequence_id, 1, resp_correction, t4, 16'd1, PEER_ID, sec2, ns2);
+    send(MSG_PDELAY_RESP_FU, sequence_id, 0, fu_correction, 0, 16'd1, PEER_ID, sec3, ns3);
   endtask
 
   initial begin
@@ -253,6 +274,50 @@ module tb_p2p;
     expected[FU_DUPLICATE]++;
     send(MSG_PDELAY_RESP_FU, sequence_id, 0, turnaround - 64'd100 * NS, 0, 16'd1, ~PEER_ID);
     expected[FOREIGN]++;
+
+    // body turnaround across a second boundary, B = (1 s - 999,999,000 ns) = 1,000 ns
+    t1 = 64'd11_000_000 * NS;
+    t4 = t1 + 64'd2 * 64'd40_000 * NS + 64'd50 * NS + 64'd1_000 * NS + 64'd3;
+    two_step_bodies(t1, t4, 64'd20 * NS, 64'd30 * NS, 48'h1234_5678_9ABC, 32'd999_999_500,
+                    48'h1234_5678_9ABD, 32'd500);
+    expect_delay(expected_delay(t1, t4, 64'd50 * NS + 64'd1_000 * NS), "two-step with bodies");
+    turnaround = 64'd50 * NS + 64'd1_000 * NS;
+
+    // bodies the chapter refuses: the link delay keeps its value
+    two_step_bodies(t1, t4 + 64'd8 * NS, 0, 0, 48'd5, 32'd1_000_000_000, 48'd5, 32'd10);
+    expected[BODY_DISCARD]++;
+    expect_delay(expected_delay(t1, t4, turnaround), "ns2 of 10^9 is discarded");
+    two_step_bodies(t1, t4 + 64'd8 * NS, 0, 0, 48'd5, 32'd10, 48'd5, 32'hFFFF_FFFF);
+    expected[BODY_DISCARD]++;
+    expect_delay(expected_delay(t1, t4, turnaround), "ns3 past 10^9 is discarded");
+    two_step_bodies(t1, t4 + 64'd8 * NS, 0, 0, 48'd5, 32'd10, 48'd7, 32'd10);
+    expected[BODY_DISCARD]++;
+    expect_delay(expected_delay(t1, t4, turnaround), "a span of two seconds is discarded");
+    two_step_bodies(t1, t4 + 64'd8 * NS, 0, 0, 48'd5, 32'd10, 48'd4, 32'd10);
+    expected[BODY_DISCARD]++;
+    expect_delay(expected_delay(t1, t4, turnaround), "a negative span is discarded");
+    t4 = t1 + 64'd2 * 64'd30_000 * NS + 64'd1_000_000_000 * NS + 64'd5;
+    two_step_bodies(t1, t4, 0, 0, 48'h0000_FFFF_FFFF, 32'd10, 48'h0001_0000_0000, 32'd10);
+    expect_delay(expected_delay(t1, t4, 64'd1_000_000_000 * NS),
+                 "a span of one second across the 32-bit seconds carry");
+
+    // saturation clears with the next result inside the limit
+    launch(sequence_id);
+    t4 = t1 + 64'd2 * 64'd5_000_000 * NS;
+    egress(sequence_id, t1);
+    send(MSG_PDELAY_RESP, sequence_id, 0, 0, t4, 16'd1, PEER_ID);
+    expect_delay(64'sd65_536_000_000, "5 ms saturates");
+    launch(sequence_id);
+    t4 = t1 + 64'd2 * 64'd1_000_000 * NS - 64'd2;
+    egress(sequence_id, t1);
+    send(MSG_PDELAY_RESP, sequence_id, 0, 0, t4, 16'd1, PEER_ID);
+    expect_delay(expected_delay(t1, t4, 0), "just under 1 ms is exact");
+
+    // disabling the port clears the delay and its flag
+    cfg.port[0].peer_enable = 1'b0;
+    repeat (3) @(posedge clk);
+    check(!link_valid[0] && link_delay[0] == '0 && !link_saturated[0],
+          "peer_enable clear clears the result");
 
     repeat (5) @(posedge clk);
     foreach (expected[i]) begin

@@ -8,7 +8,7 @@ module tb_regs;
 
   localparam int WATCHDOG = 2_000_000;
   localparam int POST_RESET_DRAIN = 1 << 19;
-  localparam int PORT_COUNT = 26;
+  localparam int PORT_COUNT = 27;
   localparam logic [1:0] OKAY = 2'b00;
   localparam logic [1:0] SLVERR = 2'b10;
 
@@ -73,6 +73,8 @@ module tb_regs;
   fz_time_bus_t time_bus;
   fz_servo_status_t servo_status;
   fz_port_events_t [NUM_PORTS-1:0] port_events;
+  logic [NUM_PORTS-1:0] link_delay_valid;
+  logic [NUM_PORTS-1:0] link_delay_saturated;
   fz_global_events_t global_events;
   logic swq_valid;
   logic swq_ready;
@@ -129,6 +131,8 @@ module tb_regs;
       .i_time_bus        (time_bus),
       .i_servo_status    (servo_status),
       .i_port_events     (port_events),
+      .i_link_delay_valid(link_delay_valid),
+      .i_link_saturated  (link_delay_saturated),
       .i_global_events   (global_events),
       .i_swq_valid       (swq_valid),
       .o_swq_ready       (swq_ready),
@@ -508,6 +512,7 @@ module tb_regs;
 
   function automatic logic [PORT_COUNT-1:0] port_pulses(input fz_port_events_t value);
     return {
+      value.peer.body_discard,
       value.peer.foreign,
       value.peer.follow_up_duplicate,
       value.peer.follow_up_late,
@@ -806,7 +811,6 @@ module tb_regs;
         'h046C,
         'h0600,
         'h07FC,
-        'h0878,
         'h087C,
         'h1000 + 4 * PORT_COUNT,
         'h107C,
@@ -830,6 +834,30 @@ module tb_regs;
       if (response !== SLVERR) fail($sformatf("write %h: response %b", addresses[index], response));
     end
     check_all_rw();
+  endtask
+
+  // link delay flags of each port, zero without peer delay
+  task automatic phase_peer_status();
+    for (int round = 0; round < 4; round++) begin
+      link_delay_valid = NUM_PORTS'($urandom());
+      link_delay_saturated = NUM_PORTS'($urandom()) & link_delay_valid;
+      if (round == 0) link_delay_saturated = link_delay_valid;
+      for (int port = 0; port < NUM_PORTS; port++) begin
+        read_expect(A_PORT + 'h80 * port + 'h78,
+                    USE_P2P ? {30'h0, link_delay_saturated[port], link_delay_valid[port]} : 32'h0,
+                    OKAY);
+      end
+    end
+    begin
+      logic [1:0] response;
+      axi_write(A_PORT + 'h78, 32'hFFFF_FFFF, 4'hF, response);
+      checks++;
+      if (response !== OKAY) fail($sformatf("write to the peer status: response %b", response));
+      read_expect(A_PORT + 'h78,
+                  USE_P2P ? {30'h0, link_delay_saturated[0], link_delay_valid[0]} : 32'h0, OKAY);
+    end
+    link_delay_valid = '0;
+    link_delay_saturated = '0;
   endtask
 
   task automatic phase_random_access(input int count);
@@ -1190,6 +1218,8 @@ module tb_regs;
     errors = 0;
     swq_gaps = 1'b1;
     port_events = '0;
+    link_delay_valid = '0;
+    link_delay_saturated = '0;
     global_events = '0;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
@@ -1216,6 +1246,7 @@ module tb_regs;
 
     phase_reset_values();
     phase_unmapped();
+    phase_peer_status();
     phase_random_access(1500);
     phase_commands();
     phase_snapshot();
