@@ -132,7 +132,7 @@ Leaving an option out removes its function and nothing else. No frame is altered
    * - own Pdelay_Req or Pdelay_Resp sent by software (``USE_P2P`` 0)
      - never own at the TX shim: it leaves untouched and is inserted only for software (``sw_timestamps``).
    * - peer-delay registers (``USE_P2P`` 0)
-     - PORT_CTRL bits 2 and 3 (``peer_enable``, ``peer_two_step``) read zero and ignore writes. PORT_PDELAY_INTERVAL and the TPL_PEER registers keep their storage and have no effect. Port counters 19 to 26 and PORT_PEER_STATUS read zero, the link delay of every port is zero and never valid, and no Pdelay_Req, Pdelay_Resp or Pdelay_Resp_Follow_Up is generated. With ``USE_TC`` 1, a Sync in a P2P transparent time base gains its residence and asymmetry and no link delay.
+     - PORT_CTRL bits 2 and 3 (``peer_enable``, ``peer_two_step``) read zero and ignore writes. PORT_PDELAY_INTERVAL and the TPL_PEER registers keep their storage and have no effect. Port counters 19 to 26, PORT_PEER_STATUS and PORT_LINK_DELAY read zero, the link delay of every port is zero and never valid, and no Pdelay_Req, Pdelay_Resp or Pdelay_Resp_Follow_Up is generated. With ``USE_TC`` 1, a Sync in a P2P transparent time base gains its residence and asymmetry and no link delay.
    * - BUILD register
      - bits 8, 9 and 10 read ``USE_TC``, ``USE_P2P`` and ``USE_IPV6``.
 

@@ -4,40 +4,41 @@ module fz_p2p
 #(
     parameter int NUM_PORTS = 8
 ) (
-    input  logic                            i_clk,
-    input  logic                            i_rst_n,
-    input  fz_cfg_t                         i_cfg,
+    input  logic                             i_clk,
+    input  logic                             i_rst_n,
+    input  fz_cfg_t                          i_cfg,
     // peer delay works on store entry counts and needs no live time
     /* verilator lint_off UNUSEDSIGNAL */
-    input  fz_time_bus_t                    i_time_bus,
+    input  fz_time_bus_t                     i_time_bus,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic                            i_peer_msg_valid,
-    output logic                            o_peer_msg_ready,
-    input  fz_msg_t                         i_peer_msg,
-    input  logic                            i_note_valid,
-    output logic                            o_note_ready,
-    input  fz_ts_note_t                     i_note,
-    output logic                            o_lookup_valid,
-    input  logic                            i_lookup_ready,
-    output fz_ts_lookup_t                   o_lookup,
-    input  logic                            i_result_valid,
+    input  logic                             i_peer_msg_valid,
+    output logic                             o_peer_msg_ready,
+    input  fz_msg_t                          i_peer_msg,
+    input  logic                             i_note_valid,
+    output logic                             o_note_ready,
+    input  fz_ts_note_t                      i_note,
+    output logic                             o_lookup_valid,
+    input  logic                             i_lookup_ready,
+    output fz_ts_lookup_t                    o_lookup,
+    input  logic                             i_result_valid,
     // only the hit and the entry count are used
     /* verilator lint_off UNUSEDSIGNAL */
-    input  fz_ts_result_t                   i_result,
+    input  fz_ts_result_t                    i_result,
     /* verilator lint_on UNUSEDSIGNAL */
-    output logic                            o_pdelay_req_valid,
-    input  logic                            i_pdelay_req_ready,
-    output fz_gen_desc_t                    o_pdelay_req,
-    output logic                            o_pdelay_resp_valid,
-    input  logic                            i_pdelay_resp_ready,
-    output fz_gen_desc_t                    o_pdelay_resp,
-    output logic                            o_pdelay_resp_fu_valid,
-    input  logic                            i_pdelay_resp_fu_ready,
-    output fz_gen_desc_t                    o_pdelay_resp_fu,
-    output logic            [NUM_PORTS-1:0] o_link_delay_valid,
-    output fz_link_delay_t  [NUM_PORTS-1:0] o_link_delay,
-    output logic            [NUM_PORTS-1:0] o_link_delay_saturated,
-    output fz_peer_events_t [NUM_PORTS-1:0] o_events
+    output logic                             o_pdelay_req_valid,
+    input  logic                             i_pdelay_req_ready,
+    output fz_gen_desc_t                     o_pdelay_req,
+    output logic                             o_pdelay_resp_valid,
+    input  logic                             i_pdelay_resp_ready,
+    output fz_gen_desc_t                     o_pdelay_resp,
+    output logic                             o_pdelay_resp_fu_valid,
+    input  logic                             i_pdelay_resp_fu_ready,
+    output fz_gen_desc_t                     o_pdelay_resp_fu,
+    output logic             [NUM_PORTS-1:0] o_link_delay_valid,
+    output fz_link_delay_t   [NUM_PORTS-1:0] o_link_delay,
+    output logic             [NUM_PORTS-1:0] o_link_delay_saturated,
+    output fz_result_count_t [NUM_PORTS-1:0] o_link_delay_count,
+    output fz_peer_events_t  [NUM_PORTS-1:0] o_events
 );
 
   localparam int TAG_COUNT_W = $clog2(LOOKUP_DEPTH + 1);
@@ -159,6 +160,7 @@ module fz_p2p
       .o_link_delay_valid    (o_link_delay_valid),
       .o_link_delay          (o_link_delay),
       .o_link_delay_saturated(o_link_delay_saturated),
+      .o_link_delay_count    (o_link_delay_count),
       .o_body_discard        (body_discard)
   );
 

@@ -15,6 +15,7 @@ module fz_p2p_delay
     output logic             [NUM_PORTS-1:0] o_link_delay_valid,
     output fz_link_delay_t   [NUM_PORTS-1:0] o_link_delay,
     output logic             [NUM_PORTS-1:0] o_link_delay_saturated,
+    output fz_result_count_t [NUM_PORTS-1:0] o_link_delay_count,
     output logic             [NUM_PORTS-1:0] o_body_discard
 );
 
@@ -101,6 +102,7 @@ module fz_p2p_delay
   logic             [NUM_PORTS-1:0] link_delay_valid_r;
   fz_link_delay_t   [NUM_PORTS-1:0] link_delay_r;
   logic             [NUM_PORTS-1:0] saturated_r;
+  fz_result_count_t [NUM_PORTS-1:0] result_count_r;
   logic             [NUM_PORTS-1:0] body_discard_r;
 
   // operands
@@ -255,6 +257,7 @@ module fz_p2p_delay
       link_delay_valid_r <= '0;
       link_delay_r <= '0;
       saturated_r <= '0;
+      result_count_r <= '0;
       body_discard_r <= '0;
     end else begin
       for (int port = 0; port < NUM_PORTS; port++) begin
@@ -263,11 +266,13 @@ module fz_p2p_delay
           link_delay_valid_r[port] <= 1'b0;
           link_delay_r[port] <= '0;
           saturated_r[port] <= 1'b0;
+          result_count_r[port] <= '0;
         end else if (s5_valid_r && (s5_port_r == fz_port_t'(port))) begin
           if (s5_body_ok_r) begin
             link_delay_valid_r[port] <= 1'b1;
             link_delay_r[port] <= clamped;
             saturated_r[port] <= above || below;
+            result_count_r[port] <= result_count_r[port] + 1'b1;
           end else begin
             body_discard_r[port] <= 1'b1;
           end
@@ -279,6 +284,7 @@ module fz_p2p_delay
   assign o_link_delay_valid = link_delay_valid_r;
   assign o_link_delay = link_delay_r;
   assign o_link_delay_saturated = saturated_r;
+  assign o_link_delay_count = result_count_r;
   assign o_body_discard = body_discard_r;
 
 `ifndef SYNTHESIS

@@ -461,6 +461,8 @@ package fz_pkg;
   localparam int LINK_DELAY_W = 40;
   typedef logic signed [LINK_DELAY_W-1:0] fz_link_delay_t;
   localparam fz_link_delay_t LINK_DELAY_LIMIT = 40'sd65_536_000_000;
+  localparam int RESULT_COUNT_W = 8;
+  typedef logic [RESULT_COUNT_W-1:0] fz_result_count_t;
 
   // peer-delay discards of one port
   typedef struct packed {

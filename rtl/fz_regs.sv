@@ -39,6 +39,8 @@ module fz_regs
     input  fz_port_events_t   [  NUM_PORTS-1:0] i_port_events,
     input  logic              [  NUM_PORTS-1:0] i_link_delay_valid,
     input  logic              [  NUM_PORTS-1:0] i_link_saturated,
+    input  fz_link_delay_t    [  NUM_PORTS-1:0] i_link_delay,
+    input  fz_result_count_t  [  NUM_PORTS-1:0] i_link_count,
     input  fz_global_events_t                   i_global_events,
     input  logic                                i_swq_valid,
     output logic                                o_swq_ready,
@@ -334,9 +336,19 @@ module fz_regs
           local_hit = 1'b1;
           if (USE_P2P) begin
             local_data = {
-              30'h0, i_link_saturated[exec_addr[9:7]], i_link_delay_valid[exec_addr[9:7]]
+              i_link_delay[exec_addr[9:7]][39:32],
+              8'h0,
+              i_link_count[exec_addr[9:7]],
+              6'h0,
+              i_link_saturated[exec_addr[9:7]],
+              i_link_delay_valid[exec_addr[9:7]]
             };
           end
+        end
+        if ((exec_addr[15:10] == PORT_BASE[15:10]) && (int'(exec_addr[9:7]) < NUM_PORTS)
+            && ({exec_addr[6:2], 2'b00} == PORT_LINK_DELAY)) begin
+          local_hit = 1'b1;
+          if (USE_P2P) local_data = i_link_delay[exec_addr[9:7]][31:0];
         end
       end
     endcase

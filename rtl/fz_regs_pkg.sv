@@ -101,6 +101,7 @@ package fz_regs_pkg;
   localparam logic [6:0] TPL_IPV6_DST = 7'h58;
   localparam logic [6:0] TPL_IPV6_PEER = 7'h68;
   localparam logic [6:0] PORT_PEER_STATUS = 7'h78;
+  localparam logic [6:0] PORT_LINK_DELAY = 7'h7C;
 
   // context offsets
   localparam logic [4:0] CTX_ROLE = 5'h00;

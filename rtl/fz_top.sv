@@ -165,6 +165,7 @@ module fz_top
   logic              [  NUM_PORTS-1:0]               link_delay_valid;
   fz_link_delay_t    [  NUM_PORTS-1:0]               link_delay;
   logic              [  NUM_PORTS-1:0]               link_delay_saturated;
+  fz_result_count_t  [  NUM_PORTS-1:0]               link_delay_count;
   fz_peer_events_t   [  NUM_PORTS-1:0]               peer_events;
 
   // servo inputs
@@ -450,6 +451,7 @@ module fz_top
         .o_link_delay_valid    (link_delay_valid),
         .o_link_delay          (link_delay),
         .o_link_delay_saturated(link_delay_saturated),
+        .o_link_delay_count    (link_delay_count),
         .o_events              (peer_events)
     );
   end else begin : g_no_p2p
@@ -466,6 +468,7 @@ module fz_top
     assign link_delay_valid = '0;
     assign link_delay = '0;
     assign link_delay_saturated = '0;
+    assign link_delay_count = '0;
     assign peer_events = '0;
 
     // peer traffic is never produced without peer delay
@@ -571,6 +574,8 @@ module fz_top
       .i_port_events     (port_events),
       .i_link_delay_valid(link_delay_valid),
       .i_link_saturated  (link_delay_saturated),
+      .i_link_delay      (link_delay),
+      .i_link_count      (link_delay_count),
       .i_global_events   (global_events),
       .i_swq_valid       (swq_valid),
       .o_swq_ready       (swq_ready),

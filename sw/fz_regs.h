@@ -221,6 +221,11 @@
 #define FZ_PORT_PEER_STATUS(p) (FZ_PORT(p) + 0x78u)
 #define FZ_PORT_PEER_STATUS_VALID (1u << 0)
 #define FZ_PORT_PEER_STATUS_SATURATED (1u << 1)
+#define FZ_PORT_PEER_STATUS_COUNT_SHIFT 8
+#define FZ_PORT_PEER_STATUS_COUNT_MASK 0x0000FF00u
+#define FZ_PORT_PEER_STATUS_DELAY_HI_SHIFT 24
+#define FZ_PORT_PEER_STATUS_DELAY_HI_MASK 0xFF000000u
+#define FZ_PORT_LINK_DELAY(p) (FZ_PORT(p) + 0x7Cu)
 
 /* context of port p and time base t */
 #define FZ_CTX(p, t) (0x0C00u + 0x20u * (4u * (p) + (t)))

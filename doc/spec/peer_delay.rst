@@ -48,6 +48,9 @@ Ports
    * - ``o_link_delay_saturated[p]``
      - out
      - the link delay of port p was limited to ±1 ms
+   * - ``o_link_delay_count[p]``
+     - out
+     - number of results written to ``o_link_delay[p]``, modulo 256
    * - ``o_events[p]``
      - out
      - discard pulses of port p (``fz_peer_events_t``) for counters 19 to 26
@@ -163,7 +166,7 @@ The exchange is discarded, and the link delay keeps its value, when either of th
 
 A discarded exchange pulses ``o_events[p].body_discard`` (PDELAY_BODY_DISCARD) once, in the cycle in which a good exchange would have written its result, unless ``peer_enable`` of the port is clear in the cycle before.
 
-The presented link delay is M limited to ±1 ms, that is to the range −65,536,000,000 to 65,536,000,000 (10^6 ns x 2^16). A larger M is presented as 65,536,000,000 and a smaller one as −65,536,000,000, with the valid bit set as for any other result, and ``o_link_delay_saturated[p]`` set. A negative M within the range is a valid result and is presented as it is, with ``o_link_delay_saturated[p]`` clear. Each computed exchange that is not discarded writes the limited M to ``o_link_delay[p]``, sets ``o_link_delay_valid[p]`` and writes ``o_link_delay_saturated[p]``, at most 16 cycles after the message or lookup result that completed it. The values are held until the next good exchange. ``o_link_delay_valid[p]``, ``o_link_delay[p]`` and ``o_link_delay_saturated[p]`` are zero after reset, and they are cleared in the cycle after any cycle in which ``peer_enable`` of the port is clear. The RX shim reads ``o_link_delay[p]`` whatever the valid bit says. Software reads the valid and saturated bits in PORT_PEER_STATUS (see Registers).
+The presented link delay is M limited to ±1 ms, that is to the range −65,536,000,000 to 65,536,000,000 (10^6 ns x 2^16). A larger M is presented as 65,536,000,000 and a smaller one as −65,536,000,000, with the valid bit set as for any other result, and ``o_link_delay_saturated[p]`` set. A negative M within the range is a valid result and is presented as it is, with ``o_link_delay_saturated[p]`` clear. Each computed exchange that is not discarded writes the limited M to ``o_link_delay[p]``, sets ``o_link_delay_valid[p]``, writes ``o_link_delay_saturated[p]`` and adds one to ``o_link_delay_count[p]`` modulo 256, all in the same cycle and at most 16 cycles after the message or lookup result that completed it. The values are held until the next good exchange. All four outputs are zero after reset, and they are cleared in the cycle after any cycle in which ``peer_enable`` of the port is clear. The RX shim reads ``o_link_delay[p]`` whatever the valid bit says. Software reads all four in PORT_PEER_STATUS and PORT_LINK_DELAY (see Registers).
 
 Use of the link delay
 ~~~~~~~~~~~~~~~~~~~~~

@@ -218,16 +218,26 @@ offset  name                  access  reset        fields
                                                    127 − 32 x *k* to 96 − 32 x *k*
 0x58    TPL_IPV6_DST_0 to 3   RW      FF0E::181    ``ipv6_dst``, same order
 0x68    TPL_IPV6_PEER_0 to 3  RW      FF02::6B     ``ipv6_dst_peer``, same order
-0x78    PORT_PEER_STATUS      RO      0            0 link delay valid, 1 link delay saturated. Zero
-                                                   when ``USE_P2P`` is 0.
+0x78    PORT_PEER_STATUS      RO      0            0 link delay valid, 1 link delay saturated, 15:8
+                                                   result count, 31:24 link delay 39:32
+0x7C    PORT_LINK_DELAY       RO      0            31:0 link delay 31:0
 ======  ====================  ======  ===========  ==================================================
 
 When ``USE_IPV6`` is 0 the three IPv6 address groups read zero and ignore writes. The template
 fields are used as the message generator chapter describes.
 
-PORT_PEER_STATUS shows ``o_link_delay_valid[p]`` and ``o_link_delay_saturated[p]`` of the
-peer-delay unit as they are in the cycle in which the read executes. The peer delay chapter
-defines both. A write is ignored.
+PORT_PEER_STATUS and PORT_LINK_DELAY show the link delay of the port as the peer-delay unit
+presents it in the cycle in which the read executes: ``o_link_delay_valid[p]``,
+``o_link_delay_saturated[p]``, ``o_link_delay_count[p]`` and the signed 40-bit
+``o_link_delay[p]`` in units of 2^-16 ns, which the peer delay chapter defines. Both registers
+read zero when ``USE_P2P`` is 0, and writes are ignored.
+
+The two words of the link delay are read one at a time, and a new result can land between them.
+To read a consistent value, software reads PORT_PEER_STATUS, then PORT_LINK_DELAY, then
+PORT_PEER_STATUS again, and repeats the three reads when the result count differs between the
+two status reads. Every result needs its own Pdelay_Req, and a port launches one at most every
+1,024 cycles, so 256 results of one port take more than 250,000 cycles (0.8 ms) and the count
+cannot come back to the same value between two reads closer than that.
 
 Context registers
 -----------------

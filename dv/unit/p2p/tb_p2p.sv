@@ -31,6 +31,8 @@ module tb_p2p;
   logic [0:0] link_valid;
   fz_link_delay_t [0:0] link_delay;
   logic [0:0] link_saturated;
+  fz_result_count_t [0:0] link_count;
+  int results;
   fz_peer_events_t [0:0] events;
 
   fz_p2p #(
@@ -63,6 +65,7 @@ module tb_p2p;
       .o_link_delay_valid    (link_valid),
       .o_link_delay          (link_delay),
       .o_link_delay_saturated(link_saturated),
+      .o_link_delay_count    (link_count),
       .o_events              (events)
   );
 
@@ -171,12 +174,15 @@ module tb_p2p;
     @(posedge clk);
   endtask
 
-  task automatic expect_delay(input longint value, input string text);
+  task automatic expect_delay(input longint value, input string text, input bit fresh = 1'b1);
+    if (fresh) results++;
     repeat (20) @(posedge clk);
     check(link_valid[0] && $signed(link_delay[0]) == value, $sformatf(
           "%s: link delay %0d, expected %0d", text, $signed(link_delay[0]), value));
     check(link_saturated[0] == (value == 64'sd65_536_000_000 || value == -64'sd65_536_000_000),
           $sformatf("%s: saturated flag %b", text, link_saturated[0]));
+    check(link_count[0] == fz_result_count_t'(results), $sformatf(
+          "%s: result count %0d, expected %0d", text, link_count[0], results));
   endtask
 
   // a two-step exchange whose bodies carry t2 and t3
@@ -196,8 +202,9 @@ module tb_p2p;
     longint t1;
     longint t4;
     longint turnaround;
-    checks = 0;
-    errors = 0;
+    checks  = 0;
+    errors  = 0;
+    results = 0;
     foreach (seen[i]) seen[i] = 0;
     foreach (expected[i]) expected[i] = 0;
     cfg = '0;
@@ -286,16 +293,16 @@ module tb_p2p;
     // bodies the chapter refuses: the link delay keeps its value
     two_step_bodies(t1, t4 + 64'd8 * NS, 0, 0, 48'd5, 32'd1_000_000_000, 48'd5, 32'd10);
     expected[BODY_DISCARD]++;
-    expect_delay(expected_delay(t1, t4, turnaround), "ns2 of 10^9 is discarded");
+    expect_delay(expected_delay(t1, t4, turnaround), "ns2 of 10^9 is discarded", 1'b0);
     two_step_bodies(t1, t4 + 64'd8 * NS, 0, 0, 48'd5, 32'd10, 48'd5, 32'hFFFF_FFFF);
     expected[BODY_DISCARD]++;
-    expect_delay(expected_delay(t1, t4, turnaround), "ns3 past 10^9 is discarded");
+    expect_delay(expected_delay(t1, t4, turnaround), "ns3 past 10^9 is discarded", 1'b0);
     two_step_bodies(t1, t4 + 64'd8 * NS, 0, 0, 48'd5, 32'd10, 48'd7, 32'd10);
     expected[BODY_DISCARD]++;
-    expect_delay(expected_delay(t1, t4, turnaround), "a span of two seconds is discarded");
+    expect_delay(expected_delay(t1, t4, turnaround), "a span of two seconds is discarded", 1'b0);
     two_step_bodies(t1, t4 + 64'd8 * NS, 0, 0, 48'd5, 32'd10, 48'd4, 32'd10);
     expected[BODY_DISCARD]++;
-    expect_delay(expected_delay(t1, t4, turnaround), "a negative span is discarded");
+    expect_delay(expected_delay(t1, t4, turnaround), "a negative span is discarded", 1'b0);
     t4 = t1 + 64'd2 * 64'd30_000 * NS + 64'd1_000_000_000 * NS + 64'd5;
     two_step_bodies(t1, t4, 0, 0, 48'h0000_FFFF_FFFF, 32'd10, 48'h0001_0000_0000, 32'd10);
     expect_delay(expected_delay(t1, t4, 64'd1_000_000_000 * NS),
@@ -316,7 +323,7 @@ module tb_p2p;
     // disabling the port clears the delay and its flag
     cfg.port[0].peer_enable = 1'b0;
     repeat (3) @(posedge clk);
-    check(!link_valid[0] && link_delay[0] == '0 && !link_saturated[0],
+    check(!link_valid[0] && link_delay[0] == '0 && !link_saturated[0] && link_count[0] == '0,
           "peer_enable clear clears the result");
 
     repeat (5) @(posedge clk);

@@ -75,6 +75,8 @@ module tb_regs;
   fz_port_events_t [NUM_PORTS-1:0] port_events;
   logic [NUM_PORTS-1:0] link_delay_valid;
   logic [NUM_PORTS-1:0] link_delay_saturated;
+  fz_link_delay_t [NUM_PORTS-1:0] link_delay;
+  fz_result_count_t [NUM_PORTS-1:0] link_count;
   fz_global_events_t global_events;
   logic swq_valid;
   logic swq_ready;
@@ -133,6 +135,8 @@ module tb_regs;
       .i_port_events     (port_events),
       .i_link_delay_valid(link_delay_valid),
       .i_link_saturated  (link_delay_saturated),
+      .i_link_delay      (link_delay),
+      .i_link_count      (link_count),
       .i_global_events   (global_events),
       .i_swq_valid       (swq_valid),
       .o_swq_ready       (swq_ready),
@@ -811,7 +815,6 @@ module tb_regs;
         'h046C,
         'h0600,
         'h07FC,
-        'h087C,
         'h1000 + 4 * PORT_COUNT,
         'h107C,
         'h1424,
@@ -837,27 +840,47 @@ module tb_regs;
   endtask
 
   // link delay flags of each port, zero without peer delay
+  // link delay and its flags per port, zero without peer delay
+  function automatic logic [31:0] peer_status(input int port);
+    if (!USE_P2P) return 32'h0;
+    return {
+      link_delay[port][39:32],
+      8'h0,
+      link_count[port],
+      6'h0,
+      link_delay_saturated[port],
+      link_delay_valid[port]
+    };
+  endfunction
+
   task automatic phase_peer_status();
-    for (int round = 0; round < 4; round++) begin
+    for (int round = 0; round < 6; round++) begin
       link_delay_valid = NUM_PORTS'($urandom());
       link_delay_saturated = NUM_PORTS'($urandom()) & link_delay_valid;
       if (round == 0) link_delay_saturated = link_delay_valid;
       for (int port = 0; port < NUM_PORTS; port++) begin
-        read_expect(A_PORT + 'h80 * port + 'h78,
-                    USE_P2P ? {30'h0, link_delay_saturated[port], link_delay_valid[port]} : 32'h0,
-                    OKAY);
+        link_delay[port] = {8'($urandom()), 32'($urandom())};
+        link_count[port] = 8'($urandom());
+      end
+      if (round == 1) link_delay[0] = -LINK_DELAY_LIMIT;
+      for (int port = 0; port < NUM_PORTS; port++) begin
+        read_expect(A_PORT + 'h80 * port + 'h78, peer_status(port), OKAY);
+        read_expect(A_PORT + 'h80 * port + 'h7C, USE_P2P ? link_delay[port][31:0] : 32'h0, OKAY);
       end
     end
-    begin
+    for (int offset = 'h78; offset <= 'h7C; offset += 4) begin
       logic [1:0] response;
-      axi_write(A_PORT + 'h78, 32'hFFFF_FFFF, 4'hF, response);
+      axi_write(A_PORT + offset, 32'hFFFF_FFFF, 4'hF, response);
       checks++;
-      if (response !== OKAY) fail($sformatf("write to the peer status: response %b", response));
-      read_expect(A_PORT + 'h78,
-                  USE_P2P ? {30'h0, link_delay_saturated[0], link_delay_valid[0]} : 32'h0, OKAY);
+      if (response !== OKAY)
+        fail($sformatf("write to port offset %h: response %b", offset, response));
     end
+    read_expect(A_PORT + 'h78, peer_status(0), OKAY);
+    read_expect(A_PORT + 'h7C, USE_P2P ? link_delay[0][31:0] : 32'h0, OKAY);
     link_delay_valid = '0;
     link_delay_saturated = '0;
+    link_delay = '0;
+    link_count = '0;
   endtask
 
   task automatic phase_random_access(input int count);
@@ -1220,6 +1243,8 @@ module tb_regs;
     port_events = '0;
     link_delay_valid = '0;
     link_delay_saturated = '0;
+    link_delay = '0;
+    link_count = '0;
     global_events = '0;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
