@@ -58,12 +58,16 @@ module fz_p2p_resp
 
   logic stage1_valid_r;
   fz_gen_desc_t stage1_desc_r;
-  logic [31:0] stage1_correction_hi_r;
-  logic [31:0] stage1_count_hi_r;
-  logic stage1_carry_r;
+  fz_corr_t stage1_correction_r;
+  fz_corr_t stage1_count_r;
   logic [32:0] sum_lo;
   logic stage2_valid_r;
   fz_gen_desc_t stage2_desc_r;
+  logic [31:0] stage2_correction_hi_r;
+  logic [31:0] stage2_count_hi_r;
+  logic stage2_carry_r;
+  logic stage3_valid_r;
+  fz_gen_desc_t stage3_desc_r;
 
   logic follow_up_queue_ready;
   logic [RESERVE_W-1:0] follow_up_count;
@@ -186,9 +190,7 @@ module fz_p2p_resp
     end
   end
 
-  // follow-up correction, low half
-  assign sum_lo = {1'b0, result_record.correction[31:0]} + {1'b0, i_result_count[31:0]};
-
+  // record found, operands registered so the match does not feed an adder
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       stage1_valid_r <= 1'b0;
@@ -205,16 +207,16 @@ module fz_p2p_resp
       stage1_desc_r.tb <= result_record.tb;
       stage1_desc_r.sequence_id <= result_record.sequence_id;
       stage1_desc_r.log_interval <= LOG_INTERVAL_PEER;
-      stage1_desc_r.correction[31:0] <= sum_lo[31:0];
       stage1_desc_r.count <= result_record.rx_count;
       stage1_desc_r.requesting <= result_record.requesting;
-      stage1_correction_hi_r <= result_record.correction[63:32];
-      stage1_count_hi_r <= i_result_count[63:32];
-      stage1_carry_r <= sum_lo[32];
+      stage1_correction_r <= result_record.correction;
+      stage1_count_r <= i_result_count;
     end
   end
 
-  // follow-up correction, high half
+  // follow-up correction, low half
+  assign sum_lo = {1'b0, stage1_correction_r[31:0]} + {1'b0, stage1_count_r[31:0]};
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       stage2_valid_r <= 1'b0;
@@ -226,8 +228,27 @@ module fz_p2p_resp
   always_ff @(posedge i_clk) begin
     if (stage1_valid_r) begin
       stage2_desc_r <= stage1_desc_r;
-      stage2_desc_r.correction[63:32] <= stage1_correction_hi_r + stage1_count_hi_r
-          + {31'd0, stage1_carry_r};
+      stage2_desc_r.correction[31:0] <= sum_lo[31:0];
+      stage2_correction_hi_r <= stage1_correction_r[63:32];
+      stage2_count_hi_r <= stage1_count_r[63:32];
+      stage2_carry_r <= sum_lo[32];
+    end
+  end
+
+  // follow-up correction, high half
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      stage3_valid_r <= 1'b0;
+    end else begin
+      stage3_valid_r <= stage2_valid_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (stage2_valid_r) begin
+      stage3_desc_r <= stage2_desc_r;
+      stage3_desc_r.correction[63:32] <= stage2_correction_hi_r + stage2_count_hi_r
+          + {31'd0, stage2_carry_r};
     end
   end
 
@@ -237,9 +258,9 @@ module fz_p2p_resp
   ) u_follow_up_queue (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
-      .i_valid(stage2_valid_r),
+      .i_valid(stage3_valid_r),
       .o_ready(follow_up_queue_ready),
-      .i_data (stage2_desc_r),
+      .i_data (stage3_desc_r),
       .o_valid(o_follow_up_valid),
       .i_ready(i_follow_up_ready),
       .o_data (o_follow_up),
@@ -270,7 +291,7 @@ module fz_p2p_resp
   else $error("fz_p2p_resp: queued follow-up without a reservation");
 
   a_follow_up_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) stage2_valid_r |-> follow_up_queue_ready)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) stage3_valid_r |-> follow_up_queue_ready)
   else $error("fz_p2p_resp: follow-up queue full on push");
 
   a_reserve_first :

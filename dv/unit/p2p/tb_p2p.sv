@@ -97,6 +97,22 @@ module tb_p2p;
     end
   end
 
+  // responder descriptors, always taken
+  int resp_seen;
+  int fu_seen;
+  fz_gen_desc_t resp_last;
+  fz_gen_desc_t fu_last;
+  always @(posedge clk) begin
+    if (rst_n && resp_valid) begin
+      resp_seen++;
+      resp_last = resp_desc;
+    end
+    if (rst_n && fu_valid) begin
+      fu_seen++;
+      fu_last = fu_desc;
+    end
+  end
+
   // store: one lookup answered the next cycle with the count the test chose
   logic [63:0] t1_count;
   always @(posedge clk) begin
@@ -174,6 +190,69 @@ module tb_p2p;
     @(posedge clk);
   endtask
 
+  // a pdelay_req from the peer, and the descriptors the responder table gives for it
+  task automatic answer(input bit two_step, input logic [15:0] sequence_id,
+                        input longint correction, input longint ingress, input longint egress);
+    fz_gen_desc_t expected_resp;
+    fz_gen_desc_t expected_fu;
+    int resp_before = resp_seen;
+    int fu_before = fu_seen;
+    cfg.port[0].peer_two_step = two_step;
+    msg = '0;
+    msg.msg_type = MSG_PDELAY_REQ;
+    msg.sequence_id = sequence_id;
+    msg.source = '{clock_id: PEER_ID, port_num: 16'd3};
+    msg.correction = correction;
+    msg.rx_valid = 1'b1;
+    msg.rx.count = ingress;
+    msg_valid = 1'b1;
+    @(posedge clk);
+    while (!msg_ready) @(posedge clk);
+    msg_valid = 1'b0;
+    repeat (10) @(posedge clk);
+    expected_resp = '0;
+    expected_resp.kind = GEN_PDELAY_RESP;
+    expected_resp.sequence_id = sequence_id;
+    expected_resp.two_step = two_step;
+    expected_resp.log_interval = 8'h7F;
+    expected_resp.correction = two_step ? '0 : correction;
+    expected_resp.count = two_step ? '0 : ingress;
+    expected_resp.requesting = '{clock_id: PEER_ID, port_num: 16'd3};
+    check(resp_seen == resp_before + 1 && resp_last == expected_resp, $sformatf(
+          "pdelay_resp descriptor, two-step %0d: %p", two_step, resp_last));
+    if (two_step) begin
+      t1_count = egress;
+      note = '{
+          port: '0,
+          key: '{
+              tx: 1'b1,
+              event_type: EV_PDELAY_RESP,
+              tb: '0,
+              sequence_id: sequence_id,
+              source: '{clock_id: CLOCK_ID, port_num: 16'd1}
+          }
+      };
+      note_valid = 1'b1;
+      @(posedge clk);
+      while (!note_ready) @(posedge clk);
+      note_valid = 1'b0;
+      repeat (10) @(posedge clk);
+      expected_fu = '0;
+      expected_fu.kind = GEN_PDELAY_RESP_FU;
+      expected_fu.sequence_id = sequence_id;
+      expected_fu.log_interval = 8'h7F;
+      expected_fu.correction = correction + egress;
+      expected_fu.count = ingress;
+      expected_fu.requesting = '{clock_id: PEER_ID, port_num: 16'd3};
+      check(fu_seen == fu_before + 1 && fu_last == expected_fu, $sformatf(
+            "pdelay_resp_follow_up descriptor: correction %h, expected %h",
+            fu_last.correction,
+            expected_fu.correction
+            ));
+    end
+    check(fu_seen == fu_before + int'(two_step), "one follow-up for a two-step answer only");
+  endtask
+
   task automatic expect_delay(input longint value, input string text, input bit fresh = 1'b1);
     if (fresh) results++;
     repeat (20) @(posedge clk);
@@ -202,9 +281,11 @@ module tb_p2p;
     longint t1;
     longint t4;
     longint turnaround;
-    checks  = 0;
-    errors  = 0;
+    checks = 0;
+    errors = 0;
     results = 0;
+    resp_seen = 0;
+    fu_seen = 0;
     foreach (seen[i]) seen[i] = 0;
     foreach (expected[i]) expected[i] = 0;
     cfg = '0;
@@ -319,6 +400,11 @@ module tb_p2p;
     egress(sequence_id, t1);
     send(MSG_PDELAY_RESP, sequence_id, 0, 0, t4, 16'd1, PEER_ID);
     expect_delay(expected_delay(t1, t4, 0), "just under 1 ms is exact");
+
+    // responder: one-step, then two-step with a carry between the halves and a wrap past 2^64
+    answer(0, 16'h1234, 64'h0000_0001_FFFF_FFF0, 64'h0000_0123_4567_89AB, 0);
+    answer(1, 16'h1235, 64'h0000_0001_FFFF_FFF0, 64'h0000_0123_4567_89AB, 64'h0000_0000_0000_0020);
+    answer(1, 16'hFFFF, 64'hFFFF_FFFF_FFFF_FFFF, 64'h0000_7777_0000_0001, 64'h0000_0000_8000_0002);
 
     // disabling the port clears the delay and its flag
     cfg.port[0].peer_enable = 1'b0;
