@@ -218,10 +218,26 @@ offset  name                  access  reset        fields
                                                    127 − 32 x *k* to 96 − 32 x *k*
 0x58    TPL_IPV6_DST_0 to 3   RW      FF0E::181    ``ipv6_dst``, same order
 0x68    TPL_IPV6_PEER_0 to 3  RW      FF02::6B     ``ipv6_dst_peer``, same order
+0x78    PORT_PEER_STATUS      RO      0            0 link delay valid, 1 link delay saturated, 15:8
+                                                   result count, 31:24 link delay 39:32
+0x7C    PORT_LINK_DELAY       RO      0            31:0 link delay 31:0
 ======  ====================  ======  ===========  ==================================================
 
 When ``USE_IPV6`` is 0 the three IPv6 address groups read zero and ignore writes. The template
 fields are used as the message generator chapter describes.
+
+PORT_PEER_STATUS and PORT_LINK_DELAY show the link delay of the port as the peer-delay unit
+presents it in the cycle in which the read executes: ``o_link_delay_valid[p]``,
+``o_link_delay_saturated[p]``, ``o_link_delay_count[p]`` and the signed 40-bit
+``o_link_delay[p]`` in units of 2^-16 ns, which the peer delay chapter defines. Both registers
+read zero when ``USE_P2P`` is 0, and writes are ignored.
+
+The two words of the link delay are read one at a time, and a new result can land between them.
+To read a consistent value, software reads PORT_PEER_STATUS, then PORT_LINK_DELAY, then
+PORT_PEER_STATUS again, and repeats the three reads when the result count differs between the
+two status reads. Every result needs its own Pdelay_Req, and a port launches one at most every
+1,024 cycles, so 256 results of one port take more than 250,000 cycles (0.8 ms) and the count
+cannot come back to the same value between two reads closer than that.
 
 Context registers
 -----------------
@@ -278,7 +294,7 @@ Port *p* counter *k* is at 0x1000 + 0x80 x *p* + 4 x *k*:
 ===  =====================  ====================================================================
 *k*  name                   event
 ===  =====================  ====================================================================
-0    DROP_NONE              ``rx_drop`` bit 0, never pulsed by a correct design
+0    DROP_NONE              PTP frame that passed every receive check (``rx_drop`` bit 0)
 1    DROP_XGMII             receive frame dropped for an XGMII error character
 2    DROP_FCS               bad FCS
 3    DROP_VERSION           versionPTP not 2
@@ -292,8 +308,8 @@ Port *p* counter *k* is at 0x1000 + 0x80 x *p* + 4 x *k*:
 11   TS_DUPLICATE           store insert refused as duplicate
 12   TS_OVERFLOW            store insert refused, bank full
 13   TS_AGED                store entry aged out
-14   SW_RATE_DROP           software frame dropped by the rate limit
-15   SW_QUEUE_DROP          software frame dropped, queue full
+14   SW_RATE_DROP           frame or copy for software dropped by the rate limit
+15   SW_QUEUE_DROP          frame or copy for software dropped, queue full
 16   CPU_MALFORMED          malformed frame on the CPU stream
 17   TX_NO_TRAILER          IPv6 one-step frame without compensation octets
 18   TX_DRAINED             event message whose FCS was spoiled in a drain window
@@ -304,9 +320,10 @@ Port *p* counter *k* is at 0x1000 + 0x80 x *p* + 4 x *k*:
 23   PDELAY_FU_LATE         Pdelay_Resp_Follow_Up without a two-step response for its sequenceId
 24   PDELAY_FU_DUPLICATE    second Pdelay_Resp_Follow_Up for one request
 25   PDELAY_FOREIGN         peer-delay response for another requester or from another responder
+26   PDELAY_BODY_DISCARD    two-step exchange discarded for its body timestamps
 ===  =====================  ====================================================================
 
-Counters 19 to 25 count the peer-delay discards that the peer delay chapter defines, with the
+Counters 19 to 26 count the peer-delay discards that the peer delay chapter defines, with the
 precedence given there. They read zero when ``USE_P2P`` is 0.
 
 Global counter *k* is at 0x1400 + 4 x *k*:
