@@ -511,6 +511,25 @@ package fz_model_pkg;
       meas.offset = 64'(ms - sm);
       return meas;
     endfunction
+
+    // measurement of a slave context on a peer-delay port, with the port's link delay in place of t3 and t4
+    function fz_meas_t p2p(logic signed [31:0] link_delay);
+      fz_meas_t meas;
+      bit sat;
+      s128_t ms = ts_diff(t2, t1, sat);
+      s128_t delay = s128_t'(link_delay);
+      if (!sat) ms = clamp_one_way(ms - c_sync - c_follow_up - asymmetry, sat);
+      meas = '0;
+      meas.tb = tb;
+      meas.kind = MEAS_P2P;
+      meas.epoch = epoch;
+      meas.saturated = sat;
+      meas.master_to_slave = 64'(2 * ms);
+      meas.slave_to_master = 64'(2 * (2 * delay - ms));
+      meas.delay = 64'(2 * delay);
+      meas.offset = 64'(2 * (ms - delay));
+      return meas;
+    endfunction
   endclass
 
   // frame generator: a descriptor built from the egress port's template
@@ -747,6 +766,154 @@ package fz_model_pkg;
       t4 = '{sec: msg.ts_sec, ns: msg.ts_ns[29:0], frac: 16'd0};
       c_delay_resp = msg.correction;
       try_form();
+    endfunction
+  endclass
+
+  // peer-delay requester of one port: matching, turnaround and the mean link delay, 2^-16 ns
+
+  localparam longint LINK_DELAY_MAX = 64'sd2147483647;
+  localparam longint LINK_DELAY_MIN = -64'sd2147483648;
+
+  typedef enum int {
+    PEER_ACCEPTED,
+    PEER_STRAY,
+    PEER_DUPLICATE,
+    PEER_ENDED,
+    PEER_EARLY_OR_FOREIGN,
+    PEER_IGNORED
+  } fz_peer_verdict_e;
+
+  class fz_peer_requester_model;
+    fz_port_id_t own_id;
+    bit active;
+    logic [15:0] sequence_id;
+    bit have_t1;
+    fz_corr_t t1;
+    bit have_resp;
+    bit two_step;
+    fz_port_id_t responder;
+    fz_corr_t t4;
+    fz_corr_t c_resp;
+    logic [47:0] sec2;
+    logic [31:0] ns2;
+    bit have_follow_up;
+    fz_corr_t c_follow_up;
+    logic [47:0] sec3;
+    logic [31:0] ns3;
+
+    bit link_valid;
+    logic signed [31:0] link_delay;
+    int computed;
+    int out_of_range;
+    int body_discards;
+    int stray;
+    int duplicates;
+    int ended;
+    int early_or_foreign;
+    longint last_doubled;
+
+    function new(fz_port_id_t own_id);
+      this.own_id = own_id;
+    endfunction
+
+    function void disable_port();
+      active = 0;
+      link_valid = 0;
+      link_delay = 0;
+    endfunction
+
+    function void on_launch(logic [15:0] seq_number);
+      active = 1;
+      sequence_id = seq_number;
+      have_t1 = 0;
+      have_resp = 0;
+      have_follow_up = 0;
+    endfunction
+
+    function void on_t1(logic [15:0] seq_number, bit hit, fz_corr_t count);
+      if (!active || seq_number != sequence_id || have_t1) return;
+      if (!hit) begin
+        active = 0;
+        ended++;
+        return;
+      end
+      have_t1 = 1;
+      t1 = count;
+      try_complete();
+    endfunction
+
+    function fz_peer_verdict_e on_resp(fz_ptp_msg msg, int tb, bit rx_valid, fz_corr_t count);
+      if (!active || msg.sequence_id != sequence_id || tb != 0 || {msg.req_clock_id, msg.req_port_num} != own_id) begin
+        stray++;
+        return PEER_STRAY;
+      end
+      if (have_resp) begin
+        duplicates++;
+        return PEER_DUPLICATE;
+      end
+      if (!rx_valid) begin
+        active = 0;
+        ended++;
+        return PEER_ENDED;
+      end
+      have_resp = 1;
+      t4 = count;
+      c_resp = fz_corr_t'(msg.correction);
+      two_step = msg.two_step();
+      responder = {msg.clock_id, msg.port_num};
+      sec2 = msg.ts_sec;
+      ns2 = msg.ts_ns;
+      try_complete();
+      return PEER_ACCEPTED;
+    endfunction
+
+    function fz_peer_verdict_e on_follow_up(fz_ptp_msg msg, int tb);
+      if (!active || msg.sequence_id != sequence_id || tb != 0 || {msg.req_clock_id, msg.req_port_num} != own_id) begin
+        stray++;
+        return PEER_STRAY;
+      end
+      if (!have_resp || !two_step || {msg.clock_id, msg.port_num} != responder) begin
+        early_or_foreign++;
+        return PEER_EARLY_OR_FOREIGN;
+      end
+      if (have_follow_up) begin
+        duplicates++;
+        return PEER_DUPLICATE;
+      end
+      have_follow_up = 1;
+      c_follow_up = fz_corr_t'(msg.correction);
+      sec3 = msg.ts_sec;
+      ns3 = msg.ts_ns;
+      try_complete();
+      return PEER_ACCEPTED;
+    endfunction
+
+    local function void try_complete();
+      fz_corr_t turnaround;
+      logic signed [63:0] doubled;
+      longint mean;
+      if (!active || !have_t1 || !have_resp || (two_step && !have_follow_up)) return;
+      active = 0;
+      computed++;
+      turnaround = c_resp;
+      if (two_step) begin
+        logic [47:0] seconds = sec3 - sec2;
+        if (ns2 >= 1_000_000_000 || ns3 >= 1_000_000_000 || !(seconds inside {48'd0, 48'd1})) begin
+          body_discards++;
+          return;
+        end
+        turnaround = c_resp + c_follow_up +
+            fz_corr_t'((longint'(seconds) * 1_000_000_000 + (longint'(ns3) - longint'(ns2))) * 65536);
+      end
+      doubled = signed'(t4 - t1 - turnaround);
+      last_doubled = doubled;
+      mean = doubled >>> 1;
+      if (mean > LINK_DELAY_MAX || mean < LINK_DELAY_MIN) begin
+        out_of_range++;
+        return;
+      end
+      link_valid = 1;
+      link_delay = 32'(mean);
     endfunction
   endclass
 

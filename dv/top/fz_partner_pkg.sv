@@ -164,4 +164,234 @@ package fz_partner_pkg;
     endfunction
   endclass
 
+  // queue a frame in start order, so a later frame queued first never holds it back
+  function automatic void push_in_order(fz_xgmii_gen gen, fz_xgmii_frame frame);
+    int position = gen.queue.size();
+    foreach (gen.queue[i])
+    if (gen.queue[i].not_before > frame.not_before) begin
+      position = i;
+      break;
+    end
+    gen.queue.insert(position, frame);
+  endfunction
+
+  // one peer-delay exchange as the peer saw it, for the true link delay
+  class fz_peer_record;
+    logic [15:0] sequence_id;
+    real delay_in_ns;
+    real delay_out_ns;
+    longint unsigned response_edge;
+    bit two_step;
+    bit targeted;
+  endclass
+
+  // peer-delay link partner on one port: answers the block's Pdelay_Req one-step or two-step, and as
+  // a requester sends Pdelay_Req and measures the link from the block's answers
+  class fz_peer;
+    fz_partner_clock clock;
+    fz_link from_block;
+    fz_link to_block;
+    bit two_step;
+    bit zero_bodies;
+    logic [7:0] domain;
+    logic [63:0] clock_id = 64'h0050_C2FF_FE99_0001;
+    logic [15:0] port_num = 16'd1;
+    int turnaround_cycles = 300;
+    real tx_latency_ns;
+    real rx_latency_ns;
+    logic signed [63:0] extra_correction = 0;
+
+    // faults, each drawn per answer
+    real foreign_prob;
+    real late_prob;
+    real foreign_follow_up_prob;
+    real swap_prob;
+    int foreign_sent;
+    int late_sent;
+    int foreign_follow_ups_sent;
+    int swapped;
+
+    // a doubled delay to land on exactly, from the predicted t1 and t4 in 2^-16 ns
+    bit use_target;
+    longint target_doubled;
+    longint unsigned cycle_base;
+    logic [63:0] rx_latency_units;
+
+    fz_frame last_response;
+    fz_frame last_follow_up;
+    fz_peer_record records[$];
+
+    // requester side
+    logic [15:0] request_sequence;
+    fz_frame sent_requests[$];
+    longint unsigned request_edges[$];
+    real request_delays_out[$];
+
+    function new();
+      clock = new();
+      from_block = new();
+      to_block = new();
+    endfunction
+
+    local function fz_frame frame(logic [3:0] msg_type);
+      fz_frame result = new();
+      result.enc = ENC_L2;
+      result.vlans = 0;
+      result.src_mac = 48'h0050_C299_0001;
+      result.dst_mac = 48'h0180_C200_000E;
+      result.ptp = new(msg_type);
+      result.ptp.domain = domain;
+      result.ptp.clock_id = clock_id;
+      result.ptp.port_num = port_num;
+      result.ptp.log_interval = 8'h7F;
+      return result;
+    endfunction
+
+    // count of the block in 2^-16 ns at a cycle, from the time chapter's formula
+    static function logic [63:0] count_at(longint cycle);
+      logic [127:0] total;
+      if (cycle <= 4) return 0;
+      total = (128'(cycle - 4) << 36) / 5;
+      return total[79:16];
+    endfunction
+
+    local function void send(fz_xgmii_gen gen, fz_frame message, longint unsigned start_edge, int copies);
+      repeat (copies) begin
+        fz_xgmii_frame word_frame = new();
+        word_frame.data = message.build_with_fcs();
+        word_frame.not_before = start_edge;
+        push_in_order(gen, word_frame);
+        start_edge += 40;
+      end
+    endfunction
+
+    // answers a Pdelay_Req that left the block's transmit output at start_edge, t1 the block's count
+    function bit respond(fz_xgmii_gen gen, fz_bytes_t data, longint unsigned start_edge, logic [63:0] t1 = 0);
+      fz_parsed request;
+      fz_peer_record record = new();
+      longint unsigned response_edge;
+      longint unsigned t2;
+      longint unsigned t3;
+      bit [47:0] sec2, sec3;
+      bit [31:0] ns2, ns3;
+      bit [15:0] frac2, frac3;
+      logic signed [63:0] turnaround;
+      fz_frame response;
+      fz_frame follow_up;
+      int copies;
+      if (!fcs_ok(data)) return 0;
+      repeat (4) void'(data.pop_back());
+      request = parse_frame(data);
+      if (!request.is_ptp || request.ptp.msg_type != 4'h2 || request.ptp.domain != domain) return 0;
+      if (from_block.copies() == 0) return 0;
+      record.sequence_id = request.ptp.sequence_id;
+      record.delay_in_ns = from_block.sample_delay();
+      record.delay_out_ns = to_block.sample_delay();
+      record.two_step = two_step;
+      response_edge = start_edge + turnaround_cycles +
+          longint'($ceil((tx_latency_ns + record.delay_in_ns + record.delay_out_ns + rx_latency_ns) / 3.2));
+      record.response_edge = response_edge;
+      t2 = clock.amount_at(real'(start_edge) * 3.2 + tx_latency_ns + record.delay_in_ns);
+      t3 = clock.amount_at(real'(response_edge) * 3.2 - rx_latency_ns - record.delay_out_ns);
+      fz_partner_clock::split(t2, sec2, ns2, frac2);
+      fz_partner_clock::split(t3, sec3, ns3, frac3);
+      turnaround = request.ptp.correction + signed'(t3 - t2) + extra_correction;
+      if (use_target) begin
+        logic [63:0] t4 = count_at(longint'(response_edge - cycle_base) - 1) - rx_latency_units;
+        turnaround = signed'(t4 - t1) - target_doubled;
+        record.targeted = 1;
+      end
+
+      response = frame(4'h3);
+      response.ptp.sequence_id = request.ptp.sequence_id;
+      response.ptp.req_clock_id = request.ptp.clock_id;
+      response.ptp.req_port_num = request.ptp.port_num;
+      response.ptp.set_two_step(two_step);
+      if (!two_step) begin
+        response.ptp.correction = turnaround;
+      end else begin
+        follow_up = frame(4'hA);
+        follow_up.ptp.sequence_id = request.ptp.sequence_id;
+        follow_up.ptp.req_clock_id = request.ptp.clock_id;
+        follow_up.ptp.req_port_num = request.ptp.port_num;
+        if (zero_bodies) begin
+          follow_up.ptp.correction = turnaround;
+        end else begin
+          // t2 and t3 in the bodies, their fractions and the rest in correctionField
+          response.ptp.ts_sec = sec2;
+          response.ptp.ts_ns = ns2;
+          response.ptp.correction = -64'(frac2);
+          follow_up.ptp.ts_sec = sec3;
+          follow_up.ptp.ts_ns = ns3;
+          follow_up.ptp.correction = turnaround + 64'(frac2) -
+              64'(((longint'(sec3) - longint'(sec2)) * 1_000_000_000 + (longint'(ns3) - longint'(ns2))) * 65536);
+        end
+      end
+      records.push_back(record);
+
+      // a late copy of the previous answer goes ahead of this one
+      if (last_response != null && late_prob > 0.0 && fz_link::uniform() < late_prob) begin
+        send(gen, last_response, response_edge - 200, 1);
+        late_sent++;
+      end
+      copies = to_block.copies();
+      if (two_step && swap_prob > 0.0 && fz_link::uniform() < swap_prob) begin
+        send(gen, follow_up, response_edge, 1);
+        send(gen, response, response_edge + 40, copies);
+        swapped++;
+      end else begin
+        send(gen, response, response_edge, copies);
+        if (two_step) send(gen, follow_up, response_edge + 40 + 40 * copies, to_block.copies());
+      end
+      if (foreign_prob > 0.0 && fz_link::uniform() < foreign_prob) begin
+        fz_frame other = frame(4'h3);
+        other.ptp.sequence_id = request.ptp.sequence_id;
+        other.ptp.req_clock_id = request.ptp.clock_id ^ 64'h100;
+        other.ptp.req_port_num = request.ptp.port_num;
+        other.ptp.correction = 64'sd1000;
+        send(gen, other, response_edge - 120, 1);
+        foreign_sent++;
+      end
+      if (two_step && foreign_follow_up_prob > 0.0 && fz_link::uniform() < foreign_follow_up_prob) begin
+        fz_frame other = frame(4'hA);
+        other.ptp.clock_id = clock_id ^ 64'h1;
+        other.ptp.sequence_id = request.ptp.sequence_id;
+        other.ptp.req_clock_id = request.ptp.clock_id;
+        other.ptp.req_port_num = request.ptp.port_num;
+        other.ptp.correction = 64'sd5000;
+        send(gen, other, response_edge + 30, 1);
+        foreign_follow_ups_sent++;
+      end
+      last_response = response;
+      last_follow_up = follow_up;
+      return 1;
+    endfunction
+
+    // a Pdelay_Req whose start character reaches the block's receive input at start_edge
+    function void request(fz_xgmii_gen gen, longint unsigned start_edge);
+      fz_frame message = frame(4'h2);
+      fz_xgmii_frame word_frame = new();
+      message.ptp.sequence_id = request_sequence++;
+      message.ptp.correction = 64'($urandom_range(0, 1 << 20));
+      word_frame.data = message.build_with_fcs();
+      word_frame.not_before = start_edge;
+      push_in_order(gen, word_frame);
+      sent_requests.push_back(message);
+      request_edges.push_back(start_edge);
+      request_delays_out.push_back(to_block.sample_delay());
+    endfunction
+
+    // mean link delay in ns that this requester measures from the block's answer to request k, which
+    // reached the block at request_edge; the Pdelay_Resp left it at response_edge
+    function real measured_ns(int k, longint unsigned request_edge, longint unsigned response_edge,
+                              logic signed [63:0] response_correction, bit answer_two_step,
+                              logic signed [63:0] follow_up_correction, real delay_in_ns);
+      longint unsigned t1 = clock.amount_at(real'(request_edge) * 3.2 - rx_latency_ns - request_delays_out[k]);
+      longint unsigned t4 = clock.amount_at(real'(response_edge) * 3.2 + tx_latency_ns + delay_in_ns);
+      logic signed [63:0] turnaround = answer_two_step ? response_correction + follow_up_correction : response_correction;
+      turnaround -= sent_requests[k].ptp.correction;
+      return (real'(signed'(t4 - t1)) - real'(turnaround)) / 2.0 / 65536.0;
+    endfunction
+  endclass
+
 endpackage
