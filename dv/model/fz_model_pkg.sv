@@ -219,7 +219,7 @@ package fz_model_pkg;
 
     // full receive prediction: capture is the port's registered bus value, C(n - 1) and D(n - 1)
     function fz_rx_result predict(int port, const ref fz_bytes_t data, input bit error_char, const ref fz_cfg_t cfg,
-                                  input fz_time_bus_t capture, input logic signed [31:0] link_delay);
+                                  input fz_time_bus_t capture, input fz_link_delay_t link_delay);
       fz_rx_result result = parse(data, error_char, cfg);
       fz_port_cfg_t port_cfg = cfg.port[port];
       fz_corr_t count_now;
@@ -528,7 +528,7 @@ package fz_model_pkg;
     endfunction
 
     // measurement of a slave context on a peer-delay port, with the port's link delay in place of t3 and t4
-    function fz_meas_t p2p(logic signed [31:0] link_delay);
+    function fz_meas_t p2p(fz_link_delay_t link_delay);
       fz_meas_t meas;
       bit sat;
       s128_t ms = ts_diff(t2, t1, sat);
@@ -785,23 +785,23 @@ package fz_model_pkg;
     endfunction
   endclass
 
-  // peer-delay requester of one port: matching, turnaround and the mean link delay, 2^-16 ns
-
-  localparam longint LINK_DELAY_MAX = 64'sd2147483647;
-  localparam longint LINK_DELAY_MIN = -64'sd2147483648;
+  // peer-delay requester of one port: matching with the discard counters, turnaround and the mean link
+  // delay limited to 1 ms, all in 2^-16 ns
 
   typedef enum int {
     PEER_ACCEPTED,
-    PEER_STRAY,
-    PEER_DUPLICATE,
-    PEER_ENDED,
-    PEER_EARLY_OR_FOREIGN,
-    PEER_IGNORED
+    PEER_FOREIGN,
+    PEER_RESP_LATE,
+    PEER_RESP_DUPLICATE,
+    PEER_RESP_LOST,
+    PEER_FU_LATE,
+    PEER_FU_DUPLICATE
   } fz_peer_verdict_e;
 
   class fz_peer_requester_model;
     fz_port_id_t own_id;
     bit active;
+    bit done;
     logic [15:0] sequence_id;
     bit have_t1;
     fz_corr_t t1;
@@ -818,15 +818,20 @@ package fz_model_pkg;
     logic [31:0] ns3;
 
     bit link_valid;
-    logic signed [31:0] link_delay;
+    fz_link_delay_t link_delay;
     int computed;
-    int out_of_range;
+    int saturated;
     int body_discards;
-    int stray;
-    int duplicates;
-    int ended;
-    int early_or_foreign;
     longint last_doubled;
+
+    // counters 19 to 25 of the port
+    int resp_lost;
+    int resp_late;
+    int resp_duplicate;
+    int fu_lost;
+    int fu_late;
+    int fu_duplicate;
+    int foreign;
 
     function new(fz_port_id_t own_id);
       this.own_id = own_id;
@@ -838,8 +843,14 @@ package fz_model_pkg;
       link_delay = 0;
     endfunction
 
+    // a launch replaces the request, which is counted lost when it got no further than its response
     function void on_launch(logic [15:0] seq_number);
+      if (active && !done) begin
+        if (!have_resp) resp_lost++;
+        else if (two_step && !have_follow_up) fu_lost++;
+      end
       active = 1;
+      done = 0;
       sequence_id = seq_number;
       have_t1 = 0;
       have_resp = 0;
@@ -847,10 +858,9 @@ package fz_model_pkg;
     endfunction
 
     function void on_t1(logic [15:0] seq_number, bit hit, fz_corr_t count);
-      if (!active || seq_number != sequence_id || have_t1) return;
+      if (!active || done || seq_number != sequence_id || have_t1) return;
       if (!hit) begin
         active = 0;
-        ended++;
         return;
       end
       have_t1 = 1;
@@ -859,18 +869,22 @@ package fz_model_pkg;
     endfunction
 
     function fz_peer_verdict_e on_resp(fz_ptp_msg msg, int tb, bit rx_valid, fz_corr_t count);
-      if (!active || msg.sequence_id != sequence_id || tb != 0 || {msg.req_clock_id, msg.req_port_num} != own_id) begin
-        stray++;
-        return PEER_STRAY;
+      if (tb != 0 || {msg.req_clock_id, msg.req_port_num} != own_id) begin
+        foreign++;
+        return PEER_FOREIGN;
+      end
+      if (!active || msg.sequence_id != sequence_id) begin
+        resp_late++;
+        return PEER_RESP_LATE;
       end
       if (have_resp) begin
-        duplicates++;
-        return PEER_DUPLICATE;
+        resp_duplicate++;
+        return PEER_RESP_DUPLICATE;
       end
       if (!rx_valid) begin
         active = 0;
-        ended++;
-        return PEER_ENDED;
+        resp_lost++;
+        return PEER_RESP_LOST;
       end
       have_resp = 1;
       t4 = count;
@@ -884,17 +898,21 @@ package fz_model_pkg;
     endfunction
 
     function fz_peer_verdict_e on_follow_up(fz_ptp_msg msg, int tb);
-      if (!active || msg.sequence_id != sequence_id || tb != 0 || {msg.req_clock_id, msg.req_port_num} != own_id) begin
-        stray++;
-        return PEER_STRAY;
+      if (tb != 0 || {msg.req_clock_id, msg.req_port_num} != own_id) begin
+        foreign++;
+        return PEER_FOREIGN;
       end
-      if (!have_resp || !two_step || {msg.clock_id, msg.port_num} != responder) begin
-        early_or_foreign++;
-        return PEER_EARLY_OR_FOREIGN;
+      if (!active || msg.sequence_id != sequence_id || !have_resp || !two_step) begin
+        fu_late++;
+        return PEER_FU_LATE;
+      end
+      if ({msg.clock_id, msg.port_num} != responder) begin
+        foreign++;
+        return PEER_FOREIGN;
       end
       if (have_follow_up) begin
-        duplicates++;
-        return PEER_DUPLICATE;
+        fu_duplicate++;
+        return PEER_FU_DUPLICATE;
       end
       have_follow_up = 1;
       c_follow_up = fz_corr_t'(msg.correction);
@@ -904,12 +922,13 @@ package fz_model_pkg;
       return PEER_ACCEPTED;
     endfunction
 
+    // a complete request stays outstanding as computed, so later answers count as duplicates
     local function void try_complete();
       fz_corr_t turnaround;
       logic signed [63:0] doubled;
       longint mean;
-      if (!active || !have_t1 || !have_resp || (two_step && !have_follow_up)) return;
-      active = 0;
+      if (!active || done || !have_t1 || !have_resp || (two_step && !have_follow_up)) return;
+      done = 1;
       computed++;
       turnaround = c_resp;
       if (two_step) begin
@@ -924,12 +943,12 @@ package fz_model_pkg;
       doubled = signed'(t4 - t1 - turnaround);
       last_doubled = doubled;
       mean = doubled >>> 1;
-      if (mean > LINK_DELAY_MAX || mean < LINK_DELAY_MIN) begin
-        out_of_range++;
-        return;
+      if (mean > longint'(LINK_DELAY_LIMIT) || mean < -longint'(LINK_DELAY_LIMIT)) begin
+        saturated++;
+        mean = mean > 0 ? longint'(LINK_DELAY_LIMIT) : -longint'(LINK_DELAY_LIMIT);
       end
       link_valid = 1;
-      link_delay = 32'(mean);
+      link_delay = fz_link_delay_t'(mean);
     endfunction
   endclass
 

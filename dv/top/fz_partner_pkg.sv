@@ -345,10 +345,10 @@ package fz_partner_pkg;
       end
       if (foreign_prob > 0.0 && fz_link::uniform() < foreign_prob) begin
         fz_frame other = frame(4'h3);
-        other.ptp.sequence_id = request.ptp.sequence_id;
+        other.ptp.sequence_id  = request.ptp.sequence_id;
         other.ptp.req_clock_id = request.ptp.clock_id ^ 64'h100;
         other.ptp.req_port_num = request.ptp.port_num;
-        other.ptp.correction = 64'sd1000;
+        other.ptp.correction   = 64'sd1000;
         send(gen, other, response_edge - 120, 1);
         foreign_sent++;
       end
@@ -362,7 +362,7 @@ package fz_partner_pkg;
         send(gen, other, response_edge + 30, 1);
         foreign_follow_ups_sent++;
       end
-      last_response = response;
+      last_response  = response;
       last_follow_up = follow_up;
       return 1;
     endfunction

@@ -19,7 +19,7 @@ package fz_regmap_pkg;
   localparam logic [15:0] REG_SWQ_DATA = 16'h0080;
   localparam logic [15:0] REG_SWQ_STATUS = 16'h0084;
 
-  localparam int PORT_COUNTERS = 19;
+  localparam int PORT_COUNTERS = 26;
   localparam int GLOBAL_COUNTERS = 9;
 
   // port counter indices after the drop reasons
@@ -31,6 +31,13 @@ package fz_regmap_pkg;
   localparam int CNT_CPU_MALFORMED = 16;
   localparam int CNT_TX_NO_TRAILER = 17;
   localparam int CNT_TX_DRAINED = 18;
+  localparam int CNT_PDELAY_RESP_LOST = 19;
+  localparam int CNT_PDELAY_RESP_LATE = 20;
+  localparam int CNT_PDELAY_RESP_DUPLICATE = 21;
+  localparam int CNT_PDELAY_FU_LOST = 22;
+  localparam int CNT_PDELAY_FU_LATE = 23;
+  localparam int CNT_PDELAY_FU_DUPLICATE = 24;
+  localparam int CNT_PDELAY_FOREIGN = 25;
 
   localparam int GCNT_SERVO_CMD_DROPPED = 0;
   localparam int GCNT_EPOCH_DISCARD = 1;

@@ -111,7 +111,7 @@ module `P2P_TOP;
 
   task automatic enable_peers(bit two_step[NUM_PORTS]);
     for (int p = 0; p < NUM_PORTS; p++) begin
-      cfg.port[p].peer_enable = 1;
+      cfg.port[p].peer_enable   = 1;
       cfg.port[p].peer_two_step = two_step[p];
       writer.port(p, cfg.port[p]);
     end
@@ -133,6 +133,8 @@ module `P2P_TOP;
     longint target_plan[$];
     fz_meas_t expected_meas[NUM_DOMAINS][$];
     longint unsigned stop_edge;
+    longint unsigned last_launch[NUM_PORTS];
+    int exercised[7];
     bit saw_max = 0;
     bit saw_min = 0;
 
@@ -189,28 +191,34 @@ module `P2P_TOP;
     peers[7].from_block.delay_ns = 150.0;
     peers[7].to_block.delay_ns = 150.0;
 
-    // doubled delays at both ends of the range and just past them, a negative and an ordinary one
+    // doubled delays at both ends of the range and past them, the old 32-bit ends, a negative and an
+    // ordinary one
     target_plan = '{
-        64'sd4294967294,
-        64'sd4294967295,
+        2 * longint'(LINK_DELAY_LIMIT),
+        2 * longint'(LINK_DELAY_LIMIT) + 1,
+        2 * longint'(LINK_DELAY_LIMIT) + 2,
+        64'sd1 <<< 50,
+        -2 * longint'(LINK_DELAY_LIMIT),
+        -2 * longint'(LINK_DELAY_LIMIT) - 1,
+        -(64'sd1 <<< 50),
         64'sd4294967296,
-        -64'sd4294967296,
         -64'sd4294967297,
         -64'sd2000,
-        64'sd131072000,
-        64'sd4294967297,
-        -64'sd4294967295
+        64'sd131072000
     };
 
     foreach (tx_seen[p]) begin
-      tx_seen[p] = env.pcs_tx_mon[p].frames.size();
-      rx_seen[p] = env.rx_in_mon[p].frames.size();
+      tx_seen[p]  = env.pcs_tx_mon[p].frames.size();
+      rx_seen[p]  = env.rx_in_mon[p].frames.size();
       two_step[p] = 0;
     end
     enable_peers(two_step);
     stop_edge = env.edge_count + INTERVAL * LAUNCHES + INTERVAL / 2;
 
-    while (env.edge_count < stop_edge + INTERVAL) begin
+    // run on until every port launched a little while ago, then stop the requesters between launches
+    while (env.edge_count < stop_edge + INTERVAL || !all_launched_recently(
+        last_launch
+    )) begin
       run_edges(1);
       for (int p = 0; p < NUM_PORTS; p++) begin
         bit observed = p >= observed_base && p < observed_base + NUM_DOMAINS;
@@ -274,6 +282,7 @@ module `P2P_TOP;
           env.checks.check(data == with_fcs(gen_frame(cfg, desc)), $sformatf(
                            "port %0d Pdelay_Req %0d equals the generator's frame", p, launches[p]));
           launches[p]++;
+          last_launch[p] = left.start_cycle;
           tx = tx_model.predict(p, data, 0, cfg, left.capture, '0);
           env.checks.check(tx.insert && tx.consumer == CONS_P2P, $sformatf(
                            "port %0d Pdelay_Req inserted for the peer-delay unit", p));
@@ -290,39 +299,75 @@ module `P2P_TOP;
       end
     end
 
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      cfg.port[p].peer_enable = 0;
+      writer.port(p, cfg.port[p]);
+      requesters[p].disable_port();
+    end
+    run_until_idle(20_000);
+    writer.read_counters(NUM_PORTS);
+    run_until_idle(100_000);
+
+    // discard counters of every port against the model
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      int model_counts[7] = '{
+          requesters[p].resp_lost,
+          requesters[p].resp_late,
+          requesters[p].resp_duplicate,
+          requesters[p].fu_lost,
+          requesters[p].fu_late,
+          requesters[p].fu_duplicate,
+          requesters[p].foreign
+      };
+      for (int k = 0; k < 7; k++) begin
+        env.checks.check(counter_value(p, CNT_PDELAY_RESP_LOST + k) == 32'(model_counts[k]), $sformatf(
+                         "port %0d counter %0d reads %0d, model %0d",
+                         p,
+                         CNT_PDELAY_RESP_LOST + k,
+                         counter_value(
+                             p, CNT_PDELAY_RESP_LOST + k
+                         ),
+                         model_counts[k]
+                         ));
+        exercised[k] += model_counts[k];
+      end
+    end
+    for (int k = 0; k < 7; k++)
+      env.checks.check(exercised[k] > 0, $sformatf(
+                       "peer-delay counter %0d exercised %0d times", CNT_PDELAY_RESP_LOST + k, exercised[k]));
+
     // every measurement of the observed ports against the model
     for (int t = 0; t < NUM_DOMAINS; t++) begin
       int p = observed_base + t;
       env.checks.check(seen_meas[t].size() == expected_meas[t].size() && expected_meas[t].size() >= LAUNCHES / 2,
-                       $sformatf("port %0d: %0d measurements taken, model %0d", p, seen_meas[t].size(),
-                                 expected_meas[t].size()));
+                       $sformatf(
+                       "port %0d: %0d measurements taken, model %0d", p, seen_meas[t].size(), expected_meas[t].size()));
       if (seen_meas[t].size() != expected_meas[t].size()) begin
-        foreach (seen_meas[t][i]) env.checks.note($sformatf("port %0d seen delay %0d", p, seen_meas[t][i].delay));
-        foreach (expected_meas[t][i]) env.checks.note($sformatf("port %0d model delay %0d", p, expected_meas[t][i].delay));
+        for (int i = 0; i < seen_meas[t].size(); i++)
+        env.checks.note($sformatf("port %0d seen delay %0d", p, seen_meas[t][i].delay));
+        for (int i = 0; i < expected_meas[t].size(); i++)
+        env.checks.note($sformatf("port %0d model delay %0d", p, expected_meas[t][i].delay));
       end
-      foreach (expected_meas[t][i]) begin
-        if (i >= seen_meas[t].size()) break;
+      for (int i = 0; i < expected_meas[t].size() && i < seen_meas[t].size(); i++) begin
         env.checks.check(seen_meas[t][i] == expected_meas[t][i], $sformatf(
                          "port %0d measurement %0d: seen %p model %p", p, i, seen_meas[t][i], expected_meas[t][i]));
-        if (seen_meas[t][i] == expected_meas[t][i] && expected_meas[t][i].delay == 64'sd4294967294) saw_max = 1;
-        if (seen_meas[t][i] == expected_meas[t][i] && expected_meas[t][i].delay == -64'sd4294967296) saw_min = 1;
+        if (seen_meas[t][i] == expected_meas[t][i] && expected_meas[t][i].delay == 2 * longint'(LINK_DELAY_LIMIT))
+          saw_max = 1;
+        if (seen_meas[t][i] == expected_meas[t][i] && expected_meas[t][i].delay == -2 * longint'(LINK_DELAY_LIMIT))
+          saw_min = 1;
       end
     end
 
     for (int p = 0; p < NUM_PORTS; p++) begin
       env.checks.check(launches[p] >= LAUNCHES - 1, $sformatf("port %0d launched %0d times", p, launches[p]));
-      env.checks.check(requesters[p].computed > 0, $sformatf("port %0d: %0d exchanges computed", p,
-                                                             requesters[p].computed));
+      env.checks.check(requesters[p].computed > 0, $sformatf(
+                       "port %0d: %0d exchanges computed", p, requesters[p].computed));
       env.checks.note($sformatf(
-                      "port %0d: %0d launches, %0d computed, %0d out of range, %0d stray, %0d duplicate, %0d early or foreign, %0d ended, lost %0d+%0d, late %0d, foreign %0d+%0d, swapped %0d",
+                      "port %0d: %0d launches, %0d computed, %0d saturated; peer lost %0d+%0d, late %0d, foreign %0d+%0d, swapped %0d",
                       p,
                       launches[p],
                       requesters[p].computed,
-                      requesters[p].out_of_range,
-                      requesters[p].stray,
-                      requesters[p].duplicates,
-                      requesters[p].early_or_foreign,
-                      requesters[p].ended,
+                      requesters[p].saturated,
                       peers[p].from_block.losses,
                       peers[p].to_block.losses,
                       peers[p].late_sent,
@@ -336,7 +381,7 @@ module `P2P_TOP;
     for (int t = 0; t < NUM_DOMAINS; t++) begin
       int p = observed_base + t;
       if (peers[p].clock.ppm != 0.0 || p == 3) continue;
-      foreach (seen_meas[t][i]) begin
+      for (int i = 0; i < seen_meas[t].size(); i++) begin
         real seen_ns = real'(seen_meas[t][i].delay) / 131072.0;
         foreach (peers[p].records[k]) begin
           real true_ns = (peers[p].records[k].delay_in_ns + peers[p].records[k].delay_out_ns) / 2.0;
@@ -351,12 +396,27 @@ module `P2P_TOP;
 
     // the range ends reach the servo on the targeted port, and the values past them are discarded
     if (observed_base == 0) begin
-      env.checks.check(saw_max && saw_min, $sformatf("range ends seen on port 3: largest %0d, smallest %0d", saw_max,
-                                                     saw_min));
-      env.checks.check(requesters[3].out_of_range >= 3, $sformatf(
-                       "port 3: %0d exchanges past the range discarded", requesters[3].out_of_range));
+      env.checks.check(saw_max && saw_min, $sformatf(
+                       "range ends seen on port 3: largest %0d, smallest %0d", saw_max, saw_min));
+      env.checks.check(requesters[3].saturated >= 4, $sformatf(
+                       "port 3: %0d exchanges past the range saturated", requesters[3].saturated));
     end
   endtask
+
+  function automatic bit all_launched_recently(longint unsigned last_launch[NUM_PORTS]);
+    foreach (last_launch[p])
+    if (env.edge_count < last_launch[p] + 200 || env.edge_count > last_launch[p] + 2_000) return 0;
+    return 1;
+  endfunction
+
+  // counter reads, tagged by index
+  function automatic logic [31:0] counter_value(int port, int index);
+    logic [31:0] value = '1;
+    foreach (env.host.done[i])
+    if (!env.host.done[i].op.write && env.host.done[i].op.tag == 1000 + 100 * port + index)
+      value = env.host.done[i].rdata;
+    return value;
+  endfunction
 
   // a peer clock off the nominal rate scales the round trip it measures
   function automatic real rate_limit(int port, longint unsigned request_edge, longint unsigned response_edge);
@@ -450,8 +510,9 @@ module `P2P_TOP;
             response_tx[p].push_back(tx);
             response_edge[p].push_back(left.start_cycle);
             if (!two_step[p]) begin
-              real measured = peers[p].measured_ns(k, request_edge[p][k], left.start_cycle, parsed.ptp.correction, 0,
-                                                   0, peers[p].from_block.delay_ns);
+              real measured = peers[p].measured_ns(
+                  k, request_edge[p][k], left.start_cycle, parsed.ptp.correction, 0, 0, peers[p].from_block.delay_ns
+              );
               real true_ns = (peers[p].from_block.delay_ns + peers[p].to_block.delay_ns) / 2.0;
               real limit = rate_limit(p, request_edge[p][k], left.start_cycle);
               env.checks.check(measured - true_ns < limit && true_ns - measured < limit, $sformatf(
