@@ -57,6 +57,9 @@ The environment is split into packages so that other testbenches (the servo targ
    * - ``fz_partner_clock``, ``fz_master``
      - ``fz_partner_pkg``
      - link-partner clock with its own offset, rate and drift, and a one-step or two-step master that sends Sync and Follow_Up timed from that clock, can hold or repeat a Follow_Up, and answers every Delay_Req with a Delay_Resp
+   * - ``fz_peer``
+     - ``fz_partner_pkg``
+     - peer-delay link partner with its own clock and a link each way (delay, exponential variation, loss, duplication). It answers the block's Pdelay_Req one-step, or two-step with t2 and t3 in the bodies or with zero bodies, can add late copies of its previous answer, answers for another requester, follow-ups from another responder and follow-ups ahead of their response, can aim its turnaround so that the block's doubled delay lands on a chosen value, and as a requester measures the link from the block's answers
    * - ``fz_config_writer``, ``reset_config``
      - ``fz_regmap_pkg``
      - writes a configuration structure through the register map, reads every counter, and gives the configuration that holds after reset
@@ -75,7 +78,8 @@ Reference model
 * the transmit shim's decision: own and transparent frames, the one-step Sync timestamp and fraction, the one-step Pdelay_Resp and transparent corrections, the drain window's spoiled FCS and the insertion with its consumer;
 * the edit engine's byte changes: correctionField modulo 2^64, the incremental UDP checksum with a zero IPv4 checksum kept and a computed zero sent as 0xFFFF, the zeroed IPv4 checksum of a one-step Sync, the IPv6 compensation octets, and the FCS corrected by the CRC of the change so that a bad FCS stays bad;
 * the frame generator's Sync, Follow_Up, Delay_Req, Delay_Resp and peer-delay frames from a descriptor and the egress port's template (``gen_frame``);
-* the exchange unit's measurement (master to slave, slave to master, delay and offset in 2^-17 ns, with saturation) from t1 to t4, the correction fields and the asymmetry, and the slave context's matching of Sync, Follow_Up and Delay_Resp across sequenceId wrap (``fz_slave_model``).
+* the exchange unit's measurement (master to slave, slave to master, delay and offset in 2^-17 ns, with saturation) from t1 to t4, the correction fields and the asymmetry, and the slave context's matching of Sync, Follow_Up and Delay_Resp across sequenceId wrap (``fz_slave_model``), and the measurement of a slave context on a peer-delay port with the port's link delay in place of t3 and t4;
+* the peer-delay requester of one port (``fz_peer_requester_model``): matching of Pdelay_Resp and Pdelay_Resp_Follow_Up in the precedence of the Peer delay chapter with the seven discard counters, the turnaround from correctionFields and bodies, the body checks, and the mean link delay limited to 1 ms.
 
 The model reads the time from the time bus (``u_phc.o_time_bus``), which the specification defines as a boundary, at the cycles that the shim chapters give for their capture registers.
 
@@ -314,3 +318,27 @@ Status
 ------
 
 With seed 1 in the simulator named in ``tools/`` (``make test TESTS='tb_review_*' SIMS=simulator``), all six cases pass. Case 2 failed while the testbench set ``source_port`` only in its model configuration. The register writes left TB_SERVO_CTRL at its reset value (source port 0), so the exchange unit correctly sent nothing from port 1. The testbench now writes the register. In Verilator only case 1 has run (149 checks passed). The Verilator builds of the other cases did not finish within the build time limit on a loaded machine.
+
+Peer delay tests
+================
+
+Four top-level tests check the peer-delay unit against ``fz_peer`` link partners on all eight ports. They share ``dv/top/tb_p2p.sv``, which takes its case from ``P2P_CASE`` and its module name from ``P2P_TOP``, with one file list ``dv/top/tb_p2p_<n>.f`` per case. The link delay has no observation point of its own, so the tests read it where the specification lets a testbench see it: in the measurements that a slave context on a peer-delay port hands to the servo (delay = 2L), and in the correctionField of transit Syncs of a P2P time base.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 56 30
+
+   * - test
+     - stimulus and checks
+     - rule
+   * - ``tb_p2p_1``, ``tb_p2p_3``
+     - Requesters on all eight ports every 6,000 cycles, one-step peers on ports 0 to 3 and two-step peers on 4 to 7, over links of 10 ns to 2.1 µs, one asymmetric, some with exponential variation, loss and duplication, one peer at +40 ppm, late copies of the previous answer, answers for another requester, follow-ups from another responder and follow-ups ahead of their response. The port 3 peer aims its turnaround so that the doubled delay is exactly twice the 1 ms limit, one and two more, far beyond it, the same below, the old 32-bit ends, a negative and an ordinary value. Every Pdelay_Req equals the generator's frame with sequenceIds from 0, and is inserted for the peer-delay unit. Four ports are slave contexts of the four time bases (ports 0 to 3 in case 1, 4 to 7 in case 3), fed a one-step or two-step Sync in the middle of each interval, and every measurement the servo takes from them equals the model's bit for bit, link delay and offset included. Both ends of the range must reach the servo exactly, and at least four results must saturate. Counters 19 to 25 of every port must read the model's counts after the requesters are stopped, and each of the seven must have counted at least once. On ports with a nominal-rate peer every measured link delay must lie within 0.01 ns of a delay the link drew.
+     - Peer delay (Launch, Matching, Link delay, Use of the link delay), Exchange protocol (Measurements), Registers (port counters)
+   * - ``tb_p2p_2``
+     - Responders on all eight ports at once, one-step on ports 0 to 3 and two-step on 4 to 7, each answering a requesting peer every 3,000 cycles over links of 200 ns to 5 µs, peers at 0 to 70 ppm. Every Pdelay_Resp on the link and every Pdelay_Resp_Follow_Up on the generated stream equals the model built from the Pdelay_Req's RX entry and the Pdelay_Resp's TX entry. The peer's own link delay, computed from its clock and the block's answers, must lie within 0.01 ns of the link's delay plus the error its clock rate makes over the round trip, so a one-step requester checks the one-step Pdelay_Resp. Every follow-up's last beat must be within 312 cycles of its Pdelay_Resp's start character on the link.
+     - Peer delay (Responder), CPU path (Message contents), design review findings 3 and 5
+   * - ``tb_p2p_4``
+     - Two time bases in P2P transparent mode: the peer-delay domain and a transit domain that the switch floods. All eight ports measure their links and answer their peers, and every interval a one-step or two-step upstream Sync enters one port in turn and is flooded to the seven others. Every copy equals the receive and transmit models, and its correctionField must gain exactly the egress count less the ingress count, both latencies, the ingress port's asymmetry and the link delay that the model holds for the ingress port, computed from the cycle numbers. Two-step Follow_Ups pass unchanged. Every Pdelay_Req, Pdelay_Resp and Pdelay_Resp_Follow_Up from a peer reaches the MAC as it arrived, the block's own Pdelay_Req leaves as generated and its Pdelay_Resp equals the own-message model, in both P2P time bases.
+     - Peer delay (Use of the link delay), Receive shim and Transmit shim (transparent edits), design review finding 2
+
+The links in these tests are at most a few microseconds long, so both ends of the ±1 ms range are reached through the peer's turnaround and not through a link of that length. The servo is disabled in them, so its decisions are not checked here.

@@ -1,8 +1,15 @@
-module tb_follow_up;
+`ifndef FOLLOW_UP_TOP
+`define FOLLOW_UP_TOP tb_follow_up
+`endif
+
+module `FOLLOW_UP_TOP;
 
   `include "fz_tb_harness.svh"
   import fz_model_pkg::*;
   import fz_regmap_pkg::*;
+`ifdef FOLLOW_UP_PEERS
+  import fz_partner_pkg::*;
+`endif
 
   localparam int SYNC_INTERVAL = 4096;
   localparam int ROUNDS = 12;
@@ -13,6 +20,10 @@ module tb_follow_up;
   fz_cfg_t cfg;
   fz_tx_model tx_model;
   fz_config_writer writer;
+`ifdef FOLLOW_UP_PEERS
+  fz_rx_model rx_model;
+  fz_peer peers[NUM_PORTS];
+`endif
 
   function automatic void setup_config();
     cfg = reset_config();
@@ -35,6 +46,12 @@ module tb_follow_up;
       tpl.ipv6_src = 128'hFE80_0000_0000_0000_0000_0000_00AA_BB00 + 128'(p);
       tpl.ttl = 8'd64;
       cfg.port[p].template_hdr = tpl;
+`ifdef FOLLOW_UP_PEERS
+      // two-step responders only, so every answer owes a follow-up
+      cfg.port[p].peer_enable = 1;
+      cfg.port[p].peer_two_step = 1;
+      cfg.port[p].pdelay_interval = 32'hFFFF_FFFF;
+`endif
       for (int t = 0; t < NUM_DOMAINS; t++) begin
         cfg.ctx[p][t].role = ROLE_DISABLED;
         cfg.ctx[p][t].two_step = 1;
@@ -73,7 +90,11 @@ module tb_follow_up;
     int software_sent = 0;
     int follow_ups = 0;
     bit used[int];
+`ifdef FOLLOW_UP_PEERS
+    harness_setup("tb_follow_up_peer");
+`else
     harness_setup("tb_follow_up");
+`endif
     watchdog_edges = POST_RESET_DRAIN + 64'(ROUNDS + 20) * SYNC_INTERVAL;
     tx_model = new();
     setup_config();
@@ -97,6 +118,17 @@ module tb_follow_up;
     // software frames keep the lowest class busy; a refused request is answered SLVERR and retried later
     next_software = env.edge_count + 200;
     end_edge = env.edge_count + 64'(ROUNDS) * SYNC_INTERVAL;
+`ifdef FOLLOW_UP_PEERS
+    // a Pdelay_Req on every port each interval, timed so the answers meet the Sync burst
+    rx_model = new();
+    foreach (peers[p]) begin
+      peers[p] = new();
+      peers[p].domain = cfg.tb[0].domain;
+      peers[p].clock_id = 64'h0050_C2FF_FE99_0000 | p;
+      for (int k = 0; k < ROUNDS; k++)
+        peers[p].request(env.rx_gen[p], env.edge_count + 64'(k) * SYNC_INTERVAL + 64'($urandom_range(0, 400)));
+    end
+`endif
     while (env.edge_count < end_edge) begin
       run_edges(1);
       if (env.edge_count >= next_software) begin
@@ -177,9 +209,74 @@ module tb_follow_up;
                     LATENCY_LIMIT,
                     software_sent
                     ));
+`ifdef FOLLOW_UP_PEERS
+    check_peer_follow_ups();
+`endif
     env.close(outdir);
     env.checks.finish();
   endtask
+
+`ifdef FOLLOW_UP_PEERS
+  // each two-step Pdelay_Resp on the wire against its follow-up on the generated stream
+  function automatic void check_peer_follow_ups();
+    int responses = 0;
+    int matched = 0;
+    int late = 0;
+    longint unsigned worst = 0;
+    bit used[int];
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      fz_rx_result requests[int];
+      foreach (env.rx_in_mon[p].frames[i]) begin
+        fz_bytes_t data = env.rx_in_mon[p].frames[i].data;
+        fz_rx_result rx = rx_model.predict(p, data, 0, cfg, env.rx_in_mon[p].frames[i].capture, 0);
+        if (rx.is_ptp && rx.ptp.msg_type == MSG_PDELAY_REQ && rx.insert) requests[rx.ptp.sequence_id] = rx;
+      end
+      foreach (env.pcs_tx_mon[p].frames[i]) begin
+        fz_xgmii_frame response = env.pcs_tx_mon[p].frames[i];
+        fz_tx_result predicted = tx_model.predict(p, response.data, 0, cfg, response.capture, '0);
+        fz_gen_desc_t desc = '0;
+        fz_bytes_t expected;
+        int found = -1;
+        int seq_number;
+        if (!predicted.parsed.is_ptp || predicted.parsed.ptp.msg_type != MSG_PDELAY_RESP) continue;
+        responses++;
+        seq_number = predicted.parsed.ptp.sequence_id;
+        env.checks.check(requests.exists(seq_number) && predicted.insert && predicted.consumer == CONS_P2P, $sformatf(
+                         "port %0d Pdelay_Resp %0d answers a request and is timestamped", p, seq_number));
+        if (!requests.exists(seq_number)) continue;
+        desc.kind = GEN_PDELAY_RESP_FU;
+        desc.port = fz_port_t'(p);
+        desc.tb = '0;
+        desc.sequence_id = 16'(seq_number);
+        desc.log_interval = 8'h7F;
+        desc.correction = fz_corr_t'(requests[seq_number].ptp.correction) + predicted.entry.count;
+        desc.count = requests[seq_number].entry.count;
+        desc.requesting = {requests[seq_number].ptp.clock_id, requests[seq_number].ptp.port_num};
+        expected = gen_frame(cfg, desc);
+        foreach (env.cpu_out.frames[j])
+        if (!used.exists(j) && env.cpu_out.frames[j].port == p && env.cpu_out.frames[j].data == expected) begin
+          found = j;
+          break;
+        end
+        env.checks.check(found >= 0, $sformatf("port %0d Pdelay_Resp %0d: follow-up equal to the model", p,
+                                               seq_number));
+        if (found >= 0) begin
+          longint unsigned latency = env.cpu_out.frames[found].last_cycle - response.start_cycle;
+          used[found] = 1;
+          matched++;
+          if (latency > worst) worst = latency;
+          if (latency > LATENCY_LIMIT) late++;
+        end
+      end
+    end
+    env.checks.check(responses >= NUM_PORTS * (ROUNDS - 1) && matched == responses, $sformatf(
+                     "%0d of %0d two-step Pdelay_Resp have their follow-up", matched, responses));
+    env.checks.check(late == 0, $sformatf(
+                     "%0d follow-ups later than %0d cycles after their Pdelay_Resp's egress start", late, LATENCY_LIMIT));
+    env.checks.note($sformatf("worst Pdelay_Resp egress start to last follow-up beat: %0d cycles over %0d", worst,
+                              matched));
+  endfunction
+`endif
 
   initial run_test();
 

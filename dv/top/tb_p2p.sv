@@ -575,12 +575,213 @@ module `P2P_TOP;
     env.checks.note($sformatf("worst follow-up latency %0d cycles over %0d", worst_latency, latency_checked));
   endtask
 
+  // P2P transparent time bases: transit Syncs gain residence, asymmetry and the ingress link delay, and
+  // peer-delay frames of a P2P time base pass as link-local messages
+  task automatic case_transparent();
+    localparam logic [7:0] DOMAIN_TRANSIT = DOMAIN_PEER + 8'd1;
+    localparam int TB_TRANSIT = 1;
+    int tx_seen[NUM_PORTS];
+    int rx_seen[NUM_PORTS];
+    int mac_seen[NUM_PORTS];
+    int launches[NUM_PORTS];
+    int copies_checked = 0;
+    int follow_ups_checked = 0;
+    int peer_frames_checked = 0;
+    int responses_checked = 0;
+    int syncs_sent = 0;
+    bit two_step[NUM_PORTS];
+    fz_bytes_t sync_in[int];
+    fz_rx_result sync_rx[int];
+    longint unsigned sync_edge[int];
+    int sync_port[int];
+    fz_bytes_t follow_up_in[int];
+    fz_rx_result request_rx[NUM_PORTS][$];
+    int answered[NUM_PORTS];
+    longint unsigned stop_edge;
+
+    base_config();
+    cfg.tb[TB_PEER].tc_mode = TC_P2P;
+    cfg.tb[TB_TRANSIT].map_valid = 1;
+    cfg.tb[TB_TRANSIT].domain = DOMAIN_TRANSIT;
+    cfg.tb[TB_TRANSIT].tc_mode = TC_P2P;
+    for (int p = 0; p < NUM_PORTS; p++) cfg.port[p].asymmetry = 32'($urandom_range(0, 1 << 24)) - 32'(1 << 23);
+    configure_and_wait_drain();
+    env.switch_model.flood_domain[DOMAIN_TRANSIT] = 1;
+
+    foreach (peers[p]) begin
+      peers[p].two_step = p % 2;
+      peers[p].from_block.delay_ns = 400.0 + 90.0 * p;
+      peers[p].to_block.delay_ns = 380.0 + 110.0 * p;
+      peers[p].from_block.mean_variation_ns = 30.0;
+      peers[p].to_block.mean_variation_ns = 30.0;
+      tx_seen[p] = env.pcs_tx_mon[p].frames.size();
+      rx_seen[p] = env.rx_in_mon[p].frames.size();
+      mac_seen[p] = env.mac_rx_mon[p].frames.size();
+      two_step[p] = p >= 4;
+    end
+    enable_peers(two_step);
+    stop_edge = env.edge_count + INTERVAL * LAUNCHES;
+
+    while (env.edge_count < stop_edge + INTERVAL) begin
+      bit answering = env.edge_count < stop_edge;
+      run_edges(1);
+      for (int p = 0; p < NUM_PORTS; p++) begin
+
+        // arrivals: peer answers and requests to the model, transit Syncs with the link delay in force
+        while (rx_seen[p] < env.rx_in_mon[p].frames.size()) begin
+          fz_xgmii_frame arrived = env.rx_in_mon[p].frames[rx_seen[p]];
+          fz_bytes_t data = arrived.data;
+          fz_rx_result rx = rx_model.predict(p, data, 0, cfg, arrived.capture, requesters[p].link_delay);
+          rx_seen[p]++;
+          if (!rx.is_ptp || rx.drop != DROP_NONE) continue;
+          case (rx.ptp.msg_type)
+            MSG_PDELAY_RESP: void'(requesters[p].on_resp(rx.ptp, rx.tb, rx.insert, rx.entry.count));
+            MSG_PDELAY_RESP_FU: void'(requesters[p].on_follow_up(rx.ptp, rx.tb));
+            MSG_PDELAY_REQ: request_rx[p].push_back(rx);
+            MSG_SYNC: begin
+              env.checks.check(requesters[p].link_valid, $sformatf(
+                               "port %0d link delay valid at transit Sync %0d", p, rx.ptp.sequence_id));
+              sync_in[rx.ptp.sequence_id] = data;
+              sync_rx[rx.ptp.sequence_id] = rx;
+              sync_edge[rx.ptp.sequence_id] = arrived.start_cycle;
+            end
+            MSG_FOLLOW_UP: follow_up_in[rx.ptp.sequence_id] = data;
+            default: ;
+          endcase
+        end
+
+        // peer-delay frames reach the MAC as they arrived
+        while (mac_seen[p] < env.mac_rx_mon[p].frames.size()) begin
+          fz_xgmii_frame passed = env.mac_rx_mon[p].frames[mac_seen[p]];
+          fz_parsed parsed = parse_with_fcs(passed.data);
+          mac_seen[p]++;
+          if (!parsed.is_ptp || !(parsed.ptp.msg_type inside {MSG_PDELAY_REQ, MSG_PDELAY_RESP, MSG_PDELAY_RESP_FU}))
+            continue;
+          begin
+            bit found = 0;
+            for (int i = rx_seen[p] - 1; i >= 0 && !found; i--)
+            if (env.rx_in_mon[p].frames[i].data == passed.data) found = 1;
+            env.checks.check(found, $sformatf("port %0d peer-delay message type %0h passes the receive shim unchanged", p,
+                                              parsed.ptp.msg_type));
+            peer_frames_checked++;
+          end
+        end
+
+        // departures: own Pdelay_Req as generated, responder answers against the model, transit copies
+        while (tx_seen[p] < env.pcs_tx_mon[p].frames.size()) begin
+          fz_xgmii_frame left = env.pcs_tx_mon[p].frames[tx_seen[p]];
+          fz_bytes_t data = left.data;
+          fz_parsed parsed = parse_with_fcs(data);
+          tx_seen[p]++;
+          if (!parsed.is_ptp) continue;
+          if (parsed.ptp.msg_type == MSG_PDELAY_REQ) begin
+            fz_gen_desc_t desc = '0;
+            fz_tx_result tx = tx_model.predict(p, data, 0, cfg, left.capture, '0);
+            desc.kind = GEN_PDELAY_REQ;
+            desc.port = fz_port_t'(p);
+            desc.tb = fz_tb_t'(TB_PEER);
+            desc.sequence_id = 16'(launches[p]);
+            desc.log_interval = 8'h7F;
+            env.checks.check(data == with_fcs(gen_frame(cfg, desc)), $sformatf(
+                             "port %0d Pdelay_Req %0d leaves as generated in a P2P time base", p, launches[p]));
+            launches[p]++;
+            requesters[p].on_launch(parsed.ptp.sequence_id);
+            requesters[p].on_t1(parsed.ptp.sequence_id, 1, tx.entry.count);
+            if (answering) begin
+              void'(peers[p].respond(env.rx_gen[p], data, left.start_cycle, tx.entry.count));
+              peers[p].request(env.rx_gen[p], left.start_cycle + 1_500);
+
+              // a Sync into one port per launch of port 0, once every port has a link delay
+              if (p == 0 && launches[0] > 2) begin
+                int ingress = syncs_sent % NUM_PORTS;
+                masters[ingress].domain = DOMAIN_TRANSIT;
+                masters[ingress].sync_sequence = 16'(syncs_sent);
+                masters[ingress].send_sync(env.rx_gen[ingress], left.start_cycle + SYNC_AFTER);
+                sync_port[syncs_sent] = ingress;
+                syncs_sent++;
+              end
+            end
+          end else if (parsed.ptp.msg_type == MSG_PDELAY_RESP) begin
+            int k = answered[p]++;
+            fz_gen_desc_t desc = '0;
+            fz_tx_result tx;
+            if (k >= request_rx[p].size()) begin
+              env.checks.check(0, $sformatf("port %0d: Pdelay_Resp %0d with no request", p, k));
+              continue;
+            end
+            desc.kind = GEN_PDELAY_RESP;
+            desc.port = fz_port_t'(p);
+            desc.tb = fz_tb_t'(TB_PEER);
+            desc.sequence_id = request_rx[p][k].ptp.sequence_id;
+            desc.two_step = two_step[p];
+            desc.log_interval = 8'h7F;
+            desc.correction = two_step[p] ? 0 : fz_corr_t'(request_rx[p][k].ptp.correction);
+            desc.count = two_step[p] ? 0 : request_rx[p][k].entry.count;
+            desc.requesting = {request_rx[p][k].ptp.clock_id, request_rx[p][k].ptp.port_num};
+            tx = tx_model.predict(p, with_fcs(gen_frame(cfg, desc)), 0, cfg, left.capture, '0);
+            env.checks.check(data == tx.out && !tx.transparent, $sformatf(
+                             "port %0d Pdelay_Resp %0d in a P2P time base equals the own-message model", p, k));
+            responses_checked++;
+          end else if (parsed.ptp.msg_type == MSG_SYNC && parsed.ptp.domain == DOMAIN_TRANSIT) begin
+            int seq_number = parsed.ptp.sequence_id;
+            int ingress;
+            fz_rx_result rx;
+            fz_tx_result tx;
+            u128_t ingress_count;
+            u128_t egress_count;
+            fz_corr_t expected;
+            if (!sync_rx.exists(seq_number)) begin
+              env.checks.check(0, $sformatf("port %0d: transit Sync %0d that never entered", p, seq_number));
+              continue;
+            end
+            ingress = sync_port[seq_number];
+            rx = sync_rx[seq_number];
+            tx = tx_model.predict(p, rx.out, 0, cfg, left.capture, '0);
+            env.checks.check(data == tx.out, $sformatf("port %0d transit Sync %0d from port %0d equals the model", p,
+                                                       seq_number, ingress));
+            ingress_count = free_total(env.cycle_of(sync_edge[seq_number] - 1));
+            egress_count = free_total(env.cycle_of(left.start_cycle - 1));
+            expected = fz_corr_t'(get64(sync_in[seq_number], rx.ptp_off + 8)) +
+                fz_corr_t'((egress_count >> 16) - (ingress_count >> 16)) + {32'd0, cfg.port[p].tx_latency} +
+                {32'd0, cfg.port[ingress].rx_latency} + fz_corr_t'(signed'(cfg.port[ingress].asymmetry)) +
+                fz_corr_t'(requesters[ingress].link_delay);
+            env.checks.check(fz_corr_t'(parsed.ptp.correction) == expected, $sformatf(
+                             "port %0d transit Sync %0d from port %0d: correctionField %0d, expected %0d",
+                             p,
+                             seq_number,
+                             ingress,
+                             parsed.ptp.correction,
+                             expected
+                             ));
+            copies_checked++;
+          end else if (parsed.ptp.msg_type == MSG_FOLLOW_UP && parsed.ptp.domain == DOMAIN_TRANSIT) begin
+            env.checks.check(follow_up_in.exists(parsed.ptp.sequence_id) && data == follow_up_in[parsed.ptp.sequence_id],
+                             $sformatf("port %0d Follow_Up %0d passes unchanged", p, parsed.ptp.sequence_id));
+            follow_ups_checked++;
+          end
+        end
+      end
+    end
+
+    env.checks.check(copies_checked == syncs_sent * (NUM_PORTS - 1) && syncs_sent > 0, $sformatf(
+                     "%0d transit copies checked for %0d Syncs", copies_checked, syncs_sent));
+    env.checks.check(follow_ups_checked > 0, $sformatf("%0d transit Follow_Ups checked", follow_ups_checked));
+    env.checks.check(peer_frames_checked > 0, $sformatf("%0d peer-delay frames checked at the MAC", peer_frames_checked));
+    env.checks.check(responses_checked > 0, $sformatf("%0d responder answers checked", responses_checked));
+    env.checks.note($sformatf("%0d transit Syncs, %0d copies, %0d Follow_Ups, %0d peer-delay frames at the MAC, %0d answers",
+                              syncs_sent, copies_checked, follow_ups_checked, peer_frames_checked, responses_checked));
+    for (int p = 0; p < NUM_PORTS; p++)
+      env.checks.check(requesters[p].computed > LAUNCHES / 2, $sformatf(
+                       "port %0d: %0d peer-delay exchanges computed in a P2P time base", p, requesters[p].computed));
+  endtask
+
   task automatic run_test();
     start($sformatf("tb_p2p_%0d", CASE));
     case (CASE)
       1: case_requester(0);
       2: case_responder();
       3: case_requester(4);
+      4: case_transparent();
       default: $fatal(1, "tb_p2p: no case %0d", CASE);
     endcase
     env.close(outdir);
