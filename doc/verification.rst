@@ -210,7 +210,7 @@ Servo model
 
 ``dv/model/servo_model.py`` follows the Servo chapter step by step in NumPy double precision: epoch check, gate, four sub-window minima per direction, the offset estimate, the step, slew and PI decisions, lock and holdover. It keeps the integrator as a double and rounds nothing that the chapter does not round. It is used in two ways.
 
-``servo_model.py compare LOG`` reads a log that a top-level testbench writes at the servo's boundaries: every measurement that the servo takes (``u_servo.i_meas`` when valid and ready, with the time base's epoch on the time bus in that cycle), every command that reaches the time unit (``u_phc.i_servo_cmd``), the time unit's answers, and every ``o_phase_change`` pulse. The configuration comes from the testbench's own register writes. The model is run on the logged measurements, and every command must agree with it: the decisions, step values and slew amounts bit for bit, and each rate word w within the chapter's bound −k x 2^-21 ≤ r − w < 1 + k x 2^-21 against the model's unrounded value r after k PI updates. A command that the model does not predict, a predicted command that never comes, an unparsed line or a log without its end record fails the comparison. A measurement taken within 36 cycles before or 24 cycles after a phase change that the servo did not cause is also a failure, because the epoch check cannot then be decided from the log, so the testbenches keep software commands away from measurements.
+``servo_model.py compare LOG`` reads a log that a top-level testbench writes at the servo's boundaries: every measurement that the servo takes (``u_servo.i_meas`` when valid and ready, with the time base's epoch on the time bus in that cycle), every command that reaches the time unit (``u_phc.i_servo_cmd``), the time unit's answers, and every ``o_phase_change`` pulse. The configuration comes from the testbench's own register writes. The model is run on the logged measurements, and every command must agree with it: the decisions, step values and slew amounts bit for bit, and each rate word w within the chapter's bound −k x 2^-21 ≤ r − w < 1 + k x 2^-21 against the model's unrounded value r after k PI updates. A command that the model does not predict, a predicted command that never comes, an unparsed line or a log without its end record fails the comparison. The model applies the Servo chapter's epoch check exactly: a measurement is discarded when its epoch differs from the logged bus epoch or a phase change falls 11 cycles before to 1 cycle after its hand-over, and a phase change while it is still in the datapath (to 4, 10 or 18 cycles after, by the decision it reached) cancels it, after its window update when the phase change comes 6 or more cycles after the hand-over. Holdover is requested when the chapter's holdover count reaches the timeout, counted from 6 cycles after the last accepted measurement, from the first rate command and from the cycle the servo was enabled, and every measurement handed over from then on finds the time base in holdover.
 
 ``servo_model.py closed-loop`` runs the model against a simulated master and link under the servo test conditions of the requirements: a Sync and a Delay_Req every 4,096 cycles, the master at +40 ppm and 200 µs away (ahead on odd seeds, behind on even ones), a 5 µs link, exponential delay variation of mean 100 ns per direction and 5 % outliers of 50 µs, timestamps in units of 2^-16 ns. It reports, per seed, the share of exchanges 513 to 1,512 whose time error lies within ±16 ns.
 
@@ -341,4 +341,11 @@ Four top-level tests check the peer-delay unit against ``fz_peer`` link partners
      - Two time bases in P2P transparent mode: the peer-delay domain and a transit domain that the switch floods. All eight ports measure their links and answer their peers, and every interval a one-step or two-step upstream Sync enters one port in turn and is flooded to the seven others. Every copy equals the receive and transmit models, and its correctionField must gain exactly the egress count less the ingress count, both latencies, the ingress port's asymmetry and the link delay that the model holds for the ingress port, computed from the cycle numbers. Two-step Follow_Ups pass unchanged. Every Pdelay_Req, Pdelay_Resp and Pdelay_Resp_Follow_Up from a peer reaches the MAC as it arrived, the block's own Pdelay_Req leaves as generated and its Pdelay_Resp equals the own-message model, in both P2P time bases.
      - Peer delay (Use of the link delay), Receive shim and Transmit shim (transparent edits), design review finding 2
 
+``tb_follow_up_peer`` is ``tb_follow_up`` built with ``FOLLOW_UP_PEERS``: the same 32 two-step master contexts and software frames, with two-step peer-delay responders on all eight ports in the load. A peer on every port sends a Pdelay_Req in each Sync interval, within 400 cycles of the Sync burst. Besides every check of ``tb_follow_up``, each Pdelay_Resp on the link must have its Pdelay_Resp_Follow_Up on the generated stream, equal to the model, with its last beat within 312 cycles of the Pdelay_Resp's start character on ``o_pcs_tx``.
+
 The links in these tests are at most a few microseconds long, so both ends of the ±1 ms range are reached through the peer's turnaround and not through a link of that length. The servo is disabled in them, so its decisions are not checked here.
+
+Master role with many slaves
+============================
+
+``tb_slaves`` runs master contexts of one time base on all eight ports, two-step on even ports and one-step on odd ones, every 8,192 cycles. Port 0 has 32 slave link partners (``fz_slave``) behind it, with their own clocks and path delays and distinct sourcePortIdentities, and every other port has one. Each slave takes every Sync and Follow_Up that leaves its port, and all slaves of a port send a Delay_Req 2,000 cycles after each Sync, so the 32 requests of port 0 arrive back to back with equal sequenceIds. Every Delay_Req must be answered exactly once on the generated stream by the frame the model builds from its RX timestamp (its own requestingPortIdentity, sequenceId, t4 and correctionField), with the last beat within 6,250 cycles (20 µs) of the request's start character, and every Delay_Resp on the link must be taken by exactly one slave. Every Follow_Up must carry its Sync's egress time in preciseOriginTimestamp plus correctionField, and every one-step Sync in originTimestamp plus correctionField. Each slave's mean path delay, computed from t1 to t4 as received, must lie within 0.01 ns of its path.

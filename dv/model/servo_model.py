@@ -6,6 +6,7 @@ usage: servo_model.py compare LOG
 """
 
 import argparse
+import copy
 import math
 import sys
 
@@ -18,11 +19,14 @@ S32_MIN, S32_MAX = -(2 ** 31), 2 ** 31 - 1
 S64_MIN, S64_MAX = -(2.0 ** 63), 2.0 ** 63 - 1
 MEAS_PPS = 2
 
-# ambiguity margins around a phase change, in cycles: datapath (20) plus the
-# 12-cycle guard of the epoch check, with a little room
-PHASE_BEFORE = 36
-PHASE_AFTER = 24
-HOLDOVER_SLACK = 64
+# last cycle after the hand-over in which a phase change still cancels a measurement in the datapath,
+# by the decision it reached, and the first cycle after the hand-over at which it had been accepted
+IN_FLIGHT = {'reject': 4, 'none': 10, 'step': 10, 'slew': 10, 'rate': 18}
+CHECK_BEFORE = 11
+CHECK_AFTER = 1
+ACCEPTED_AT = 6
+# the holdover count restarts this many cycles after the hand-over of an accepted measurement
+COUNT_RESTART = 6
 
 
 def clamp(value, low, high):
@@ -224,42 +228,58 @@ def parse_log(path):
     return events
 
 
+class Holdover:
+    """When a time base requests holdover, from the Holdover section's count."""
+
+    def __init__(self):
+        self.first_rate = None
+        self.enabled_since = None
+
+    def due(self, servo):
+        cfg = servo.cfg
+        if not cfg.holdover_timeout or not cfg.servo_enable or servo.holdover or self.first_rate is None:
+            return None
+        starts = [self.first_rate, self.enabled_since if self.enabled_since is not None else 0]
+        if servo.last_accept is not None:
+            starts.append(servo.last_accept + COUNT_RESTART)
+        return max(starts) + cfg.holdover_timeout
+
+
 def compare(path):
     events = parse_log(path)
     if not any(e[2] == 'end' for e in events):
         print('servo compare: FAIL, the log has no end record')
         return 1
     servos = {}
+    holdovers = {}
     expected = {}
     phases = {}
     faults = []
-    counts = dict(measurements=0, rejected=0, discarded=0, steps=0, slews=0, rates=0, holdovers=0, dropped=0)
+    counts = dict(measurements=0, rejected=0, discarded=0, cancelled=0, steps=0, slews=0, rates=0, holdovers=0,
+                  dropped=0)
     worst = 0.0
-    # phase changes that follow the servo's own step or slew are not foreign
-    own = {(cycle + 1, tb) for cycle, _, kind, tb, payload in events
-           if kind == 'command' and (payload[0] or payload[2])}
     for cycle, _, kind, tb, payload in events:
-        if kind == 'phase' and (cycle, tb) not in own:
+        if kind == 'phase':
             phases.setdefault(tb, []).append(cycle)
     for cycle, _, kind, tb, payload in events:
         servo = servos.get(tb)
 
-        # holdover entries due before this event
+        # holdover requests due in or before this cycle are served first
         for index, other in servos.items():
-            cfg = other.cfg
-            if (cfg.holdover_timeout and cfg.servo_enable and other.pi_started and not other.holdover
-                    and other.last_accept is not None
-                    and cycle - other.last_accept >= cfg.holdover_timeout + HOLDOVER_SLACK):
-                if index in expected:
-                    faults.append(f'tb {index}: holdover due at cycle {other.last_accept + cfg.holdover_timeout} '
-                                  f'while a command is still owed')
-                expected[index] = (other.enter_holdover(), other.last_accept + cfg.holdover_timeout)
+            due = holdovers[index].due(other)
+            if due is not None and due <= cycle:
+                expected.setdefault(index, []).append((other.enter_holdover(), due))
                 counts['holdovers'] += 1
 
         if kind == 'config':
             if servo is None:
-                servos[tb] = Servo(payload)
+                servos[tb] = servo = Servo(payload)
+                holdovers[tb] = Holdover()
+                if payload.servo_enable:
+                    holdovers[tb].enabled_since = cycle
             else:
+                if payload.servo_enable and not servo.cfg.servo_enable:
+                    holdovers[tb].enabled_since = cycle
                 servo.cfg = payload
         elif kind == 'phase':
             if servo is not None:
@@ -270,35 +290,44 @@ def compare(path):
             if servo is None:
                 faults.append(f'cycle {cycle}: measurement for tb {tb} before its configuration')
                 continue
-            if tb in expected:
-                faults.append(f'cycle {cycle}: tb {tb} took a measurement while the command for an earlier one '
-                              f'is missing ({expected[tb][0]})')
-                del expected[tb]
-            near = [c for c in phases.get(tb, []) if cycle - PHASE_BEFORE <= c <= cycle + PHASE_AFTER]
-            if near:
-                faults.append(f'cycle {cycle}: tb {tb} measurement within the undecided margin of a phase change at '
-                              f'{near}, the comparison cannot decide the epoch check')
-                continue
             cfg = servo.cfg
             from_pps = meas_kind == MEAS_PPS
             if not cfg.servo_enable or from_pps != bool(cfg.source_pps):
                 continue
-            if epoch != bus_epoch:
+
+            # epoch check in cycle t + 1
+            near = [c for c in phases.get(tb, []) if cycle - CHECK_BEFORE <= c <= cycle + CHECK_AFTER]
+            if epoch != bus_epoch or near:
                 counts['discarded'] += 1
                 continue
-            action = servo.take(a, b, cycle)
+
+            # a phase change while the measurement is in the datapath cancels it
+            trial = copy.deepcopy(servo)
+            action = trial.take(a, b, cycle)
+            later = [c for c in phases.get(tb, []) if cycle + CHECK_AFTER < c <= cycle + IN_FLIGHT[action.kind]]
+            if later:
+                counts['discarded'] += 1
+                counts['cancelled'] += 1
+                if action.kind != 'reject' and later[0] >= cycle + ACCEPTED_AT:
+                    servo.holdover = False
+                    servo.last_accept = cycle
+                    servo.rejects = 0
+                continue
+            servos[tb] = servo = trial
             if action.kind == 'reject':
                 counts['rejected'] += 1
             elif action.kind != 'none':
-                expected[tb] = (action, cycle)
+                expected.setdefault(tb, []).append((action, cycle))
         elif kind == 'command':
             step, rate, slew, neg, sec, ns, frac, word, slew_value = payload
-            owed = expected.pop(tb, None)
-            if owed is None:
+            owed = expected.get(tb)
+            if not owed:
                 faults.append(f'cycle {cycle}: tb {tb} command (step {step} rate {rate} slew {slew}) that the model '
                               f'does not predict')
                 continue
-            action, since = owed
+            action, since = owed.pop(0)
+            if rate and tb in holdovers and holdovers[tb].first_rate is None:
+                holdovers[tb].first_rate = cycle
             if action.kind == 'step':
                 counts['steps'] += 1
                 ok = step == 1 and rate == 0 and slew == 0 and (neg, sec, ns, frac) == action.value
@@ -317,8 +346,9 @@ def compare(path):
         elif kind == 'answer':
             if payload == 1:
                 counts['dropped'] += 1
-    for tb, (action, since) in expected.items():
-        faults.append(f'tb {tb}: no command for the model\'s {action} from cycle {since}')
+    for tb, owed in expected.items():
+        for action, since in owed:
+            faults.append(f'tb {tb}: no command for the model\'s {action} from cycle {since}')
     summary = ', '.join(f'{value} {key}' for key, value in counts.items())
     print(f'servo compare: {summary}, largest |r - w - 1/2| {worst:.6f} rate-word steps')
     for fault in faults[:20]:

@@ -39,9 +39,9 @@ package fz_partner_pkg;
     real delay_ms_ns = 500.0;
     real delay_sm_ns = 500.0;
     int response_cycles = 400;
-    logic signed [63:0] extra_sync;
-    logic signed [63:0] extra_follow_up;
-    logic signed [63:0] extra_delay_resp;
+    logic signed [63:0] extra_sync = 0;
+    logic signed [63:0] extra_follow_up = 0;
+    logic signed [63:0] extra_delay_resp = 0;
     bit [15:0] sync_sequence;
     fz_frame sent_syncs[$];
     fz_frame sent_follow_ups[$];
@@ -222,7 +222,7 @@ package fz_partner_pkg;
     fz_peer_record records[$];
 
     // requester side
-    logic [15:0] request_sequence;
+    logic [15:0] request_sequence = 0;
     fz_frame sent_requests[$];
     longint unsigned request_edges[$];
     real request_delays_out[$];
@@ -391,6 +391,103 @@ package fz_partner_pkg;
       logic signed [63:0] turnaround = answer_two_step ? response_correction + follow_up_correction : response_correction;
       turnaround -= sent_requests[k].ptp.correction;
       return (real'(signed'(t4 - t1)) - real'(turnaround)) / 2.0 / 65536.0;
+    endfunction
+  endclass
+
+  // slave link partner behind a master port: takes Sync and Follow_Up from the link, sends Delay_Req
+  // and measures its mean path delay from t1 to t4, all in 2^-16 ns
+  class fz_slave;
+    fz_partner_clock clock;
+    logic [7:0] domain;
+    logic [63:0] clock_id;
+    logic [15:0] port_num = 16'd1;
+    real delay_ms_ns = 500.0;
+    real delay_sm_ns = 500.0;
+    real tx_latency_ns;
+    real rx_latency_ns;
+    logic [15:0] request_sequence = 0;
+
+    bit sync_valid;
+    bit waiting_follow_up;
+    logic [15:0] sync_sequence;
+    longint t1;
+    longint unsigned t2;
+    logic signed [63:0] c_sync;
+    bit request_valid;
+    logic [15:0] request_id;
+    longint unsigned t3;
+    logic signed [63:0] c_request;
+    real measured_ns[$];
+    int responses;
+
+    function new();
+      clock = new();
+    endfunction
+
+    static function longint body_units(fz_ptp_msg msg);
+      return (longint'(msg.ts_sec) * 1_000_000_000 + longint'(msg.ts_ns)) * 65536;
+    endfunction
+
+    // a Sync or Follow_Up that left the block at start_edge
+    function void on_event_message(fz_ptp_msg msg, longint unsigned start_edge);
+      if (msg.domain != domain) return;
+      if (msg.msg_type == 4'h0) begin
+        sync_sequence = msg.sequence_id;
+        t2 = clock.amount_at(real'(start_edge) * 3.2 + tx_latency_ns + delay_ms_ns);
+        c_sync = msg.correction;
+        waiting_follow_up = msg.two_step();
+        sync_valid = !msg.two_step();
+        if (sync_valid) t1 = body_units(msg);
+      end else if (msg.msg_type == 4'h8 && waiting_follow_up && msg.sequence_id == sync_sequence) begin
+        t1 = body_units(msg) + longint'(msg.correction);
+        waiting_follow_up = 0;
+        sync_valid = 1;
+      end
+    endfunction
+
+    // a Delay_Req whose start character reaches the block's receive input at start_edge
+    function fz_xgmii_frame delay_req(longint unsigned start_edge);
+      fz_frame message = new();
+      fz_xgmii_frame word_frame = new();
+      message.enc = ENC_L2;
+      message.src_mac = 48'h0200_0055_0000 | 48'(clock_id[15:0]);
+      message.dst_mac = 48'h011B_1900_0000;
+      message.ptp = new(4'h1);
+      message.ptp.domain = domain;
+      message.ptp.clock_id = clock_id;
+      message.ptp.port_num = port_num;
+      message.ptp.sequence_id = request_sequence;
+      message.ptp.log_interval = 8'h7F;
+      message.ptp.correction = 64'($urandom_range(0, 1 << 18));
+      request_valid = 1;
+      request_id = request_sequence++;
+      sent_at(start_edge);
+      c_request = message.ptp.correction;
+      word_frame.data = message.build_with_fcs();
+      word_frame.not_before = start_edge;
+      return word_frame;
+    endfunction
+
+    // the Delay_Req queued behind others reached the block later than planned
+    function void sent_at(longint unsigned start_edge);
+      t3 = clock.amount_at(real'(start_edge) * 3.2 - rx_latency_ns - delay_sm_ns);
+    endfunction
+
+    // a Delay_Resp on the link, taken when it answers this slave's outstanding request
+    function bit on_delay_resp(fz_ptp_msg msg);
+      longint sm;
+      longint ms;
+      if (msg.domain != domain || !request_valid || msg.sequence_id != request_id ||
+          {msg.req_clock_id, msg.req_port_num} != {clock_id, port_num})
+        return 0;
+      request_valid = 0;
+      responses++;
+      if (!sync_valid) return 1;
+      ms = longint'(t2) - t1 - c_sync;
+      // the response carries t4 less its fraction, and the request's own correctionField added back
+      sm = body_units(msg) - (longint'(msg.correction) - c_request) - longint'(t3);
+      measured_ns.push_back(real'(ms + sm) / 2.0 / 65536.0);
+      return 1;
     endfunction
   endclass
 

@@ -126,7 +126,7 @@ module `FOLLOW_UP_TOP;
       peers[p].domain = cfg.tb[0].domain;
       peers[p].clock_id = 64'h0050_C2FF_FE99_0000 | p;
       for (int k = 0; k < ROUNDS; k++)
-        peers[p].request(env.rx_gen[p], env.edge_count + 64'(k) * SYNC_INTERVAL + 64'($urandom_range(0, 400)));
+      peers[p].request(env.rx_gen[p], env.edge_count + 64'(k) * SYNC_INTERVAL + 64'($urandom_range(0, 400)));
     end
 `endif
     while (env.edge_count < end_edge) begin
@@ -227,7 +227,7 @@ module `FOLLOW_UP_TOP;
     for (int p = 0; p < NUM_PORTS; p++) begin
       fz_rx_result requests[int];
       foreach (env.rx_in_mon[p].frames[i]) begin
-        fz_bytes_t data = env.rx_in_mon[p].frames[i].data;
+        fz_bytes_t   data = env.rx_in_mon[p].frames[i].data;
         fz_rx_result rx = rx_model.predict(p, data, 0, cfg, env.rx_in_mon[p].frames[i].capture, 0);
         if (rx.is_ptp && rx.ptp.msg_type == MSG_PDELAY_REQ && rx.insert) requests[rx.ptp.sequence_id] = rx;
       end
@@ -258,8 +258,8 @@ module `FOLLOW_UP_TOP;
           found = j;
           break;
         end
-        env.checks.check(found >= 0, $sformatf("port %0d Pdelay_Resp %0d: follow-up equal to the model", p,
-                                               seq_number));
+        env.checks.check(found >= 0, $sformatf("port %0d Pdelay_Resp %0d: follow-up equal to the model", p, seq_number
+                         ));
         if (found >= 0) begin
           longint unsigned latency = env.cpu_out.frames[found].last_cycle - response.start_cycle;
           used[found] = 1;
@@ -272,9 +272,10 @@ module `FOLLOW_UP_TOP;
     env.checks.check(responses >= NUM_PORTS * (ROUNDS - 1) && matched == responses, $sformatf(
                      "%0d of %0d two-step Pdelay_Resp have their follow-up", matched, responses));
     env.checks.check(late == 0, $sformatf(
-                     "%0d follow-ups later than %0d cycles after their Pdelay_Resp's egress start", late, LATENCY_LIMIT));
-    env.checks.note($sformatf("worst Pdelay_Resp egress start to last follow-up beat: %0d cycles over %0d", worst,
-                              matched));
+                     "%0d follow-ups later than %0d cycles after their Pdelay_Resp's egress start", late, LATENCY_LIMIT
+                     ));
+    env.checks.note($sformatf(
+                    "worst Pdelay_Resp egress start to last follow-up beat: %0d cycles over %0d", worst, matched));
   endfunction
 `endif
 

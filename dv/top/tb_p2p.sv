@@ -641,8 +641,8 @@ module `P2P_TOP;
             MSG_SYNC: begin
               env.checks.check(requesters[p].link_valid, $sformatf(
                                "port %0d link delay valid at transit Sync %0d", p, rx.ptp.sequence_id));
-              sync_in[rx.ptp.sequence_id] = data;
-              sync_rx[rx.ptp.sequence_id] = rx;
+              sync_in[rx.ptp.sequence_id]   = data;
+              sync_rx[rx.ptp.sequence_id]   = rx;
               sync_edge[rx.ptp.sequence_id] = arrived.start_cycle;
             end
             MSG_FOLLOW_UP: follow_up_in[rx.ptp.sequence_id] = data;
@@ -661,8 +661,9 @@ module `P2P_TOP;
             bit found = 0;
             for (int i = rx_seen[p] - 1; i >= 0 && !found; i--)
             if (env.rx_in_mon[p].frames[i].data == passed.data) found = 1;
-            env.checks.check(found, $sformatf("port %0d peer-delay message type %0h passes the receive shim unchanged", p,
-                                              parsed.ptp.msg_type));
+            env.checks.check(
+                found, $sformatf(
+                "port %0d peer-delay message type %0h passes the receive shim unchanged", p, parsed.ptp.msg_type));
             peer_frames_checked++;
           end
         end
@@ -676,7 +677,7 @@ module `P2P_TOP;
           if (!parsed.is_ptp) continue;
           if (parsed.ptp.msg_type == MSG_PDELAY_REQ) begin
             fz_gen_desc_t desc = '0;
-            fz_tx_result tx = tx_model.predict(p, data, 0, cfg, left.capture, '0);
+            fz_tx_result  tx = tx_model.predict(p, data, 0, cfg, left.capture, '0);
             desc.kind = GEN_PDELAY_REQ;
             desc.port = fz_port_t'(p);
             desc.tb = fz_tb_t'(TB_PEER);
@@ -737,8 +738,8 @@ module `P2P_TOP;
             ingress = sync_port[seq_number];
             rx = sync_rx[seq_number];
             tx = tx_model.predict(p, rx.out, 0, cfg, left.capture, '0);
-            env.checks.check(data == tx.out, $sformatf("port %0d transit Sync %0d from port %0d equals the model", p,
-                                                       seq_number, ingress));
+            env.checks.check(data == tx.out, $sformatf(
+                             "port %0d transit Sync %0d from port %0d equals the model", p, seq_number, ingress));
             ingress_count = free_total(env.cycle_of(sync_edge[seq_number] - 1));
             egress_count = free_total(env.cycle_of(left.start_cycle - 1));
             expected = fz_corr_t'(get64(sync_in[seq_number], rx.ptp_off + 8)) +
@@ -755,8 +756,9 @@ module `P2P_TOP;
                              ));
             copies_checked++;
           end else if (parsed.ptp.msg_type == MSG_FOLLOW_UP && parsed.ptp.domain == DOMAIN_TRANSIT) begin
-            env.checks.check(follow_up_in.exists(parsed.ptp.sequence_id) && data == follow_up_in[parsed.ptp.sequence_id],
-                             $sformatf("port %0d Follow_Up %0d passes unchanged", p, parsed.ptp.sequence_id));
+            env.checks.check(follow_up_in.exists(parsed.ptp.sequence_id
+                             ) && data == follow_up_in[parsed.ptp.sequence_id], $sformatf(
+                             "port %0d Follow_Up %0d passes unchanged", p, parsed.ptp.sequence_id));
             follow_ups_checked++;
           end
         end
@@ -766,10 +768,17 @@ module `P2P_TOP;
     env.checks.check(copies_checked == syncs_sent * (NUM_PORTS - 1) && syncs_sent > 0, $sformatf(
                      "%0d transit copies checked for %0d Syncs", copies_checked, syncs_sent));
     env.checks.check(follow_ups_checked > 0, $sformatf("%0d transit Follow_Ups checked", follow_ups_checked));
-    env.checks.check(peer_frames_checked > 0, $sformatf("%0d peer-delay frames checked at the MAC", peer_frames_checked));
+    env.checks.check(peer_frames_checked > 0, $sformatf("%0d peer-delay frames checked at the MAC", peer_frames_checked
+                     ));
     env.checks.check(responses_checked > 0, $sformatf("%0d responder answers checked", responses_checked));
-    env.checks.note($sformatf("%0d transit Syncs, %0d copies, %0d Follow_Ups, %0d peer-delay frames at the MAC, %0d answers",
-                              syncs_sent, copies_checked, follow_ups_checked, peer_frames_checked, responses_checked));
+    env.checks.note($sformatf(
+                    "%0d transit Syncs, %0d copies, %0d Follow_Ups, %0d peer-delay frames at the MAC, %0d answers",
+                    syncs_sent,
+                    copies_checked,
+                    follow_ups_checked,
+                    peer_frames_checked,
+                    responses_checked
+                    ));
     for (int p = 0; p < NUM_PORTS; p++)
       env.checks.check(requesters[p].computed > LAUNCHES / 2, $sformatf(
                        "port %0d: %0d peer-delay exchanges computed in a P2P time base", p, requesters[p].computed));
