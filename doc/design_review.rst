@@ -25,12 +25,12 @@ Findings
      - A P2P transparent port edits its own Pdelay_Req and the returning Pdelay_Resp, so the measured link delay is wrong at both ends.
      - high
      - Peer-delay messages are link-local. They are never transparent-edited and always follow the own-message rules.
-     - no top-level peer-delay test yet. The peer-delay unit was tested only by a scratch bench outside the repository.
+     - ``tb_p2p_4``: Pdelay_Req, Pdelay_Resp and Pdelay_Resp_Follow_Up in two P2P transparent time bases pass unedited, and transit Syncs gain their residence, asymmetry and ingress link delay (passes)
    * - 3
      - One-step Pdelay_Resp with t3 in the body and only the fraction in correctionField makes a one-step requester measure half the turnaround too much.
      - high
      - The generator writes a zero body and correctionField equal to the Pdelay_Req's correctionField less its ingress count. The TX shim adds the egress count plus TX latency. The edit touches correctionField only, so the UDP checksum stays incremental.
-     - ``tb_review_2``: the one-step Pdelay_Resp carries exactly the turnaround with a zero body (this part passes). The link delay of a one-step requester model is not yet checked.
+     - ``tb_review_2``: the one-step Pdelay_Resp carries exactly the turnaround with a zero body, and ``tb_p2p_2``: one-step and two-step requester models on all eight ports measure their links within 0.01 ns (both pass)
    * - 4
      - An IPv4 Sync with UDP checksum zero crosses a transparent clock and leaves with a wrong non-zero checksum.
      - high
@@ -40,7 +40,7 @@ Findings
      - 32 two-step master contexts and eight two-step peer responders bunch their Syncs, and the last Follow_Up waits behind 15 to 39 frames of its class.
      - high
      - Follow_Up has the top class alone, in Sync egress order. The exchange unit gives the contexts distinct launch slots with a hardware minimum spacing, holds a two-step Sync while eight Follow_Ups are owed, and returns a credit on a timeout for a lost Sync.
-     - ``tb_follow_up``: 32 two-step master contexts over IPv6 with two tags and software frames, worst 113 cycles (passes). Peer responders are not yet part of the load.
+     - ``tb_follow_up``: 32 two-step master contexts over IPv6 with two tags and software frames, worst 113 cycles, and ``tb_follow_up_peer``: the same with two-step peer responders on all eight ports (both pass)
    * - 6
      - The servo steps by the first offset, but the window still holds pre-step minima, so it steps again in a limit cycle. Exchanges that straddle a step are paired across it.
      - high
@@ -60,7 +60,7 @@ Findings
      - 32 slaves behind one port send Delay_Req with equal sequenceIds. A 16-bit tag of sourcePortIdentity collides, the second insert is refused as a duplicate and that Delay_Req is never answered.
      - medium
      - The store compares the full key, sourcePortIdentity included, and refuses an insert only on a full-key match.
-     - ``tb_ts_store`` (equal sequenceIds from 32 sources, two of them colliding in a 16-bit CRC) and ``tb_burst`` (both pass)
+     - ``tb_ts_store`` (equal sequenceIds from 32 sources, two of them colliding in a 16-bit CRC), ``tb_burst`` and ``tb_slaves`` (32 slave models behind one port, all pass)
    * - R2.1
      - Reserved header bytes that arrive non-zero from outside are taken for an in-frame carrier, and a frame gains several milliseconds of false residence. A genuine carrier of 2^-8 ns resolution is not exact.
      - high

@@ -349,3 +349,23 @@ Master role with many slaves
 ============================
 
 ``tb_slaves`` runs master contexts of one time base on all eight ports, two-step on even ports and one-step on odd ones, every 8,192 cycles. Port 0 has 32 slave link partners (``fz_slave``) behind it, with their own clocks and path delays and distinct sourcePortIdentities, and every other port has one. Each slave takes every Sync and Follow_Up that leaves its port, and all slaves of a port send a Delay_Req 2,000 cycles after each Sync, so the 32 requests of port 0 arrive back to back with equal sequenceIds. Every Delay_Req must be answered exactly once on the generated stream by the frame the model builds from its RX timestamp (its own requestingPortIdentity, sequenceId, t4 and correctionField), with the last beat within 6,250 cycles (20 µs) of the request's start character, and every Delay_Resp on the link must be taken by exactly one slave. Every Follow_Up must carry its Sync's egress time in preciseOriginTimestamp plus correctionField, and every one-step Sync in originTimestamp plus correctionField. Each slave's mean path delay, computed from t1 to t4 as received, must lie within 0.01 ns of its path.
+
+Servo modes
+===========
+
+``tb_servo_modes`` reuses the servo testbench of the target tests (slave context on port 0, master at +40 ppm and 200 µs away, 5 µs links) and its log, and every run ends with the comparison of every servo command against the double-precision model. Besides, a checker reads the time base from the time bus in every cycle: the offset D − F must grow by exactly the rate word in force (taken from the servo's commands ten cycles after they are presented), plus a slew increment of at most ``slew_bound``, except in the step cycle of a step. The slew increments of each slew must add up exactly to its commanded amount, and with no slew pending they must be zero. Each case has its own file list ``dv/top/tb_servo_modes_<n>.f``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - test
+     - stimulus and checks
+   * - ``tb_servo_modes_1``
+     - After 64 measurements the master neither sends Sync nor answers Delay_Req for 24 intervals, beyond the holdover timeout of 65,536 cycles. TB_STATUS must show holdover and IRQ_STATUS its HOLDOVER bit, the only command during the silence must be the holdover rate command, and the time base must run at that rate word in every cycle. When the master returns, holdover must end without a step or slew.
+   * - ``tb_servo_modes_2``
+     - As case 1, but the master's time jumps by 20 µs during the silence. On return the servo must step exactly once.
+   * - ``tb_servo_modes_3``
+     - Links without variation. After convergence the master's time jumps by 4,900 ns, −5,100 ns, 1,050 ns and −950 ns in turn, each after 48 measurements. The decisions must be slews only, one step, slews only and the PI filter alone, each side of the 5,000 ns step and 1,000 ns slew thresholds, and every slew must keep to the slew bound in every cycle and end exactly.
+   * - ``tb_servo_modes_4``
+     - After convergence software steps the time base by 800 ns, below the slew threshold, between a Delay_Req and its Sync. The servo must neither step nor slew, and 99 % of the 57 exchanges of the fifth loop time constant after the step (2 / kp exchanges each) must lie within ±16 ns. The chapter gives no settling bound. The double model with the defaults overshoots to about −420 ns near one and a half time constants and is inside 16 ns after about four, so a bound of one time constant cannot be met, and the question is open.

@@ -1,0 +1,276 @@
+`ifndef SERVO_MODES_TOP
+`define SERVO_MODES_TOP tb_servo_modes
+`endif
+
+module `SERVO_MODES_TOP;
+
+  `include "fz_tb_harness.svh"
+  `include "tb_servo_bench.svh"
+
+`ifndef SERVO_MODES_CASE
+  `define SERVO_MODES_CASE 1
+`endif
+
+  localparam int CASE = `SERVO_MODES_CASE;
+  localparam int CONVERGE = 64;
+  localparam int SILENT_INTERVALS = 24;
+  localparam real JUMP_NS = 20_000.0;
+  localparam int PHASE_MEASUREMENTS = 48;
+  localparam int IRQ_HOLDOVER_BIT = 20;
+  localparam int STATUS_HOLDOVER_BIT = 4;
+  localparam int TIME_CONSTANT_EXCHANGES = 57;
+
+  // rate, slew and steps of the time base checked every cycle on the time bus: the offset O = D - F
+  // grows by the rate word in force plus at most the slew bound, and the slew increments add up to
+  // the commanded amount
+  localparam u128_t HALF_MOD = TIME_MOD >> 1;
+  bit rate_check_on;
+  s128_t previous_offset;
+  bit have_previous;
+  logic signed [31:0] rate_now;
+  logic signed [31:0] rate_next[longint unsigned];
+  logic signed [63:0] slew_next[longint unsigned];
+  longint unsigned step_cycles[longint unsigned];
+  s128_t slew_commanded;
+  s128_t slew_applied;
+  bit slew_pending;
+  longint unsigned slew_start;
+  int slew_full_cycles;
+  int rate_cycles_checked;
+  int rate_faults;
+  int slews_completed;
+  longint unsigned watch_cycle;
+
+  always @(posedge clk) begin
+    if (env_running && rst_n && rate_check_on) begin
+      fz_servo_cmd_t command = dut.u_phc.i_servo_cmd;
+      u128_t offset_total = (time_total(time_bus_probe.dom[TB]) + TIME_MOD - time_total(time_bus_probe.free_time)) %
+          TIME_MOD;
+      s128_t offset = offset_total >= HALF_MOD ? s128_t'(offset_total) - s128_t'(TIME_MOD) : s128_t'(offset_total);
+      watch_cycle++;
+
+      // increment of the cycle before this one
+      if (have_previous && !step_cycles.exists(watch_cycle - 1)) begin
+        s128_t increment = offset - previous_offset;
+        s128_t slew_part;
+        if (rate_next.exists(watch_cycle - 1)) rate_now = rate_next[watch_cycle-1];
+
+        // a new slew replaces the amount still pending
+        if (slew_next.exists(watch_cycle - 1)) begin
+          slew_pending = 1;
+          slew_commanded = s128_t'(slew_next[watch_cycle-1]);
+          slew_applied = 0;
+          slew_start = watch_cycle - 1;
+          slew_full_cycles = 0;
+        end
+        slew_part = increment - s128_t'(rate_now);
+        rate_cycles_checked++;
+        if (slew_part > s128_t'(cfg.tb[TB].slew_bound) || slew_part < -s128_t'(cfg.tb[TB].slew_bound)) begin
+          rate_faults++;
+          if (rate_faults <= 5)
+            env.checks.check(0, $sformatf("cycle %0d: offset grew by %0d, rate word %0d, bound %0d", watch_cycle - 1,
+                                          increment, rate_now, cfg.tb[TB].slew_bound));
+        end
+        if (slew_pending) begin
+          slew_applied += slew_part;
+          if (slew_part == s128_t'(cfg.tb[TB].slew_bound) || slew_part == -s128_t'(cfg.tb[TB].slew_bound))
+            slew_full_cycles++;
+          if (slew_applied == slew_commanded) begin
+            slew_pending = 0;
+            slews_completed++;
+            env.checks.note($sformatf("slew of %0d (2^-32 ns) applied over %0d cycles, %0d at the bound",
+                                      slew_commanded, watch_cycle - 1 - slew_start, slew_full_cycles));
+          end
+        end else begin
+          env.checks.check(slew_part == 0, $sformatf("cycle %0d: offset moved %0d off the rate word %0d with no slew",
+                                                     watch_cycle - 1, slew_part, rate_now));
+        end
+      end else if (have_previous && rate_next.exists(watch_cycle - 1)) begin
+        rate_now = rate_next[watch_cycle-1];
+      end
+      previous_offset = offset;
+      have_previous = 1;
+
+      // commands take effect ten cycles after they are presented
+      if (command.valid && command.tb == TB) begin
+        if (command.step) begin
+          step_cycles[watch_cycle+10] = 1;
+          if (command.rate) rate_next[watch_cycle+11] = command.rate_word;
+        end else if (command.rate) begin
+          rate_next[watch_cycle+10] = command.rate_word;
+        end
+        if (command.slew) slew_next[watch_cycle+10] = command.slew_value;
+      end
+    end
+  end
+
+  function automatic logic [31:0] read_register(logic [15:0] address, int tag);
+    logic [31:0] value = '1;
+    env.host.read(address, tag);
+    run_until_idle(5_000);
+    foreach (env.host.done[i])
+    if (!env.host.done[i].op.write && env.host.done[i].op.tag == tag) value = env.host.done[i].rdata;
+    return value;
+  endfunction
+
+  // the master neither sends Sync nor answers Delay_Req for a while
+  task automatic silence(int intervals);
+    longint unsigned until = env.edge_count + 64'(intervals) * INTERVAL;
+    while (env.edge_count < until) begin
+      run_edges(1);
+      while (tx_seen < env.pcs_tx_mon[PORT].frames.size()) tx_seen++;
+    end
+    next_sync_edge += 64'(intervals) * INTERVAL;
+  endtask
+
+  function automatic int commands_between(longint unsigned from_cycle, longint unsigned to_cycle, output int steps,
+                                          output int slews, output int rates);
+    steps = 0;
+    slews = 0;
+    rates = 0;
+    foreach (commands_seen[i])
+    if (commands_seen[i].tb == TB && command_edges[i] >= from_cycle && command_edges[i] < to_cycle) begin
+      if (commands_seen[i].step) steps++;
+      if (commands_seen[i].slew) slews++;
+      if (commands_seen[i].rate) rates++;
+    end
+    return steps + slews + rates;
+  endfunction
+
+  // holdover: the master falls silent past the timeout, then returns, with its time jumped or not
+  task automatic case_holdover(bit jump);
+    longint unsigned silent_from;
+    longint unsigned silent_to;
+    int steps;
+    int slews;
+    int rates;
+    logic [31:0] status;
+    logic [31:0] irq;
+    rate_check_on = 1;
+    run_exchanges(CONVERGE, watchdog_edges - 1_000);
+    void'(read_register(REG_IRQ_STATUS, 10));
+    env.host.write(REG_IRQ_STATUS, 32'hFFFF_FFFF);
+    run_until_idle(5_000);
+
+    silent_from = probe_cycle;
+    silence(SILENT_INTERVALS);
+    silent_to = probe_cycle;
+    status = read_register(REG_TB_STATUS, 11);
+    irq = read_register(REG_IRQ_STATUS, 12);
+    env.checks.check(status[STATUS_HOLDOVER_BIT+TB], $sformatf("TB_STATUS %08h shows holdover after %0d silent intervals",
+                                                               status, SILENT_INTERVALS));
+    env.checks.check(irq[IRQ_HOLDOVER_BIT+TB], $sformatf("IRQ_STATUS %08h has the HOLDOVER bit", irq));
+    void'(commands_between(silent_from, silent_to, steps, slews, rates));
+    env.checks.check(steps == 0 && slews == 0 && rates == 1, $sformatf(
+                     "silence: %0d steps, %0d slews, %0d rate commands, the holdover rate alone expected", steps, slews,
+                     rates));
+
+    // back, the same time or jumped past the step threshold
+    if (jump) master.clock.offset_ns += JUMP_NS;
+    run_exchanges(CONVERGE + PHASE_MEASUREMENTS, watchdog_edges - 1_000);
+    status = read_register(REG_TB_STATUS, 13);
+    env.checks.check(!status[STATUS_HOLDOVER_BIT+TB], $sformatf("TB_STATUS %08h: holdover left", status));
+    void'(commands_between(silent_to, probe_cycle, steps, slews, rates));
+    if (jump) env.checks.check(steps == 1, $sformatf("return %0.0f ns off: %0d steps, 1 expected", JUMP_NS, steps));
+    else env.checks.check(steps == 0 && slews == 0, $sformatf("return: %0d steps and %0d slews, none expected", steps,
+                                                              slews));
+  endtask
+
+  // the master's time jumps, so the servo decides once the gate has let the window refill
+  task automatic case_thresholds();
+    real jumps[$] = '{4_900.0, 5_100.0, 1_050.0, 950.0};
+    string expect_kind[$] = '{"slew", "step", "slew", "rate"};
+    link_ms.mean_variation_ns = 0.0;
+    link_ms.outlier_prob = 0.0;
+    link_sm.mean_variation_ns = 0.0;
+    link_sm.outlier_prob = 0.0;
+    rate_check_on = 1;
+    run_exchanges(CONVERGE, watchdog_edges - 1_000);
+    foreach (jumps[k]) begin
+      longint unsigned from_cycle = probe_cycle;
+      int steps;
+      int slews;
+      int rates;
+      master.clock.offset_ns += (k % 2 == 0) ? jumps[k] : -jumps[k];
+      run_exchanges(meas_seen.size() + PHASE_MEASUREMENTS, watchdog_edges - 1_000);
+      void'(commands_between(from_cycle, probe_cycle, steps, slews, rates));
+      case (expect_kind[k])
+        "slew": env.checks.check(steps == 0 && slews >= 1, $sformatf(
+                                 "jump of %0.0f ns: %0d steps, %0d slews, slews alone expected", jumps[k], steps, slews));
+        "step": env.checks.check(steps == 1 && slews == 0, $sformatf(
+                                 "jump of %0.0f ns: %0d steps, %0d slews, one step expected", jumps[k], steps, slews));
+        default: env.checks.check(steps == 0 && slews == 0 && rates > 0, $sformatf(
+                                  "jump of %0.0f ns: %0d steps, %0d slews, the PI filter alone expected", jumps[k],
+                                  steps, slews));
+      endcase
+    end
+    env.checks.check(slews_completed >= 1 && !slew_pending, $sformatf("%0d slews ended exactly on the time bus",
+                                                                      slews_completed));
+  endtask
+
+  // software step below the slew threshold, taken up by the PI filter alone. The chapter gives a loop
+  // time constant of 2 / kp exchanges and no settling bound, so the error is held to the servo target's
+  // 16 ns over the fifth time constant after the step
+  task automatic case_recovery();
+    localparam int STEP_NS = 800;
+    localparam int TIME_CONSTANT = 57;
+    localparam int SETTLED_AFTER = 4 * TIME_CONSTANT;
+    int first_after;
+    int passing;
+    real worst;
+    real p99;
+    int steps;
+    int slews;
+    int rates;
+    longint unsigned step_cycle;
+    run_exchanges(CONVERGE, watchdog_edges - 1_000);
+    run_exchanges(CONVERGE + 1, watchdog_edges - 1_000, next_sync_edge - SYNC_AFTER_REQUEST + 1_000);
+    step_cycle = probe_cycle;
+    env.host.write(tb_reg(TB, 16'h50), {1'b0, 31'd0});
+    env.host.write(tb_reg(TB, 16'h54), 32'd0);
+    env.host.write(tb_reg(TB, 16'h58), 32'(STEP_NS));
+    env.host.write(tb_reg(TB, 16'h5C), 32'd0);
+    env.host.write(REG_TB_COMMAND, 32'(1 << (4 + TB)));
+    first_after = meas_seen.size();
+    run_exchanges(first_after + SETTLED_AFTER + TIME_CONSTANT, watchdog_edges - 1_000);
+    void'(commands_between(step_cycle, probe_cycle, steps, slews, rates));
+    env.checks.check(steps == 0 && slews == 0, $sformatf(
+                     "%0d ns software step: %0d servo steps and %0d slews, the PI filter alone expected", STEP_NS,
+                     steps, slews));
+    env.checks.note($sformatf("time error %0.1f ns one time constant after the step, %0.1f ns two after",
+                              errors[first_after+TIME_CONSTANT], errors[first_after+2*TIME_CONSTANT]));
+    passing = count_within(first_after + SETTLED_AFTER, TIME_CONSTANT, worst, p99);
+    env.checks.check(passing * 100 >= TIME_CONSTANT * 99, $sformatf(
+                     "%0d exchanges after the step: %0d of %0d within %0.0f ns, worst %0.2f ns",
+                     SETTLED_AFTER,
+                     passing,
+                     TIME_CONSTANT,
+                     ERROR_LIMIT_NS,
+                     worst
+                     ));
+  endtask
+
+  task automatic run_test();
+    servo_start($sformatf("tb_servo_modes_%0d", CASE));
+    watchdog_edges = POST_RESET_DRAIN + 64'(CONVERGE + 6 * TIME_CONSTANT_EXCHANGES + 80) * INTERVAL;
+    rate_now = 0;
+    case (CASE)
+      1: case_holdover(0);
+      2: case_holdover(1);
+      3: case_thresholds();
+      4: case_recovery();
+      default: $fatal(1, "tb_servo_modes: no case %0d", CASE);
+    endcase
+    run_edges(1_000);
+    run_until_idle(20_000);
+    check_sync_edges();
+    env.checks.check(rate_check_on == 0 || rate_cycles_checked > 0, $sformatf("%0d cycles of the time base checked",
+                                                                           rate_cycles_checked));
+    servo_compare();
+    env.close(outdir);
+    env.checks.finish();
+  endtask
+
+  initial run_test();
+
+endmodule
