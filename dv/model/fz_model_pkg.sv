@@ -952,4 +952,36 @@ package fz_model_pkg;
     endfunction
   endclass
 
+  // 1PPS outputs and inputs
+
+  // crossing of the threshold of time base i between two bus cycles
+  function automatic bit pps_crossing(fz_time_t earlier, fz_time_t later, logic [29:0] compensation);
+    longint threshold;
+    longint c = compensation >= 30'd1_000_000_000 ? 64'd999_999_999 : longint'(compensation);
+    threshold = c > 0 ? 1_000_000_000 - c : 0;
+    if (later.sec == earlier.sec) return longint'(earlier.ns) < threshold && threshold <= longint'(later.ns);
+    return longint'(earlier.ns) < threshold || longint'(later.ns) >= threshold;
+  endfunction
+
+  localparam longint INPUT_SYNC_DELAY = 419_430;
+
+  // input timestamp: the time base in the edge's cycle, truncated to 2^-16 ns, less the input delay
+  function automatic fz_ts_t input_timestamp(fz_time_t value, logic [31:0] delay);
+    return ts_from_units(time_units(value) - s128_t'(INPUT_SYNC_DELAY) - s128_t'(delay));
+  endfunction
+
+  // servo measurement of a 1PPS edge for a time base that takes its time from the input
+  function automatic fz_meas_t pps_measurement(fz_ts_t stamp, fz_epoch_t epoch, fz_tb_t tb);
+    fz_meas_t meas = '0;
+    s128_t theta = stamp.ns < 500_000_000 ? s128_t'(stamp.ns) * 65536 + s128_t'(stamp.frac) :
+        (s128_t'(stamp.ns) - 1_000_000_000) * 65536 + s128_t'(stamp.frac);
+    meas.tb = tb;
+    meas.kind = MEAS_PPS;
+    meas.epoch = epoch;
+    meas.master_to_slave = 64'(2 * theta);
+    meas.slave_to_master = 64'(-2 * theta);
+    meas.offset = 64'(2 * theta);
+    return meas;
+  endfunction
+
 endpackage

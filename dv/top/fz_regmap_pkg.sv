@@ -16,6 +16,10 @@ package fz_regmap_pkg;
   localparam logic [15:0] REG_FOLLOW_UP_TIMEOUT = 16'h0030;
   localparam logic [15:0] REG_TB_COMMAND = 16'h0040;
   localparam logic [15:0] REG_TB_STATUS = 16'h0044;
+  localparam logic [15:0] REG_PPS_IN_CTRL = 16'h0034;
+  localparam logic [15:0] REG_PPS_WINDOW = 16'h0038;
+  localparam logic [15:0] REG_PPS_IN_DELAY = 16'h003C;
+  localparam logic [15:0] REG_INPUT_TS = 16'h00C0;
   localparam logic [15:0] REG_SWQ_DATA = 16'h0080;
   localparam logic [15:0] REG_SWQ_STATUS = 16'h0084;
 
@@ -44,6 +48,10 @@ package fz_regmap_pkg;
   localparam int GCNT_IDENTITY_DISCARD = 2;
   localparam int GCNT_NS_RANGE_DISCARD = 3;
   localparam int GCNT_FOLLOW_UP_TIMEOUT = 4;
+  localparam int GCNT_NOTE_OVERFLOW = 5;
+  localparam int GCNT_SW_TS_OVERFLOW = 6;
+  localparam int GCNT_PPS_REJECTED = 7;
+  localparam int GCNT_EVENT_REJECTED = 8;
 
   localparam int POST_RESET_DRAIN = 1 << 19;
 

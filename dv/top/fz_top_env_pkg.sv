@@ -195,6 +195,11 @@ package fz_top_env_pkg;
     fz_time_history time_bus;
     fz_pps_source pps_source;
 
+    // pin levels of the 1PPS input and the two event inputs from an edge on, when a testbench draws them
+    bit input_levels_on;
+    bit [2:0] input_levels[longint unsigned];
+    bit [2:0] input_level_now;
+
     fz_pcap pcap_xgmii;
     fz_pcap pcap_cpu;
     int xgmii_bad[$];
@@ -340,8 +345,14 @@ package fz_top_env_pkg;
       ins.cpu_in = cpu_in.next(outs.cpu_in_ready, sample_edge);
       ins.cpu_out_ready = cpu_out.ready();
       ins.axil = host.next(outs.axil, edge_count);
-      ins.pps = pps_source.level(sample_edge);
-      ins.event_in = 0;
+      if (input_levels_on) begin
+        if (input_levels.exists(sample_edge)) input_level_now = input_levels[sample_edge];
+        ins.pps = input_level_now[0];
+        ins.event_in = input_level_now[2:1];
+      end else begin
+        ins.pps = pps_source.level(sample_edge);
+        ins.event_in = 0;
+      end
       cpu_out_ready_r = ins.cpu_out_ready;
       in_r = ins;
       for (int p = 0; p < num_ports; p++) begin

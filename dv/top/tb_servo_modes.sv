@@ -43,16 +43,23 @@ module `SERVO_MODES_TOP;
 
   always @(posedge clk) begin
     if (env_running && rst_n && rate_check_on) begin
-      fz_servo_cmd_t command = dut.u_phc.i_servo_cmd;
-      u128_t offset_total = (time_total(time_bus_probe.dom[TB]) + TIME_MOD - time_total(time_bus_probe.free_time)) %
-          TIME_MOD;
-      s128_t offset = offset_total >= HALF_MOD ? s128_t'(offset_total) - s128_t'(TIME_MOD) : s128_t'(offset_total);
+      automatic fz_servo_cmd_t command = dut.u_phc.i_servo_cmd;
+      automatic
+      u128_t
+      offset_total = (time_total(
+          time_bus_probe.dom[TB]
+      ) + TIME_MOD - time_total(
+          time_bus_probe.free_time
+      )) % TIME_MOD;
+      automatic
+      s128_t
+      offset = offset_total >= HALF_MOD ? s128_t'(offset_total) - s128_t'(TIME_MOD) : s128_t'(offset_total);
       watch_cycle++;
 
       // increment of the cycle before this one
       if (have_previous && !step_cycles.exists(watch_cycle - 1)) begin
-        s128_t increment = offset - previous_offset;
-        s128_t slew_part;
+        automatic s128_t increment = offset - previous_offset;
+        automatic s128_t slew_part;
         if (rate_next.exists(watch_cycle - 1)) rate_now = rate_next[watch_cycle-1];
 
         // a new slew replaces the amount still pending
@@ -68,8 +75,13 @@ module `SERVO_MODES_TOP;
         if (slew_part > s128_t'(cfg.tb[TB].slew_bound) || slew_part < -s128_t'(cfg.tb[TB].slew_bound)) begin
           rate_faults++;
           if (rate_faults <= 5)
-            env.checks.check(0, $sformatf("cycle %0d: offset grew by %0d, rate word %0d, bound %0d", watch_cycle - 1,
-                                          increment, rate_now, cfg.tb[TB].slew_bound));
+            env.checks.check(0, $sformatf(
+                             "cycle %0d: offset grew by %0d, rate word %0d, bound %0d",
+                             watch_cycle - 1,
+                             increment,
+                             rate_now,
+                             cfg.tb[TB].slew_bound
+                             ));
         end
         if (slew_pending) begin
           slew_applied += slew_part;
@@ -78,20 +90,26 @@ module `SERVO_MODES_TOP;
           if (slew_applied == slew_commanded) begin
             slew_pending = 0;
             slews_completed++;
-            env.checks.note($sformatf("slew of %0d (2^-32 ns) applied over %0d cycles, %0d at the bound",
-                                      slew_commanded, watch_cycle - 1 - slew_start, slew_full_cycles));
+            env.checks.note($sformatf(
+                            "slew of %0d (2^-32 ns) applied over %0d cycles, %0d at the bound",
+                            slew_commanded,
+                            watch_cycle - 1 - slew_start,
+                            slew_full_cycles
+                            ));
           end
         end else begin
-          env.checks.check(slew_part == 0, $sformatf("cycle %0d: offset moved %0d off the rate word %0d with no slew",
-                                                     watch_cycle - 1, slew_part, rate_now));
+          env.checks.check(
+              slew_part == 0, $sformatf(
+              "cycle %0d: offset moved %0d off the rate word %0d with no slew", watch_cycle - 1, slew_part, rate_now));
         end
       end else if (have_previous && rate_next.exists(watch_cycle - 1)) begin
         rate_now = rate_next[watch_cycle-1];
       end
       previous_offset = offset;
-      have_previous = 1;
+      have_previous   = 1;
 
-      // commands take effect ten cycles after they are presented
+      // commands take effect ten cycles after they are presented, software steps as well
+      if (dut.u_phc.i_sw_cmd.step[TB] || dut.u_phc.i_sw_cmd.set_time[TB]) step_cycles[watch_cycle+10] = 1;
       if (command.valid && command.tb == TB) begin
         if (command.step) begin
           step_cycles[watch_cycle+10] = 1;
@@ -104,19 +122,18 @@ module `SERVO_MODES_TOP;
     end
   end
 
-  function automatic logic [31:0] read_register(logic [15:0] address, int tag);
-    logic [31:0] value = '1;
+  task automatic read_register(input logic [15:0] address, input int tag, output logic [31:0] value);
+    value = '1;
     env.host.read(address, tag);
     run_until_idle(5_000);
     foreach (env.host.done[i])
-    if (!env.host.done[i].op.write && env.host.done[i].op.tag == tag) value = env.host.done[i].rdata;
-    return value;
-  endfunction
+      if (!env.host.done[i].op.write && env.host.done[i].op.tag == tag) value = env.host.done[i].rdata;
+  endtask
 
   // the master neither sends Sync nor answers Delay_Req for a while
   task automatic silence(int intervals);
-    longint unsigned until = env.edge_count + 64'(intervals) * INTERVAL;
-    while (env.edge_count < until) begin
+    longint unsigned silent_end = env.edge_count + 64'(intervals) * INTERVAL;
+    while (env.edge_count < silent_end) begin
       run_edges(1);
       while (tx_seen < env.pcs_tx_mon[PORT].frames.size()) tx_seen++;
     end
@@ -148,64 +165,91 @@ module `SERVO_MODES_TOP;
     logic [31:0] irq;
     rate_check_on = 1;
     run_exchanges(CONVERGE, watchdog_edges - 1_000);
-    void'(read_register(REG_IRQ_STATUS, 10));
+    read_register(REG_IRQ_STATUS, 10, irq);
     env.host.write(REG_IRQ_STATUS, 32'hFFFF_FFFF);
     run_until_idle(5_000);
 
+    // the command of the last measurement has left the servo 100 cycles later
     silent_from = probe_cycle;
     silence(SILENT_INTERVALS);
     silent_to = probe_cycle;
-    status = read_register(REG_TB_STATUS, 11);
-    irq = read_register(REG_IRQ_STATUS, 12);
-    env.checks.check(status[STATUS_HOLDOVER_BIT+TB], $sformatf("TB_STATUS %08h shows holdover after %0d silent intervals",
-                                                               status, SILENT_INTERVALS));
+    read_register(REG_TB_STATUS, 11, status);
+    read_register(REG_IRQ_STATUS, 12, irq);
+    env.checks.check(status[STATUS_HOLDOVER_BIT+TB], $sformatf(
+                     "TB_STATUS %08h shows holdover after %0d silent intervals", status, SILENT_INTERVALS));
     env.checks.check(irq[IRQ_HOLDOVER_BIT+TB], $sformatf("IRQ_STATUS %08h has the HOLDOVER bit", irq));
-    void'(commands_between(silent_from, silent_to, steps, slews, rates));
-    env.checks.check(steps == 0 && slews == 0 && rates == 1, $sformatf(
-                     "silence: %0d steps, %0d slews, %0d rate commands, the holdover rate alone expected", steps, slews,
-                     rates));
+    void'(commands_between(silent_from + 100, silent_to, steps, slews, rates));
+    env.checks.check(
+        steps == 0 && slews == 0 && rates == 1, $sformatf(
+        "silence: %0d steps, %0d slews, %0d rate commands, the holdover rate alone expected", steps, slews, rates));
 
     // back, the same time or jumped past the step threshold
     if (jump) master.clock.offset_ns += JUMP_NS;
     run_exchanges(CONVERGE + PHASE_MEASUREMENTS, watchdog_edges - 1_000);
-    status = read_register(REG_TB_STATUS, 13);
+    read_register(REG_TB_STATUS, 13, status);
     env.checks.check(!status[STATUS_HOLDOVER_BIT+TB], $sformatf("TB_STATUS %08h: holdover left", status));
     void'(commands_between(silent_to, probe_cycle, steps, slews, rates));
     if (jump) env.checks.check(steps == 1, $sformatf("return %0.0f ns off: %0d steps, 1 expected", JUMP_NS, steps));
-    else env.checks.check(steps == 0 && slews == 0, $sformatf("return: %0d steps and %0d slews, none expected", steps,
-                                                              slews));
+    else
+      env.checks.check(steps == 0 && slews == 0, $sformatf(
+                       "return: %0d steps and %0d slews, none expected", steps, slews));
   endtask
 
-  // the master's time jumps, so the servo decides once the gate has let the window refill
+  // software step through the shadow registers, placed between a Delay_Req and the Sync that follows
+  task automatic software_step(bit neg, int ns);
+    run_exchanges(meas_seen.size() + 1, watchdog_edges - 1_000, next_sync_edge - SYNC_AFTER_REQUEST + 1_000);
+    env.host.write(tb_reg(TB, 16'h50), {neg, 31'd0});
+    env.host.write(tb_reg(TB, 16'h54), 32'd0);
+    env.host.write(tb_reg(TB, 16'h58), 32'(ns));
+    env.host.write(tb_reg(TB, 16'h5C), 32'd0);
+    env.host.write(REG_TB_COMMAND, 32'(1 << (4 + TB)));
+  endtask
+
+  // software steps clear the window, so the servo's next decision sees the step alone
   task automatic case_thresholds();
-    real jumps[$] = '{4_900.0, 5_100.0, 1_050.0, 950.0};
-    string expect_kind[$] = '{"slew", "step", "slew", "rate"};
+    // gate off, so the measurements of a long slew are not rejected into holdover; the PI filter's
+    // case goes last, because its transient lasts several time constants
+    int offsets[$] = '{-5_100, 4_900, 1_050, -950};
+    string expect_kind[$] = '{"step", "slew", "slew", "rate"};
+    cfg.tb[TB].servo.gate = 0;
+    env.host.write(tb_reg(TB, 16'h10), 32'd0);
+    $fwrite(servo_log, "config %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d\n", TB, probe_cycle,
+            cfg.tb[TB].servo.window, cfg.tb[TB].servo.interval_log2, cfg.tb[TB].servo.kp, cfg.tb[TB].servo.ki,
+            cfg.tb[TB].servo.gate, cfg.tb[TB].servo.step_threshold, cfg.tb[TB].servo.slew_threshold,
+            cfg.tb[TB].servo.lock_threshold, cfg.tb[TB].servo.holdover_timeout, cfg.tb[TB].servo_enable,
+            cfg.tb[TB].source_pps);
+    run_until_idle(5_000);
     link_ms.mean_variation_ns = 0.0;
     link_ms.outlier_prob = 0.0;
     link_sm.mean_variation_ns = 0.0;
     link_sm.outlier_prob = 0.0;
     rate_check_on = 1;
     run_exchanges(CONVERGE, watchdog_edges - 1_000);
-    foreach (jumps[k]) begin
-      longint unsigned from_cycle = probe_cycle;
+    foreach (offsets[k]) begin
+      longint unsigned from_cycle;
       int steps;
       int slews;
       int rates;
-      master.clock.offset_ns += (k % 2 == 0) ? jumps[k] : -jumps[k];
+      int magnitude = offsets[k] < 0 ? -offsets[k] : offsets[k];
+      software_step(offsets[k] < 0, magnitude);
+      from_cycle = probe_cycle;
       run_exchanges(meas_seen.size() + PHASE_MEASUREMENTS, watchdog_edges - 1_000);
       void'(commands_between(from_cycle, probe_cycle, steps, slews, rates));
       case (expect_kind[k])
-        "slew": env.checks.check(steps == 0 && slews >= 1, $sformatf(
-                                 "jump of %0.0f ns: %0d steps, %0d slews, slews alone expected", jumps[k], steps, slews));
-        "step": env.checks.check(steps == 1 && slews == 0, $sformatf(
-                                 "jump of %0.0f ns: %0d steps, %0d slews, one step expected", jumps[k], steps, slews));
-        default: env.checks.check(steps == 0 && slews == 0 && rates > 0, $sformatf(
-                                  "jump of %0.0f ns: %0d steps, %0d slews, the PI filter alone expected", jumps[k],
-                                  steps, slews));
+        "slew":
+        env.checks.check(steps == 0 && slews >= 1, $sformatf(
+                         "offset of %0d ns: %0d steps, %0d slews, slews alone expected", offsets[k], steps, slews));
+        "step":
+        env.checks.check(steps == 1 && slews == 0, $sformatf(
+                         "offset of %0d ns: %0d steps, %0d slews, one step expected", offsets[k], steps, slews));
+        default:
+        env.checks.check(
+            steps == 0 && slews == 0 && rates > 0, $sformatf(
+            "offset of %0d ns: %0d steps, %0d slews, the PI filter alone expected", offsets[k], steps, slews));
       endcase
     end
-    env.checks.check(slews_completed >= 1 && !slew_pending, $sformatf("%0d slews ended exactly on the time bus",
-                                                                      slews_completed));
+    env.checks.check(slews_completed >= 1 && !slew_pending, $sformatf(
+                     "%0d slews ended exactly on the time bus", slews_completed));
   endtask
 
   // software step below the slew threshold, taken up by the PI filter alone. The chapter gives a loop
@@ -224,21 +268,19 @@ module `SERVO_MODES_TOP;
     int rates;
     longint unsigned step_cycle;
     run_exchanges(CONVERGE, watchdog_edges - 1_000);
-    run_exchanges(CONVERGE + 1, watchdog_edges - 1_000, next_sync_edge - SYNC_AFTER_REQUEST + 1_000);
-    step_cycle = probe_cycle;
-    env.host.write(tb_reg(TB, 16'h50), {1'b0, 31'd0});
-    env.host.write(tb_reg(TB, 16'h54), 32'd0);
-    env.host.write(tb_reg(TB, 16'h58), 32'(STEP_NS));
-    env.host.write(tb_reg(TB, 16'h5C), 32'd0);
-    env.host.write(REG_TB_COMMAND, 32'(1 << (4 + TB)));
+    software_step(0, STEP_NS);
+    step_cycle  = probe_cycle;
     first_after = meas_seen.size();
     run_exchanges(first_after + SETTLED_AFTER + TIME_CONSTANT, watchdog_edges - 1_000);
     void'(commands_between(step_cycle, probe_cycle, steps, slews, rates));
-    env.checks.check(steps == 0 && slews == 0, $sformatf(
-                     "%0d ns software step: %0d servo steps and %0d slews, the PI filter alone expected", STEP_NS,
-                     steps, slews));
-    env.checks.note($sformatf("time error %0.1f ns one time constant after the step, %0.1f ns two after",
-                              errors[first_after+TIME_CONSTANT], errors[first_after+2*TIME_CONSTANT]));
+    env.checks.check(
+        steps == 0 && slews == 0, $sformatf(
+        "%0d ns software step: %0d servo steps and %0d slews, the PI filter alone expected", STEP_NS, steps, slews));
+    env.checks.note($sformatf(
+                    "time error %0.1f ns one time constant after the step, %0.1f ns two after",
+                    errors[first_after+TIME_CONSTANT],
+                    errors[first_after+2*TIME_CONSTANT]
+                    ));
     passing = count_within(first_after + SETTLED_AFTER, TIME_CONSTANT, worst, p99);
     env.checks.check(passing * 100 >= TIME_CONSTANT * 99, $sformatf(
                      "%0d exchanges after the step: %0d of %0d within %0.0f ns, worst %0.2f ns",
@@ -264,8 +306,8 @@ module `SERVO_MODES_TOP;
     run_edges(1_000);
     run_until_idle(20_000);
     check_sync_edges();
-    env.checks.check(rate_check_on == 0 || rate_cycles_checked > 0, $sformatf("%0d cycles of the time base checked",
-                                                                           rate_cycles_checked));
+    env.checks.check(rate_check_on == 0 || rate_cycles_checked > 0, $sformatf(
+                     "%0d cycles of the time base checked", rate_cycles_checked));
     servo_compare();
     env.close(outdir);
     env.checks.finish();

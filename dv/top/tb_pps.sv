@@ -1,0 +1,428 @@
+`ifndef PPS_TOP
+`define PPS_TOP tb_pps
+`endif
+
+module `PPS_TOP;
+
+  `include "fz_tb_harness.svh"
+  import fz_model_pkg::*;
+  import fz_regmap_pkg::*;
+
+`ifndef PPS_CASE
+  `define PPS_CASE 1
+`endif
+
+  localparam int CASE = `PPS_CASE;
+  localparam int TB_SERVO = 2;
+  localparam int FILTER = 4;
+  localparam logic [29:0] WINDOW_NS = 30'd999_950_000;
+  localparam int PERIOD = 20_000;
+  localparam int PULSES = 12;
+
+  fz_cfg_t cfg;
+  fz_config_writer writer;
+
+  task automatic configure();
+    harness_setup($sformatf("tb_pps_%0d", CASE));
+    watchdog_edges = POST_RESET_DRAIN + 1_000_000;
+    writer = new(env.host);
+    cfg = reset_config();
+    cfg.global_cfg.clock_id = 64'h00AA_BBFF_FECC_DD00;
+    cfg.global_cfg.drain_cycles = 0;
+    for (int t = 0; t < NUM_DOMAINS; t++) begin
+      cfg.tb[t].map_valid = 1;
+      cfg.tb[t].domain = 8'(30 + t);
+    end
+    run_edges(12);
+    writer.all(cfg, NUM_PORTS);
+    run_until_idle(40_000);
+    env.time_checker.domains_follow_free = 0;
+  endtask
+
+  // time-base commands through the shadow registers
+  task automatic set_time(int tb, longint unsigned sec, int ns);
+    env.host.write(tb_reg(tb, 16'h40), 32'(sec >> 32));
+    env.host.write(tb_reg(tb, 16'h44), 32'(sec));
+    env.host.write(tb_reg(tb, 16'h48), 32'(ns));
+    env.host.write(tb_reg(tb, 16'h4C), 32'd0);
+  endtask
+
+  task automatic step_value(int tb, bit neg, int ns);
+    env.host.write(tb_reg(tb, 16'h50), {neg, 31'd0});
+    env.host.write(tb_reg(tb, 16'h54), 32'd0);
+    env.host.write(tb_reg(tb, 16'h58), 32'(ns));
+    env.host.write(tb_reg(tb, 16'h5C), 32'd0);
+  endtask
+
+  task automatic command(logic [31:0] bits);
+    env.host.write(REG_TB_COMMAND, bits);
+    run_until_idle(5_000);
+  endtask
+
+  // outputs: every cycle of every output against the crossings that the time bus shows
+  bit output_check_on;
+  bit have_before;
+  fz_time_bus_t bus_before;
+  int remaining[NUM_DOMAINS];
+  int crossings[NUM_DOMAINS];
+  int output_cycles;
+  int output_faults;
+
+  always @(posedge clk) begin
+    if (env_running && rst_n && output_check_on) begin
+      for (int i = 0; i < NUM_DOMAINS; i++) begin
+        automatic bit expected = remaining[i] > 0;
+        automatic int width = cfg.tb[i].pps_width == 0 ? 1 : int'(cfg.tb[i].pps_width);
+        if (pps_out[i] !== expected) begin
+          output_faults++;
+          if (output_faults <= 10)
+            env.checks.check(
+                0, $sformatf(
+                "cycle %0d: o_pps[%0d] is %b, %b expected", env.cycle_of(env.edge_count), i, pps_out[i], expected));
+        end
+        if (remaining[i] > 0) remaining[i]--;
+        if (have_before && pps_crossing(bus_before.dom[i], time_bus_probe.dom[i], cfg.tb[i].pps_compensation)) begin
+          remaining[i] = width;
+          crossings[i]++;
+        end
+      end
+      bus_before  = time_bus_probe;
+      have_before = 1;
+      output_cycles++;
+    end
+  end
+
+  function automatic int threshold_ns(int tb);
+    longint c = cfg.tb[tb].pps_compensation >= 30'd1_000_000_000 ? 64'd999_999_999 :
+        longint'(cfg.tb[tb].pps_compensation);
+    return c > 0 ? int'(1_000_000_000 - c) : 0;
+  endfunction
+
+  // set every time base a given distance from its threshold, negative before it
+  task automatic place_all(int from_threshold_ns, int seconds);
+    for (int t = 0; t < NUM_DOMAINS; t++) begin
+      int h = threshold_ns(t);
+      longint target = longint'(h) + from_threshold_ns;
+      longint sec = 10 + t + seconds;
+      if (target < 0) begin
+        target += 1_000_000_000;
+        sec -= 1;
+      end else if (target >= 1_000_000_000) begin
+        target -= 1_000_000_000;
+        sec += 1;
+      end
+      set_time(t, 64'(sec), int'(target));
+    end
+    command(32'h0000_000F);
+  endtask
+
+  task automatic case_outputs();
+    int before_step[NUM_DOMAINS];
+    configure();
+    cfg.tb[0].pps_compensation = 0;
+    cfg.tb[1].pps_compensation = 1_000;
+    cfg.tb[2].pps_compensation = 999_999_999;
+    cfg.tb[3].pps_compensation = 30'h3FFF_FFFF;
+    cfg.tb[0].pps_width = 1_000;
+    cfg.tb[1].pps_width = 1;
+    cfg.tb[2].pps_width = 0;
+    cfg.tb[3].pps_width = 50_000;
+    for (int t = 0; t < NUM_DOMAINS; t++) begin
+      cfg.tb[t].pps_enable = 1;
+      env.host.write(tb_reg(t, 16'h2C), {2'd0, cfg.tb[t].pps_compensation});
+      env.host.write(tb_reg(t, 16'h30), cfg.tb[t].pps_width);
+      env.host.write(tb_reg(t, 16'h28), 32'd1);
+    end
+    run_until_idle(5_000);
+    run_edges(20);
+    output_check_on = 1;
+
+    // set 30 us before the threshold, then the time base reaches it
+    place_all(-30_000, 0);
+    run_edges(20_000);
+
+    // a step forward across the threshold
+    place_all(-20_000, 1);
+    run_edges(2_000);
+    for (int t = 0; t < NUM_DOMAINS; t++) step_value(t, 0, 40_000);
+    command(32'h0000_00F0);
+    run_edges(20_000);
+
+    // just past the threshold, a step back across it, then the threshold again. Time base 1 steps back
+    // within one second, which is no crossing. The others step back into the previous second, which
+    // the chapter's rule counts as a crossing
+    place_all(-1_500, 2);
+    run_edges(500);
+    foreach (before_step[t]) before_step[t] = crossings[t];
+    for (int t = 0; t < NUM_DOMAINS; t++) step_value(t, 1, 2_000);
+    command(32'h0000_00F0);
+    run_edges(20);
+    for (int t = 0; t < NUM_DOMAINS; t++)
+      env.checks.check(
+          (crossings[t] - before_step[t]) == (t == 1 ? 0 : 1), $sformatf(
+          "time base %0d: %0d crossings from a step back across the threshold", t, crossings[t] - before_step[t]));
+    run_edges(20_000);
+
+    // a fast rate word moves the edge with the time base
+    for (int t = 0; t < NUM_DOMAINS; t++) env.host.write(tb_reg(t, 16'h60), 32'sd549_756 * (t + 1));
+    command(32'h0000_0F00);
+    place_all(-10_000, 3);
+    run_edges(20_000);
+    output_check_on = 0;
+
+    for (int t = 0; t < NUM_DOMAINS; t++)
+      env.checks.check(crossings[t] >= 6, $sformatf("time base %0d: %0d crossings seen", t, crossings[t]));
+    env.checks.check(output_cycles > 0 && output_faults == 0, $sformatf(
+                     "%0d cycles of four outputs checked, %0d wrong", output_cycles, output_faults));
+    env.checks.note($sformatf("crossings %p over %0d cycles", crossings, output_cycles));
+  endtask
+
+  // inputs: pin levels drawn by the testbench, the filter, window and timestamps from the chapter
+  typedef struct {
+    longint unsigned edge_number;
+    bit level;
+  } change_t;
+
+  typedef struct {
+    int source;
+    longint unsigned key;
+  } edge_t;
+
+  change_t plan[3][$];
+  edge_t accepted_edges[$];
+
+  function automatic void pulse(int source, longint unsigned start, int width);
+    plan[source].push_back('{start, 1});
+    plan[source].push_back('{start + 64'(width), 0});
+  endfunction
+
+  // accepted rising edges of one input from its pin changes, keyed by the edge whose bus value is the
+  // edge's time: the synchronizer shows a pin level two cycles later
+  function automatic void filter_edges(int source);
+    bit accepted = 0;
+    foreach (plan[source][i]) begin
+      longint unsigned next_edge = (i + 1 < plan[source].size()) ? plan[source][i+1].edge_number : 64'hFFFF_FFFF_FFFF;
+      if (plan[source][i].level == accepted) continue;
+      if (next_edge - plan[source][i].edge_number < 64'(FILTER)) continue;
+      accepted = plan[source][i].level;
+      if (accepted) accepted_edges.push_back('{source, plan[source][i].edge_number + 2});
+    end
+  endfunction
+
+  task automatic case_inputs();
+    localparam logic [31:0] IN_DELAY = 32'd1_234_567;
+    longint unsigned base;
+    longint unsigned finish;
+    bit [2:0] level = 0;
+    longint unsigned points[$];
+    int next_edge_index = 0;
+    bit expected_flag = 0;
+    logic [31:0] last_count;
+    int window_rejects = 0;
+    fz_ts_t expected_stamps[$][NUM_DOMAINS];
+    int expected_sources[$];
+    fz_meas_t expected_meas[$];
+    int records = 0;
+    int read_state = 0;
+    int tag = 5000;
+    int first_tag;
+    logic [31:0] words[13];
+
+    configure();
+    cfg.tb[TB_SERVO].servo_enable = 1;
+    cfg.tb[TB_SERVO].source_pps   = 1;
+    cfg.tb[TB_SERVO].servo.window = 7'd4;
+    writer.servo(TB_SERVO, cfg.tb[TB_SERVO]);
+    env.host.write(REG_PPS_IN_CTRL, {16'd0, 8'(FILTER), 5'd0, 2'b11, 1'b1});
+    env.host.write(REG_PPS_WINDOW, {2'd0, WINDOW_NS});
+    env.host.write(REG_PPS_IN_DELAY, IN_DELAY);
+    run_until_idle(5_000);
+    run_edges(100);
+
+    // the 1PPS source with jitter, a missing pulse, glitches ahead of the edge, a low glitch inside a
+    // pulse and a pulse outside the window; the events between, once all three together
+    base = env.edge_count + 2_000;
+    for (int k = 0; k < PULSES; k++) begin
+      longint unsigned rise = base + 64'(k) * PERIOD + 64'($urandom_range(0, 20));
+      case (k)
+        2: ;
+        3: begin
+          pulse(0, rise - 50, FILTER - 1);
+          pulse(0, rise, 600);
+        end
+        4: begin
+          pulse(0, rise - 80, 2);
+          pulse(0, rise, 600);
+        end
+        5: begin
+          pulse(0, rise - 30, 8);
+          pulse(0, rise, 600);
+        end
+        6: begin
+          pulse(0, rise, 300);
+          pulse(0, rise + 302, 300);
+        end
+        7: begin
+          pulse(0, rise, 600);
+          pulse(0, rise + PERIOD / 2, 600);
+        end
+        default: pulse(0, rise, 600);
+      endcase
+      if (k == 8) begin
+        pulse(1, rise, 100);
+        pulse(2, rise, 100);
+      end else begin
+        pulse(1, rise + 5_000, 100);
+        pulse(2, rise + 6_900, 2);
+        pulse(2, rise + 7_000, FILTER);
+      end
+    end
+    for (int source = 0; source < 3; source++) filter_edges(source);
+    accepted_edges.sort with (item.key * 4 + 64'(item.source));
+
+    // pin levels into the environment, in edge order
+    for (int source = 0; source < 3; source++) foreach (plan[source][i]) points.push_back(plan[source][i].edge_number);
+    points.sort();
+    foreach (points[i]) begin
+      for (int source = 0; source < 3; source++)
+      foreach (plan[source][j]) if (plan[source][j].edge_number == points[i]) level[source] = plan[source][j].level;
+      env.input_levels[points[i]] = level;
+    end
+    env.input_levels_on = 1;
+
+    finish = base + 64'(PULSES + 1) * PERIOD;
+    while (env.edge_count < finish || read_state != 0) begin
+      run_edges(1);
+
+      // the model's decision one edge after the bus value of an accepted edge is recorded
+      while (next_edge_index < accepted_edges.size() && accepted_edges[next_edge_index].key < env.edge_count) begin
+        edge_t edge_now = accepted_edges[next_edge_index];
+        fz_time_bus_t bus = env.time_bus.at(edge_now.key);
+        bit take = 1;
+        next_edge_index++;
+        if (edge_now.source == 0) begin
+          logic [31:0] count_low = bus.count.ns[31:0];
+          logic [31:0] distance = count_low - last_count;
+          if (expected_flag && !(distance >= 1_000_000_000 - WINDOW_NS && distance <= 1_000_000_000 + WINDOW_NS)) begin
+            take = 0;
+            window_rejects++;
+          end else begin
+            expected_flag = 1;
+            last_count = count_low;
+          end
+        end
+        if (take) begin
+          fz_ts_t stamps[NUM_DOMAINS];
+          for (int t = 0; t < NUM_DOMAINS; t++) stamps[t] = input_timestamp(bus.dom[t], IN_DELAY);
+          expected_stamps.push_back(stamps);
+          expected_sources.push_back(edge_now.source);
+          if (edge_now.source == 0)
+            expected_meas.push_back(pps_measurement(stamps[TB_SERVO], bus.epoch[TB_SERVO], fz_tb_t'(TB_SERVO)));
+        end
+      end
+
+      // software reads every record: word 0, then the rest with the last word last
+      case (read_state)
+        0:
+        if (env.host.idle() && env.edge_count % 64 == 0) begin
+          first_tag = tag;
+          env.host.read(REG_INPUT_TS, tag++);
+          read_state = 1;
+        end
+        1:
+        if (env.host.idle()) begin
+          words[0] = host_value(first_tag);
+          if (words[0][31]) begin
+            first_tag = tag;
+            for (int w = 1; w < 13; w++) env.host.read(16'(REG_INPUT_TS + 4 * w), tag++);
+            read_state = 2;
+          end else begin
+            read_state = 0;
+          end
+        end
+        2:
+        if (env.host.idle()) begin
+          for (int w = 1; w < 13; w++) words[w] = host_value(first_tag + w - 1);
+          if (records < expected_sources.size())
+            check_record(records, words, expected_sources[records], expected_stamps[records]);
+          else
+            env.checks.check(0, $sformatf(
+                             "record %0d from source %0d that the model does not expect", records, words[0][1:0]));
+          records++;
+          read_state = 0;
+        end
+        default: ;
+      endcase
+    end
+    run_edges(2_000);
+
+    env.checks.check(records == expected_sources.size() && records > PULSES, $sformatf(
+                     "%0d records read, model %0d", records, expected_sources.size()));
+    env.checks.check(window_rejects >= 2, $sformatf("%0d 1PPS edges outside the window in the model", window_rejects));
+    writer.read_counters(NUM_PORTS);
+    run_until_idle(100_000);
+    env.checks.check(host_value(2000 + GCNT_PPS_REJECTED) == 32'(window_rejects), $sformatf(
+                     "PPS_REJECTED reads %0d, model %0d", host_value(2000 + GCNT_PPS_REJECTED), window_rejects));
+    env.checks.check(host_value(2000 + GCNT_EVENT_REJECTED) == 0, $sformatf(
+                     "EVENT_REJECTED reads %0d", host_value(2000 + GCNT_EVENT_REJECTED)));
+
+    env.checks.note($sformatf(
+                    "%0d records, %0d edges accepted by the filter, %0d outside the window, %0d 1PPS measurements",
+                    records,
+                    accepted_edges.size(),
+                    window_rejects,
+                    expected_meas.size()
+                    ));
+
+    // the servo of the time base that takes its time from the input
+    env.checks.check(seen_pps_meas.size() == expected_meas.size() && expected_meas.size() != 0, $sformatf(
+                     "%0d 1PPS measurements taken by the servo, model %0d", seen_pps_meas.size(), expected_meas.size()
+                     ));
+    foreach (expected_meas[i])
+      if (i < seen_pps_meas.size())
+        env.checks.check(seen_pps_meas[i] == expected_meas[i], $sformatf(
+                         "1PPS measurement %0d: seen %p model %p", i, seen_pps_meas[i], expected_meas[i]));
+  endtask
+
+  fz_meas_t seen_pps_meas[$];
+
+`ifndef FZ_NO_SERVO_PROBE
+  always @(posedge clk) begin
+    if (env_running && rst_n && dut.u_servo.i_pps_meas_valid && dut.u_servo.o_pps_meas_ready)
+      seen_pps_meas.push_back(dut.u_servo.i_pps_meas);
+  end
+`endif
+
+  function automatic logic [31:0] host_value(int wanted);
+    logic [31:0] value = '1;
+    foreach (env.host.done[i])
+    if (!env.host.done[i].op.write && env.host.done[i].op.tag == wanted) value = env.host.done[i].rdata;
+    return value;
+  endfunction
+
+  function automatic void check_record(int index, logic [31:0] words[13], int source, fz_ts_t stamps[NUM_DOMAINS]);
+    env.checks.check(words[0][1:0] == 2'(source), $sformatf(
+                     "record %0d from source %0d, model %0d", index, words[0][1:0], source));
+    for (int t = 0; t < NUM_DOMAINS; t++) begin
+      fz_ts_t seen;
+      seen.frac = words[1+3*t][31:16];
+      seen.sec  = {words[1+3*t][15:0], words[2+3*t]};
+      seen.ns   = words[3+3*t][29:0];
+      env.checks.check(seen == stamps[t], $sformatf("record %0d time base %0d: %p, model %p", index, t, seen, stamps[t]
+                       ));
+    end
+  endfunction
+
+  task automatic run_test();
+    case (CASE)
+      1: case_outputs();
+      2: case_inputs();
+      default: $fatal(1, "tb_pps: no case %0d", CASE);
+    endcase
+    env.close(outdir);
+    env.checks.finish();
+  endtask
+
+  initial run_test();
+
+endmodule
