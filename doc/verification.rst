@@ -366,7 +366,7 @@ Servo modes
    * - ``tb_servo_modes_2``
      - As case 1, but the master's time jumps by 20 µs during the silence. On return the servo must step exactly once.
    * - ``tb_servo_modes_3``
-     - Links without variation. The gate is turned off (``gate`` 0). After convergence software steps the time base by −5,100 ns, 4,900 ns, 1,050 ns and −950 ns in turn, 48 measurements apart, each between a Delay_Req and its Sync, so the window is cleared and the servo's next decision sees the step alone. The decisions must be one step, slews only, slews only and the PI filter alone, each side of the 5,000 ns step and 1,000 ns slew thresholds, and every slew must keep to the slew bound in every cycle and end exactly. With the gate on, the measurements taken during a long slew, or after a jump of the master's time, are rejected for a whole window, which is longer than the holdover timeout, so the time base enters holdover and drifts, and the PI filter's transient after a small offset lasts several time constants. Both left residuals of some hundred nanoseconds at the next decision in earlier runs (the model agreed with every command), so the gate is off and the PI case comes last.
+     - Links without variation. The gate is turned off (``gate`` 0). After convergence software steps the time base so that it lies −5,100 ns, 4,900 ns, 1,050 ns and −950 ns from the master in turn (the step is the target less the time error that the time bus and the master's clock show at that moment), 48 measurements apart, each between a Delay_Req and its Sync, so the window is cleared and the servo's next decision sees the step alone. The decisions must be one step, slews only, slews only and the PI filter alone, each side of the 5,000 ns step and 1,000 ns slew thresholds, and every slew must keep to the slew bound in every cycle and end exactly. With the gate on, the measurements taken during a long slew, or after a jump of the master's time, are rejected for a whole window, which is longer than the holdover timeout, so the time base enters holdover and drifts, and the PI filter's transient after a small offset lasts several time constants. Both left residuals of some hundred nanoseconds at the next decision in earlier runs (the model agreed with every command), so the gate is off, each step aims at the offset from the time error, and the PI case comes last.
    * - ``tb_servo_modes_4``
      - After convergence software steps the time base by 800 ns, below the slew threshold, between a Delay_Req and its Sync. The servo must neither step nor slew, and 99 % of the 57 exchanges of the fifth loop time constant after the step (2 / kp exchanges each) must lie within ±16 ns. The chapter gives no settling bound. The double model with the defaults overshoots to about −420 ns near one and a half time constants and is inside 16 ns after about four, so a bound of one time constant cannot be met, and the question is open.
 

@@ -205,6 +205,22 @@ module `SERVO_MODES_TOP;
     env.host.write(REG_TB_COMMAND, 32'(1 << (4 + TB)));
   endtask
 
+  // software step that leaves the time base a given distance from the master, whatever the loop left
+  task automatic software_step_to(int target_ns);
+    real error_ns;
+    int  amount;
+    run_exchanges(meas_seen.size() + 1, watchdog_edges - 1_000, next_sync_edge - SYNC_AFTER_REQUEST + 1_000);
+    error_ns = time_error_ns(env.edge_count);
+    amount   = int'(real'(target_ns) - error_ns);
+    env.checks.note($sformatf(
+                    "time error %0.1f ns, software step of %0d ns to reach %0d ns", error_ns, amount, target_ns));
+    env.host.write(tb_reg(TB, 16'h50), {amount < 0, 31'd0});
+    env.host.write(tb_reg(TB, 16'h54), 32'd0);
+    env.host.write(tb_reg(TB, 16'h58), 32'(amount < 0 ? -amount : amount));
+    env.host.write(tb_reg(TB, 16'h5C), 32'd0);
+    env.host.write(REG_TB_COMMAND, 32'(1 << (4 + TB)));
+  endtask
+
   // software steps clear the window, so the servo's next decision sees the step alone
   task automatic case_thresholds();
     // gate off, so the measurements of a long slew are not rejected into holdover; the PI filter's
@@ -230,8 +246,7 @@ module `SERVO_MODES_TOP;
       int steps;
       int slews;
       int rates;
-      int magnitude = offsets[k] < 0 ? -offsets[k] : offsets[k];
-      software_step(offsets[k] < 0, magnitude);
+      software_step_to(offsets[k]);
       from_cycle = probe_cycle;
       run_exchanges(meas_seen.size() + PHASE_MEASUREMENTS, watchdog_edges - 1_000);
       void'(commands_between(from_cycle, probe_cycle, steps, slews, rates));
