@@ -60,13 +60,16 @@ The environment is split into packages so that other testbenches (the servo targ
    * - ``fz_peer``
      - ``fz_partner_pkg``
      - peer-delay link partner with its own clock and a link each way (delay, exponential variation, loss, duplication). It answers the block's Pdelay_Req one-step, or two-step with t2 and t3 in the bodies or with zero bodies, can add late copies of its previous answer, answers for another requester, follow-ups from another responder and follow-ups ahead of their response, can aim its turnaround so that the block's doubled delay lands on a chosen value, and as a requester measures the link from the block's answers
+   * - ``fz_slave``
+     - ``fz_partner_pkg``
+     - slave link partner behind a master port: takes Sync and Follow_Up from the link, sends Delay_Req with its own sourcePortIdentity and correctionField, and computes its mean path delay from t1 to t4
    * - ``fz_config_writer``, ``reset_config``
      - ``fz_regmap_pkg``
-     - writes a configuration structure through the register map, reads every counter, and gives the configuration that holds after reset
+     - writes a configuration structure through the register map, the servo registers of a time base on request (``servo``), reads every counter, and gives the configuration that holds after reset
 
 The testbench module includes ``fz_tb_harness.svh``, which declares the signals, instantiates the block, runs the cycle loop and gives the tasks ``run_edges`` and ``run_until_idle``, both under a cycle watchdog that ends the run with ``$fatal``. Cycles are counted as the specification counts them: cycle 0 follows the last edge that samples reset low, and the value of a signal in cycle n is the one the block samples, or the testbench reads, at the edge that ends that cycle.
 
-A slave link partner (Delay_Req only) is written inline in the master test. The noisy 1PPS source in use, a host that services the software queue and the servo's NumPy model are not yet part of the environment.
+The master test also has an inline slave link partner that sends Delay_Req only. The 1PPS test draws its input pins itself (``input_levels`` of ``fz_top_env``) rather than through ``fz_pps_source``. A host that services the software queue is not yet part of the environment.
 
 Reference model
 ===============
