@@ -376,7 +376,7 @@ Servo modes
 Pulse per second
 ================
 
-``tb_pps`` checks the 1PPS outputs and the three inputs from the Pulse per second chapter. The model functions ``pps_crossing``, ``input_timestamp`` and ``pps_measurement`` are in ``fz_model_pkg``, and the testbench draws the input pins itself through the environment's ``input_levels``, keyed by the edge that drives them. Each case has its own file list ``dv/top/tb_pps_<n>.f``.
+``tb_pps_edges`` checks the 1PPS outputs and the three inputs from the Pulse per second chapter. The model functions ``pps_crossing``, ``input_timestamp`` and ``pps_measurement`` are in ``fz_model_pkg``, and the testbench draws the input pins itself through the environment's ``input_levels``, keyed by the edge that drives them. Each case has its own file list ``dv/top/tb_pps_edges_<n>.f``.
 
 .. list-table::
    :header-rows: 1
@@ -384,9 +384,9 @@ Pulse per second
 
    * - test
      - stimulus and checks
-   * - ``tb_pps_1``
-     - All four outputs enabled, with compensations of 0, 1,000 ns, 999,999,999 ns and the 30-bit maximum (taken as 999,999,999), and widths of 1,000, 1, 0 (taken as 1) and 50,000 cycles. Set-time places every time base 30 µs before its threshold, then 20 µs before it followed by a step of 40 µs across it, then just before it followed by a step of 2 µs back across it (within one second for time base 1, into the previous second for the others), and finally with fast rate words 10 µs before it. Every cycle of every output must equal the waveform that the chapter's crossing rule gives from the time bus values, each crossing starting W cycles of high level in the next cycle and a crossing during a pulse restarting it. The step back must be a crossing for time bases 0, 2 and 3 and none for time base 1, as the rule gives.
-   * - ``tb_pps_2``
+   * - ``tb_pps_edges_1``
+     - All four outputs enabled, with compensations of 0, 1,000 ns, 999,999,999 ns and the 30-bit maximum (taken as 999,999,999), and widths of 1,000, 1, 0 (taken as 1) and 50,000 cycles. Set-time places every time base 30 µs before its threshold, then 20 µs before it followed by a step of 40 µs across it, then just past it followed by a step of 2 µs back across it (within one second for time base 1, into the previous second for the others), and finally with fast rate words 10 µs before it. Every cycle of every output must equal the waveform that the chapter's crossing rule gives from the time bus values, each crossing starting W cycles of high level in the next cycle (a forward jump of two seconds or more a cycle later) and a crossing during a pulse restarting it. The step back must start no pulse on any time base.
+   * - ``tb_pps_edges_2``
      - The 1PPS input every 20,000 cycles with jitter, a missing pulse, a 3-cycle and a 2-cycle glitch ahead of the edge (inside the filter's 4 cycles), an 8-cycle glitch 30 cycles ahead that is taken as the edge so the true edge falls outside the window, a 2-cycle low glitch inside a pulse, and a second pulse half a period after an edge. The window is 999,950,000 ns wide, so edges closer than 50 µs to the last accepted one are rejected. Event 0 and event 1 pulse between, event 1 with a 2-cycle glitch ahead and a pulse of exactly the filter's width, and once all three inputs rise in the same cycle. Software reads every record from INPUT_TS, and each must come from the source and carry the four timestamps that the model gives from the time bus two cycles after the pin changed, less 6.4 ns and the input delay, in order and lowest source first for the common edge. PPS_REJECTED must read the model's count of window rejects and EVENT_REJECTED zero. Time base 2 takes its time from the input with its servo enabled (window 4), and every 1PPS measurement the servo takes (``i_pps_meas`` of ``u_servo``) must equal the model's.
 
-Not done for the 1PPS unit: a time base steered to a 1PPS source over many seconds, which needs about 3 x 10^8 cycles a second of simulated time, and the servo's commands in ``tb_pps_2`` are not compared with the double model. The expected-flag clearing after 10^9 + w ns is not reached in these runs.
+Not done for the 1PPS unit: a time base steered to a 1PPS source over many seconds, which needs about 3 x 10^8 cycles a second of simulated time, and the servo's commands in ``tb_pps_edges_2`` are not compared with the double model. The expected-flag clearing after 10^9 + w ns is not reached in these runs.

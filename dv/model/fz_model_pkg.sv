@@ -954,13 +954,17 @@ package fz_model_pkg;
 
   // 1PPS outputs and inputs
 
-  // crossing of the threshold of time base i between two bus cycles
-  function automatic bit pps_crossing(fz_time_t earlier, fz_time_t later, logic [29:0] compensation);
+  // crossing of the threshold of time base i between two bus cycles: 0 none, 1 a crossing whose pulse
+  // starts in the next cycle, 2 a forward jump of two seconds or more, whose pulse starts a cycle later
+  function automatic int pps_crossing(fz_time_t earlier, fz_time_t later, logic [29:0] compensation);
     longint threshold;
     longint c = compensation >= 30'd1_000_000_000 ? 64'd999_999_999 : longint'(compensation);
     threshold = c > 0 ? 1_000_000_000 - c : 0;
-    if (later.sec == earlier.sec) return longint'(earlier.ns) < threshold && threshold <= longint'(later.ns);
-    return longint'(earlier.ns) < threshold || longint'(later.ns) >= threshold;
+    if (later.sec == earlier.sec) return int'(longint'(earlier.ns) < threshold && threshold <= longint'(later.ns));
+    if (later.sec == earlier.sec + 48'd1)
+      return int'(longint'(earlier.ns) < threshold || longint'(later.ns) >= threshold);
+    if (later.sec > earlier.sec + 48'd1) return 2;
+    return 0;
   endfunction
 
   localparam longint INPUT_SYNC_DELAY = 419_430;

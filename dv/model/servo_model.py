@@ -35,7 +35,7 @@ def clamp(value, low, high):
 
 class Config:
     FIELDS = ('window', 'interval_log2', 'kp', 'ki', 'gate', 'step_threshold', 'slew_threshold',
-              'lock_threshold', 'holdover_timeout', 'servo_enable', 'source_pps')
+              'lock_threshold', 'holdover_timeout', 'servo_enable', 'source_pps', 'slew_bound')
 
     def __init__(self, **fields):
         self.window = 32
@@ -49,6 +49,7 @@ class Config:
         self.holdover_timeout = 65536
         self.servo_enable = 1
         self.source_pps = 0
+        self.slew_bound = 2 ** 28
         for key, value in fields.items():
             setattr(self, key, value)
 
@@ -83,6 +84,8 @@ class Servo:
         self.holdover = False
         self.pi_started = False
         self.last_accept = None
+        self.guard = None
+        self.pending_guard = 0
         self.clear_window()
 
     def clear_window(self):
@@ -93,6 +96,23 @@ class Servo:
         self.accepted = 0
         self.locked = False
         self.lock_count = 0
+        self.fresh = True
+
+    # slew guard loaded by the done answer of the servo's own slew in cycle d: G - j x B in cycle d + 1 + j
+    def load_guard(self, cycle):
+        self.fresh = False
+        self.guard = (self.pending_guard, cycle, self.cfg.slew_bound)
+
+    def guard_active(self, cycle):
+        if self.guard is None:
+            return False
+        amount, loaded, bound = self.guard
+        steps = cycle - loaded - 1
+        return steps >= 0 and (bound == 0 or steps * bound < amount)
+
+    def guard_end(self):
+        amount, loaded, bound = self.guard
+        return loaded + 1 + -(-amount // bound)
 
     def window_min(self):
         values = [m for m in self.completed] + ([tuple(self.current)] if self.count else [])
@@ -142,8 +162,10 @@ class Servo:
             step = (int(theta > 0), 0, int(np.floor(m / UNIT)), int(np.fmod(m, UNIT)) * 2 ** 15)
             self.clear_window()
             return Action('step', step)
-        if cfg.slew_threshold != 0 and magnitude >= np.float64(cfg.slew_threshold) * UNIT:
+        if cfg.slew_threshold != 0 and cfg.slew_bound != 0 and (
+                self.fresh or magnitude >= np.float64(cfg.slew_threshold) * UNIT):
             self.clear_window()
+            self.pending_guard = int(magnitude) * 2 ** 15 + cfg.slew_bound * 2 ** (cfg.interval + 1)
             return Action('slew', int(-theta) * 2 ** 15)
         return self.pi(theta)
 
@@ -159,6 +181,7 @@ class Servo:
         y = clamp(proportional + self.integrator, S64_MIN, S64_MAX)
         self.pi_updates += 1
         self.pi_started = True
+        self.fresh = False
         if abs(theta) <= np.float64(cfg.lock_threshold) * UNIT:
             self.lock_count += 1
             if self.lock_count >= 8:
@@ -197,7 +220,8 @@ def parse_log(path):
                 kind = words[0]
                 values = [int(w) for w in words[1:]]
                 if kind == 'config':
-                    if len(values) != 2 + len(Config.FIELDS):
+                    # the slew bound may be left off, and is then the Registers chapter's reset value
+                    if len(values) not in (1 + len(Config.FIELDS), 2 + len(Config.FIELDS)):
                         raise ValueError('field count')
                     events.append((values[1], 0, 'config', values[0], Config(**dict(zip(Config.FIELDS, values[2:])))))
                 elif kind == 'meas':
@@ -242,6 +266,8 @@ class Holdover:
         starts = [self.first_rate, self.enabled_since if self.enabled_since is not None else 0]
         if servo.last_accept is not None:
             starts.append(servo.last_accept + COUNT_RESTART)
+        if servo.guard is not None and servo.guard[2] != 0:
+            starts.append(servo.guard_end())
         return max(starts) + cfg.holdover_timeout
 
 
@@ -255,8 +281,9 @@ def compare(path):
     expected = {}
     phases = {}
     faults = []
-    counts = dict(measurements=0, rejected=0, discarded=0, cancelled=0, steps=0, slews=0, rates=0, holdovers=0,
-                  dropped=0)
+    counts = dict(measurements=0, rejected=0, discarded=0, cancelled=0, guarded=0, steps=0, slews=0, rates=0,
+                  holdovers=0, dropped=0)
+    last_kind = {}
     worst = 0.0
     for cycle, _, kind, tb, payload in events:
         if kind == 'phase':
@@ -295,6 +322,11 @@ def compare(path):
             if not cfg.servo_enable or from_pps != bool(cfg.source_pps):
                 continue
 
+            # a running slew guard drops the measurement at the check without a count
+            if servo.guard_active(cycle + 1):
+                counts['guarded'] += 1
+                continue
+
             # epoch check in cycle t + 1
             near = [c for c in phases.get(tb, []) if cycle - CHECK_BEFORE <= c <= cycle + CHECK_AFTER]
             if epoch != bus_epoch or near:
@@ -326,6 +358,7 @@ def compare(path):
                               f'does not predict')
                 continue
             action, since = owed.pop(0)
+            last_kind[tb] = action.kind
             if rate and tb in holdovers and holdovers[tb].first_rate is None:
                 holdovers[tb].first_rate = cycle
             if action.kind == 'step':
@@ -346,6 +379,9 @@ def compare(path):
         elif kind == 'answer':
             if payload == 1:
                 counts['dropped'] += 1
+            elif servo is not None and last_kind.get(tb) == 'slew':
+                servo.load_guard(cycle)
+            last_kind[tb] = None
     for tb, owed in expected.items():
         for action, since in owed:
             faults.append(f'tb {tb}: no command for the model\'s {action} from cycle {since}')
@@ -420,6 +456,8 @@ def closed_loop_run(seed, cfg, exchanges, settle, integer_rate, interval=4096, l
         d_sm = link_delay()
         slave_to_master = -plant.error + d_sm * (1.0 + ppm * 1e-6)
         plant.advance(base + interval // 2 + response_cycles + 40)
+        if servo.guard_active(plant.cycle + 1):
+            continue
         action = servo.take(quantize(master_to_slave), quantize(slave_to_master), plant.cycle)
         plant.advance(plant.cycle + 12)
         if action.kind == 'step':
@@ -428,6 +466,7 @@ def closed_loop_run(seed, cfg, exchanges, settle, integer_rate, interval=4096, l
             counts['steps'] += 1
         elif action.kind == 'slew':
             plant.pending = action.value * 2.0 ** -32
+            servo.load_guard(plant.cycle + 1)
             counts['slews'] += 1
         elif action.kind == 'rate':
             word = action.real

@@ -39,6 +39,7 @@ module `REVIEW_TOP;
   real true_offset_ns[$];
   longint unsigned phase_change_edges[$];
   longint unsigned servo_step_edges[$];
+  longint unsigned servo_slew_edges[$];
 
 `ifndef FZ_NO_SERVO_PROBE
   always @(posedge clk) begin
@@ -47,6 +48,8 @@ module `REVIEW_TOP;
       if (dut.u_phc.o_phase_change[TB_PLAIN]) phase_change_edges.push_back(env.edge_count);
       if (dut.u_phc.i_servo_cmd.valid && dut.u_phc.i_servo_cmd.step && dut.u_phc.i_servo_cmd.tb == TB_PLAIN)
         servo_step_edges.push_back(env.edge_count);
+      if (dut.u_phc.i_servo_cmd.valid && dut.u_phc.i_servo_cmd.slew && dut.u_phc.i_servo_cmd.tb == TB_PLAIN)
+        servo_slew_edges.push_back(env.edge_count);
     end
   end
 `endif
@@ -601,8 +604,21 @@ module `REVIEW_TOP;
     env.checks.check(
         phase_change_edges.size() != 0 && phase_change_edges[0] > request_edge && phase_change_edges[0] < response_edge,
         $sformatf("step applied between t3 (edge %0d) and the Delay_Resp (edge %0d)", request_edge, response_edge));
-    env.checks.check(phase_change_edges.size() == 1, $sformatf(
-                     "time base stepped %0d times, once expected", phase_change_edges.size()));
+    // a slew of the servo also pulses the phase change, in the cycle after its command
+    begin
+      int steps_seen = 0;
+      foreach (phase_change_edges[i]) begin
+        bit slew_answer = 0;
+        foreach (servo_slew_edges[k]) if (phase_change_edges[i] == servo_slew_edges[k] + 1) slew_answer = 1;
+        if (!slew_answer) steps_seen++;
+      end
+      env.checks.check(steps_seen == 1, $sformatf(
+                       "time base stepped %0d times, once expected (%0d phase changes, %0d servo slews)",
+                       steps_seen,
+                       phase_change_edges.size(),
+                       servo_slew_edges.size()
+                       ));
+    end
     env.checks.check(servo_step_edges.size() == 0, $sformatf(
                      "servo issued %0d step commands after the software step", servo_step_edges.size()));
     foreach (seen_meas[i]) if (seen_meas[i].epoch == old_epoch) stale++;

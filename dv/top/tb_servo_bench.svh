@@ -113,10 +113,10 @@
     env.host.write(tb_reg(TB, 16'h1C), {16'd0, tb_cfg.servo.lock_threshold});
     env.host.write(tb_reg(TB, 16'h20), tb_cfg.servo.holdover_timeout);
     env.host.write(tb_reg(TB, 16'h24), {1'b0, tb_cfg.slew_bound});
-    $fwrite(servo_log, "config %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d\n", TB, probe_cycle,
+    $fwrite(servo_log, "config %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d\n", TB, probe_cycle,
             tb_cfg.servo.window, tb_cfg.servo.interval_log2, tb_cfg.servo.kp, tb_cfg.servo.ki, tb_cfg.servo.gate,
             tb_cfg.servo.step_threshold, tb_cfg.servo.slew_threshold, tb_cfg.servo.lock_threshold,
-            tb_cfg.servo.holdover_timeout, tb_cfg.servo_enable, tb_cfg.source_pps);
+            tb_cfg.servo.holdover_timeout, tb_cfg.servo_enable, tb_cfg.source_pps, tb_cfg.slew_bound);
   endfunction
 
   // two-step master on odd seeds, one-step on even ones

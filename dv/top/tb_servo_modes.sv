@@ -189,10 +189,11 @@ module `SERVO_MODES_TOP;
     read_register(REG_TB_STATUS, 13, status);
     env.checks.check(!status[STATUS_HOLDOVER_BIT+TB], $sformatf("TB_STATUS %08h: holdover left", status));
     void'(commands_between(silent_to, probe_cycle, steps, slews, rates));
+    // the window was cleared on entry, so the first decision on return steps or slews what is left
     if (jump) env.checks.check(steps == 1, $sformatf("return %0.0f ns off: %0d steps, 1 expected", JUMP_NS, steps));
     else
-      env.checks.check(steps == 0 && slews == 0, $sformatf(
-                       "return: %0d steps and %0d slews, none expected", steps, slews));
+      env.checks.check(steps == 0 && slews >= 1, $sformatf(
+                       "return: %0d steps and %0d slews, slews alone expected", steps, slews));
   endtask
 
   // software step through the shadow registers, placed between a Delay_Req and the Sync that follows
@@ -226,14 +227,14 @@ module `SERVO_MODES_TOP;
     // gate off, so the measurements of a long slew are not rejected into holdover; the PI filter's
     // case goes last, because its transient lasts several time constants
     int offsets[$] = '{-5_100, 4_900, 1_050, -950};
-    string expect_kind[$] = '{"step", "slew", "slew", "rate"};
+    string expect_kind[$] = '{"step", "slew", "slew", "slew"};
     cfg.tb[TB].servo.gate = 0;
     env.host.write(tb_reg(TB, 16'h10), 32'd0);
-    $fwrite(servo_log, "config %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d\n", TB, probe_cycle,
+    $fwrite(servo_log, "config %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d\n", TB, probe_cycle,
             cfg.tb[TB].servo.window, cfg.tb[TB].servo.interval_log2, cfg.tb[TB].servo.kp, cfg.tb[TB].servo.ki,
             cfg.tb[TB].servo.gate, cfg.tb[TB].servo.step_threshold, cfg.tb[TB].servo.slew_threshold,
             cfg.tb[TB].servo.lock_threshold, cfg.tb[TB].servo.holdover_timeout, cfg.tb[TB].servo_enable,
-            cfg.tb[TB].source_pps);
+            cfg.tb[TB].source_pps, cfg.tb[TB].slew_bound);
     run_until_idle(5_000);
     link_ms.mean_variation_ns = 0.0;
     link_ms.outlier_prob = 0.0;
@@ -267,13 +268,14 @@ module `SERVO_MODES_TOP;
                      "%0d slews ended exactly on the time bus", slews_completed));
   endtask
 
-  // software step below the slew threshold, taken up by the PI filter alone. The chapter gives a loop
-  // time constant of 2 / kp exchanges and no settling bound, so the error is held to the servo target's
-  // 16 ns over the fifth time constant after the step
+  // software step below the slew threshold. The first decision after the clear slews it out, and the
+  // chapter bounds the recovery at S + ceil(|theta| / (B x 2^L)) + 1 exchanges after the clear
   task automatic case_recovery();
     localparam int STEP_NS = 800;
-    localparam int TIME_CONSTANT = 57;
-    localparam int SETTLED_AFTER = 4 * TIME_CONSTANT;
+    localparam int SUB_WINDOW = 8;
+    localparam int SLEW_INTERVALS = (STEP_NS + 255) / 256;
+    localparam int RECOVERED_AFTER = SUB_WINDOW + SLEW_INTERVALS + 2;
+    localparam int HELD = TIME_CONSTANT_EXCHANGES;
     int first_after;
     int passing;
     real worst;
@@ -286,22 +288,17 @@ module `SERVO_MODES_TOP;
     software_step(0, STEP_NS);
     step_cycle  = probe_cycle;
     first_after = meas_seen.size();
-    run_exchanges(first_after + SETTLED_AFTER + TIME_CONSTANT, watchdog_edges - 1_000);
+    run_exchanges(first_after + RECOVERED_AFTER + HELD, watchdog_edges - 1_000);
     void'(commands_between(step_cycle, probe_cycle, steps, slews, rates));
-    env.checks.check(
-        steps == 0 && slews == 0, $sformatf(
-        "%0d ns software step: %0d servo steps and %0d slews, the PI filter alone expected", STEP_NS, steps, slews));
-    env.checks.note($sformatf(
-                    "time error %0.1f ns one time constant after the step, %0.1f ns two after",
-                    errors[first_after+TIME_CONSTANT],
-                    errors[first_after+2*TIME_CONSTANT]
-                    ));
-    passing = count_within(first_after + SETTLED_AFTER, TIME_CONSTANT, worst, p99);
-    env.checks.check(passing * 100 >= TIME_CONSTANT * 99, $sformatf(
-                     "%0d exchanges after the step: %0d of %0d within %0.0f ns, worst %0.2f ns",
-                     SETTLED_AFTER,
+    env.checks.check(steps == 0 && slews >= 1, $sformatf(
+                     "%0d ns software step: %0d servo steps and %0d slews, slews alone expected", STEP_NS, steps, slews
+                     ));
+    passing = count_within(first_after + RECOVERED_AFTER, HELD, worst, p99);
+    env.checks.check(passing * 100 >= HELD * 99, $sformatf(
+                     "from exchange %0d after the step: %0d of %0d within %0.0f ns, worst %0.2f ns",
+                     RECOVERED_AFTER,
                      passing,
-                     TIME_CONSTANT,
+                     HELD,
                      ERROR_LIMIT_NS,
                      worst
                      ));

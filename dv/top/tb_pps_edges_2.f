@@ -1,6 +1,6 @@
 // sims: simulator
-+define+PPS_TOP=tb_pps_1
-+define+PPS_CASE=1
++define+PPS_TOP=tb_pps_edges_2
++define+PPS_CASE=2
 -f rtl/fz.f
 +incdir+dv/top
 dv/top/fz_tb_util_pkg.sv
@@ -9,4 +9,4 @@ dv/top/fz_env_pkg.sv
 dv/model/fz_model_pkg.sv
 dv/top/fz_top_env_pkg.sv
 dv/top/fz_regmap_pkg.sv
-dv/top/tb_pps.sv
+dv/top/tb_pps_edges.sv

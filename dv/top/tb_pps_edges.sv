@@ -1,5 +1,5 @@
 `ifndef PPS_TOP
-`define PPS_TOP tb_pps
+`define PPS_TOP tb_pps_edges
 `endif
 
 module `PPS_TOP;
@@ -23,7 +23,7 @@ module `PPS_TOP;
   fz_config_writer writer;
 
   task automatic configure();
-    harness_setup($sformatf("tb_pps_%0d", CASE));
+    harness_setup($sformatf("tb_pps_edges_%0d", CASE));
     watchdog_edges = POST_RESET_DRAIN + 1_000_000;
     writer = new(env.host);
     cfg = reset_config();
@@ -64,6 +64,7 @@ module `PPS_TOP;
   bit have_before;
   fz_time_bus_t bus_before;
   int remaining[NUM_DOMAINS];
+  bit jump_pending[NUM_DOMAINS];
   int crossings[NUM_DOMAINS];
   int output_cycles;
   int output_faults;
@@ -81,9 +82,15 @@ module `PPS_TOP;
                 "cycle %0d: o_pps[%0d] is %b, %b expected", env.cycle_of(env.edge_count), i, pps_out[i], expected));
         end
         if (remaining[i] > 0) remaining[i]--;
-        if (have_before && pps_crossing(bus_before.dom[i], time_bus_probe.dom[i], cfg.tb[i].pps_compensation)) begin
+        if (jump_pending[i]) begin
           remaining[i] = width;
-          crossings[i]++;
+          jump_pending[i] = 0;
+        end
+        if (have_before) begin
+          automatic int crossing = pps_crossing(bus_before.dom[i], time_bus_probe.dom[i], cfg.tb[i].pps_compensation);
+          if (crossing == 1) remaining[i] = width;
+          if (crossing == 2) jump_pending[i] = 1;
+          if (crossing != 0) crossings[i]++;
         end
       end
       bus_before  = time_bus_probe;
@@ -149,8 +156,7 @@ module `PPS_TOP;
     run_edges(20_000);
 
     // just past the threshold, a step back across it, then the threshold again. Time base 1 steps back
-    // within one second, which is no crossing. The others step back into the previous second, which
-    // the chapter's rule counts as a crossing
+    // within one second, the others into the previous second, and neither starts a pulse
     place_all(-1_500, 2);
     run_edges(500);
     foreach (before_step[t]) before_step[t] = crossings[t];
@@ -159,7 +165,7 @@ module `PPS_TOP;
     run_edges(20);
     for (int t = 0; t < NUM_DOMAINS; t++)
       env.checks.check(
-          (crossings[t] - before_step[t]) == (t == 1 ? 0 : 1), $sformatf(
+          (crossings[t] - before_step[t]) == 0, $sformatf(
           "time base %0d: %0d crossings from a step back across the threshold", t, crossings[t] - before_step[t]));
     run_edges(20_000);
 
@@ -417,7 +423,7 @@ module `PPS_TOP;
     case (CASE)
       1: case_outputs();
       2: case_inputs();
-      default: $fatal(1, "tb_pps: no case %0d", CASE);
+      default: $fatal(1, "tb_pps_edges: no case %0d", CASE);
     endcase
     env.close(outdir);
     env.checks.finish();
