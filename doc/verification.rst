@@ -213,11 +213,11 @@ Servo model
 
 ``dv/model/servo_model.py`` follows the Servo chapter step by step in NumPy double precision: epoch check, gate, four sub-window minima per direction, the offset estimate, the step, slew and PI decisions, lock and holdover. It keeps the integrator as a double and rounds nothing that the chapter does not round. It is used in two ways.
 
-``servo_model.py compare LOG`` reads a log that a top-level testbench writes at the servo's boundaries: every measurement that the servo takes (``u_servo.i_meas`` when valid and ready, with the time base's epoch on the time bus in that cycle), every command that reaches the time unit (``u_phc.i_servo_cmd``), the time unit's answers, and every ``o_phase_change`` pulse. The configuration comes from the testbench's own register writes. The model is run on the logged measurements, and every command must agree with it: the decisions, step values and slew amounts bit for bit, and each rate word w within the chapter's bound −k x 2^-21 ≤ r − w < 1 + k x 2^-21 against the model's unrounded value r after k PI updates. A command that the model does not predict, a predicted command that never comes, an unparsed line or a log without its end record fails the comparison. The model applies the Servo chapter's epoch check exactly: a measurement is discarded when its epoch differs from the logged bus epoch or a phase change falls 11 cycles before to 1 cycle after its hand-over, and a phase change while it is still in the datapath (to 4, 10 or 18 cycles after, by the decision it reached) cancels it, after its window update when the phase change comes 6 or more cycles after the hand-over. Holdover is requested when the chapter's holdover count reaches the timeout, counted from 6 cycles after the last accepted measurement, from the first rate command and from the cycle the servo was enabled, and every measurement handed over from then on finds the time base in holdover.
+``servo_model.py compare LOG`` reads a log that a top-level testbench writes at the servo's boundaries: every measurement that the servo takes (``u_servo.i_meas`` when valid and ready, with the time base's epoch on the time bus in that cycle), every command that reaches the time unit (``u_phc.i_servo_cmd``), the time unit's answers, and every ``o_phase_change`` pulse. The configuration comes from the testbench's own register writes. The model is run on the logged measurements, and every command must agree with it: the decisions, step values and slew amounts bit for bit, and each rate word w within the chapter's bound −k x 2^-21 ≤ r − w < 1 + k x 2^-21 against the model's unrounded value r after k PI updates. A command that the model does not predict, a predicted command that never comes, an unparsed line or a log without its end record fails the comparison. The model applies the Servo chapter's epoch check exactly: a measurement is discarded when its epoch differs from the logged bus epoch or a phase change falls 11 cycles before to 1 cycle after its hand-over, and a phase change while it is still in the datapath (to 4, 10 or 18 cycles after, by the decision it reached) cancels it, after its window update when the phase change comes 6 or more cycles after the hand-over. Holdover is requested when the chapter's holdover count reaches the timeout, counted from 6 cycles after the last accepted measurement, from the first rate command, from the cycle the servo was enabled and from the end of a slew guard, and every measurement handed over from then on finds the time base in holdover. A time base is fresh after every window clear, so its first decision that is not a step slews, and the done answer to the servo's own slew loads the slew guard, during which measurements are dropped without a count. The config record carries ``slew_bound``, which the guard needs.
 
 ``servo_model.py closed-loop`` runs the model against a simulated master and link under the servo test conditions of the requirements: a Sync and a Delay_Req every 4,096 cycles, the master at +40 ppm and 200 µs away (ahead on odd seeds, behind on even ones), a 5 µs link, exponential delay variation of mean 100 ns per direction and 5 % outliers of 50 µs, timestamps in units of 2^-16 ns. It reports, per seed, the share of exchanges 513 to 1,512 whose time error lies within ±16 ns.
 
-With the chapter's defaults (window 32, kp 2294, ki 10276, gate 1,000 ns, step threshold 5,000 ns, slew threshold 1,000 ns) the double model meets the target on every seed run: 40 of 40 seeds with integer rate words and 40 of 40 with real ones, lowest share 100 %, largest 99th percentile 12.5 ns and largest error 12.7 ns after exchange 512. Each run steps once and then stays in the PI filter. The same run with kp four times larger, or with ki zero, falls to 57 to 87 %, so the figure depends on the gains and the check can fail. These are model results and say nothing about the RTL, which the testbenches below measure.
+With the chapter's defaults (window 32, kp 2294, ki 10276, gate 1,000 ns, step threshold 5,000 ns, slew threshold 1,000 ns), the fresh slew and the slew guard, the double model meets the target on every seed run: 40 of 40 seeds with integer rate words and 40 of 40 with real ones, lowest share 100 %, largest 99th percentile 12.4 ns and largest error 12.9 ns after exchange 512. Each run steps once, slews once at its first decision after the step and then stays in the PI filter. The same run with kp four times larger falls to 36 to 82 % and with ki zero to 56 to 86 % (seeds 1 to 10), so the figure depends on the gains and the check can fail. These are model results and say nothing about the RTL, which the testbenches below measure.
 
 Testbenches
 -----------
@@ -365,13 +365,13 @@ Servo modes
    * - test
      - stimulus and checks
    * - ``tb_servo_modes_1``
-     - After 64 measurements the master neither sends Sync nor answers Delay_Req for 24 intervals, beyond the holdover timeout of 65,536 cycles. TB_STATUS must show holdover and IRQ_STATUS its HOLDOVER bit, the only command during the silence must be the holdover rate command, and the time base must run at that rate word in every cycle. When the master returns, holdover must end without a step or slew.
+     - After 64 measurements the master neither sends Sync nor answers Delay_Req for 24 intervals, beyond the holdover timeout of 65,536 cycles. TB_STATUS must show holdover and IRQ_STATUS its HOLDOVER bit, the only command during the silence must be the holdover rate command, and the time base must run at that rate word in every cycle. When the master returns, holdover must end without a step. The window was cleared on entry, so the first decision slews what is left.
    * - ``tb_servo_modes_2``
      - As case 1, but the master's time jumps by 20 µs during the silence. On return the servo must step exactly once.
    * - ``tb_servo_modes_3``
-     - Links without variation. The gate is turned off (``gate`` 0). After convergence software steps the time base so that it lies −5,100 ns, 4,900 ns, 1,050 ns and −950 ns from the master in turn (the step is the target less the time error that the time bus and the master's clock show at that moment), 48 measurements apart, each between a Delay_Req and its Sync, so the window is cleared and the servo's next decision sees the step alone. The decisions must be one step, slews only, slews only and the PI filter alone, each side of the 5,000 ns step and 1,000 ns slew thresholds, and every slew must keep to the slew bound in every cycle and end exactly. With the gate on, the measurements taken during a long slew, or after a jump of the master's time, are rejected for a whole window, which is longer than the holdover timeout, so the time base enters holdover and drifts, and the PI filter's transient after a small offset lasts several time constants. Both left residuals of some hundred nanoseconds at the next decision in earlier runs (the model agreed with every command), so the gate is off, each step aims at the offset from the time error, and the PI case comes last.
+     - Links without variation. The gate is turned off (``gate`` 0). After convergence software steps the time base so that it lies −5,100 ns, 4,900 ns, 1,050 ns and −950 ns from the master in turn (the step is the target less the time error that the time bus and the master's clock show at that moment), 48 measurements apart, each between a Delay_Req and its Sync, so the window is cleared and the servo's next decision sees the step alone. The decisions must be one step (then slews of whatever the step left, since the step's clear makes the time base fresh again) and slews only for the three others, each side of the 5,000 ns step threshold. The time base is fresh after each clear, so the first decision slews whatever lies below the step threshold and the 1,000 ns slew threshold is not exercised by these steps, and every slew must keep to the slew bound in every cycle and end exactly. With the gate on, the measurements taken during a long slew, or after a jump of the master's time, are rejected for a whole window, which is longer than the holdover timeout, so the time base enters holdover and drifts, and the PI filter's transient after a small offset lasts several time constants. Both left residuals of some hundred nanoseconds at the next decision in earlier runs (the model agreed with every command), so the gate is off, each step aims at the offset from the time error, and the PI case comes last.
    * - ``tb_servo_modes_4``
-     - After convergence software steps the time base by 800 ns, below the slew threshold, between a Delay_Req and its Sync. The servo must neither step nor slew, and 99 % of the 57 exchanges of the fifth loop time constant after the step (2 / kp exchanges each) must lie within ±16 ns. The chapter gives no settling bound. The double model with the defaults overshoots to about −420 ns near one and a half time constants and is inside 16 ns after about four, so a bound of one time constant cannot be met, and the question is open.
+     - After convergence software steps the time base by 800 ns, below the slew threshold, between a Delay_Req and its Sync. The servo must not step, and its first decision after the clear must slew. From exchange S + ceil(800 / 256) + 2 = 14 after the step, the Servo chapter's recovery bound (Loop dynamics) plus one exchange, 99 % of the next 57 exchanges must lie within ±16 ns.
 
 Pulse per second
 ================

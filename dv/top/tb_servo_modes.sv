@@ -256,8 +256,12 @@ module `SERVO_MODES_TOP;
         env.checks.check(steps == 0 && slews >= 1, $sformatf(
                          "offset of %0d ns: %0d steps, %0d slews, slews alone expected", offsets[k], steps, slews));
         "step":
-        env.checks.check(steps == 1 && slews == 0, $sformatf(
-                         "offset of %0d ns: %0d steps, %0d slews, one step expected", offsets[k], steps, slews));
+        env.checks.check(steps == 1, $sformatf(
+                         "offset of %0d ns: %0d steps, %0d slews, one step expected, then slews of what is left",
+                         offsets[k],
+                         steps,
+                         slews
+                         ));
         default:
         env.checks.check(
             steps == 0 && slews == 0 && rates > 0, $sformatf(
