@@ -259,8 +259,8 @@ Each figure below was measured with seed 1 in the simulator named in ``tools/``,
      - make target
    * - servo
      - time error within ±16 ns on at least 99 % of exchanges 513 to 1,512
-     - 1,000 of 1,000 within ±16 ns, 99th percentile 6.44 ns, largest 6.83 ns (two-step master, 200 µs ahead). One servo step, 138 measurements rejected by the gate. All 1,359 rate words and the step agree with the double model. 477 s.
-     - ``make test TESTS=tb_servo_target TEST_TIMEOUT=2400``
+     - 1,000 of 1,000 within ±16 ns, 99th percentile 5.75 ns, largest 6.00 ns (two-step master, 200 µs ahead). One servo step and one slew, 138 measurements rejected by the gate and 2 held off by the slew guard. All 1,349 rate words, the step and the slew agree with the double model. 224 s.
+     - ``make servo-target``
    * - software step in mid-run
      - no exchange across the step reaches the servo, and the loop does not step again
      - one exchange discarded, none across the step taken, one servo step after the software step and none after it, last 64 exchanges within 6.00 ns. 168 s.
