@@ -325,7 +325,7 @@ With seed 1 in the simulator named in ``tools/`` (``make test TESTS='tb_review_*
 Peer delay tests
 ================
 
-Four top-level tests check the peer-delay unit against ``fz_peer`` link partners on all eight ports. They share ``dv/top/tb_p2p.sv``, which takes its case from ``P2P_CASE`` and its module name from ``P2P_TOP``, with one file list ``dv/top/tb_p2p_<n>.f`` per case. The link delay has no observation point of its own, so the tests read it where the specification lets a testbench see it: in the measurements that a slave context on a peer-delay port hands to the servo (delay = 2L), and in the correctionField of transit Syncs of a P2P time base.
+Four top-level tests check the peer-delay unit against ``fz_peer`` link partners on all eight ports. They share ``dv/top/tb_p2p.sv``, which takes its case from ``P2P_CASE`` and its module name from ``P2P_TOP``, with one file list ``dv/top/tb_p2p_<n>.f`` per case. The tests read the link delay where the specification lets a testbench see it: through the port's link delay registers, whose result count shows every result written, in the measurements that a slave context on a peer-delay port hands to the servo (delay = 2L), and in the correctionField of transit Syncs of a P2P time base.
 
 .. list-table::
    :header-rows: 1
@@ -335,8 +335,8 @@ Four top-level tests check the peer-delay unit against ``fz_peer`` link partners
      - stimulus and checks
      - rule
    * - ``tb_p2p_1``, ``tb_p2p_3``
-     - Requesters on all eight ports every 6,000 cycles, one-step peers on ports 0 to 3 and two-step peers on 4 to 7, over links of 10 ns to 2.1 µs, one asymmetric, some with exponential variation, loss and duplication, one peer at +40 ppm, late copies of the previous answer, answers for another requester, follow-ups from another responder and follow-ups ahead of their response. The port 3 peer aims its turnaround so that the doubled delay is exactly twice the 1 ms limit, one and two more, far beyond it, the same below, the old 32-bit ends, a negative and an ordinary value. Every Pdelay_Req equals the generator's frame with sequenceIds from 0, and is inserted for the peer-delay unit. Four ports are slave contexts of the four time bases (ports 0 to 3 in case 1, 4 to 7 in case 3), fed a one-step or two-step Sync in the middle of each interval, and every measurement the servo takes from them equals the model's bit for bit, link delay and offset included. Both ends of the range must reach the servo exactly, and at least four results must saturate. Counters 19 to 25 of every port must read the model's counts after the requesters are stopped, and each of the seven must have counted at least once. On ports with a nominal-rate peer every measured link delay must lie within 0.01 ns of a delay the link drew.
-     - Peer delay (Launch, Matching, Link delay, Use of the link delay), Exchange protocol (Measurements), Registers (port counters)
+     - Requesters on all eight ports every 6,000 cycles, one-step peers on ports 0 to 3 and two-step peers on 4 to 7, over links of 10 ns to 2.1 µs, one asymmetric, some with exponential variation, loss and duplication, one peer at +40 ppm, late copies of the previous answer, answers for another requester, follow-ups from another responder, follow-ups ahead of their response, lost follow-ups and follow-ups whose responseOriginTimestamp is past the second. Duplicates, swaps and lost follow-ups also come on every N-th answer, so that every kind occurs in every run. The port 3 peer aims its turnaround so that the doubled delay is exactly twice the 1 ms limit, one and two more, far beyond it, the same below, the old 32-bit ends, a negative and an ordinary value. Every Pdelay_Req equals the generator's frame with sequenceIds from 0, and is inserted for the peer-delay unit. Four ports are slave contexts of the four time bases (ports 0 to 3 in case 1, 4 to 7 in case 3), fed a one-step or two-step Sync in the middle of each interval, and every measurement the servo takes from them equals the model's bit for bit, link delay and offset included. Both ends of the range must reach the servo exactly, and at least four results must saturate. In the middle of every interval PORT_PEER_STATUS, PORT_LINK_DELAY and PORT_PEER_STATUS again are read on every port, and must show the model's valid bit, saturated bit, result count modulo 256 and 40-bit link delay, unchanged between the two status reads. Counters 19 to 26 of every port must read the model's counts after the requesters are stopped, and each of the eight must have counted at least once. On ports with a nominal-rate peer every measured link delay must lie within 0.01 ns of a delay the link drew.
+     - Peer delay (Launch, Matching, Link delay, Use of the link delay), Exchange protocol (Measurements), Registers (port registers, port counters)
    * - ``tb_p2p_2``
      - Responders on all eight ports at once, one-step on ports 0 to 3 and two-step on 4 to 7, each answering a requesting peer every 3,000 cycles over links of 200 ns to 5 µs, peers at 0 to 70 ppm. Every Pdelay_Resp on the link and every Pdelay_Resp_Follow_Up on the generated stream equals the model built from the Pdelay_Req's RX entry and the Pdelay_Resp's TX entry. The peer's own link delay, computed from its clock and the block's answers, must lie within 0.01 ns of the link's delay plus the error its clock rate makes over the round trip, so a one-step requester checks the one-step Pdelay_Resp. Every follow-up's last beat must be within 312 cycles of its Pdelay_Resp's start character on the link.
      - Peer delay (Responder), CPU path (Message contents), design review findings 3 and 5

@@ -818,7 +818,9 @@ package fz_model_pkg;
     logic [31:0] ns3;
 
     bit link_valid;
+    bit link_saturated;
     fz_link_delay_t link_delay;
+    int results;
     int computed;
     int saturated;
     int body_discards;
@@ -840,7 +842,9 @@ package fz_model_pkg;
     function void disable_port();
       active = 0;
       link_valid = 0;
+      link_saturated = 0;
       link_delay = 0;
+      results = 0;
     endfunction
 
     // a launch replaces the request, which is counted lost when it got no further than its response
@@ -943,10 +947,12 @@ package fz_model_pkg;
       doubled = signed'(t4 - t1 - turnaround);
       last_doubled = doubled;
       mean = doubled >>> 1;
-      if (mean > longint'(LINK_DELAY_LIMIT) || mean < -longint'(LINK_DELAY_LIMIT)) begin
+      link_saturated = mean > longint'(LINK_DELAY_LIMIT) || mean < -longint'(LINK_DELAY_LIMIT);
+      if (link_saturated) begin
         saturated++;
         mean = mean > 0 ? longint'(LINK_DELAY_LIMIT) : -longint'(LINK_DELAY_LIMIT);
       end
+      results++;
       link_valid = 1;
       link_delay = fz_link_delay_t'(mean);
     endfunction

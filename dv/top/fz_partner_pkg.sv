@@ -206,10 +206,18 @@ package fz_partner_pkg;
     real late_prob;
     real foreign_follow_up_prob;
     real swap_prob;
+    real bad_body_prob;
+
+    // faults on every N-th answer, so that each kind occurs in every run
+    int duplicate_every;
+    int swap_every;
+    int follow_up_loss_every;
+    int answers;
     int foreign_sent;
     int late_sent;
     int foreign_follow_ups_sent;
     int swapped;
+    int bad_bodies_sent;
 
     // a doubled delay to land on exactly, from the predicted t1 and t4 in 2^-16 ns
     bit use_target;
@@ -325,6 +333,12 @@ package fz_partner_pkg;
           follow_up.ptp.ts_ns = ns3;
           follow_up.ptp.correction = turnaround + 64'(frac2) -
               64'(((longint'(sec3) - longint'(sec2)) * 1_000_000_000 + (longint'(ns3) - longint'(ns2))) * 65536);
+
+          // a responseOriginTimestamp past the second, which the requester must discard
+          if (bad_body_prob > 0.0 && fz_link::uniform() < bad_body_prob) begin
+            follow_up.ptp.ts_ns = 32'd1_000_000_007;
+            bad_bodies_sent++;
+          end
         end
       end
       records.push_back(record);
@@ -334,14 +348,19 @@ package fz_partner_pkg;
         send(gen, last_response, response_edge - 200, 1);
         late_sent++;
       end
+      answers++;
       copies = to_block.copies();
-      if (two_step && swap_prob > 0.0 && fz_link::uniform() < swap_prob) begin
+      if (duplicate_every > 0 && answers % duplicate_every == 0) copies = 2;
+      if (two_step && ((swap_prob > 0.0 && fz_link::uniform() < swap_prob) ||
+                       (swap_every > 0 && answers % swap_every == 0))) begin
         send(gen, follow_up, response_edge, 1);
         send(gen, response, response_edge + 40, copies);
         swapped++;
       end else begin
         send(gen, response, response_edge, copies);
-        if (two_step) send(gen, follow_up, response_edge + 40 + 40 * copies, to_block.copies());
+        if (two_step)
+          send(gen, follow_up, response_edge + 40 + 40 * copies,
+               (follow_up_loss_every > 0 && answers % follow_up_loss_every == 0) ? 0 : to_block.copies());
       end
       if (foreign_prob > 0.0 && fz_link::uniform() < foreign_prob) begin
         fz_frame other = frame(4'h3);

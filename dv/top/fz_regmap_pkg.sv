@@ -23,7 +23,7 @@ package fz_regmap_pkg;
   localparam logic [15:0] REG_SWQ_DATA = 16'h0080;
   localparam logic [15:0] REG_SWQ_STATUS = 16'h0084;
 
-  localparam int PORT_COUNTERS = 26;
+  localparam int PORT_COUNTERS = 27;
   localparam int GLOBAL_COUNTERS = 9;
 
   // port counter indices after the drop reasons
@@ -42,6 +42,9 @@ package fz_regmap_pkg;
   localparam int CNT_PDELAY_FU_LATE = 23;
   localparam int CNT_PDELAY_FU_DUPLICATE = 24;
   localparam int CNT_PDELAY_FOREIGN = 25;
+  localparam int CNT_PDELAY_BODY_DISCARD = 26;
+  localparam int PORT_PEER_STATUS = 16'h78;
+  localparam int PORT_LINK_DELAY = 16'h7C;
 
   localparam int GCNT_SERVO_CMD_DROPPED = 0;
   localparam int GCNT_EPOCH_DISCARD = 1;

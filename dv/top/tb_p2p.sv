@@ -134,7 +134,15 @@ module `P2P_TOP;
     fz_meas_t expected_meas[NUM_DOMAINS][$];
     longint unsigned stop_edge;
     longint unsigned last_launch[NUM_PORTS];
-    int exercised[7];
+    int exercised[8];
+    longint unsigned status_edge[NUM_PORTS];
+    int status_port[$];
+    int status_tag[$];
+    bit status_valid[$];
+    bit status_saturated[$];
+    int status_count[$];
+    fz_link_delay_t status_delay[$];
+    int next_tag = 10_000;
     bit saw_max = 0;
     bit saw_min = 0;
 
@@ -170,6 +178,7 @@ module `P2P_TOP;
     peers[2].to_block.dup_prob = 0.2;
     peers[2].late_prob = 0.3;
     peers[2].foreign_prob = 0.3;
+    peers[2].duplicate_every = 5;
     peers[3].from_block.delay_ns = 1_000.0;
     peers[3].to_block.delay_ns = 1_000.0;
     peers[3].use_target = 1;
@@ -187,9 +196,12 @@ module `P2P_TOP;
     peers[6].late_prob = 0.3;
     peers[6].foreign_follow_up_prob = 0.3;
     peers[6].swap_prob = 0.15;
+    peers[6].swap_every = 4;
+    peers[7].follow_up_loss_every = 6;
     peers[6].foreign_prob = 0.2;
     peers[7].from_block.delay_ns = 150.0;
     peers[7].to_block.delay_ns = 150.0;
+    peers[7].bad_body_prob = 0.3;
 
     // doubled delays at both ends of the range and past them, the old 32-bit ends, a negative and an
     // ordinary one
@@ -223,6 +235,20 @@ module `P2P_TOP;
       for (int p = 0; p < NUM_PORTS; p++) begin
         bit observed = p >= observed_base && p < observed_base + NUM_DOMAINS;
         bit answering = env.edge_count < stop_edge;
+
+        // the link delay registers in the middle of each interval, against the model at that moment
+        if (status_edge[p] != 0 && env.edge_count == status_edge[p]) begin
+          status_port.push_back(p);
+          status_tag.push_back(next_tag);
+          status_valid.push_back(requesters[p].link_valid);
+          status_saturated.push_back(requesters[p].link_saturated);
+          status_count.push_back(requesters[p].results % 256);
+          status_delay.push_back(requesters[p].link_delay);
+          env.host.read(port_reg(p, PORT_PEER_STATUS), next_tag);
+          env.host.read(port_reg(p, PORT_LINK_DELAY), next_tag + 1);
+          env.host.read(port_reg(p, PORT_PEER_STATUS), next_tag + 2);
+          next_tag += 3;
+        end
 
         // answers, strays, Syncs and Follow_Ups in wire order
         while (rx_seen[p] < env.rx_in_mon[p].frames.size()) begin
@@ -294,10 +320,37 @@ module `P2P_TOP;
             if (target_plan.size() == 0) peers[p].use_target = 0;
             else peers[p].target_doubled = target_plan.pop_front();
           end
-          if (answering) void'(peers[p].respond(env.rx_gen[p], left.data, left.start_cycle, tx.entry.count));
+          if (answering) begin
+            void'(peers[p].respond(env.rx_gen[p], left.data, left.start_cycle, tx.entry.count));
+            status_edge[p] = left.start_cycle + 3_000;
+          end
         end
       end
     end
+
+    run_until_idle(20_000);
+    foreach (status_port[i]) begin
+      logic [31:0] first = read_value(status_tag[i]);
+      logic [31:0] low = read_value(status_tag[i] + 1);
+      logic [31:0] second = read_value(status_tag[i] + 2);
+      fz_link_delay_t seen = {first[31:24], low};
+      env.checks.check(
+          first == second && first[0] == status_valid[i] && first[1] == status_saturated[i] &&
+                       first[15:8] == 8'(status_count[i]) && (!status_valid[i] || seen == status_delay[i]),
+          $sformatf(
+          "port %0d link delay registers %08h %08h %08h, model valid %0d saturated %0d count %0d delay %0d",
+          status_port[i],
+          first,
+          low,
+          second,
+          status_valid[i],
+          status_saturated[i],
+          status_count[i],
+          status_delay[i]
+          ));
+    end
+    env.checks.check(status_port.size() >= NUM_PORTS * (LAUNCHES - 2), $sformatf(
+                     "%0d link delay register reads checked", status_port.size()));
 
     for (int p = 0; p < NUM_PORTS; p++) begin
       cfg.port[p].peer_enable = 0;
@@ -310,16 +363,17 @@ module `P2P_TOP;
 
     // discard counters of every port against the model
     for (int p = 0; p < NUM_PORTS; p++) begin
-      int model_counts[7] = '{
+      int model_counts[8] = '{
           requesters[p].resp_lost,
           requesters[p].resp_late,
           requesters[p].resp_duplicate,
           requesters[p].fu_lost,
           requesters[p].fu_late,
           requesters[p].fu_duplicate,
-          requesters[p].foreign
+          requesters[p].foreign,
+          requesters[p].body_discards
       };
-      for (int k = 0; k < 7; k++) begin
+      for (int k = 0; k < 8; k++) begin
         env.checks.check(counter_value(p, CNT_PDELAY_RESP_LOST + k) == 32'(model_counts[k]), $sformatf(
                          "port %0d counter %0d reads %0d, model %0d",
                          p,
@@ -332,7 +386,7 @@ module `P2P_TOP;
         exercised[k] += model_counts[k];
       end
     end
-    for (int k = 0; k < 7; k++)
+    for (int k = 0; k < 8; k++)
       env.checks.check(exercised[k] > 0, $sformatf(
                        "peer-delay counter %0d exercised %0d times", CNT_PDELAY_RESP_LOST + k, exercised[k]));
 
@@ -407,6 +461,13 @@ module `P2P_TOP;
     foreach (last_launch[p])
     if (env.edge_count < last_launch[p] + 200 || env.edge_count > last_launch[p] + 2_000) return 0;
     return 1;
+  endfunction
+
+  function automatic logic [31:0] read_value(int tag);
+    logic [31:0] value = '1;
+    foreach (env.host.done[i])
+    if (!env.host.done[i].op.write && env.host.done[i].op.tag == tag) value = env.host.done[i].rdata;
+    return value;
   endfunction
 
   // counter reads, tagged by index
