@@ -70,6 +70,7 @@ The environment is split into packages so that other testbenches (the servo targ
 The testbench module includes ``fz_tb_harness.svh``, which declares the signals, instantiates the block, runs the cycle loop and gives the tasks ``run_edges`` and ``run_until_idle``, both under a cycle watchdog that ends the run with ``$fatal``. Cycles are counted as the specification counts them: cycle 0 follows the last edge that samples reset low, and the value of a signal in cycle n is the one the block samples, or the testbench reads, at the edge that ends that cycle.
 
 The master test also has an inline slave link partner that sends Delay_Req only. The 1PPS test draws its input pins itself (``input_levels`` of ``fz_top_env``) rather than through ``fz_pps_source``. A host that services the software queue is not yet part of the environment.
+A slave link partner (Delay_Req only) is written inline in the master test, and a host that services the software queue inline in ``tb_swq``. The noisy 1PPS source in use and the servo's NumPy model are not yet part of the environment.
 
 Reference model
 ===============
@@ -110,7 +111,6 @@ Packet captures
 Each top-level test writes ``<test>_xgmii.pcap`` (frames on ``o_mac_rx`` and ``o_pcs_tx``, FCS included) and ``<test>_cpu.pcap`` (frames on the CPU stream out, no FCS). ``scripts/check_pcap.py`` decodes them with tshark, with FCS, IPv4 and UDP checksum checking on, and fails on a malformed frame, an expert error, a bad checksum or FCS, a frame that tshark did not decode, a line it cannot parse, or any error running tshark. A frame that the testbench made faulty on purpose (a drop test frame, a frame cut by reset, a frame spoiled in a drain window) is listed with its reason in ``<file>.pcap.bad`` and left out. The environment self-check also writes two frames with a bad FCS and a bad UDP checksum to ``tb_env_negative.pcap``, and the run fails unless the script rejects them.
 
 Running
-=======
 
 Every ``dv/top/tb_NAME.f`` is a test of ``make test`` (``make test TESTS=tb_NAME SEEDS="1 2"`` runs one). A top-level file list carries the line ``// sims: simulator``, so the default run uses the simulator named in ``tools/`` only, because a Verilator build of the whole block takes several minutes per testbench. ``make test ALL_SIMS=1`` runs them in Verilator too. ``tb_servo_target`` runs 6.7 million cycles, so its file list raises its run time limit to an hour (``// timeout: 3600``), and ``make servo-target`` runs it alone. A testbench's file list starts with ``-f rtl/fz.f``. The testbench runs the pcap check itself before it prints its result, so a bad report fails the test. It passes only when the simulation exits normally and prints ``tb_NAME: N checks passed``. Packet captures go to ``build/top/<simulator>/tb_NAME.seedN`` unless ``+outdir=DIR`` is given.
 
@@ -175,7 +175,6 @@ Test plan
 The benches that use the stand-in under ``dv/top/selfcheck`` (an ideal delay line with the block's ports, an abort beat after reset and a simple register responder) check the testbench code itself. ``tb_line_rate`` and ``tb_reset`` pass against it in both simulators. They are not part of ``make test``.
 
 Results
-=======
 
 The runs below were made with Verilator on seed 1, each testbench built with ``-O0`` C++ optimization (see Known issues) from the RTL as it stood, outside ``make test``.
 
@@ -320,6 +319,67 @@ Cases
 Status
 ------
 
+
+Seven top-level tests check corner cases of the requirements. Five share one testbench source (``dv/top/tb_corner.sv``), which takes its case from the macro ``CORNER_CASE``, the number of steps from ``CORNER_STEPS`` and its module name from ``CORNER_TOP``. The negative path delay test (``dv/top/tb_corner_negative.sv``) reuses the servo testbench's log and double-precision comparison. Slave contexts are predicted by ``fz_slave_model``, fed in wire order from the monitors, and every frame by the shim models, so no expected value is taken from the design.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 50 30
+
+   * - test
+     - stimulus and checks
+     - rule
+   * - ``tb_corner_residence``
+     - In three rounds (UDP/IPv4 two-step Sync, UDP/IPv6 one-step Sync with a negative correctionField, Ethernet Delay_Req with two tags) software sets an E2E transparent time base 10 µs before a second boundary, a frame enters port 0 and the switch holds it for 3,000 cycles, and software steps the time base (+0.25 s, −1 s, −700 ns) while the frame is held and after the boundary has passed. Each of the seven copies must equal the shim models and gain in correctionField exactly the residence on the continuous count plus both latencies, with a valid FCS and UDP checksum. The test also checks that the step fell inside the residence and after the boundary.
+     - Time bases (Step), Receive shim (Transparent edit), Transmit shim
+   * - ``tb_corner_wrap``
+     - A slave context across the sequenceId wrap with ``pending_limit`` 0. Two-step master: Syncs 65532 and 65533, Sync 65534 with its Follow_Up held, Sync 65535 whose Follow_Up is lost, Sync 0 followed by the late Follow_Up of 65534, Sync 1 with a lost Follow_Up, Syncs 2 and 3. One-step master after a context restart: Syncs 65533 and 65534, 65535 lost, Sync 0 followed by a late copy of 65534, Sync 1 followed by a late copy of 0, a Sync from the parent with 1,000,000,007 ns in its body, Sync 2 sent twice back to back. Every measurement, IDENTITY_DISCARD and NS_RANGE_DISCARD must equal the model, and the copy of Sync 2, whose insert finds the first entry still stored, must count once in TS_DUPLICATE and once in SYNC_NO_TS.
+     - Exchange protocol (Slave: Sync and Follow_Up)
+   * - ``tb_corner_negative``
+     - A slave port whose RX and TX latencies are set 3 µs above the true ones (zero), with asymmetry +1 µs, a master whose Syncs carry −200 ns and whose Delay_Resps carry −100 ns in correctionField, and a 500 ns link each way. Twelve exchanges with a two-step master, then twelve with a one-step master, with the servo enabled (window 4). Every measurement must equal the model bit for bit and have a negative path delay (about −4.7 µs), the servo must answer each with a rate command, and every command must agree with the double-precision model. The slave starts 965 ns ahead, so the estimate lies within the lock threshold and the loop locks. When the exchanges stop, TB_STATUS must show holdover without lock, and the LOCKED, LOCK_LOST and HOLDOVER interrupts of the time base are raised, masked and cleared. The holdover command itself is left to the servo tests.
+     - Exchange protocol (Measurements), Servo (Gate, PI filter)
+   * - ``tb_corner_overflow``
+     - Aging off, every port's bank filled with 64 ingress timestamps that no consumer takes, then two-step master contexts on all eight ports started together. The first Sync of each port must be refused and counted once in TS_OVERFLOW, must get no Follow_Up, and its credit must return by timeout (FOLLOW_UP_TIMEOUT reads 8), and the TS_OVERFLOW interrupt must be raised, masked and cleared. The fill is then aged out (TS_AGED reads 64 on each port), and the next two rounds of Syncs must each have their Follow_Up equal to the frame built from the model's egress time. No Follow_Up may appear that does not match its Sync.
+     - Timestamp store (Insert), Exchange protocol (Follow_Up path)
+   * - ``tb_corner_pps``
+     - The 1PPS input with a filter of 4 cycles and a window that accepts edges 100 µs to about 2 s apart, one time base set to another time. A clean edge, an edge after a 3-cycle glitch that ends 3 cycles before it, an edge that drops out for two cycles after two high ones, a 10-cycle glitch 16 µs after that edge, a 3-cycle glitch later, and a clean edge. Each accepted edge must give one record equal to the four time bases in the bus cycle in which the synchronized level first showed (two cycles after the pin, after the dropout for the third edge), less the input delay. The glitches must give no record, and the long one must be counted once in PPS_REJECTED. The INPUT_TS and PPS_REJECTED interrupts are raised, masked and cleared.
+     - Pulse per second (Inputs, Expected-second window), Registers (Timestamp records)
+   * - ``tb_corner_epoch4``, ``tb_corner_epoch5``
+     - A slave context runs four exchanges with a two-step master and four with a one-step master, the Sync of each exchange ahead of its Delay_Req. Between the second Sync's t2 and the second Delay_Req's t3 software steps the time base four times (or five) by +20 µs. No measurement at the servo input may pair timestamps across the steps (path delay more than 5 µs from the 1 µs link), and the measurements and EPOCH_DISCARD must equal the model, which tells the two sides of a burst apart whatever the number of steps. The expected epoch of each measurement is the number of steps before it.
+     - Time bases (Step epoch), Exchange protocol (Measurements)
+
+The sequenceId wrap is covered in part by ``tb_wrap``: a two-step master from 65532 with a held Follow_Up released after the next Sync (before the wrap), a held Follow_Up released after a Follow_Up from another clock at sequenceId 0, a one-step Sync and its duplicate after the wrap, and the pending-age clear. ``tb_corner_wrap`` adds a Follow_Up lost at the wrap with the previous Follow_Up arriving after Sync 0, and a one-step master across the wrap with a lost Sync and late copies of the previous Sync. ``tb_e2e`` already includes exchanges with a negative path delay, without the servo.
+
+With seed 1 and seed 2 in the simulator named in ``tools/`` (``make test TESTS='tb_corner_*' SIMS=simulator``) every test of this table passes. ``tb_corner_epoch4`` failed while the step epoch had two bits, which four steps bring back to its value, so the exchange paired timestamps across the steps (2 of 8 measurements reached the servo with a path delay near −40 µs, and EPOCH_DISCARD did not count them). It passes with the 64-bit step epoch of the Time bases chapter. None of these tests has run in Verilator yet.
+
+Links, the software queue and counters
+======================================
+
+Four top-level tests cover the environment's faulty links, resets in mid-traffic and the software side of the CPU path.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 54 30
+
+   * - test
+     - stimulus and checks
+     - rule
+   * - ``tb_env_link``
+     - A slave context exchanges with a master whose clock runs at +40 ppm and drifts by 20 ppm per ms, two-step for 15 measurements and one-step for 15 more, with the servo enabled (window 4). On the link from the master every fifth frame gets one bit flipped and every seventh other frame arrives twice, the copy 600 cycles later. Then 48 transparent Sync and Delay_Req frames (three encapsulations) enter another port of an E2E time base through the same faults. Every measurement must equal the model fed with the frames in wire order, every servo command must agree with the double-precision model, every frame towards the switch must equal the receive model (a bad FCS stays bad), every transparent copy must equal the transmit model's edit of one good frame, the copies must number seven per good frame, and counters 0 to 12 of every port must equal the model of every frame that entered.
+     - Receive parsing (Checks), Exchange protocol, Transmit shim
+   * - ``tb_swq``
+     - General, TLV-carrying (Announce, Signaling with an organization TLV, Management), reserved-type, unmapped-domain and event messages enter two ports and are trapped by the switch, a Sync twice back to back, and a frame of no protocol comes straight from the switch. A host model reads the queue through SWQ_STATUS and SWQ_DATA. Each record must hold the frame byte for byte as it entered, with the metadata and receive timestamp of the CPU path chapter from the receive model (the second copy of the Sync has none, and counts once in TS_DUPLICATE). A 10-octet frame and a PTP frame with versionPTP 1 must count in CPU_MALFORMED, beats without a start bit must be dropped uncounted, and a frame cut by the next start must count once while the next frame reaches software. Eight back-to-back frames into a bucket of 3 tokens per 50,000 cycles, and 70 frames into a queue that is not read (64 records held, 6 dropped). A one-step IPv6 Sync of the port's own identity, sent by software without compensation octets, must equal the transmit model and count in TX_NO_TRAILER. Ten Delay_Req leave a port with software timestamps on while no record is read: the first seven records (record buffer, output queue and port queue) must equal the transmit model's key and entry, and the other three count in SW_TS_OVERFLOW. The DRAIN_DONE, SWQ, SW_TS, SWTX_DONE, SW_QUEUE_DROP and SW_TS_OVERFLOW interrupts are each raised, masked and cleared (IRQ_STATUS, IRQ_ENABLE, IRQ_PENDING and ``o_irq``), and the level sources stay set while their level holds. Every port and global counter is then read and compared with the model.
+     - CPU path (Receive unit, Software receive queue), Registers (Counters, Interrupts, Software transmit buffer), Transmit shim
+   * - ``tb_env_reset``
+     - Three resets, each while a 512-octet software frame is on the generated stream (ready 20 %), a 900-octet frame is on the trapped-frame stream, 1,500-octet frames are on both XGMII inputs of four ports and reads are queued. In the first cycle after each reset the environment offers an Announce on one receive input, a frame on one transmit input, a frame on the trapped-frame stream and a write of IRQ_ENABLE. Both XGMII frames must leave untouched 12 cycles later, the receive one counted once under its drop reason, the write must be taken in that cycle and read back, the generated stream must open with the abort beat, and the stream frame must reach software as a frame of no protocol. The environment checks every output while reset is held.
+     - Interface (Clock and reset), Registers (Bus interface), CPU path (Streams)
+   * - ``tb_swtx``
+     - Two-step master contexts on all eight ports (three encapsulations, zero to two tags) send a Sync every 300 cycles, which keeps the generator busy, while software sends 14 frames of 60 to 512 octets through both transmit buffers to random ports, with the stream ready 60 % of the cycles. Every generated frame must be a Sync equal to the model's, a Follow_Up equal to the frame built from its Sync's egress time, or the next software frame exactly as written and to its port, in request order. No beat may have a sparse ``tkeep``, and no software request may wait behind more than 64 frames of the second and third classes (plus the three taken ahead of it). Syncs that leave within 100 cycles of the contexts being disabled need no Follow_Up, because a Sync is the port's own only while its context has a role. With seeds 1 and 2 the longest wait was 64 and 58 frames.
+     - CPU path (Software frames, Arbitration and output)
+
+The token bucket's phase is not given by the CPU path chapter, so ``tb_swq`` accepts 3 or 4 admitted frames from the burst and checks that the first three pass and that SW_RATE_DROP counts the rest. Port counter 0 follows the Receive parsing chapter, which counts good PTP frames there. The Registers chapter still calls it a counter that a correct design never pulses.
+
+Every port counter and every global counter is read over AXI4-Lite and compared with the model in at least one top-level test. Four global counters are compared only at zero, because no test provokes them yet: SERVO_CMD_DROPPED (a software command in the cycle of a servo command), NOTE_OVERFLOW, EVENT_REJECTED, whose event inputs the environment holds low, and DELAY_REQ_NO_TS. The interrupt bits NOTE_OVERFLOW, EVENT_REJECTED, SERVO_CMD_DROPPED and STEPPED are not yet raised, masked and cleared by a test, and the LOCKED, LOCK_LOST and HOLDOVER bits only for time base 0.
 With seed 1 in the simulator named in ``tools/`` (``make test TESTS='tb_review_*' SIMS=simulator``), all six cases pass. Case 2 failed while the testbench set ``source_port`` only in its model configuration. The register writes left TB_SERVO_CTRL at its reset value (source port 0), so the exchange unit correctly sent nothing from port 1. The testbench now writes the register. In Verilator only case 1 has run (149 checks passed). The Verilator builds of the other cases did not finish within the build time limit on a loaded machine.
 
 Peer delay tests
@@ -390,3 +450,38 @@ Pulse per second
      - The 1PPS input every 20,000 cycles with jitter, a missing pulse, a 3-cycle and a 2-cycle glitch ahead of the edge (inside the filter's 4 cycles), an 8-cycle glitch 30 cycles ahead that is taken as the edge so the true edge falls outside the window, a 2-cycle low glitch inside a pulse, and a second pulse half a period after an edge. The window is 999,950,000 ns wide, so edges closer than 50 µs to the last accepted one are rejected. Event 0 and event 1 pulse between, event 1 with a 2-cycle glitch ahead and a pulse of exactly the filter's width, and once all three inputs rise in the same cycle. Software reads every record from INPUT_TS, and each must come from the source and carry the four timestamps that the model gives from the time bus two cycles after the pin changed, less 6.4 ns and the input delay, in order and lowest source first for the common edge. PPS_REJECTED must read the model's count of window rejects and EVENT_REJECTED zero. Time base 2 takes its time from the input with its servo enabled (window 4), and every 1PPS measurement the servo takes (``i_pps_meas`` of ``u_servo``) must equal the model's.
 
 Not done for the 1PPS unit: a time base steered to a 1PPS source over many seconds, which needs about 3 x 10^8 cycles a second of simulated time, and the servo's commands in ``tb_pps_edges_2`` are not compared with the double model. The expected-flag clearing after 10^9 + w ns is not reached in these runs.
+Corner cases and the step epoch
+========================
+Builds without options and with fewer ports
+===========================================
+
+The main-path testbenches also run on the build with ``USE_TC``, ``USE_P2P`` and ``USE_IPV6`` all 0 and on builds with 1, 2 and 4 ports. Each such run has its own file list, which names the testbench module in a ``// top:`` line, takes the build from ``rtl/fz_lean.f`` or a ``-GNUM_PORTS`` line, and sends the output files to a folder of its own under ``build/top/builds``. The harness passes the build to the block, the environment and the model, so every expected value follows the build under test.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 24 46
+
+   * - file lists
+     - testbench
+     - build and adaptation
+   * - ``tb_lean_line_rate``, ``tb_lean_drops``, ``tb_lean_reset``, ``tb_lean_master``, ``tb_lean_e2e``
+     - ``tb_line_rate``, ``tb_drops``, ``tb_reset``, ``tb_master``, ``tb_e2e``
+     - without the three options. ``tb_e2e`` leaves out its UDP/IPv6 phases when the build has no IPv6, and ``tb_drops`` marks faulty frames for the capture check as the decoder sees them, since it decodes UDP/IPv6 PTP whatever the build.
+   * - ``tb_ports1_line_rate``, ``tb_ports2_line_rate``, ``tb_ports4_line_rate``, ``tb_ports1_e2e``, ``tb_ports2_e2e``, ``tb_ports4_e2e``
+     - ``tb_line_rate``, ``tb_e2e``
+     - 1, 2 and 4 ports with every option
+
+Three further tests (``dv/top/tb_lean.sv``, case from ``LEAN_CASE``) check what the build without options does with what it leaves out, as the interface's "Builds without options" section gives. Each one also checks that no frame through any shim is altered or delayed beyond its 12 cycles, and reads every port and global counter against the model.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 84
+
+   * - test
+     - stimulus and checks
+   * - ``tb_lean_ipv6``
+     - UDP/IPv6 Syncs and Follow_Ups with zero to two tags into a port with software timestamps and a slave context, and UDP/IPv6 Delay_Req out of another. Every frame must pass both shims untouched, reach software as a frame of no protocol (record word 0 with bits 20 and 24 clear), give no software transmit timestamp and change no counter. The TPL_IPV6 registers must read zero after writes, and a master context with an IPv6 template must send Ethernet Syncs whose Follow_Ups equal the model's.
+   * - ``tb_lean_tc``
+     - TB_TC_MODE must read zero after a write of E2E and start no drain window. Syncs and Delay_Reqs flooded by the switch as in a transparent domain must leave all seven ports untouched, and the same frames trapped to software must carry store entries with ``tc_edit`` 0 and the continuous count, equal to the model.
+   * - ``tb_lean_p2p``
+     - PORT_CTRL bits 2 and 3 must read zero after writes of one, PORT_PDELAY_INTERVAL and the peer template registers must keep their values, and BUILD must read the port count with bits 8 to 10 clear. Pdelay_Req, Pdelay_Resp and Pdelay_Resp_Follow_Up into a port must reach software with the looked-up timestamp and produce no generated frame. An own Pdelay_Req sent through the software transmit buffer must leave untouched with a software transmit timestamp equal to the model, and counters 19 to 25 must read zero.
