@@ -4,11 +4,12 @@ SHELL := /bin/bash
 
 BUILD := build
 TOP := fz_top
-BUILDS := fz fz_lean
+BUILDS := fz fz_lean fz_ports1 fz_ports2 fz_ports4
 PACKAGES := rtl/fz_pkg.sv $(filter-out rtl/fz_pkg.sv,$(sort $(wildcard rtl/*_pkg.sv)))
 
 VERILATOR ?= verilator
 SLANG ?= slang
+VERIBLE_FORMAT ?= verible-verilog-format
 PYTHON ?= python3
 RUMUR ?= rumur
 CC ?= gcc
@@ -22,13 +23,27 @@ SLANG_WAIVERS := rtl/lint_waivers_slang.f
 VERILATOR_LINT = $(VERILATOR) --lint-only -Wall $(VERILATOR_WAIVERS)
 SLANG_LINT = $(SLANG) -q --error-limit 50 -f $(SLANG_WAIVERS)
 
+# every build is made alone with every core
+VERILATOR_JOBS ?= $(shell nproc)
+
 # simulation: random initial state, assertions on
 # light C++ optimisation, since compiling the whole design costs more than running a bench
 VERILATOR_CFLAGS ?= -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1"
-VERILATOR_SIM = verilator@@$(VERILATOR) --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
-  --x-initial unique --x-assign unique -j 2 $(VERILATOR_CFLAGS) -f {flist} --top-module {top} \
-  -Mdir {dir}/obj@@{dir}/obj/V{top} \
-  +seed={seed} +verilator+seed+{seed} +verilator+rand+reset+2@@
+# the block's sequential logic is split into many functions, which the C++ compiler takes in parallel
+# and far faster than one function of several megabytes
+VERILATOR_BUILD = $(VERILATOR) --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+  --x-initial unique --x-assign unique --output-split-cfuncs 5000 $(VERILATOR_CFLAGS) $(VERILATOR_COVERAGE) \
+  -f {flist} --top-module {top} -Mdir {dir}/obj
+VERILATOR_RUN_ARGS = +seed={seed} +verilator+seed+{seed} +verilator+rand+reset+2 \
+  +verilator+coverage+file+{out}/coverage_{seed}.dat
+VERILATOR_SIM = verilator@@$(VERILATOR_BUILD) -j $(VERILATOR_JOBS)@@{dir}/obj/V{top} $(VERILATOR_RUN_ARGS)@@
+
+# the top-level tests share one build per block file list and parameter set
+VERILATOR_SHARED = verilator@@$(VERILATOR_BUILD) -j $(VERILATOR_JOBS)@@{dir}/obj/Vtb_shared +test={top} \
+  $(VERILATOR_RUN_ARGS)
+
+# line coverage, which holds the branches of every if and case
+VERILATOR_COVERAGE ?= --coverage-line
 
 # ASAP7 slow corner, standard cells first since the first library sets the units
 PLATFORM := $(FLOW_HOME)/platforms/asap7
@@ -41,9 +56,9 @@ MACROS := fakeram7_64x256 fakeram7_128x64 fakeram_256x64 fakeram7_256x32 fakeram
 MACRO_LIBS := $(foreach macro,$(MACROS),$(LIB_DIR)/$(macro).lib)
 MACRO_STUBS := $(BUILD)/macros/fz_macros.sv
 
-.PHONY: ci lint lint-unit test elab synth model mutants pcap-check versions clean check-platform
+.PHONY: ci lint lint-unit test coverage elab synth synth-units model mutants mutants-ci pcap-check versions clean check-platform
 
-CI_STEPS := lint test elab mutants
+CI_STEPS := lint test elab mutants-ci
 
 # every step runs even after a failure, and the test summary line comes last
 ci:
@@ -67,6 +82,14 @@ lint:
 	  echo "lint: slang $$build"; \
 	  $(SLANG_LINT) -f rtl/$$build.f --top $(TOP) || status=1; \
 	done; \
+	echo "lint: format"; \
+	if command -v $(VERIBLE_FORMAT) > /dev/null; then \
+	  for file in rtl/*.sv; do \
+	    $(VERIBLE_FORMAT) --verify $$file > /dev/null 2>&1 || { echo "lint: $$file is not formatted"; status=1; }; \
+	  done; \
+	else \
+	  echo "lint: $(VERIBLE_FORMAT) not found"; status=1; \
+	fi; \
 	if [ $$status = 0 ]; then echo "lint passed"; else echo "lint FAILED"; fi; \
 	exit $$status
 
@@ -83,7 +106,13 @@ test:
 	@$(PYTHON) scripts/run_tests.py --build $(BUILD)/test --seeds "$(SEEDS)" --tests "$(TESTS)" \
 	  --sims "$(SIMS)" --jobs $(TEST_JOBS) --timeout $(TEST_TIMEOUT) --known $(KNOWN_ISSUES) \
 	  --build-timeout $(BUILD_TIMEOUT) $(if $(ALL_SIMS),--all-sims) $(if $(LONG),--long) \
-	  --sim '$(VERILATOR_SIM)' --sim '$(SIMULATOR_RUN)'
+	  --sim '$(VERILATOR_SIM)' --sim '$(SIMULATOR_RUN)' --shared '$(VERILATOR_SHARED)'
+
+# line and branch coverage of rtl/ over every test in Verilator, a summary per unit (not a gate)
+coverage:
+	@find $(BUILD)/test/verilator -name 'coverage_*.dat' -delete 2>/dev/null || true
+	-@$(MAKE) --no-print-directory test SIMS=verilator
+	$(PYTHON) scripts/coverage.py $(BUILD)/test/verilator --out $(BUILD)/coverage/summary.txt
 
 check-platform:
 	@test -n "$(FLOW_HOME)" && test -d $(LIB_DIR) || (echo "FLOW_HOME does not hold the asap7 platform"; false)
@@ -108,7 +137,28 @@ synth: check-platform
 	awk '/^==== /{part=$$2; next} part=="results"' $(BUILD)/synth/synth.log > $(BUILD)/synth/results.txt
 	awk '/^==== /{part=$$2; next} part=="cells"' $(BUILD)/synth/synth.log > $(BUILD)/synth/cells.txt
 	awk '/^==== /{part=$$2; next} part=="paths"' $(BUILD)/synth/synth.log > $(BUILD)/synth/paths.txt
+	awk '/^==== /{part=$$2; next} part=="failing"' $(BUILD)/synth/synth.log > $(BUILD)/synth/failing.txt
 	@cat $(BUILD)/synth/results.txt
+	@echo "failing endpoints: $$(grep -c . $(BUILD)/synth/failing.txt) (list in $(BUILD)/synth/failing.txt)"
+
+# each unit alone with the same script, constraints and libraries, then one table of them all
+SYNTH_UNIT_LIST := syn/units.tsv
+SYNTH_UNITS := $(shell grep -v '^\#' $(SYNTH_UNIT_LIST) | cut -f1)
+SYNTH_UNIT_DIR := $(BUILD)/synth-units
+SYNTH_UNIT_PACKAGES := $(shell grep -E '^rtl/.*_pkg\.sv' rtl/fz.f)
+
+synth-units: check-platform
+	@mkdir -p $(SYNTH_UNIT_DIR); status=0; \
+	for unit in $(SYNTH_UNITS); do \
+	  dir=$(SYNTH_UNIT_DIR)/$$unit; mkdir -p $$dir; \
+	  { echo "-y rtl"; echo "+libext+.sv"; printf '%s\n' $(SYNTH_UNIT_PACKAGES) rtl/$$unit.sv; } > $$dir/files.f; \
+	  echo "synth-units: $$unit"; \
+	  TMPDIR=/tmp $(SYNTH_RUN) $$unit $$dir/files.f syn/fz_top.sdc $$dir/$$unit.v \
+	    $(STD_LIBS) $(MACRO_LIBS) > $$dir/synth.log 2>&1 || \
+	    { echo "synth-units: $$unit FAILED"; tail -5 $$dir/synth.log; status=1; }; \
+	done; \
+	$(SYNTH_TABLE) --units $(SYNTH_UNIT_LIST) --logs $(SYNTH_UNIT_DIR) --out $(SYNTH_UNIT_DIR)/units.md || status=1; \
+	exit $$status
 
 model:
 	@models="$(wildcard dv/model/murphi/*.m)"; \
@@ -128,13 +178,17 @@ mutants:
 	@$(PYTHON) scripts/mutants.py run --table $(MUTANT_TABLE) --build $(BUILD)/mutants \
 	  --timeout $(MUTANT_TIMEOUT) $(if $(MUTANT_UNIT),--unit $(MUTANT_UNIT)) --sim '$(SIMULATOR_RUN)'
 
+# the rows of the units that CI judges
+mutants-ci:
+	@$(MAKE) --no-print-directory mutants MUTANT_UNIT=$(CI_MUTANT_UNITS)
+
 # decode captures with checksum and FCS checks: make pcap-check PCAPS="a.pcap b.pcap" [PCAP_FLAGS=--no-fcs]
 pcap-check:
 	@test -n "$(PCAPS)" || (echo "usage: make pcap-check PCAPS=files"; false)
 	$(PYTHON) scripts/pcap_check.py $(PCAP_FLAGS) $(PCAPS)
 
 versions:
-	@$(VERILATOR) --version; $(SLANG) --version; $(TOOL_VERSIONS); $(RUMUR) --version; tshark --version | head -1
+	@$(VERILATOR) --version; $(SLANG) --version; $(VERIBLE_FORMAT) --version | head -2 | paste -sd ' '; $(TOOL_VERSIONS); $(RUMUR) --version; tshark --version | head -1
 
 clean:
 	rm -rf $(BUILD)

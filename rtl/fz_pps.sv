@@ -35,6 +35,11 @@ module fz_pps
   // 1pps outputs
   logic [NUM_DOMAINS-1:0][29:0] threshold_r;
   logic [NUM_DOMAINS-1:0][47:0] previous_sec_r;
+  logic [NUM_DOMAINS-1:0][47:0] next_sec_r;
+  logic [NUM_DOMAINS-1:0] jump_forward_r;
+  logic [NUM_DOMAINS-1:0] jump_forward;
+  logic [NUM_DOMAINS-1:0][31:0] width_load_r;
+  logic [NUM_DOMAINS-1:0][31:0] remaining_less;
   logic [NUM_DOMAINS-1:0][29:0] previous_ns_r;
   logic [NUM_DOMAINS-1:0][31:0] remaining_r;
   logic [NUM_DOMAINS-1:0] pulse_r;
@@ -42,13 +47,27 @@ module fz_pps
 
   always_comb begin
     for (int tb = 0; tb < NUM_DOMAINS; tb++) begin
+      remaining_less[tb] = (remaining_r[tb] == '0) ? '0 : remaining_r[tb] - 32'd1;
+    end
+  end
+
+  always_comb begin
+    for (int tb = 0; tb < NUM_DOMAINS; tb++) begin
       logic [29:0] ns;
       ns = i_time_bus.dom[tb].ns;
+      // a jump back never pulses, the threshold is met again on the way forward
+      jump_forward[tb] = i_time_bus.dom[tb].sec != previous_sec_r[tb] && i_time_bus.dom[tb].sec != next_sec_r[tb]
+                         && i_time_bus.dom[tb].sec > previous_sec_r[tb];
       if (i_time_bus.dom[tb].sec == previous_sec_r[tb]) begin
         crossing[tb] = previous_ns_r[tb] < threshold_r[tb] && threshold_r[tb] <= ns;
-      end else begin
+      end else if (i_time_bus.dom[tb].sec == next_sec_r[tb]) begin
         crossing[tb] = previous_ns_r[tb] < threshold_r[tb] || ns >= threshold_r[tb];
+      end else begin
+        crossing[tb] = 1'b0;
       end
+
+      // a jump of two seconds or more is compared in full and pulses a cycle later
+      crossing[tb] = crossing[tb] || jump_forward_r[tb];
     end
   end
 
@@ -56,6 +75,9 @@ module fz_pps
     if (!i_rst_n) begin
       threshold_r    <= '0;
       previous_sec_r <= '0;
+      next_sec_r     <= {NUM_DOMAINS{48'd1}};
+      jump_forward_r <= '0;
+      width_load_r   <= '0;
       previous_ns_r  <= '0;
       remaining_r    <= '0;
       pulse_r        <= '0;
@@ -72,18 +94,22 @@ module fz_pps
         end
 
         previous_sec_r[tb] <= i_time_bus.dom[tb].sec;
+        next_sec_r[tb]     <= i_time_bus.dom[tb].sec + 48'd1;
+        jump_forward_r[tb] <= jump_forward[tb];
         previous_ns_r[tb]  <= i_time_bus.dom[tb].ns;
 
+        width_load_r[tb]   <= (i_cfg.tb[tb].pps_width == '0) ? '0 : i_cfg.tb[tb].pps_width - 32'd1;
+
+        // the crossing only selects between values that are ready
         if (!i_cfg.tb[tb].pps_enable) begin
           pulse_r[tb]     <= 1'b0;
           remaining_r[tb] <= '0;
         end else if (crossing[tb]) begin
           pulse_r[tb]     <= 1'b1;
-          remaining_r[tb] <= (i_cfg.tb[tb].pps_width == '0) ? '0 : i_cfg.tb[tb].pps_width - 32'd1;
-        end else if (remaining_r[tb] != '0) begin
-          remaining_r[tb] <= remaining_r[tb] - 32'd1;
+          remaining_r[tb] <= width_load_r[tb];
         end else begin
-          pulse_r[tb] <= 1'b0;
+          pulse_r[tb]     <= remaining_r[tb] != '0;
+          remaining_r[tb] <= remaining_less[tb];
         end
       end
     end
@@ -411,18 +437,26 @@ module fz_pps
 
 `ifndef SYNTHESIS
   a_report_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   o_input_ts_valid && !i_input_ts_ready |=> o_input_ts_valid)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_input_ts_valid && !i_input_ts_ready |=> o_input_ts_valid)
   else $error("fz_pps: report withdrawn before it was taken");
 
   a_meas_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   o_pps_meas_valid && !i_pps_meas_ready |=> o_pps_meas_valid)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_pps_meas_valid && !i_pps_meas_ready |=> o_pps_meas_valid)
   else $error("fz_pps: measurement withdrawn before it was taken");
 
   a_adjusted_ns :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(adjusted_r[0].ns) < NS_WRAP)
   else $error("fz_pps: adjusted nanoseconds out of range");
+
+  for (genvar tb = 0; tb < NUM_DOMAINS; tb++) begin : g_check
+    a_crossing_forward :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                     crossing[tb] && !jump_forward_r[tb] |-> i_time_bus.dom[tb].sec == next_sec_r[tb]
+                                      || i_time_bus.dom[tb].sec > previous_sec_r[tb]
+                                      || (i_time_bus.dom[tb].sec == previous_sec_r[tb]
+                                          && i_time_bus.dom[tb].ns > previous_ns_r[tb]))
+    else $error("fz_pps: pulse started by a time base that moved back");
+  end
 
   a_enable_low :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(!i_cfg.tb[0].pps_enable) |-> !o_pps[0])

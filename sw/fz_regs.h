@@ -218,6 +218,14 @@
 #define FZ_TPL_IPV6_SRC(p, k) (FZ_PORT(p) + 0x48u + 4u * (k))
 #define FZ_TPL_IPV6_DST(p, k) (FZ_PORT(p) + 0x58u + 4u * (k))
 #define FZ_TPL_IPV6_PEER(p, k) (FZ_PORT(p) + 0x68u + 4u * (k))
+#define FZ_PORT_PEER_STATUS(p) (FZ_PORT(p) + 0x78u)
+#define FZ_PORT_PEER_STATUS_VALID (1u << 0)
+#define FZ_PORT_PEER_STATUS_SATURATED (1u << 1)
+#define FZ_PORT_PEER_STATUS_COUNT_SHIFT 8
+#define FZ_PORT_PEER_STATUS_COUNT_MASK 0x0000FF00u
+#define FZ_PORT_PEER_STATUS_DELAY_HI_SHIFT 24
+#define FZ_PORT_PEER_STATUS_DELAY_HI_MASK 0xFF000000u
+#define FZ_PORT_LINK_DELAY(p) (FZ_PORT(p) + 0x7Cu)
 
 /* context of port p and time base t */
 #define FZ_CTX(p, t) (0x0C00u + 0x20u * (4u * (p) + (t)))
@@ -271,7 +279,8 @@ enum fz_port_counter {
   FZ_CNT_PDELAY_FU_LATE = 23,
   FZ_CNT_PDELAY_FU_DUPLICATE = 24,
   FZ_CNT_PDELAY_FOREIGN = 25,
-  FZ_PORT_COUNTERS = 26
+  FZ_CNT_PDELAY_BODY_DISCARD = 26,
+  FZ_PORT_COUNTERS = 27
 };
 
 enum fz_global_counter {

@@ -30,6 +30,9 @@ module tb_p2p;
   fz_gen_desc_t fu_desc;
   logic [0:0] link_valid;
   fz_link_delay_t [0:0] link_delay;
+  logic [0:0] link_saturated;
+  fz_result_count_t [0:0] link_count;
+  int results;
   fz_peer_events_t [0:0] events;
 
   fz_p2p #(
@@ -61,13 +64,15 @@ module tb_p2p;
       .o_pdelay_resp_fu      (fu_desc),
       .o_link_delay_valid    (link_valid),
       .o_link_delay          (link_delay),
+      .o_link_delay_saturated(link_saturated),
+      .o_link_delay_count    (link_count),
       .o_events              (events)
   );
 
   int checks;
   int errors;
-  int seen[7];
-  int expected[7];
+  int seen[8];
+  int expected[8];
 
   localparam int RESP_LOST = 0;
   localparam int RESP_LATE = 1;
@@ -76,6 +81,7 @@ module tb_p2p;
   localparam int FU_LATE = 4;
   localparam int FU_DUPLICATE = 5;
   localparam int FOREIGN = 6;
+  localparam int BODY_DISCARD = 7;
 
   // counter pulses, in the order of the register map
   always @(posedge clk) begin
@@ -87,6 +93,23 @@ module tb_p2p;
       seen[FU_LATE] += events[0].follow_up_late;
       seen[FU_DUPLICATE] += events[0].follow_up_duplicate;
       seen[FOREIGN] += events[0].foreign;
+      seen[BODY_DISCARD] += events[0].body_discard;
+    end
+  end
+
+  // responder descriptors, always taken
+  int resp_seen;
+  int fu_seen;
+  fz_gen_desc_t resp_last;
+  fz_gen_desc_t fu_last;
+  always @(posedge clk) begin
+    if (rst_n && resp_valid) begin
+      resp_seen++;
+      resp_last = resp_desc;
+    end
+    if (rst_n && fu_valid) begin
+      fu_seen++;
+      fu_last = fu_desc;
     end
   end
 
@@ -145,7 +168,8 @@ module tb_p2p;
 
   task automatic send(input fz_msg_type_e kind, input logic [15:0] sequence_id, input bit two_step,
                       input longint correction, input longint t4,
-                      input logic [15:0] requesting_port, input logic [63:0] responder);
+                      input logic [15:0] requesting_port, input logic [63:0] responder,
+                      input logic [47:0] body_sec = '0, input logic [31:0] body_ns = '0);
     msg = '0;
     msg.port = '0;
     msg.tb = '0;
@@ -155,6 +179,8 @@ module tb_p2p;
     msg.flags = two_step ? 16'(1 << FLAG_TWO_STEP) : '0;
     msg.correction = correction;
     msg.requesting = '{clock_id: CLOCK_ID, port_num: requesting_port};
+    msg.body_sec = body_sec;
+    msg.body_ns = body_ns;
     msg.rx_valid = (kind == MSG_PDELAY_RESP);
     msg.rx.count = t4;
     msg_valid = 1'b1;
@@ -164,10 +190,90 @@ module tb_p2p;
     @(posedge clk);
   endtask
 
-  task automatic expect_delay(input longint value, input string text);
+  // a pdelay_req from the peer, and the descriptors the responder table gives for it
+  task automatic answer(input bit two_step, input logic [15:0] sequence_id,
+                        input longint correction, input longint ingress, input longint egress);
+    fz_gen_desc_t expected_resp;
+    fz_gen_desc_t expected_fu;
+    int resp_before = resp_seen;
+    int fu_before = fu_seen;
+    cfg.port[0].peer_two_step = two_step;
+    msg = '0;
+    msg.msg_type = MSG_PDELAY_REQ;
+    msg.sequence_id = sequence_id;
+    msg.source = '{clock_id: PEER_ID, port_num: 16'd3};
+    msg.correction = correction;
+    msg.rx_valid = 1'b1;
+    msg.rx.count = ingress;
+    msg_valid = 1'b1;
+    @(posedge clk);
+    while (!msg_ready) @(posedge clk);
+    msg_valid = 1'b0;
+    repeat (10) @(posedge clk);
+    expected_resp = '0;
+    expected_resp.kind = GEN_PDELAY_RESP;
+    expected_resp.sequence_id = sequence_id;
+    expected_resp.two_step = two_step;
+    expected_resp.log_interval = 8'h7F;
+    expected_resp.correction = two_step ? '0 : correction;
+    expected_resp.count = two_step ? '0 : ingress;
+    expected_resp.requesting = '{clock_id: PEER_ID, port_num: 16'd3};
+    check(resp_seen == resp_before + 1 && resp_last == expected_resp, $sformatf(
+          "pdelay_resp descriptor, two-step %0d: %p", two_step, resp_last));
+    if (two_step) begin
+      t1_count = egress;
+      note = '{
+          port: '0,
+          key: '{
+              tx: 1'b1,
+              event_type: EV_PDELAY_RESP,
+              tb: '0,
+              sequence_id: sequence_id,
+              source: '{clock_id: CLOCK_ID, port_num: 16'd1}
+          }
+      };
+      note_valid = 1'b1;
+      @(posedge clk);
+      while (!note_ready) @(posedge clk);
+      note_valid = 1'b0;
+      repeat (10) @(posedge clk);
+      expected_fu = '0;
+      expected_fu.kind = GEN_PDELAY_RESP_FU;
+      expected_fu.sequence_id = sequence_id;
+      expected_fu.log_interval = 8'h7F;
+      expected_fu.correction = correction + egress;
+      expected_fu.count = ingress;
+      expected_fu.requesting = '{clock_id: PEER_ID, port_num: 16'd3};
+      check(fu_seen == fu_before + 1 && fu_last == expected_fu, $sformatf(
+            "pdelay_resp_follow_up descriptor: correction %h, expected %h",
+            fu_last.correction,
+            expected_fu.correction
+            ));
+    end
+    check(fu_seen == fu_before + int'(two_step), "one follow-up for a two-step answer only");
+  endtask
+
+  task automatic expect_delay(input longint value, input string text, input bit fresh = 1'b1);
+    if (fresh) results++;
     repeat (20) @(posedge clk);
     check(link_valid[0] && $signed(link_delay[0]) == value, $sformatf(
           "%s: link delay %0d, expected %0d", text, $signed(link_delay[0]), value));
+    check(link_saturated[0] == (value == 64'sd65_536_000_000 || value == -64'sd65_536_000_000),
+          $sformatf("%s: saturated flag %b", text, link_saturated[0]));
+    check(link_count[0] == fz_result_count_t'(results), $sformatf(
+          "%s: result count %0d, expected %0d", text, link_count[0], results));
+  endtask
+
+  // a two-step exchange whose bodies carry t2 and t3
+  task automatic two_step_bodies(input longint t1, input longint t4, input longint resp_correction,
+                                 input longint fu_correction, input logic [47:0] sec2,
+                                 input logic [31:0] ns2, input logic [47:0] sec3,
+                                 input logic [31:0] ns3);
+    logic [15:0] sequence_id;
+    launch(sequence_id);
+    egress(sequence_id, t1);
+    send(MSG_PDELAY_RESP, sequence_id, 1, resp_correction, t4, 16'd1, PEER_ID, sec2, ns2);
+    send(MSG_PDELAY_RESP_FU, sequence_id, 0, fu_correction, 0, 16'd1, PEER_ID, sec3, ns3);
   endtask
 
   initial begin
@@ -177,6 +283,9 @@ module tb_p2p;
     longint turnaround;
     checks = 0;
     errors = 0;
+    results = 0;
+    resp_seen = 0;
+    fu_seen = 0;
     foreach (seen[i]) seen[i] = 0;
     foreach (expected[i]) expected[i] = 0;
     cfg = '0;
@@ -253,6 +362,55 @@ module tb_p2p;
     expected[FU_DUPLICATE]++;
     send(MSG_PDELAY_RESP_FU, sequence_id, 0, turnaround - 64'd100 * NS, 0, 16'd1, ~PEER_ID);
     expected[FOREIGN]++;
+
+    // body turnaround across a second boundary, B = (1 s - 999,999,000 ns) = 1,000 ns
+    t1 = 64'd11_000_000 * NS;
+    t4 = t1 + 64'd2 * 64'd40_000 * NS + 64'd50 * NS + 64'd1_000 * NS + 64'd3;
+    two_step_bodies(t1, t4, 64'd20 * NS, 64'd30 * NS, 48'h1234_5678_9ABC, 32'd999_999_500,
+                    48'h1234_5678_9ABD, 32'd500);
+    expect_delay(expected_delay(t1, t4, 64'd50 * NS + 64'd1_000 * NS), "two-step with bodies");
+    turnaround = 64'd50 * NS + 64'd1_000 * NS;
+
+    // bodies the chapter refuses: the link delay keeps its value
+    two_step_bodies(t1, t4 + 64'd8 * NS, 0, 0, 48'd5, 32'd1_000_000_000, 48'd5, 32'd10);
+    expected[BODY_DISCARD]++;
+    expect_delay(expected_delay(t1, t4, turnaround), "ns2 of 10^9 is discarded", 1'b0);
+    two_step_bodies(t1, t4 + 64'd8 * NS, 0, 0, 48'd5, 32'd10, 48'd5, 32'hFFFF_FFFF);
+    expected[BODY_DISCARD]++;
+    expect_delay(expected_delay(t1, t4, turnaround), "ns3 past 10^9 is discarded", 1'b0);
+    two_step_bodies(t1, t4 + 64'd8 * NS, 0, 0, 48'd5, 32'd10, 48'd7, 32'd10);
+    expected[BODY_DISCARD]++;
+    expect_delay(expected_delay(t1, t4, turnaround), "a span of two seconds is discarded", 1'b0);
+    two_step_bodies(t1, t4 + 64'd8 * NS, 0, 0, 48'd5, 32'd10, 48'd4, 32'd10);
+    expected[BODY_DISCARD]++;
+    expect_delay(expected_delay(t1, t4, turnaround), "a negative span is discarded", 1'b0);
+    t4 = t1 + 64'd2 * 64'd30_000 * NS + 64'd1_000_000_000 * NS + 64'd5;
+    two_step_bodies(t1, t4, 0, 0, 48'h0000_FFFF_FFFF, 32'd10, 48'h0001_0000_0000, 32'd10);
+    expect_delay(expected_delay(t1, t4, 64'd1_000_000_000 * NS),
+                 "a span of one second across the 32-bit seconds carry");
+
+    // saturation clears with the next result inside the limit
+    launch(sequence_id);
+    t4 = t1 + 64'd2 * 64'd5_000_000 * NS;
+    egress(sequence_id, t1);
+    send(MSG_PDELAY_RESP, sequence_id, 0, 0, t4, 16'd1, PEER_ID);
+    expect_delay(64'sd65_536_000_000, "5 ms saturates");
+    launch(sequence_id);
+    t4 = t1 + 64'd2 * 64'd1_000_000 * NS - 64'd2;
+    egress(sequence_id, t1);
+    send(MSG_PDELAY_RESP, sequence_id, 0, 0, t4, 16'd1, PEER_ID);
+    expect_delay(expected_delay(t1, t4, 0), "just under 1 ms is exact");
+
+    // responder: one-step, then two-step with a carry between the halves and a wrap past 2^64
+    answer(0, 16'h1234, 64'h0000_0001_FFFF_FFF0, 64'h0000_0123_4567_89AB, 0);
+    answer(1, 16'h1235, 64'h0000_0001_FFFF_FFF0, 64'h0000_0123_4567_89AB, 64'h0000_0000_0000_0020);
+    answer(1, 16'hFFFF, 64'hFFFF_FFFF_FFFF_FFFF, 64'h0000_7777_0000_0001, 64'h0000_0000_8000_0002);
+
+    // disabling the port clears the delay and its flag
+    cfg.port[0].peer_enable = 1'b0;
+    repeat (3) @(posedge clk);
+    check(!link_valid[0] && link_delay[0] == '0 && !link_saturated[0] && link_count[0] == '0,
+          "peer_enable clear clears the result");
 
     repeat (5) @(posedge clk);
     foreach (expected[i]) begin

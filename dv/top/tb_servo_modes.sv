@@ -1,0 +1,334 @@
+`ifndef SERVO_MODES_TOP
+`define SERVO_MODES_TOP tb_servo_modes
+`endif
+
+module `SERVO_MODES_TOP;
+
+  `include "fz_tb_harness.svh"
+  `include "tb_servo_bench.svh"
+
+`ifndef SERVO_MODES_CASE
+  `define SERVO_MODES_CASE 1
+`endif
+
+  localparam int CASE = `SERVO_MODES_CASE;
+  localparam int CONVERGE = 64;
+  localparam int SILENT_INTERVALS = 24;
+  localparam real JUMP_NS = 20_000.0;
+  localparam int PHASE_MEASUREMENTS = 48;
+  localparam int IRQ_HOLDOVER_BIT = 20;
+  localparam int STATUS_HOLDOVER_BIT = 4;
+  localparam int TIME_CONSTANT_EXCHANGES = 57;
+
+  // rate, slew and steps of the time base checked every cycle on the time bus: the offset O = D - F
+  // grows by the rate word in force plus at most the slew bound, and the slew increments add up to
+  // the commanded amount
+  localparam u128_t HALF_MOD = TIME_MOD >> 1;
+  bit rate_check_on;
+  s128_t previous_offset;
+  bit have_previous;
+  logic signed [31:0] rate_now;
+  logic signed [31:0] rate_next[longint unsigned];
+  logic signed [63:0] slew_next[longint unsigned];
+  longint unsigned step_cycles[longint unsigned];
+  s128_t slew_commanded;
+  s128_t slew_applied;
+  bit slew_pending;
+  longint unsigned slew_start;
+  int slew_full_cycles;
+  int rate_cycles_checked;
+  int rate_faults;
+  int slews_completed;
+  longint unsigned watch_cycle;
+
+  always @(posedge clk) begin
+    if (env_running && rst_n && rate_check_on) begin
+      automatic fz_servo_cmd_t command = dut.u_phc.i_servo_cmd;
+      automatic
+      u128_t
+      offset_total = (time_total(
+          time_bus_probe.dom[TB]
+      ) + TIME_MOD - time_total(
+          time_bus_probe.free_time
+      )) % TIME_MOD;
+      automatic
+      s128_t
+      offset = offset_total >= HALF_MOD ? s128_t'(offset_total) - s128_t'(TIME_MOD) : s128_t'(offset_total);
+      watch_cycle++;
+
+      // increment of the cycle before this one
+      if (have_previous && !step_cycles.exists(watch_cycle - 1)) begin
+        automatic s128_t increment = offset - previous_offset;
+        automatic s128_t slew_part;
+        if (rate_next.exists(watch_cycle - 1)) rate_now = rate_next[watch_cycle-1];
+
+        // a new slew replaces the amount still pending
+        if (slew_next.exists(watch_cycle - 1)) begin
+          slew_pending = 1;
+          slew_commanded = s128_t'(slew_next[watch_cycle-1]);
+          slew_applied = 0;
+          slew_start = watch_cycle - 1;
+          slew_full_cycles = 0;
+        end
+        slew_part = increment - s128_t'(rate_now);
+        rate_cycles_checked++;
+        if (slew_part > s128_t'(cfg.tb[TB].slew_bound) || slew_part < -s128_t'(cfg.tb[TB].slew_bound)) begin
+          rate_faults++;
+          if (rate_faults <= 5)
+            env.checks.check(0, $sformatf(
+                             "cycle %0d: offset grew by %0d, rate word %0d, bound %0d",
+                             watch_cycle - 1,
+                             increment,
+                             rate_now,
+                             cfg.tb[TB].slew_bound
+                             ));
+        end
+        if (slew_pending) begin
+          slew_applied += slew_part;
+          if (slew_part == s128_t'(cfg.tb[TB].slew_bound) || slew_part == -s128_t'(cfg.tb[TB].slew_bound))
+            slew_full_cycles++;
+          if (slew_applied == slew_commanded) begin
+            slew_pending = 0;
+            slews_completed++;
+            env.checks.note($sformatf(
+                            "slew of %0d (2^-32 ns) applied over %0d cycles, %0d at the bound",
+                            slew_commanded,
+                            watch_cycle - 1 - slew_start,
+                            slew_full_cycles
+                            ));
+          end
+        end else begin
+          env.checks.check(
+              slew_part == 0, $sformatf(
+              "cycle %0d: offset moved %0d off the rate word %0d with no slew", watch_cycle - 1, slew_part, rate_now));
+        end
+      end else if (have_previous && rate_next.exists(watch_cycle - 1)) begin
+        rate_now = rate_next[watch_cycle-1];
+      end
+      previous_offset = offset;
+      have_previous   = 1;
+
+      // commands take effect ten cycles after they are presented, software steps as well
+      if (dut.u_phc.i_sw_cmd.step[TB] || dut.u_phc.i_sw_cmd.set_time[TB]) step_cycles[watch_cycle+10] = 1;
+      if (command.valid && command.tb == TB) begin
+        if (command.step) begin
+          step_cycles[watch_cycle+10] = 1;
+          if (command.rate) rate_next[watch_cycle+11] = command.rate_word;
+        end else if (command.rate) begin
+          rate_next[watch_cycle+10] = command.rate_word;
+        end
+        if (command.slew) slew_next[watch_cycle+10] = command.slew_value;
+      end
+    end
+  end
+
+  task automatic read_register(input logic [15:0] address, input int tag, output logic [31:0] value);
+    value = '1;
+    env.host.read(address, tag);
+    run_until_idle(5_000);
+    foreach (env.host.done[i])
+      if (!env.host.done[i].op.write && env.host.done[i].op.tag == tag) value = env.host.done[i].rdata;
+  endtask
+
+  // the master neither sends Sync nor answers Delay_Req for a while
+  task automatic silence(int intervals);
+    longint unsigned silent_end = env.edge_count + 64'(intervals) * INTERVAL;
+    while (env.edge_count < silent_end) begin
+      run_edges(1);
+      while (tx_seen < env.pcs_tx_mon[PORT].frames.size()) tx_seen++;
+    end
+    next_sync_edge += 64'(intervals) * INTERVAL;
+  endtask
+
+  function automatic int commands_between(longint unsigned from_cycle, longint unsigned to_cycle, output int steps,
+                                          output int slews, output int rates);
+    steps = 0;
+    slews = 0;
+    rates = 0;
+    foreach (commands_seen[i])
+    if (commands_seen[i].tb == TB && command_edges[i] >= from_cycle && command_edges[i] < to_cycle) begin
+      if (commands_seen[i].step) steps++;
+      if (commands_seen[i].slew) slews++;
+      if (commands_seen[i].rate) rates++;
+    end
+    return steps + slews + rates;
+  endfunction
+
+  // holdover: the master falls silent past the timeout, then returns, with its time jumped or not
+  task automatic case_holdover(bit jump);
+    longint unsigned silent_from;
+    longint unsigned silent_to;
+    int steps;
+    int slews;
+    int rates;
+    logic [31:0] status;
+    logic [31:0] irq;
+    rate_check_on = 1;
+    run_exchanges(CONVERGE, watchdog_edges - 1_000);
+    read_register(REG_IRQ_STATUS, 10, irq);
+    env.host.write(REG_IRQ_STATUS, 32'hFFFF_FFFF);
+    run_until_idle(5_000);
+
+    // the command of the last measurement has left the servo 100 cycles later
+    silent_from = probe_cycle;
+    silence(SILENT_INTERVALS);
+    silent_to = probe_cycle;
+    read_register(REG_TB_STATUS, 11, status);
+    read_register(REG_IRQ_STATUS, 12, irq);
+    env.checks.check(status[STATUS_HOLDOVER_BIT+TB], $sformatf(
+                     "TB_STATUS %08h shows holdover after %0d silent intervals", status, SILENT_INTERVALS));
+    env.checks.check(irq[IRQ_HOLDOVER_BIT+TB], $sformatf("IRQ_STATUS %08h has the HOLDOVER bit", irq));
+    void'(commands_between(silent_from + 100, silent_to, steps, slews, rates));
+    env.checks.check(
+        steps == 0 && slews == 0 && rates == 1, $sformatf(
+        "silence: %0d steps, %0d slews, %0d rate commands, the holdover rate alone expected", steps, slews, rates));
+
+    // back, the same time or jumped past the step threshold
+    if (jump) master.clock.offset_ns += JUMP_NS;
+    run_exchanges(CONVERGE + PHASE_MEASUREMENTS, watchdog_edges - 1_000);
+    read_register(REG_TB_STATUS, 13, status);
+    env.checks.check(!status[STATUS_HOLDOVER_BIT+TB], $sformatf("TB_STATUS %08h: holdover left", status));
+    void'(commands_between(silent_to, probe_cycle, steps, slews, rates));
+    // the window was cleared on entry, so the first decision on return steps or slews what is left
+    if (jump) env.checks.check(steps == 1, $sformatf("return %0.0f ns off: %0d steps, 1 expected", JUMP_NS, steps));
+    else
+      env.checks.check(steps == 0 && slews >= 1, $sformatf(
+                       "return: %0d steps and %0d slews, slews alone expected", steps, slews));
+  endtask
+
+  // software step through the shadow registers, placed between a Delay_Req and the Sync that follows
+  task automatic software_step(bit neg, int ns);
+    run_exchanges(meas_seen.size() + 1, watchdog_edges - 1_000, next_sync_edge - SYNC_AFTER_REQUEST + 1_000);
+    env.host.write(tb_reg(TB, 16'h50), {neg, 31'd0});
+    env.host.write(tb_reg(TB, 16'h54), 32'd0);
+    env.host.write(tb_reg(TB, 16'h58), 32'(ns));
+    env.host.write(tb_reg(TB, 16'h5C), 32'd0);
+    env.host.write(REG_TB_COMMAND, 32'(1 << (4 + TB)));
+  endtask
+
+  // software step that leaves the time base a given distance from the master, whatever the loop left
+  task automatic software_step_to(int target_ns);
+    real error_ns;
+    int  amount;
+    run_exchanges(meas_seen.size() + 1, watchdog_edges - 1_000, next_sync_edge - SYNC_AFTER_REQUEST + 1_000);
+    error_ns = time_error_ns(env.edge_count);
+    amount   = int'(real'(target_ns) - error_ns);
+    env.checks.note($sformatf(
+                    "time error %0.1f ns, software step of %0d ns to reach %0d ns", error_ns, amount, target_ns));
+    env.host.write(tb_reg(TB, 16'h50), {amount < 0, 31'd0});
+    env.host.write(tb_reg(TB, 16'h54), 32'd0);
+    env.host.write(tb_reg(TB, 16'h58), 32'(amount < 0 ? -amount : amount));
+    env.host.write(tb_reg(TB, 16'h5C), 32'd0);
+    env.host.write(REG_TB_COMMAND, 32'(1 << (4 + TB)));
+  endtask
+
+  // software steps clear the window, so the servo's next decision sees the step alone
+  task automatic case_thresholds();
+    // gate off, so the measurements of a long slew are not rejected into holdover; the PI filter's
+    // case goes last, because its transient lasts several time constants
+    int offsets[$] = '{-5_100, 4_900, 1_050, -950};
+    string expect_kind[$] = '{"step", "slew", "slew", "slew"};
+    cfg.tb[TB].servo.gate = 0;
+    env.host.write(tb_reg(TB, 16'h10), 32'd0);
+    $fwrite(servo_log, "config %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d\n", TB, probe_cycle,
+            cfg.tb[TB].servo.window, cfg.tb[TB].servo.interval_log2, cfg.tb[TB].servo.kp, cfg.tb[TB].servo.ki,
+            cfg.tb[TB].servo.gate, cfg.tb[TB].servo.step_threshold, cfg.tb[TB].servo.slew_threshold,
+            cfg.tb[TB].servo.lock_threshold, cfg.tb[TB].servo.holdover_timeout, cfg.tb[TB].servo_enable,
+            cfg.tb[TB].source_pps, cfg.tb[TB].slew_bound);
+    run_until_idle(5_000);
+    link_ms.mean_variation_ns = 0.0;
+    link_ms.outlier_prob = 0.0;
+    link_sm.mean_variation_ns = 0.0;
+    link_sm.outlier_prob = 0.0;
+    rate_check_on = 1;
+    run_exchanges(CONVERGE, watchdog_edges - 1_000);
+    foreach (offsets[k]) begin
+      longint unsigned from_cycle;
+      int steps;
+      int slews;
+      int rates;
+      software_step_to(offsets[k]);
+      from_cycle = probe_cycle;
+      run_exchanges(meas_seen.size() + PHASE_MEASUREMENTS, watchdog_edges - 1_000);
+      void'(commands_between(from_cycle, probe_cycle, steps, slews, rates));
+      case (expect_kind[k])
+        "slew":
+        env.checks.check(steps == 0 && slews >= 1, $sformatf(
+                         "offset of %0d ns: %0d steps, %0d slews, slews alone expected", offsets[k], steps, slews));
+        "step":
+        env.checks.check(steps == 1, $sformatf(
+                         "offset of %0d ns: %0d steps, %0d slews, one step expected, then slews of what is left",
+                         offsets[k],
+                         steps,
+                         slews
+                         ));
+        default:
+        env.checks.check(
+            steps == 0 && slews == 0 && rates > 0, $sformatf(
+            "offset of %0d ns: %0d steps, %0d slews, the PI filter alone expected", offsets[k], steps, slews));
+      endcase
+    end
+    env.checks.check(slews_completed >= 1 && !slew_pending, $sformatf(
+                     "%0d slews ended exactly on the time bus", slews_completed));
+  endtask
+
+  // software step below the slew threshold. The first decision after the clear slews it out, and the
+  // chapter bounds the recovery at S + ceil(|theta| / (B x 2^L)) + 1 exchanges after the clear
+  task automatic case_recovery();
+    localparam int STEP_NS = 800;
+    localparam int SUB_WINDOW = 8;
+    localparam int SLEW_INTERVALS = (STEP_NS + 255) / 256;
+    localparam int RECOVERED_AFTER = SUB_WINDOW + SLEW_INTERVALS + 2;
+    localparam int HELD = TIME_CONSTANT_EXCHANGES;
+    int first_after;
+    int passing;
+    real worst;
+    real p99;
+    int steps;
+    int slews;
+    int rates;
+    longint unsigned step_cycle;
+    run_exchanges(CONVERGE, watchdog_edges - 1_000);
+    software_step(0, STEP_NS);
+    step_cycle  = probe_cycle;
+    first_after = meas_seen.size();
+    run_exchanges(first_after + RECOVERED_AFTER + HELD, watchdog_edges - 1_000);
+    void'(commands_between(step_cycle, probe_cycle, steps, slews, rates));
+    env.checks.check(steps == 0 && slews >= 1, $sformatf(
+                     "%0d ns software step: %0d servo steps and %0d slews, slews alone expected", STEP_NS, steps, slews
+                     ));
+    passing = count_within(first_after + RECOVERED_AFTER, HELD, worst, p99);
+    env.checks.check(passing * 100 >= HELD * 99, $sformatf(
+                     "from exchange %0d after the step: %0d of %0d within %0.0f ns, worst %0.2f ns",
+                     RECOVERED_AFTER,
+                     passing,
+                     HELD,
+                     ERROR_LIMIT_NS,
+                     worst
+                     ));
+  endtask
+
+  task automatic run_test();
+    servo_start($sformatf("tb_servo_modes_%0d", CASE));
+    watchdog_edges = POST_RESET_DRAIN + 64'(CONVERGE + 6 * TIME_CONSTANT_EXCHANGES + 80) * INTERVAL;
+    rate_now = 0;
+    case (CASE)
+      1: case_holdover(0);
+      2: case_holdover(1);
+      3: case_thresholds();
+      4: case_recovery();
+      default: $fatal(1, "tb_servo_modes: no case %0d", CASE);
+    endcase
+    run_edges(1_000);
+    run_until_idle(20_000);
+    check_sync_edges();
+    env.checks.check(rate_check_on == 0 || rate_cycles_checked > 0, $sformatf(
+                     "%0d cycles of the time base checked", rate_cycles_checked));
+    servo_compare();
+    env.close(outdir);
+    env.checks.finish();
+  endtask
+
+  initial run_test();
+
+endmodule
