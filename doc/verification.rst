@@ -338,7 +338,7 @@ Seven top-level tests check corner cases of the requirements. Five share one tes
      - A slave context across the sequenceId wrap with ``pending_limit`` 0. Two-step master: Syncs 65532 and 65533, Sync 65534 with its Follow_Up held, Sync 65535 whose Follow_Up is lost, Sync 0 followed by the late Follow_Up of 65534, Sync 1 with a lost Follow_Up, Syncs 2 and 3. One-step master after a context restart: Syncs 65533 and 65534, 65535 lost, Sync 0 followed by a late copy of 65534, Sync 1 followed by a late copy of 0, a Sync from the parent with 1,000,000,007 ns in its body, Sync 2 sent twice back to back. Every measurement, IDENTITY_DISCARD and NS_RANGE_DISCARD must equal the model, and the copy of Sync 2, whose insert finds the first entry still stored, must count once in TS_DUPLICATE and once in SYNC_NO_TS.
      - Exchange protocol (Slave: Sync and Follow_Up)
    * - ``tb_corner_negative``
-     - A slave port whose RX and TX latencies are set 3 µs above the true ones (zero), with asymmetry +1 µs, a master whose Syncs carry −200 ns and whose Delay_Resps carry −100 ns in correctionField, and a 500 ns link each way. Twelve exchanges with a two-step master, then twelve with a one-step master, with the servo enabled (window 4). Every measurement must equal the model bit for bit and have a negative path delay (about −4.7 µs), the servo must answer each with a rate command, and every command must agree with the double-precision model. The slave starts 965 ns ahead, so the estimate lies within the lock threshold and the loop locks. When the exchanges stop, TB_STATUS must show holdover without lock, and the LOCKED, LOCK_LOST and HOLDOVER interrupts of the time base are raised, masked and cleared. The holdover command itself is left to the servo tests.
+     - A slave port whose RX and TX latencies are set 3 µs above the true ones (zero), with asymmetry +1 µs, a master whose Syncs carry −200 ns and whose Delay_Resps carry −100 ns in correctionField, and a 500 ns link each way. Twelve exchanges with a two-step master, then twelve with a one-step master, with the servo enabled (window 4). Every measurement must equal the model bit for bit and have a negative path delay (about −4.7 µs), the servo's first decision must slew, since the time base is fresh, every later command must be a rate command, and every command must agree with the double-precision model. The slave starts 965 ns ahead, so the estimate lies within the lock threshold and the loop locks. When the exchanges stop, TB_STATUS must show holdover without lock, and the LOCKED, LOCK_LOST and HOLDOVER interrupts of the time base are raised, masked and cleared. The holdover command itself is left to the servo tests.
      - Exchange protocol (Measurements), Servo (Gate, PI filter)
    * - ``tb_corner_overflow``
      - Aging off, every port's bank filled with 64 ingress timestamps that no consumer takes, then two-step master contexts on all eight ports started together. The first Sync of each port must be refused and counted once in TS_OVERFLOW, must get no Follow_Up, and its credit must return by timeout (FOLLOW_UP_TIMEOUT reads 8), and the TS_OVERFLOW interrupt must be raised, masked and cleared. The fill is then aged out (TS_AGED reads 64 on each port), and the next two rounds of Syncs must each have their Follow_Up equal to the frame built from the model's egress time. No Follow_Up may appear that does not match its Sync.
@@ -456,7 +456,7 @@ Corner cases and the step epoch
 Builds without options and with fewer ports
 ===========================================
 
-The main-path testbenches also run on the build with ``USE_TC``, ``USE_P2P`` and ``USE_IPV6`` all 0 and on builds with 1, 2 and 4 ports. Each such run has its own file list, which names the testbench module in a ``// top:`` line, takes the build from ``rtl/fz_lean.f`` or a ``-GNUM_PORTS`` line, and sends the output files to a folder of its own under ``build/top/builds``. The harness passes the build to the block, the environment and the model, so every expected value follows the build under test.
+The main-path testbenches also run on the build with ``USE_TC``, ``USE_P2P`` and ``USE_IPV6`` all 0 and on builds with 1, 2 and 4 ports. Each such run has its own file list, which names the testbench module in a ``// top:`` line and takes the build from ``rtl/fz_lean.f`` or ``rtl/fz_ports<n>.f``. The harness writes the output files of a build other than the default one to a folder named after its port count and options, so one testbench on two builds never shares its files. The harness passes the build to the block, the environment and the model, so every expected value follows the build under test.
 
 .. list-table::
    :header-rows: 1
@@ -467,7 +467,7 @@ The main-path testbenches also run on the build with ``USE_TC``, ``USE_P2P`` and
      - build and adaptation
    * - ``tb_lean_line_rate``, ``tb_lean_drops``, ``tb_lean_reset``, ``tb_lean_master``, ``tb_lean_e2e``
      - ``tb_line_rate``, ``tb_drops``, ``tb_reset``, ``tb_master``, ``tb_e2e``
-     - without the three options. ``tb_e2e`` leaves out its UDP/IPv6 phases when the build has no IPv6, and ``tb_drops`` marks faulty frames for the capture check as the decoder sees them, since it decodes UDP/IPv6 PTP whatever the build.
+     - without the three options. ``tb_e2e`` leaves out its UDP/IPv6 phases when the build has no IPv6, and ``tb_drops`` makes its faulty frames over Ethernet or UDP/IPv4 where it would pick UDP/IPv6, and marks faulty frames for the capture check as the decoder sees them, since the decoder takes UDP/IPv6 PTP whatever the build.
    * - ``tb_ports1_line_rate``, ``tb_ports2_line_rate``, ``tb_ports4_line_rate``, ``tb_ports1_e2e``, ``tb_ports2_e2e``, ``tb_ports4_e2e``
      - ``tb_line_rate``, ``tb_e2e``
      - 1, 2 and 4 ports with every option

@@ -1,4 +1,3 @@
-// sims: simulator
 +define+CORNER_TOP=tb_corner_epoch4
 +define+CORNER_CASE=5
 +define+CORNER_STEPS=4

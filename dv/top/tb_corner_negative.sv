@@ -25,6 +25,7 @@ module tb_corner_negative;
     int negative = 0;
     int rate_commands = 0;
     int other_commands = 0;
+    int slew_commands = 0;
     harness_setup("tb_corner_negative");
     watchdog_edges = POST_RESET_DRAIN + 64'(2 * PER_MASTER + 60) * INTERVAL;
     setup_master();
@@ -89,14 +90,19 @@ module tb_corner_negative;
     env.checks.check(negative == expected.size(), $sformatf(
                      "%0d of %0d measurements with a negative path delay", negative, expected.size()));
 
-    // the gate passes them and the filter runs on every one
+    // the gate passes them: the first decision of the fresh time base slews, every later one runs the filter
     foreach (commands_seen[i]) begin
       if (commands_seen[i].rate && !commands_seen[i].step && !commands_seen[i].slew) rate_commands++;
+      else if (i == 0 && commands_seen[i].slew && !commands_seen[i].step) slew_commands++;
       else other_commands++;
     end
-    env.checks.check(
-        rate_commands >= meas_seen.size() - 1 && other_commands == 0, $sformatf(
-        "%0d rate commands and %0d others for %0d measurements", rate_commands, other_commands, meas_seen.size()));
+    env.checks.check(rate_commands > 0 && slew_commands == 1 && other_commands == 0, $sformatf(
+                     "first command a slew (%0d), then %0d rate commands and %0d others for %0d measurements",
+                     slew_commands,
+                     rate_commands,
+                     other_commands,
+                     meas_seen.size()
+                     ));
     servo_compare();
 
     // the loop locked on the negative delays; without measurements it enters holdover and loses the lock.

@@ -1,4 +1,3 @@
-// sims: simulator
 +define+CORNER_TOP=tb_corner_overflow
 +define+CORNER_CASE=3
 -f rtl/fz.f

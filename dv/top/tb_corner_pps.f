@@ -1,4 +1,3 @@
-// sims: simulator
 +define+CORNER_TOP=tb_corner_pps
 +define+CORNER_CASE=4
 -f rtl/fz.f

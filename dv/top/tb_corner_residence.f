@@ -1,4 +1,3 @@
-// sims: simulator
 +define+CORNER_TOP=tb_corner_residence
 +define+CORNER_CASE=1
 -f rtl/fz.f

@@ -1,4 +1,3 @@
-// sims: simulator
 +define+CORNER_TOP=tb_corner_wrap
 +define+CORNER_CASE=2
 -f rtl/fz.f

@@ -48,7 +48,8 @@ module tb_drops;
   function automatic fz_frame base_frame(int port, bit event_msg);
     fz_frame frame = new();
     int pick = $urandom_range(2);
-    frame.enc = fz_enc_e'(pick);
+    // a build without IPv6 takes no UDP/IPv6 frame as PTP, so Ethernet stands in for it
+    frame.enc = (!USE_IPV6 && fz_enc_e'(pick) == ENC_IPV6) ? ENC_L2 : fz_enc_e'(pick);
     frame.vlans = $urandom_range(2);
     frame.tci[0] = 16'($urandom);
     frame.tci[1] = 16'($urandom);
@@ -105,12 +106,12 @@ module tb_drops;
         frame.ip_frag = 16'h2000;
       end
       KIND_UDP_LEN: begin
-        frame.enc = $urandom_range(1) ? ENC_IPV4 : ENC_IPV6;
+        frame.enc = ($urandom_range(1) || !USE_IPV6) ? ENC_IPV4 : ENC_IPV6;
         frame.ipv6_trailer = 0;
         frame.udp_len_adjust = $urandom_range(1) ? 2 : -2;
       end
       KIND_IP_PAST_END: begin
-        frame.enc = $urandom_range(1) ? ENC_IPV4 : ENC_IPV6;
+        frame.enc = ($urandom_range(1) || !USE_IPV6) ? ENC_IPV4 : ENC_IPV6;
         frame.ipv6_trailer = 0;
         frame.ip_len_adjust = 40;
         frame.udp_len_adjust = 40;

@@ -1,6 +1,4 @@
-// sims: simulator
 // top: tb_drops
-+outdir=build/top/builds/tb_lean_drops
 -f rtl/fz_lean.f
 +incdir+dv/top
 dv/top/fz_tb_util_pkg.sv

@@ -1,6 +1,4 @@
-// sims: simulator
 // top: tb_e2e
-+outdir=build/top/builds/tb_lean_e2e
 -f rtl/fz_lean.f
 +incdir+dv/top
 dv/top/fz_tb_util_pkg.sv

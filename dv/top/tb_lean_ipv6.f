@@ -1,4 +1,3 @@
-// sims: simulator
 +define+LEAN_TOP=tb_lean_ipv6
 +define+LEAN_CASE=1
 -f rtl/fz_lean.f

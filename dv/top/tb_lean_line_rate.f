@@ -1,6 +1,4 @@
-// sims: simulator
 // top: tb_line_rate
-+outdir=build/top/builds/tb_lean_line_rate
 -f rtl/fz_lean.f
 +incdir+dv/top
 dv/top/fz_tb_util_pkg.sv

@@ -1,6 +1,4 @@
-// sims: simulator
 // top: tb_master
-+outdir=build/top/builds/tb_lean_master
 -f rtl/fz_lean.f
 +incdir+dv/top
 dv/top/fz_tb_util_pkg.sv

@@ -1,4 +1,3 @@
-// sims: simulator
 +define+LEAN_TOP=tb_lean_p2p
 +define+LEAN_CASE=3
 -f rtl/fz_lean.f

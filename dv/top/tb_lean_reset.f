@@ -1,6 +1,4 @@
-// sims: simulator
 // top: tb_reset
-+outdir=build/top/builds/tb_lean_reset
 -f rtl/fz_lean.f
 +incdir+dv/top
 dv/top/fz_tb_util_pkg.sv

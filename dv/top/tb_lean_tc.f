@@ -1,4 +1,3 @@
-// sims: simulator
 +define+LEAN_TOP=tb_lean_tc
 +define+LEAN_CASE=2
 -f rtl/fz_lean.f

@@ -1,8 +1,5 @@
-// sims: simulator
 // top: tb_e2e
-+outdir=build/top/builds/tb_ports1_e2e
--GNUM_PORTS=1
--f rtl/fz.f
+-f rtl/fz_ports1.f
 +incdir+dv/top
 dv/top/fz_tb_util_pkg.sv
 dv/top/fz_frame_pkg.sv

@@ -1,8 +1,5 @@
-// sims: simulator
 // top: tb_line_rate
-+outdir=build/top/builds/tb_ports1_line_rate
--GNUM_PORTS=1
--f rtl/fz.f
+-f rtl/fz_ports1.f
 +incdir+dv/top
 dv/top/fz_tb_util_pkg.sv
 dv/top/fz_frame_pkg.sv
