@@ -159,7 +159,8 @@
     // a build other than the default one writes to a folder of its own, so one test on two builds
     // never shares its output files
     if (NUM_PORTS != 8) simulator = $sformatf("%s/ports%0d", simulator, NUM_PORTS);
-    if (!USE_TC || !USE_P2P || !USE_IPV6) simulator = $sformatf("%s/options%0d%0d%0d", simulator, USE_TC, USE_P2P, USE_IPV6);
+    if (!USE_TC || !USE_P2P || !USE_IPV6)
+      simulator = $sformatf("%s/options%0d%0d%0d", simulator, USE_TC, USE_P2P, USE_IPV6);
     if (!$value$plusargs("outdir=%s", outdir)) outdir = $sformatf("build/top/%s/%s.seed%0d", simulator, name, seed);
     if (harness_selected()) void'($system({"mkdir -p ", outdir}));
     void'($urandom(seed));
