@@ -8,6 +8,8 @@ module `PPS_TOP;
   import fz_model_pkg::*;
   import fz_regmap_pkg::*;
 
+  `include "tb_irq.svh"
+
 `ifndef PPS_CASE
   `define PPS_CASE 1
 `endif
@@ -77,9 +79,15 @@ module `PPS_TOP;
         if (pps_out[i] !== expected) begin
           output_faults++;
           if (output_faults <= 10)
-            env.checks.check(
-                0, $sformatf(
-                "cycle %0d: o_pps[%0d] is %b, %b expected", env.cycle_of(env.edge_count), i, pps_out[i], expected));
+            env.checks.check(0, $sformatf(
+                             "cycle %0d: o_pps[%0d] is %b, %b expected",
+                             env.cycle_of(
+                                 env.edge_count
+                             ),
+                             i,
+                             pps_out[i],
+                             expected
+                             ));
         end
         if (remaining[i] > 0) remaining[i]--;
         if (jump_pending[i]) begin
@@ -87,7 +95,11 @@ module `PPS_TOP;
           jump_pending[i] = 0;
         end
         if (have_before) begin
-          automatic int crossing = pps_crossing(bus_before.dom[i], time_bus_probe.dom[i], cfg.tb[i].pps_compensation);
+          automatic
+          int
+          crossing = pps_crossing(
+              bus_before.dom[i], time_bus_probe.dom[i], cfg.tb[i].pps_compensation
+          );
           if (crossing == 1) remaining[i] = width;
           if (crossing == 2) jump_pending[i] = 1;
           if (crossing != 0) crossings[i]++;
@@ -164,9 +176,11 @@ module `PPS_TOP;
     command(32'h0000_00F0);
     run_edges(20);
     for (int t = 0; t < NUM_DOMAINS; t++)
-      env.checks.check(
-          (crossings[t] - before_step[t]) == 0, $sformatf(
-          "time base %0d: %0d crossings from a step back across the threshold", t, crossings[t] - before_step[t]));
+      env.checks.check((crossings[t] - before_step[t]) == 0, $sformatf(
+                       "time base %0d: %0d crossings from a step back across the threshold",
+                       t,
+                       crossings[t] - before_step[t]
+                       ));
     run_edges(20_000);
 
     // a fast rate word moves the edge with the time base
@@ -177,9 +191,11 @@ module `PPS_TOP;
     output_check_on = 0;
 
     for (int t = 0; t < NUM_DOMAINS; t++)
-      env.checks.check(crossings[t] >= 6, $sformatf("time base %0d: %0d crossings seen", t, crossings[t]));
+      env.checks.check(crossings[t] >= 6, $sformatf(
+                       "time base %0d: %0d crossings seen", t, crossings[t]));
     env.checks.check(output_cycles > 0 && output_faults == 0, $sformatf(
-                     "%0d cycles of four outputs checked, %0d wrong", output_cycles, output_faults));
+                     "%0d cycles of four outputs checked, %0d wrong", output_cycles, output_faults
+                     ));
     env.checks.note($sformatf("crossings %p over %0d cycles", crossings, output_cycles));
   endtask
 
@@ -287,11 +303,13 @@ module `PPS_TOP;
     accepted_edges.sort with (item.key * 4 + 64'(item.source));
 
     // pin levels into the environment, in edge order
-    for (int source = 0; source < 3; source++) foreach (plan[source][i]) points.push_back(plan[source][i].edge_number);
+    for (int source = 0; source < 3; source++)
+      foreach (plan[source][i]) points.push_back(plan[source][i].edge_number);
     points.sort();
     foreach (points[i]) begin
       for (int source = 0; source < 3; source++)
-      foreach (plan[source][j]) if (plan[source][j].edge_number == points[i]) level[source] = plan[source][j].level;
+      foreach (plan[source][j])
+      if (plan[source][j].edge_number == points[i]) level[source] = plan[source][j].level;
       env.input_levels[points[i]] = level;
     end
     env.input_levels_on = 1;
@@ -323,7 +341,8 @@ module `PPS_TOP;
           expected_stamps.push_back(stamps);
           expected_sources.push_back(edge_now.source);
           if (edge_now.source == 0)
-            expected_meas.push_back(pps_measurement(stamps[TB_SERVO], bus.epoch[TB_SERVO], fz_tb_t'(TB_SERVO)));
+            expected_meas.push_back(pps_measurement(
+                                    stamps[TB_SERVO], bus.epoch[TB_SERVO], fz_tb_t'(TB_SERVO)));
         end
       end
 
@@ -352,8 +371,10 @@ module `PPS_TOP;
           if (records < expected_sources.size())
             check_record(records, words, expected_sources[records], expected_stamps[records]);
           else
-            env.checks.check(0, $sformatf(
-                             "record %0d from source %0d that the model does not expect", records, words[0][1:0]));
+            env.checks.check(
+                0, $sformatf(
+                "record %0d from source %0d that the model does not expect", records, words[0][1:0]
+                ));
           records++;
           read_state = 0;
         end
@@ -364,11 +385,13 @@ module `PPS_TOP;
 
     env.checks.check(records == expected_sources.size() && records > PULSES, $sformatf(
                      "%0d records read, model %0d", records, expected_sources.size()));
-    env.checks.check(window_rejects >= 2, $sformatf("%0d 1PPS edges outside the window in the model", window_rejects));
+    env.checks.check(window_rejects >= 2, $sformatf(
+                     "%0d 1PPS edges outside the window in the model", window_rejects));
     writer.read_counters(NUM_PORTS);
     run_until_idle(100_000);
-    env.checks.check(host_value(2000 + GCNT_PPS_REJECTED) == 32'(window_rejects), $sformatf(
-                     "PPS_REJECTED reads %0d, model %0d", host_value(2000 + GCNT_PPS_REJECTED), window_rejects));
+    env.checks.check(
+        host_value(2000 + GCNT_PPS_REJECTED) == 32'(window_rejects), $sformatf(
+        "PPS_REJECTED reads %0d, model %0d", host_value(2000 + GCNT_PPS_REJECTED), window_rejects));
     env.checks.check(host_value(2000 + GCNT_EVENT_REJECTED) == 0, $sformatf(
                      "EVENT_REJECTED reads %0d", host_value(2000 + GCNT_EVENT_REJECTED)));
 
@@ -381,13 +404,145 @@ module `PPS_TOP;
                     ));
 
     // the servo of the time base that takes its time from the input
-    env.checks.check(seen_pps_meas.size() == expected_meas.size() && expected_meas.size() != 0, $sformatf(
-                     "%0d 1PPS measurements taken by the servo, model %0d", seen_pps_meas.size(), expected_meas.size()
+    env.checks.check(seen_pps_meas.size() == expected_meas.size() && expected_meas.size() != 0,
+                     $sformatf(
+                     "%0d 1PPS measurements taken by the servo, model %0d",
+                     seen_pps_meas.size(),
+                     expected_meas.size()
                      ));
     foreach (expected_meas[i])
       if (i < seen_pps_meas.size())
-        env.checks.check(seen_pps_meas[i] == expected_meas[i], $sformatf(
-                         "1PPS measurement %0d: seen %p model %p", i, seen_pps_meas[i], expected_meas[i]));
+        env.checks.check(
+            seen_pps_meas[i] == expected_meas[i], $sformatf(
+            "1PPS measurement %0d: seen %p model %p", i, seen_pps_meas[i], expected_meas[i]));
+  endtask
+
+  // events: no record is read while the two inputs pulse, so the register buffer holds the first
+  // report, each input's report register the next one of its own, and later edges are rejected
+  task automatic case_events();
+    localparam logic [31:0] IN_DELAY = 32'd40_321;
+    localparam int GAP = 1_000;
+    longint unsigned base;
+    longint unsigned finish;
+    longint unsigned points[$];
+    bit [2:0] level = 0;
+    bit buffer_full = 0;
+    int report[3] = '{-1, -1, -1};
+    int expected_records[$];
+    fz_ts_t stamps[int][NUM_DOMAINS];
+    int rejects = 0;
+    int records = 0;
+    int next_stamp = 0;
+    int index = 0;
+    int tag = 6000;
+    int first_tag;
+    logic [31:0] words[13];
+
+    configure();
+    env.host.write(REG_PPS_IN_CTRL, {16'd0, 8'(FILTER), 5'd0, 2'b11, 1'b0});
+    env.host.write(REG_PPS_IN_DELAY, IN_DELAY);
+    run_until_idle(5_000);
+    run_edges(100);
+
+    // six pulses on event 0, three on event 1 between them, and a last pair in one cycle
+    base = env.edge_count + 500;
+    for (int k = 0; k < 6; k++) pulse(1, base + 64'(k * GAP), 100 + k);
+    for (int k = 0; k < 3; k++) pulse(2, base + 64'(k * GAP + GAP / 2), 50);
+    pulse(1, base + 64'(6 * GAP), 100);
+    pulse(2, base + 64'(6 * GAP), 100);
+    for (int source = 1; source < 3; source++) filter_edges(source);
+    accepted_edges.sort with (item.key * 4 + 64'(item.source));
+
+    // the chapter's report registers and the register buffer. Edges are far apart, so a report moves
+    // to the empty buffer before the next edge, and the rejections of one cycle count one.
+    while (index < accepted_edges.size()) begin
+      longint unsigned key = accepted_edges[index].key;
+      bit rejected = 0;
+      while (index < accepted_edges.size() && accepted_edges[index].key == key) begin
+        int source = accepted_edges[index].source;
+        if (report[source] >= 0) rejected = 1;
+        else report[source] = index;
+        index++;
+      end
+      if (rejected) rejects++;
+      if (!buffer_full)
+        for (int source = 0; source < 3; source++)
+        if (report[source] >= 0) begin
+          expected_records.push_back(report[source]);
+          report[source] = -1;
+          buffer_full = 1;
+          break;
+        end
+    end
+    // once software reads, the buffer takes the waiting reports, lowest source first
+    for (int source = 0; source < 3; source++)
+      if (report[source] >= 0) expected_records.push_back(report[source]);
+
+    // pin levels into the environment, in edge order
+    for (int source = 1; source < 3; source++)
+      foreach (plan[source][i]) points.push_back(plan[source][i].edge_number);
+    points.sort();
+    foreach (points[i]) begin
+      for (int source = 1; source < 3; source++)
+      foreach (plan[source][j])
+      if (plan[source][j].edge_number == points[i]) level[source] = plan[source][j].level;
+      env.input_levels[points[i]] = level;
+    end
+    env.input_levels_on = 1;
+
+    // each accepted edge's timestamps while the bus history still holds them
+    finish = base + 64'(7 * GAP);
+    while (env.edge_count < finish) begin
+      run_edges(1);
+      while (next_stamp < accepted_edges.size() && accepted_edges[next_stamp].key < env.edge_count) begin
+        fz_time_bus_t bus = env.time_bus.at(accepted_edges[next_stamp].key);
+        for (int t = 0; t < NUM_DOMAINS; t++)
+        stamps[next_stamp][t] = input_timestamp(bus.dom[t], IN_DELAY);
+        next_stamp++;
+      end
+    end
+    env.checks.check(
+        next_stamp == accepted_edges.size() && accepted_edges.size() == 11, $sformatf(
+        "%0d of %0d accepted event edges timestamped, 11 planned", next_stamp, accepted_edges.size()
+        ));
+
+    // the rejection interrupt, then every record the model keeps, then the counters
+    irq_cycle(10, 1'b0, "EVENT_REJECTED");
+    for (int attempt = 0; attempt < expected_records.size() + 2; attempt++) begin
+      first_tag = tag;
+      env.host.read(REG_INPUT_TS, tag++);
+      run_until_idle(5_000);
+      words[0] = host_value(first_tag);
+      if (!words[0][31]) break;
+      first_tag = tag;
+      for (int w = 1; w < 13; w++) env.host.read(16'(REG_INPUT_TS + 4 * w), tag++);
+      run_until_idle(5_000);
+      run_edges(5);
+      for (int w = 1; w < 13; w++) words[w] = host_value(first_tag + w - 1);
+      if (records < expected_records.size())
+        check_record(records, words, accepted_edges[expected_records[records]].source,
+                     stamps[expected_records[records]]);
+      else
+        env.checks.check(
+            0, $sformatf(
+            "record %0d from source %0d that the model does not expect", records, words[0][1:0]));
+      records++;
+    end
+    env.checks.check(records == expected_records.size() && records == 3, $sformatf(
+                     "%0d records read, model %0d", records, expected_records.size()));
+    writer.read_counters(NUM_PORTS);
+    run_until_idle(100_000);
+    env.checks.check(
+        rejects == 7 && host_value(2000 + GCNT_EVENT_REJECTED) == 32'(rejects), $sformatf(
+        "EVENT_REJECTED reads %0d, model %0d", host_value(2000 + GCNT_EVENT_REJECTED), rejects));
+    env.checks.check(host_value(2000 + GCNT_PPS_REJECTED) == 0, $sformatf(
+                     "PPS_REJECTED reads %0d", host_value(2000 + GCNT_PPS_REJECTED)));
+    env.checks.note($sformatf(
+                    "%0d event edges accepted by the filter, %0d records, %0d rejections",
+                    accepted_edges.size(),
+                    records,
+                    rejects
+                    ));
   endtask
 
   fz_meas_t seen_pps_meas[$];
@@ -402,11 +557,13 @@ module `PPS_TOP;
   function automatic logic [31:0] host_value(int wanted);
     logic [31:0] value = '1;
     foreach (env.host.done[i])
-    if (!env.host.done[i].op.write && env.host.done[i].op.tag == wanted) value = env.host.done[i].rdata;
+    if (!env.host.done[i].op.write && env.host.done[i].op.tag == wanted)
+      value = env.host.done[i].rdata;
     return value;
   endfunction
 
-  function automatic void check_record(int index, logic [31:0] words[13], int source, fz_ts_t stamps[NUM_DOMAINS]);
+  function automatic void check_record(int index, logic [31:0] words[13], int source,
+                                       fz_ts_t stamps[NUM_DOMAINS]);
     env.checks.check(words[0][1:0] == 2'(source), $sformatf(
                      "record %0d from source %0d, model %0d", index, words[0][1:0], source));
     for (int t = 0; t < NUM_DOMAINS; t++) begin
@@ -414,8 +571,8 @@ module `PPS_TOP;
       seen.frac = words[1+3*t][31:16];
       seen.sec  = {words[1+3*t][15:0], words[2+3*t]};
       seen.ns   = words[3+3*t][29:0];
-      env.checks.check(seen == stamps[t], $sformatf("record %0d time base %0d: %p, model %p", index, t, seen, stamps[t]
-                       ));
+      env.checks.check(seen == stamps[t], $sformatf(
+                       "record %0d time base %0d: %p, model %p", index, t, seen, stamps[t]));
     end
   endfunction
 
@@ -423,6 +580,7 @@ module `PPS_TOP;
     case (CASE)
       1: case_outputs();
       2: case_inputs();
+      3: case_events();
       default: $fatal(1, "tb_pps_edges: no case %0d", CASE);
     endcase
     env.close(outdir);
