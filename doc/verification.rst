@@ -322,7 +322,7 @@ Status
 
 With seed 1 in the simulator named in ``tools/`` (``make test TESTS='tb_review_*' SIMS=simulator``), all six cases pass. Case 2 failed while the testbench set ``source_port`` only in its model configuration. The register writes left TB_SERVO_CTRL at its reset value (source port 0), so the exchange unit correctly sent nothing from port 1. The testbench now writes the register. In Verilator only case 1 has run (149 checks passed). The Verilator builds of the other cases did not finish within the build time limit on a loaded machine.
 
-Seven top-level tests check corner cases of the requirements. Five share one testbench source (``dv/top/tb_corner.sv``), which takes its case from the macro ``CORNER_CASE``, the number of steps from ``CORNER_STEPS`` and its module name from ``CORNER_TOP``. The negative path delay test (``dv/top/tb_corner_negative.sv``) reuses the servo testbench's log and double-precision comparison. Slave contexts are predicted by ``fz_slave_model``, fed in wire order from the monitors, and every frame by the shim models, so no expected value is taken from the design.
+Eight top-level tests check corner cases of the requirements. Five share one testbench source (``dv/top/tb_corner.sv``), which takes its case from the macro ``CORNER_CASE``, the number of steps from ``CORNER_STEPS`` and its module name from ``CORNER_TOP``. The negative path delay test (``dv/top/tb_corner_negative.sv``) reuses the servo testbench's log and double-precision comparison. Slave contexts are predicted by ``fz_slave_model``, fed in wire order from the monitors, and every frame by the shim models, so no expected value is taken from the design.
 
 .. list-table::
    :header-rows: 1
@@ -340,6 +340,9 @@ Seven top-level tests check corner cases of the requirements. Five share one tes
    * - ``tb_corner_negative``
      - A slave port whose RX and TX latencies are set 3 µs above the true ones (zero), with asymmetry +1 µs, a master whose Syncs carry −200 ns and whose Delay_Resps carry −100 ns in correctionField, and a 500 ns link each way. Twelve exchanges with a two-step master, then twelve with a one-step master, with the servo enabled (window 4). Every measurement must equal the model bit for bit and have a negative path delay (about −4.7 µs), the servo's first decision must slew, since the time base is fresh, every later command must be a rate command, and every command must agree with the double-precision model. The slave starts 965 ns ahead, so the estimate lies within the lock threshold and the loop locks. When the exchanges stop, TB_STATUS must show holdover without lock, and the LOCKED, LOCK_LOST and HOLDOVER interrupts of the time base are raised, masked and cleared. The holdover command itself is left to the servo tests.
      - Exchange protocol (Measurements), Servo (Gate, PI filter)
+   * - ``tb_corner_negative_tb3``
+     - The same test on time base 3 (macro ``SERVO_TB``, module name from ``NEGATIVE_TOP``), so the LOCKED, LOCK_LOST and HOLDOVER interrupts are raised, masked and cleared for a time base other than 0 (bits 15, 19 and 23).
+     - Registers (Interrupts), Servo (Gate, PI filter)
    * - ``tb_corner_overflow``
      - Aging off, every port's bank filled with 64 ingress timestamps that no consumer takes, then two-step master contexts on all eight ports started together. The first Sync of each port must be refused and counted once in TS_OVERFLOW, must get no Follow_Up, and its credit must return by timeout (FOLLOW_UP_TIMEOUT reads 8), and the TS_OVERFLOW interrupt must be raised, masked and cleared. The fill is then aged out (TS_AGED reads 64 on each port), and the next two rounds of Syncs must each have their Follow_Up equal to the frame built from the model's egress time. No Follow_Up may appear that does not match its Sync.
      - Timestamp store (Insert), Exchange protocol (Follow_Up path)
@@ -378,10 +381,13 @@ Four top-level tests cover the environment's faulty links, resets in mid-traffic
    * - ``tb_swtx``
      - Two-step master contexts on all eight ports (three encapsulations, zero to two tags) send a Sync every 300 cycles, which keeps the generator busy, while software sends 14 frames of 60 to 512 octets through both transmit buffers to random ports, with the stream ready 60 % of the cycles. Every generated frame must be a Sync equal to the model's, a Follow_Up equal to the frame built from its Sync's egress time, or the next software frame exactly as written and to its port, in request order. No beat may have a sparse ``tkeep``, and no software request may wait behind more than 64 frames of the second and third classes (plus the three taken ahead of it). Syncs that leave within 100 cycles of the contexts being disabled need no Follow_Up, because a Sync is the port's own only while its context has a role. With seeds 1 and 2 the longest wait was 64 and 58 frames.
      - CPU path (Software frames, Arbitration and output)
+   * - ``tb_swtx_order``
+     - The same test (macro ``SWTX_ORDER``) with one more software request, written once the stream has been held for 900 cycles, so three frames are taken and Syncs of the eight masters wait. The stream is released 900 cycles later. A software request is taken only when no frame is taken and unsent, and strict priority serves a waiting Sync first, so the held software frame must leave after the three frames taken while the stream was held and after at least one Sync. The order between Follow_Ups and the second and third classes is not checked, because the cycle in which a Follow_Up descriptor is offered is not seen outside the block.
+     - CPU path (Arbitration and output)
 
 The frames that the token bucket admits are predicted exactly from their decision cycles and the period counter's phase since reset, as the CPU path chapter gives them. Port counter 0 follows the Receive parsing chapter, which counts good PTP frames there. The Registers chapter still calls it a counter that a correct design never pulses.
 
-Every port counter and every global counter is read over AXI4-Lite and compared with the model in at least one top-level test. Three global counters are compared only at zero, because no test provokes them yet: SERVO_CMD_DROPPED (a software command in the cycle of a servo command), NOTE_OVERFLOW, and EVENT_REJECTED, whose event inputs the environment holds low. The interrupt bits NOTE_OVERFLOW, EVENT_REJECTED, SERVO_CMD_DROPPED and STEPPED are not yet raised, masked and cleared by a test, and the LOCKED, LOCK_LOST and HOLDOVER bits only for time base 0.
+Every port counter and every global counter is read over AXI4-Lite and compared with the model in at least one top-level test. SERVO_CMD_DROPPED is provoked and compared in ``tb_pps_edges_4`` and EVENT_REJECTED in ``tb_pps_edges_3``. NOTE_OVERFLOW is compared only at zero, because no test provokes it yet. A port's notification queue fills only when the exchange takes notifications more slowly than they arrive, and the specification gives no rate at which it takes them, so a top-level test cannot predict the lost notification. The interrupt bits SERVO_CMD_DROPPED, EVENT_REJECTED and STEPPED (time base 2) are raised, masked and cleared by those two tests. NOTE_OVERFLOW is not, and the LOCKED, LOCK_LOST and HOLDOVER bits are checked only for time base 0.
 
 Peer delay tests
 ================
@@ -449,6 +455,10 @@ Pulse per second
      - All four outputs enabled, with compensations of 0, 1,000 ns, 999,999,999 ns and the 30-bit maximum (taken as 999,999,999), and widths of 1,000, 1, 0 (taken as 1) and 50,000 cycles. Set-time places every time base 30 µs before its threshold, then 20 µs before it followed by a step of 40 µs across it, then just past it followed by a step of 2 µs back across it (within one second for time base 1, into the previous second for the others), and finally with fast rate words 10 µs before it. Every cycle of every output must equal the waveform that the chapter's crossing rule gives from the time bus values, each crossing starting W cycles of high level in the next cycle (a forward jump of two seconds or more a cycle later) and a crossing during a pulse restarting it. The step back must start no pulse on any time base.
    * - ``tb_pps_edges_2``
      - The 1PPS input every 20,000 cycles with jitter, a missing pulse, a 3-cycle and a 2-cycle glitch ahead of the edge (inside the filter's 4 cycles), an 8-cycle glitch 30 cycles ahead that is taken as the edge so the true edge falls outside the window, a 2-cycle low glitch inside a pulse, and a second pulse half a period after an edge. The window is 999,950,000 ns wide, so edges closer than 50 µs to the last accepted one are rejected. Event 0 and event 1 pulse between, event 1 with a 2-cycle glitch ahead and a pulse of exactly the filter's width, and once all three inputs rise in the same cycle. Software reads every record from INPUT_TS, and each must come from the source and carry the four timestamps that the model gives from the time bus two cycles after the pin changed, less 6.4 ns and the input delay, in order and lowest source first for the common edge. PPS_REJECTED must read the model's count of window rejects and EVENT_REJECTED zero. Time base 2 takes its time from the input with its servo enabled (window 4), and every 1PPS measurement the servo takes (``i_pps_meas`` of ``u_servo``) must equal the model's.
+   * - ``tb_pps_edges_3``
+     - Event inputs only, and software reads no record while they pulse: event 0 six times 1,000 cycles apart, event 1 three times between them, and both once in the same cycle. The register buffer takes the first report and each input's report register holds the next of its own, so the model rejects the later edges, and the edges of one cycle count one rejection (7 in all). The EVENT_REJECTED interrupt (bit 10) must be set, leave ``o_irq`` low while masked, drive it once enabled and clear on a write of one. Software then reads the three records, which must come from the model's sources in order (the buffer first, then the report registers, lowest source first) with the model's four timestamps. EVENT_REJECTED must read the model's count and PPS_REJECTED zero.
+   * - ``tb_pps_edges_4``
+     - Time base 2 follows the 1PPS input (16 edges 20,000 cycles apart, window 0) with its servo enabled, while software writes rate commands for time base 2 back to back in the first half of every period. The servo's commands are seen at the time unit's boundary (``i_servo_cmd``, ``o_servo_cmd_done`` and ``o_servo_cmd_dropped`` of ``u_phc``). A TB_COMMAND write executes in the cycle before its write response rises, and a servo command presented in that cycle must be answered by a drop in the next cycle, every other one by a done. At least one must meet a software command. SERVO_CMD_DROPPED must read the model's count, and the interrupts SERVO_CMD_DROPPED (bit 6) and STEPPED of time base 2 (bit 26, from a servo step that was taken) are raised, masked and cleared as in ``tb_pps_edges_3``.
 
 Not done for the 1PPS unit: a time base steered to a 1PPS source over many seconds, which needs about 3 x 10^8 cycles a second of simulated time, and the servo's commands in ``tb_pps_edges_2`` are not compared with the double model. The expected-flag clearing after 10^9 + w ns is not reached in these runs.
 Corner cases and the step epoch

@@ -1,4 +1,8 @@
-module tb_corner_negative;
+`ifndef NEGATIVE_TOP
+`define NEGATIVE_TOP tb_corner_negative
+`endif
+
+module `NEGATIVE_TOP;
 
   `include "fz_tb_harness.svh"
   `include "tb_servo_bench.svh"
@@ -26,7 +30,7 @@ module tb_corner_negative;
     int rate_commands = 0;
     int other_commands = 0;
     int slew_commands = 0;
-    harness_setup("tb_corner_negative");
+    harness_setup(TB == 0 ? "tb_corner_negative" : $sformatf("tb_corner_negative_tb%0d", TB));
     watchdog_edges = POST_RESET_DRAIN + 64'(2 * PER_MASTER + 60) * INTERVAL;
     setup_master();
     setup_servo_config();
@@ -58,7 +62,8 @@ module tb_corner_negative;
     run_edges(POST_RESET_DRAIN + 1_000 - env.cycle_of(env.edge_count));
     env.time_checker.domains_follow_free = 0;
     master.clock.offset_ns = 0.0;
-    master.clock.offset_ns = slave_ns(env.edge_count - 2) - AHEAD_NS - master_ns(env.edge_count - 2);
+    master.clock.offset_ns = slave_ns(env.edge_count - 2) - AHEAD_NS -
+        master_ns(env.edge_count - 2);
     first = env.edge_count;
     cfg.ctx[PORT][TB].role = ROLE_SLAVE;
     env.host.write(ctx_reg(PORT, TB, 16'h00), ROLE_SLAVE);
@@ -79,7 +84,8 @@ module tb_corner_negative;
       );
       expected = slave.measurements;
     end
-    env.checks.check(meas_seen.size() == expected.size() && expected.size() >= 2 * PER_MASTER, $sformatf(
+    env.checks.check(meas_seen.size() == expected.size() && expected.size() >= 2 * PER_MASTER,
+                     $sformatf(
                      "%0d measurements taken, model %0d", meas_seen.size(), expected.size()));
     foreach (expected[i]) begin
       if (i >= meas_seen.size()) break;
@@ -88,11 +94,13 @@ module tb_corner_negative;
       if (expected[i].delay < 0) negative++;
     end
     env.checks.check(negative == expected.size(), $sformatf(
-                     "%0d of %0d measurements with a negative path delay", negative, expected.size()));
+                     "%0d of %0d measurements with a negative path delay", negative, expected.size()
+                     ));
 
     // the gate passes them: the first decision of the fresh time base slews, every later one runs the filter
     foreach (commands_seen[i]) begin
-      if (commands_seen[i].rate && !commands_seen[i].step && !commands_seen[i].slew) rate_commands++;
+      if (commands_seen[i].rate && !commands_seen[i].step && !commands_seen[i].slew)
+        rate_commands++;
       else if (i == 0 && commands_seen[i].slew && !commands_seen[i].step) slew_commands++;
       else other_commands++;
     end

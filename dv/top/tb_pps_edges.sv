@@ -545,6 +545,133 @@ module `PPS_TOP;
                     ));
   endtask
 
+  // servo commands at the time unit's boundary, labelled with the cycle in which they are presented
+  bit command_probe_on;
+  longint unsigned command_cycles[$];
+  fz_servo_cmd_t commands[$];
+  longint unsigned done_cycles[$];
+  longint unsigned dropped_cycles[$];
+
+`ifndef FZ_NO_SERVO_PROBE
+  always @(negedge clk) begin
+    if (env_running && rst_n && command_probe_on) begin
+      if (dut.u_phc.i_servo_cmd.valid) begin
+        command_cycles.push_back(env.edge_count);
+        commands.push_back(dut.u_phc.i_servo_cmd);
+      end
+      if (dut.u_phc.o_servo_cmd_done) done_cycles.push_back(env.edge_count);
+      if (dut.u_phc.o_servo_cmd_dropped) dropped_cycles.push_back(env.edge_count);
+    end
+  end
+`endif
+
+  // servo commands against software commands: the servo of one time base follows the 1PPS input
+  // while software writes rate commands for it back to back, and the time chapter drops a servo
+  // command exactly when a software command for its time base executes in the same cycle
+  task automatic case_servo_drops();
+    localparam int DROP_PULSES = 16;
+    localparam int HAMMER = PERIOD / 2;
+    longint unsigned base;
+    longint unsigned points[$];
+    bit [2:0] level = 0;
+    bit software_cycles[longint unsigned];
+    int predicted = 0;
+    int answered = 0;
+    int steps_taken = 0;
+    int writes = 0;
+
+    configure();
+    cfg.tb[TB_SERVO].servo_enable = 1;
+    cfg.tb[TB_SERVO].source_pps   = 1;
+    cfg.tb[TB_SERVO].servo.window = 7'd4;
+    writer.servo(TB_SERVO, cfg.tb[TB_SERVO]);
+    env.host.write(REG_PPS_IN_CTRL, {16'd0, 8'(FILTER), 5'd0, 2'b00, 1'b1});
+    env.host.write(REG_PPS_WINDOW, 32'd0);
+    env.host.write(tb_reg(TB_SERVO, 16'h60), 32'd0);
+    env.host.write(REG_IRQ_STATUS, 32'hFFFF_FFFF);
+    run_until_idle(5_000);
+    run_edges(100);
+    command_probe_on = 1;
+
+    base = env.edge_count + 2_000;
+    for (int k = 0; k < DROP_PULSES; k++) pulse(0, base + 64'(k * PERIOD), 600);
+    foreach (plan[0][i]) points.push_back(plan[0][i].edge_number);
+    foreach (points[i]) begin
+      level[0] = plan[0][i].level;
+      env.input_levels[points[i]] = level;
+    end
+    env.input_levels_on = 1;
+
+    // rate commands in the first half of every period, none in the second. The writes start one
+    // cycle later in each period, so they meet the servo's commands at every phase of their rhythm.
+    while (env.edge_count < base + 64'(DROP_PULSES * PERIOD)) begin
+      run_edges(1);
+      if (env.edge_count > base && (env.edge_count - base) % PERIOD >= (env.edge_count - base) / PERIOD % 4 &&
+          (env.edge_count - base) % PERIOD < HAMMER && env.host.idle()) begin
+        env.host.write(REG_TB_COMMAND, 32'(1) << (8 + TB_SERVO));
+        writes++;
+      end
+    end
+    run_until_idle(5_000);
+    run_edges(200);
+    command_probe_on = 0;
+
+    // a write executes in the cycle before its response rises
+    foreach (env.host.done[i])
+      if (env.host.done[i].op.write && env.host.done[i].op.addr == REG_TB_COMMAND &&
+        env.host.done[i].op.data[8+TB_SERVO])
+        software_cycles[env.host.done[i].cycle-1] = 1;
+
+    foreach (command_cycles[i]) begin
+      bit drop = software_cycles.exists(command_cycles[i]);
+      bit seen_done = 0;
+      bit seen_dropped = 0;
+      foreach (done_cycles[j]) if (done_cycles[j] == command_cycles[i] + 1) seen_done = 1;
+      foreach (dropped_cycles[j]) if (dropped_cycles[j] == command_cycles[i] + 1) seen_dropped = 1;
+      env.checks.check(commands[i].tb == fz_tb_t'(TB_SERVO), $sformatf(
+                       "servo command %0d names time base %0d", i, commands[i].tb));
+      env.checks.check(seen_dropped == drop && seen_done == !drop, $sformatf(
+                       "servo command %0d in cycle %0d: done %0d dropped %0d, the model drops %0d",
+                       i,
+                       command_cycles[i],
+                       seen_done,
+                       seen_dropped,
+                       drop
+                       ));
+      if (drop) predicted++;
+      else if (commands[i].step) steps_taken++;
+      answered++;
+    end
+    env.checks.check(done_cycles.size() + dropped_cycles.size() == command_cycles.size(), $sformatf(
+                     "%0d answers to %0d servo commands",
+                     done_cycles.size() + dropped_cycles.size(),
+                     command_cycles.size()
+                     ));
+    env.checks.check(predicted > 0, $sformatf("%0d servo commands met a software command", predicted
+                     ));
+
+    // the interrupts of the drops and of a step the servo applied
+    irq_cycle(6, 1'b0, "SERVO_CMD_DROPPED");
+    env.checks.check(steps_taken > 0, $sformatf("%0d servo steps taken", steps_taken));
+    if (steps_taken > 0) irq_cycle(24 + TB_SERVO, 1'b0, "STEPPED");
+    writer.read_counters(NUM_PORTS);
+    run_until_idle(100_000);
+    env.checks.check(host_value(2000 + GCNT_SERVO_CMD_DROPPED) == 32'(predicted), $sformatf(
+                     "SERVO_CMD_DROPPED reads %0d, model %0d",
+                     host_value(
+                         2000 + GCNT_SERVO_CMD_DROPPED
+                     ),
+                     predicted
+                     ));
+    env.checks.note($sformatf(
+                    "%0d servo commands, %0d dropped by the model, %0d steps taken, %0d software writes",
+                    answered,
+                    predicted,
+                    steps_taken,
+                    writes
+                    ));
+  endtask
+
   fz_meas_t seen_pps_meas[$];
 
 `ifndef FZ_NO_SERVO_PROBE
@@ -581,6 +708,7 @@ module `PPS_TOP;
       1: case_outputs();
       2: case_inputs();
       3: case_events();
+      4: case_servo_drops();
       default: $fatal(1, "tb_pps_edges: no case %0d", CASE);
     endcase
     env.close(outdir);

@@ -3,7 +3,11 @@
   import fz_partner_pkg::*;
 
   localparam int PORT = 0;
+`ifdef SERVO_TB
+  localparam int TB = `SERVO_TB;
+`else
   localparam int TB = 0;
+`endif
   localparam logic [7:0] DOMAIN = 8'd0;
   localparam int INTERVAL = 4096;
   localparam int SYNC_AFTER_REQUEST = 2048;
