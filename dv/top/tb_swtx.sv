@@ -1,4 +1,8 @@
-module tb_swtx;
+`ifndef SWTX_TOP
+`define SWTX_TOP tb_swtx
+`endif
+
+module `SWTX_TOP;
 
   `include "fz_tb_harness.svh"
   import fz_model_pkg::*;
@@ -43,7 +47,7 @@ module tb_swtx;
   endfunction
 
   // one software frame through a free buffer; a new request is written only once the last one is taken
-  task automatic send_software(int index);
+  task automatic send_software(int index, bit wait_taken = 1);
     int buffer = index % 2;
     int length = $urandom_range(60, 512);
     int port = $urandom_range(NUM_PORTS - 1);
@@ -63,16 +67,18 @@ module tb_swtx;
       int first = env.host.done.size();
       env.host.write(REG_SWTX_SEND, {13'd0, 3'(port), 3'd0, 1'(buffer), 2'd0, 10'(length)});
       run_until_idle(5_000);
-      env.checks.check(env.host.done[first].resp == 2'b00, $sformatf("software request %0d accepted", index));
+      env.checks.check(env.host.done[first].resp == 2'b00, $sformatf(
+                       "software request %0d accepted", index));
       request.data = data;
       request.port = port;
       request.taken_edge = env.host.done[first].cycle;
       requests.push_back(request);
     end
-    do begin
-      read_register(REG_SWTX_SEND, value);
-      if (value[31]) run_edges(20);
-    end while (value[31] && env.edge_count < watchdog_edges - 10_000);
+    if (wait_taken)
+      do begin
+        read_register(REG_SWTX_SEND, value);
+        if (value[31]) run_edges(20);
+      end while (value[31] && env.edge_count < watchdog_edges - 10_000);
   endtask
 
   task automatic run_test();
@@ -84,8 +90,14 @@ module tb_swtx;
     int longest_wait = 0;
     int late_syncs = 0;
     longint unsigned disable_edge;
+    longint unsigned release_edge = 0;
+    int total_software = SOFTWARE_FRAMES;
     bit used[int];
+`ifdef SWTX_ORDER
+    harness_setup("tb_swtx_order");
+`else
     harness_setup("tb_swtx");
+`endif
     watchdog_edges = POST_RESET_DRAIN + 400_000;
     tx_model = new();
     cfg = reset_config();
@@ -122,12 +134,26 @@ module tb_swtx;
       run_edges($urandom_range(0, 1_500));
     end
     run_edges(4_000);
+
+`ifdef SWTX_ORDER
+    // strict priority: the stream is held until the generator has taken three frames and Syncs
+    // wait, then a software request is written. It can be taken only once no frame is taken and
+    // unsent, and while a Sync is offered the Sync goes first.
+    env.cpu_out.ready_percent = 0;
+    run_edges(3 * SYNC_INTERVAL);
+    send_software(SOFTWARE_FRAMES, 0);
+    total_software++;
+    run_edges(3 * SYNC_INTERVAL);
+    release_edge = env.edge_count;
+    env.cpu_out.ready_percent = 100;
+    run_edges(4_000);
+`endif
     disable_edge = env.edge_count;
     for (int p = 0; p < NUM_PORTS; p++) env.host.write(ctx_reg(p, TB, 16'h00), ROLE_DISABLED);
     run_until_idle(5_000);
     run_edges(3_000);
-    env.checks.check(env.cpu_out.errors == 0, $sformatf("%0d sparse beats on the generated stream", env.cpu_out.errors
-                     ));
+    env.checks.check(env.cpu_out.errors == 0, $sformatf(
+                     "%0d sparse beats on the generated stream", env.cpu_out.errors));
 
     // every generated frame: a Sync equal to the model's, a Follow_Up with its Sync's egress time,
     // or the next software frame exactly as written, to its port
@@ -139,8 +165,9 @@ module tb_swtx;
         if (software_seen < requests.size()) begin
           software_t request = requests[software_seen];
           int others = 0;
-          env.checks.check(frame.data == request.data && frame.port == request.port, $sformatf(
-                           "software frame %0d leaves as written, to port %0d", software_seen, request.port));
+          env.checks.check(
+              frame.data == request.data && frame.port == request.port, $sformatf(
+              "software frame %0d leaves as written, to port %0d", software_seen, request.port));
           // other classes may pass a waiting request at most 64 times, Follow_Ups aside
           foreach (env.cpu_out.frames[i]) begin
             fz_bytes_t other_body = env.cpu_out.frames[i].data;
@@ -150,8 +177,10 @@ module tb_swtx;
               others++;
           end
           if (others > longest_wait) longest_wait = others;
-          env.checks.check(others <= OTHER_CLASS_LIMIT + TAKEN_AHEAD, $sformatf(
-                           "software frame %0d waited behind %0d frames of other classes", software_seen, others));
+          env.checks.check(
+              others <= OTHER_CLASS_LIMIT + TAKEN_AHEAD, $sformatf(
+              "software frame %0d waited behind %0d frames of other classes", software_seen, others
+              ));
         end else begin
           unknown++;
         end
@@ -193,21 +222,58 @@ module tb_swtx;
         desc.timestamp = predicted.egress;
         expected = gen_frame(cfg, desc);
         foreach (env.cpu_out.frames[j])
-        if (!used.exists(j) && env.cpu_out.frames[j].port == p && env.cpu_out.frames[j].data == expected) begin
+        if (!used.exists(
+                j
+            ) && env.cpu_out.frames[j].port == p && env.cpu_out.frames[j].data == expected) begin
           used[j] = 1;
           found   = 1;
           break;
         end
         // a Sync that leaves once its context is disabled is no longer the port's own, so it may have none
         if (sync.start_cycle + 100 > disable_edge) late_syncs++;
-        else env.checks.check(found, $sformatf("port %0d Sync %0d has its Follow_Up", p, desc.sequence_id));
+        else
+          env.checks.check(found, $sformatf(
+                           "port %0d Sync %0d has its Follow_Up", p, desc.sequence_id));
         if (found) follow_ups_matched++;
       end
 
-    env.checks.check(software_seen == SOFTWARE_FRAMES && requests.size() == SOFTWARE_FRAMES, $sformatf(
+    env.checks.check(software_seen == total_software && requests.size() == total_software,
+                     $sformatf(
                      "%0d software frames left, %0d requested", software_seen, requests.size()));
+`ifdef SWTX_ORDER
+    // after the release three frames leave that were taken while the stream was held, and at least
+    // one waiting Sync leaves ahead of the software frame
+    begin
+      int after_release = 0;
+      int syncs_ahead = 0;
+      int position = -1;
+      foreach (env.cpu_out.frames[j]) begin
+        fz_bytes_t body = env.cpu_out.frames[j].data;
+        fz_parsed  parsed = parse_frame(body);
+        if (env.cpu_out.frames[j].first_cycle <= release_edge) continue;
+        if (env.cpu_out.frames[j].data == requests[SOFTWARE_FRAMES].data) begin
+          position = after_release;
+          break;
+        end
+        if (parsed.is_ptp && parsed.ptp.msg_type == 4'h0) syncs_ahead++;
+        after_release++;
+      end
+      env.checks.check(position >= 4 && syncs_ahead >= 1, $sformatf(
+                       "software frame held at the release leaves after %0d frames (%0d Syncs), 4 and 1 at least",
+                       position,
+                       syncs_ahead
+                       ));
+      env.checks.note(
+          $sformatf(
+          "held software frame left after %0d frames, %0d of them Syncs", position, syncs_ahead));
+    end
+`endif
     env.checks.check(follow_ups == follow_ups_matched && syncs >= NUM_PORTS, $sformatf(
-                     "%0d Syncs, %0d Follow_Ups, %0d matched to their Sync", syncs, follow_ups, follow_ups_matched));
+                     "%0d Syncs, %0d Follow_Ups, %0d matched to their Sync",
+                     syncs,
+                     follow_ups,
+                     follow_ups_matched
+                     ));
     env.checks.check(unknown == 0, $sformatf("%0d generated frames of no expected kind", unknown));
     env.checks.note($sformatf(
                     "%0d software frames among %0d Syncs and %0d Follow_Ups, longest wait behind %0d frames",
@@ -216,7 +282,9 @@ module tb_swtx;
                     follow_ups,
                     longest_wait
                     ));
-    env.checks.note($sformatf("%0d Syncs left near the end, when the context may already be disabled", late_syncs));
+    env.checks.note(
+        $sformatf(
+        "%0d Syncs left near the end, when the context may already be disabled", late_syncs));
     env.close(outdir);
     env.checks.finish();
   endtask

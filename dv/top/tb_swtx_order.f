@@ -1,0 +1,12 @@
++define+SWTX_TOP=tb_swtx_order
++define+SWTX_ORDER
+-f rtl/fz.f
++incdir+dv/top
+dv/top/fz_tb_util_pkg.sv
+dv/top/fz_frame_pkg.sv
+dv/top/fz_env_pkg.sv
+dv/model/fz_model_pkg.sv
+dv/top/fz_top_env_pkg.sv
+dv/top/fz_regmap_pkg.sv
+dv/top/fz_partner_pkg.sv
+dv/top/tb_swtx.sv
