@@ -375,6 +375,9 @@ Four top-level tests cover the environment's faulty links, resets in mid-traffic
    * - ``tb_swq``
      - General, TLV-carrying (Announce, Signaling with an organization TLV, Management), reserved-type, unmapped-domain and event messages enter two ports and are trapped by the switch, a Sync twice back to back, and a frame of no protocol comes straight from the switch. A host model reads the queue through SWQ_STATUS and SWQ_DATA. Each record must hold the frame byte for byte as it entered, with the metadata and receive timestamp of the CPU path chapter from the receive model (the second copy of the Sync has none, and counts once in TS_DUPLICATE). A Delay_Req sent twice back to back into a master context must be answered once, with the model's Delay_Resp, and the copy must count in TS_DUPLICATE and DELAY_REQ_NO_TS. A 10-octet frame and a PTP frame with versionPTP 1 must count in CPU_MALFORMED, beats without a start bit must be dropped uncounted, and a frame cut by the next start must count once while the next frame reaches software. Twenty frames about 400 cycles apart into a bucket of 3 tokens that gains one every 3,125 cycles (the reset period) must be admitted exactly as the model's bucket admits them, the rest counted in SW_RATE_DROP, and 70 frames into a queue that is not read must leave 64 records and count 6 in SW_QUEUE_DROP. A one-step IPv6 Sync of the port's own identity, sent by software without compensation octets, must equal the transmit model and count in TX_NO_TRAILER. Ten Delay_Req leave a port with software timestamps on while no record is read: the first seven records (record buffer, output queue and port queue) must equal the transmit model's key and entry, and the other three count in SW_TS_OVERFLOW. The DRAIN_DONE, SWQ, SW_TS, SWTX_DONE, SW_QUEUE_DROP and SW_TS_OVERFLOW interrupts are each raised, masked and cleared (IRQ_STATUS, IRQ_ENABLE, IRQ_PENDING and ``o_irq``), and the level sources stay set while their level holds. Every port and global counter is then read and compared with the model.
      - CPU path (Receive unit, Software receive queue), Registers (Counters, Interrupts, Software transmit buffer), Transmit shim
+   * - ``tb_swq_tlv``
+     - A master context on port 2 receives eight Delay_Reqs 3,000 cycles apart (Ethernet and UDP/IPv4, zero to two tags), those with an even sequenceId carrying an organization extension TLV. Every Delay_Req must be answered by a Delay_Resp equal to the model's, built from the model's receive timestamp. Each one with a TLV must also reach software byte for byte, with record word 0 bit 19 set and the looked-up entry in its record as the model gives it, and none without TLVs may. Then the port's bucket is emptied (burst 0, period 3,125), three more Delay_Reqs with TLVs must still be answered while their copies are dropped, and SW_RATE_DROP must read 3 and SW_QUEUE_DROP 0. Copies of Sync, Follow_Up and Delay_Resp for a slave context are not tested.
+     - CPU path (Classification, Receive unit, Software receive queue)
    * - ``tb_env_reset``
      - Three resets, each while a 512-octet software frame is on the generated stream (ready 20 %), a 900-octet frame is on the trapped-frame stream, 1,500-octet frames are on both XGMII inputs of four ports and reads are queued. In the first cycle after each reset the environment offers an Announce on one receive input, a frame on one transmit input, a frame on the trapped-frame stream and a write of IRQ_ENABLE. Both XGMII frames must leave untouched 12 cycles later, the receive one counted once under its drop reason, the write must be taken in that cycle and read back, the generated stream must open with the abort beat, and the stream frame must reach software as a frame of no protocol. The environment checks every output while reset is held.
      - Interface (Clock and reset), Registers (Bus interface), CPU path (Streams)
