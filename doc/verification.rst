@@ -322,7 +322,7 @@ Status
 
 With seed 1 in the simulator named in ``tools/`` (``make test TESTS='tb_review_*' SIMS=simulator``), all six cases pass. Case 2 failed while the testbench set ``source_port`` only in its model configuration. The register writes left TB_SERVO_CTRL at its reset value (source port 0), so the exchange unit correctly sent nothing from port 1. The testbench now writes the register. In Verilator only case 1 has run (149 checks passed). The Verilator builds of the other cases did not finish within the build time limit on a loaded machine.
 
-Eight top-level tests check corner cases of the requirements. Five share one testbench source (``dv/top/tb_corner.sv``), which takes its case from the macro ``CORNER_CASE``, the number of steps from ``CORNER_STEPS`` and its module name from ``CORNER_TOP``. The negative path delay test (``dv/top/tb_corner_negative.sv``) reuses the servo testbench's log and double-precision comparison. Slave contexts are predicted by ``fz_slave_model``, fed in wire order from the monitors, and every frame by the shim models, so no expected value is taken from the design.
+Nine top-level tests check corner cases of the requirements. Five share one testbench source (``dv/top/tb_corner.sv``), which takes its case from the macro ``CORNER_CASE``, the number of steps from ``CORNER_STEPS`` and its module name from ``CORNER_TOP``. The negative path delay test (``dv/top/tb_corner_negative.sv``) reuses the servo testbench's log and double-precision comparison. Slave contexts are predicted by ``fz_slave_model``, fed in wire order from the monitors, and every frame by the shim models, so no expected value is taken from the design.
 
 .. list-table::
    :header-rows: 1
@@ -340,6 +340,9 @@ Eight top-level tests check corner cases of the requirements. Five share one tes
    * - ``tb_corner_negative``
      - A slave port whose RX and TX latencies are set 3 µs above the true ones (zero), with asymmetry +1 µs, a master whose Syncs carry −200 ns and whose Delay_Resps carry −100 ns in correctionField, and a 500 ns link each way. Twelve exchanges with a two-step master, then twelve with a one-step master, with the servo enabled (window 4). Every measurement must equal the model bit for bit and have a negative path delay (about −4.7 µs), the servo's first decision must slew, since the time base is fresh, every later command must be a rate command, and every command must agree with the double-precision model. The slave starts 965 ns ahead, so the estimate lies within the lock threshold and the loop locks. When the exchanges stop, TB_STATUS must show holdover without lock, and the LOCKED, LOCK_LOST and HOLDOVER interrupts of the time base are raised, masked and cleared. The holdover command itself is left to the servo tests.
      - Exchange protocol (Measurements), Servo (Gate, PI filter)
+   * - ``tb_corner_negative_tlv``
+     - The same test (macro ``NEGATIVE_TLV``, bucket off on the port) with a 10-octet organization extension TLV after the body of every Sync, Follow_Up and Delay_Resp of the master. The measurements and servo commands must still equal the models, so the slave context used every message, and after the run every message of the master must be read from the software queue byte for byte as a copy: record word 0 bit 19 set, and for a Sync the entry that the model's receive timestamp gives (60 copies with seed 1).
+     - CPU path (Classification, Software receive queue), Exchange protocol (Measurements)
    * - ``tb_corner_negative_tb3``
      - The same test on time base 3 (macro ``SERVO_TB``, module name from ``NEGATIVE_TOP``), so the LOCKED, LOCK_LOST and HOLDOVER interrupts are raised, masked and cleared for a time base other than 0 (bits 15, 19 and 23).
      - Registers (Interrupts), Servo (Gate, PI filter)
@@ -376,7 +379,7 @@ Four top-level tests cover the environment's faulty links, resets in mid-traffic
      - General, TLV-carrying (Announce, Signaling with an organization TLV, Management), reserved-type, unmapped-domain and event messages enter two ports and are trapped by the switch, a Sync twice back to back, and a frame of no protocol comes straight from the switch. A host model reads the queue through SWQ_STATUS and SWQ_DATA. Each record must hold the frame byte for byte as it entered, with the metadata and receive timestamp of the CPU path chapter from the receive model (the second copy of the Sync has none, and counts once in TS_DUPLICATE). A Delay_Req sent twice back to back into a master context must be answered once, with the model's Delay_Resp, and the copy must count in TS_DUPLICATE and DELAY_REQ_NO_TS. A 10-octet frame and a PTP frame with versionPTP 1 must count in CPU_MALFORMED, beats without a start bit must be dropped uncounted, and a frame cut by the next start must count once while the next frame reaches software. Twenty frames about 400 cycles apart into a bucket of 3 tokens that gains one every 3,125 cycles (the reset period) must be admitted exactly as the model's bucket admits them, the rest counted in SW_RATE_DROP, and 70 frames into a queue that is not read must leave 64 records and count 6 in SW_QUEUE_DROP. A one-step IPv6 Sync of the port's own identity, sent by software without compensation octets, must equal the transmit model and count in TX_NO_TRAILER. Ten Delay_Req leave a port with software timestamps on while no record is read: the first seven records (record buffer, output queue and port queue) must equal the transmit model's key and entry, and the other three count in SW_TS_OVERFLOW. The DRAIN_DONE, SWQ, SW_TS, SWTX_DONE, SW_QUEUE_DROP and SW_TS_OVERFLOW interrupts are each raised, masked and cleared (IRQ_STATUS, IRQ_ENABLE, IRQ_PENDING and ``o_irq``), and the level sources stay set while their level holds. Every port and global counter is then read and compared with the model.
      - CPU path (Receive unit, Software receive queue), Registers (Counters, Interrupts, Software transmit buffer), Transmit shim
    * - ``tb_swq_tlv``
-     - A master context on port 2 receives eight Delay_Reqs 3,000 cycles apart (Ethernet and UDP/IPv4, zero to two tags), those with an even sequenceId carrying an organization extension TLV. Every Delay_Req must be answered by a Delay_Resp equal to the model's, built from the model's receive timestamp. Each one with a TLV must also reach software byte for byte, with record word 0 bit 19 set and the looked-up entry in its record as the model gives it, and none without TLVs may. Then the port's bucket is emptied (burst 0, period 3,125), three more Delay_Reqs with TLVs must still be answered while their copies are dropped, and SW_RATE_DROP must read 3 and SW_QUEUE_DROP 0. Copies of Sync, Follow_Up and Delay_Resp for a slave context are not tested.
+     - A master context on port 2 receives eight Delay_Reqs 3,000 cycles apart (Ethernet and UDP/IPv4, zero to two tags), those with an even sequenceId carrying an organization extension TLV. Every Delay_Req must be answered by a Delay_Resp equal to the model's, built from the model's receive timestamp. Each one with a TLV must also reach software byte for byte, with record word 0 bit 19 set and the looked-up entry in its record as the model gives it, and none without TLVs may. Then the port's bucket is emptied (burst 0, period 3,125), three more Delay_Reqs with TLVs must still be answered while their copies are dropped, and SW_RATE_DROP must read 3 and SW_QUEUE_DROP 0. Copies of messages for a slave context are checked in ``tb_corner_negative_tlv``, and copies of peer-delay messages are not tested.
      - CPU path (Classification, Receive unit, Software receive queue)
    * - ``tb_env_reset``
      - Three resets, each while a 512-octet software frame is on the generated stream (ready 20 %), a 900-octet frame is on the trapped-frame stream, 1,500-octet frames are on both XGMII inputs of four ports and reads are queued. In the first cycle after each reset the environment offers an Announce on one receive input, a frame on one transmit input, a frame on the trapped-frame stream and a write of IRQ_ENABLE. Both XGMII frames must leave untouched 12 cycles later, the receive one counted once under its drop reason, the write must be taken in that cycle and read back, the generated stream must open with the abort beat, and the stream frame must reach software as a frame of no protocol. The environment checks every output while reset is held.

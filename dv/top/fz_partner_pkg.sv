@@ -42,6 +42,8 @@ package fz_partner_pkg;
     logic signed [63:0] extra_sync = 0;
     logic signed [63:0] extra_follow_up = 0;
     logic signed [63:0] extra_delay_resp = 0;
+    // octets of an organization extension TLV after every message body, none when zero
+    int tlv_bytes = 0;
     bit [15:0] sync_sequence;
     fz_frame sent_syncs[$];
     fz_frame sent_follow_ups[$];
@@ -70,6 +72,7 @@ package fz_partner_pkg;
       result.ptp.transport_specific = (enc == ENC_IPV4) ? 4'd1 : 4'd0;
       result.udp_dst = fz_is_event(msg_type) ? 16'd319 : 16'd320;
       result.udp_src = result.udp_dst;
+      if (tlv_bytes > 0) result.ptp.add_org_tlv(tlv_bytes);
       return result;
     endfunction
 
@@ -122,7 +125,8 @@ package fz_partner_pkg;
       sent_follow_ups.push_back(follow_up);
     endfunction
 
-    function void send_foreign_follow_up(fz_xgmii_gen gen, logic [15:0] seq_number, longint unsigned start_edge);
+    function void send_foreign_follow_up(fz_xgmii_gen gen, logic [15:0] seq_number,
+                                         longint unsigned start_edge);
       fz_frame follow_up = frame(4'h8);
       fz_xgmii_frame word_frame = new();
       follow_up.ptp.clock_id = clock_id ^ 64'h1;
@@ -263,7 +267,8 @@ package fz_partner_pkg;
       return total[79:16];
     endfunction
 
-    local function void send(fz_xgmii_gen gen, fz_frame message, longint unsigned start_edge, int copies);
+    local function void send(fz_xgmii_gen gen, fz_frame message, longint unsigned start_edge,
+                             int copies);
       repeat (copies) begin
         fz_xgmii_frame word_frame = new();
         word_frame.data = message.build_with_fcs();
@@ -274,7 +279,8 @@ package fz_partner_pkg;
     endfunction
 
     // answers a Pdelay_Req that left the block's transmit output at start_edge, t1 the block's count
-    function bit respond(fz_xgmii_gen gen, fz_bytes_t data, longint unsigned start_edge, logic [63:0] t1 = 0);
+    function bit respond(fz_xgmii_gen gen, fz_bytes_t data, longint unsigned start_edge,
+                         logic [63:0] t1 = 0);
       fz_parsed request;
       fz_peer_record record = new();
       longint unsigned response_edge;
@@ -296,8 +302,8 @@ package fz_partner_pkg;
       record.delay_in_ns = from_block.sample_delay();
       record.delay_out_ns = to_block.sample_delay();
       record.two_step = two_step;
-      response_edge = start_edge + turnaround_cycles +
-          longint'($ceil((tx_latency_ns + record.delay_in_ns + record.delay_out_ns + rx_latency_ns) / 3.2));
+      response_edge = start_edge + turnaround_cycles + longint'(
+          $ceil((tx_latency_ns + record.delay_in_ns + record.delay_out_ns + rx_latency_ns) / 3.2));
       record.response_edge = response_edge;
       t2 = clock.amount_at(real'(start_edge) * 3.2 + tx_latency_ns + record.delay_in_ns);
       t3 = clock.amount_at(real'(response_edge) * 3.2 - rx_latency_ns - record.delay_out_ns);
@@ -405,8 +411,12 @@ package fz_partner_pkg;
     function real measured_ns(int k, longint unsigned request_edge, longint unsigned response_edge,
                               logic signed [63:0] response_correction, bit answer_two_step,
                               logic signed [63:0] follow_up_correction, real delay_in_ns);
-      longint unsigned t1 = clock.amount_at(real'(request_edge) * 3.2 - rx_latency_ns - request_delays_out[k]);
-      longint unsigned t4 = clock.amount_at(real'(response_edge) * 3.2 + tx_latency_ns + delay_in_ns);
+      longint unsigned t1 = clock.amount_at(
+          real'(request_edge) * 3.2 - rx_latency_ns - request_delays_out[k]
+      );
+      longint unsigned t4 = clock.amount_at(
+          real'(response_edge) * 3.2 + tx_latency_ns + delay_in_ns
+      );
       logic signed [63:0] turnaround = answer_two_step ? response_correction + follow_up_correction : response_correction;
       turnaround -= sent_requests[k].ptp.correction;
       return (real'(signed'(t4 - t1)) - real'(turnaround)) / 2.0 / 65536.0;

@@ -8,6 +8,9 @@ module `NEGATIVE_TOP;
   `include "tb_servo_bench.svh"
   `include "tb_corner_slave.svh"
   `include "tb_irq.svh"
+`ifdef NEGATIVE_TLV
+  `include "tb_swq_host.svh"
+`endif
 
   localparam int PER_MASTER = 12;
   localparam real LATENCY_NS = 3000.0;
@@ -30,7 +33,11 @@ module `NEGATIVE_TOP;
     int rate_commands = 0;
     int other_commands = 0;
     int slew_commands = 0;
+`ifdef NEGATIVE_TLV
+    harness_setup("tb_corner_negative_tlv");
+`else
     harness_setup(TB == 0 ? "tb_corner_negative" : $sformatf("tb_corner_negative_tb%0d", TB));
+`endif
     watchdog_edges = POST_RESET_DRAIN + 64'(2 * PER_MASTER + 60) * INTERVAL;
     setup_master();
     setup_servo_config();
@@ -43,6 +50,11 @@ module `NEGATIVE_TOP;
     master.extra_sync = 64'(longint'(SYNC_CORRECTION_NS * 65536.0));
     master.extra_follow_up = 0;
     master.extra_delay_resp = 64'(longint'(RESPONSE_CORRECTION_NS * 65536.0));
+`ifdef NEGATIVE_TLV
+    // every message of the master carries a TLV, so each is also copied to software
+    master.tlv_bytes = 10;
+    cfg.port[PORT].rate_period = 0;
+`endif
     link_ms.delay_ns = LINK_NS;
     link_ms.mean_variation_ns = 0.0;
     link_ms.outlier_prob = 0.0;
@@ -77,6 +89,57 @@ module `NEGATIVE_TOP;
     env.host.write(ctx_reg(PORT, TB, 16'h00), ROLE_DISABLED);
     run_until_idle(20_000);
     run_edges(INTERVAL);
+
+`ifdef NEGATIVE_TLV
+    // each message of the master reached the slave context, as the measurements below show, and
+    // software holds an untouched copy with the copy bit and, for a Sync, the slave's entry
+    begin
+      fz_rx_model rx_model = new();
+      fz_cfg_t settings = cfg;
+      bit taken[int];
+      int copies = 0;
+      // the context was a slave while the frames passed
+      settings.ctx[PORT][TB].role = ROLE_SLAVE;
+      service_queue();
+      foreach (env.rx_in_mon[PORT].frames[i]) begin
+        fz_xgmii_frame arrived = env.rx_in_mon[PORT].frames[i];
+        fz_bytes_t data = arrived.data;
+        fz_rx_result rx = rx_model.predict(PORT, data, 0, settings, arrived.capture, 0);
+        fz_bytes_t body = data;
+        logic [31:0] meta[6];
+        int found = -1;
+        if (arrived.start_cycle < first || !rx.is_ptp) continue;
+        repeat (4) void'(body.pop_back());
+        foreach (records[r])
+        if (!taken.exists(r) && records[r].data == body) begin
+          taken[r] = 1;
+          found = r;
+          break;
+        end
+        env.checks.check(found >= 0, $sformatf(
+                         "message type %0h seq %0d of the master reached software as a copy",
+                         rx.ptp.msg_type,
+                         rx.ptp.sequence_id
+                         ));
+        if (found < 0) continue;
+        swq_meta(body, PORT, 1, TB, rx.ptp.msg_type, rx.insert, rx.entry, meta);
+        meta[0][19] = 1'b1;
+        foreach (meta[w])
+        env.checks.check(records[found].meta[w] == meta[w], $sformatf(
+                         "type %0h seq %0d copy: record word %0d reads %08h, model %08h",
+                         rx.ptp.msg_type,
+                         rx.ptp.sequence_id,
+                         w,
+                         records[found].meta[w],
+                         meta[w]
+                         ));
+        copies++;
+      end
+      env.checks.check(copies > 2 * PER_MASTER && copies == records.size(), $sformatf(
+                       "%0d copies checked, %0d records read", copies, records.size()));
+      env.checks.note($sformatf("%0d copies with TLVs read from the software queue", copies));
+    end
+`endif
 
     begin
       fz_slave_model slave = corner_predict(
