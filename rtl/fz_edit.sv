@@ -170,7 +170,7 @@ module fz_edit
     end
   end
 
-  // per-frame request slots
+  // per-frame request slots, each edit given as it will stand a cycle later
   logic            [   SLOTS-1:0]       slot_layout_valid;
   fz_edit_layout_t [   SLOTS-1:0]       slot_layout;
   logic            [   SLOTS-1:0]       slot_corr_write;
@@ -461,7 +461,7 @@ module fz_edit
     end
   end
 
-  // edit: apply the difference and fold it into the fcs
+  // apply the difference and fold it into the fcs
   fz_xgmii_t        edit_word;
   logic      [31:0] crc_r;
   logic      [31:0] crc_nxt;
