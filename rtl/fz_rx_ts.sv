@@ -71,6 +71,19 @@ module fz_rx_ts
     end
   end
 
+  // high word less the count and the low word's borrow, in carry-selected halves
+  // the sign-extended high word fans out widely, so a full-width carry chain misses the clock
+  function automatic logic [31:0] high_less(input logic [31:0] high, input logic [31:0] count,
+                                            input logic borrow);
+    logic [16:0] low_half;
+    logic [15:0] upper_half;
+    logic [15:0] upper_half_less;
+    low_half = {1'b0, high[15:0]} - {1'b0, count[15:0]} - 17'(borrow);
+    upper_half = high[31:16] - count[31:16];
+    upper_half_less = high[31:16] + ~count[31:16];
+    return {low_half[16] ? upper_half_less : upper_half, low_half[15:0]};
+  endfunction
+
   // addend candidates, amounts added to correctionField
   logic        [ ADDEND_STAGES:1] start_stage_r;
   logic        [            31:0] latency_r;
@@ -129,15 +142,15 @@ module fz_rx_ts
       end
       if (start_stage_r[4]) begin
         addend_latency_r <= {
-          32'd0 - capture_count_r[63:32] - {31'd0, addend_latency_low_r[32]},
+          high_less(32'd0, capture_count_r[63:32], addend_latency_low_r[32]),
           addend_latency_low_r[31:0]
         };
         addend_asymmetry_r <= {
-          latency_asymmetry_high_r - capture_count_r[63:32] - {31'd0, addend_asymmetry_low_r[32]},
+          high_less(latency_asymmetry_high_r, capture_count_r[63:32], addend_asymmetry_low_r[32]),
           addend_asymmetry_low_r[31:0]
         };
         addend_link_r <= {
-          latency_link_high_r - capture_count_r[63:32] - {31'd0, addend_link_low_r[32]},
+          high_less(latency_link_high_r, capture_count_r[63:32], addend_link_low_r[32]),
           addend_link_low_r[31:0]
         };
       end
