@@ -170,7 +170,7 @@ In every cycle in which ``port[p].enable`` is low, bank p frees every stored ent
 Queues
 ~~~~~~
 
-Each port has its own notification queue for fz_xchg and one for fz_p2p (four notifications each) and its own software queue (two entries). A round-robin merge moves one item per cycle from the port queues into an output queue of four per destination. When a port's notification queue is full, the notification is lost, ``o_note_overflow`` pulses and the entry stays stored until a lookup or aging removes it. When a port's software queue is full, the software timestamp is lost and ``o_sw_overflow`` pulses. Losses in several ports in one cycle give one pulse each over the following cycles.
+Each port has its own notification queue for fz_xchg and one for fz_p2p (four notifications each) and its own software queue (two entries). A round-robin merge moves one item per cycle from the port queues into an output queue of four per destination. With each shim inserting once per frame, and frames at least 21 cycles apart, the merge keeps up with all ports together, so a port's notification queue can fill only while its destination leaves the output queue full. How fast a destination takes notifications is given in its own chapter. When a port's notification queue is full, the notification is lost, ``o_note_overflow`` pulses and the entry stays stored until a lookup or aging removes it. When a port's software queue is full, the software timestamp is lost and ``o_sw_overflow`` pulses. Losses in several ports in one cycle give one pulse each over the following cycles.
 
 Requests that meet
 ~~~~~~~~~~~~~~~~~~
