@@ -177,7 +177,7 @@ module fz_phc
   assign count = '{ns: {count_ns_hi_skew_r, count_ns_lo_skew_r[1]}, frac: frac_skew_r[2]};
 
   // domain time bases
-  fz_time_t [NUM_DOMAINS-1:0] dom_time;
+  fz_time_t  [NUM_DOMAINS-1:0] dom_time;
   fz_epoch_t [NUM_DOMAINS-1:0] dom_epoch;
 
   for (genvar tb = 0; tb < NUM_DOMAINS; tb++) begin : g_base
@@ -207,7 +207,11 @@ module fz_phc
     end else begin
       o_time_bus <= '{free_time: free_time, count: count, dom: dom_time, epoch: dom_epoch};
       if (i_sw_cmd.snapshot) begin
-        o_snapshot <= '{free_time: o_time_bus.free_time, count: o_time_bus.count, dom: o_time_bus.dom};
+        o_snapshot <= '{
+            free_time: o_time_bus.free_time,
+            count: o_time_bus.count,
+            dom: o_time_bus.dom
+        };
       end
     end
   end
