@@ -283,4 +283,4 @@ A slave context accepts messages from its configured parent only, so master sele
 Testbench
 ~~~~~~~~~
 
-``tb_xchg_ctx`` drives the context pipeline and the responder directly. It runs complete exchanges on one slave context whose t2 and t3 epochs are equal, whose t3 epoch is ahead by 1, 2, 4, 5, 8, 2^13, 2^26, 2^39 or 2^52, or whose t2 epoch is ahead by 4, 2^33 or 2^63. Each exchange is run in four arrival orders, so that a Sync, a Follow_Up, a store result and a Delay_Resp each complete the second half. A model of the two halves predicts every measurement, its epoch and every epoch discard from the rules above. It also checks the counts of a Sync without an RX timestamp and of a Delay_Req without t4, and that neither count is made for a message that fails an earlier check or belongs to another role. Messages arrive one at a time, so the interlock and the queue reservations are left to the top-level tests.
+``tb_xchg_ctx`` drives the context pipeline and the responder directly. It runs complete exchanges on one slave context whose t2 and t3 epochs are equal, whose t3 epoch is ahead by 1, 2, 4, 5, 8, 2^13, 2^26, 2^39 or 2^52, or whose t2 epoch is ahead by 4, 2^33 or 2^63. Each exchange is run in four arrival orders, so that a Sync, a Follow_Up, a store result and a Delay_Resp each complete the second half. A model of the two halves predicts every measurement, its epoch and every epoch discard from the rules above. It also checks the counts of a Sync without an RX timestamp and of a Delay_Req without t4, that neither count is made for a message that fails an earlier check or belongs to another role, and that the nanoseconds range applies to the body of a one-step Sync but not of a two-step one. Messages arrive one at a time, so the interlock and the queue reservations are left to the top-level tests.

@@ -101,6 +101,7 @@ module tb_xchg_ctx;
   int jobs;
   int epoch_discards;
   int identity_discards;
+  int range_discards;
   int sync_no_ts_count;
   int resp_no_ts_count;
   int resp_descs;
@@ -123,6 +124,7 @@ module tb_xchg_ctx;
       end
       if (epoch_discard) epoch_discards++;
       if (identity_discard) identity_discards++;
+      if (ns_range_discard) range_discards++;
       if (sync_no_ts) sync_no_ts_count++;
       if (resp_no_ts) resp_no_ts_count++;
       if (resp_desc_valid) resp_descs++;
@@ -335,6 +337,7 @@ module tb_xchg_ctx;
     jobs = 0;
     epoch_discards = 0;
     identity_discards = 0;
+    range_discards = 0;
     sync_no_ts_count = 0;
     resp_no_ts_count = 0;
     resp_descs = 0;
@@ -385,6 +388,20 @@ module tb_xchg_ctx;
           sync_no_ts_count,
           identity_discards
           ));
+
+    // the nanoseconds range applies to the body of a one-step Sync, not to a two-step one
+    value = base_msg(MSG_SYNC, 16'd9100);
+    value.rx_valid = 1'b1;
+    value.body_ns = 32'd1_000_000_000;
+    value.flags[FLAG_TWO_STEP] = 1'b1;
+    send_msg(value);
+    check(range_discards == 0, $sformatf(
+          "two-step Sync with body ns 10^9: %0d range discards", range_discards));
+    value.sequence_id = 16'd9101;
+    value.flags[FLAG_TWO_STEP] = 1'b0;
+    send_msg(value);
+    check(range_discards == 1, $sformatf(
+          "one-step Sync with body ns 10^9: %0d range discards", range_discards));
 
     // a Delay_Req for a master context without t4 is counted and gets no answer
     for (int k = 0; k < 3; k++) begin
