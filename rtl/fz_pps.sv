@@ -459,7 +459,9 @@ module fz_pps
   end
 
   a_enable_low :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(!i_cfg.tb[0].pps_enable) |-> !o_pps[0])
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+      !i_cfg.tb[0].pps_enable
+  ) |-> !o_pps[0])
   else $error("fz_pps: output high while disabled");
 `endif
 

@@ -73,7 +73,8 @@ module fz_servo
   } pair_min_t;
 
   // arithmetic in 32-bit pieces, upper piece by carry select
-  function automatic logic [63:0] add64(input logic [63:0] x, input logic [63:0] y, input logic cin);
+  function automatic logic [63:0] add64(input logic [63:0] x, input logic [63:0] y,
+                                        input logic cin);
     logic [32:0] low;
     logic [31:0] high0;
     logic [31:0] high1;
@@ -109,7 +110,8 @@ module fz_servo
   function automatic logic [63:0] sat_finish(input sum_parts_t parts);
     logic [63:0] sum;
     sum = {parts.carry ? parts.high1 : parts.high0, parts.low};
-    if (parts.x_sign == parts.y_sign && sum[63] != parts.x_sign) return parts.x_sign ? SAT_MIN : SAT_MAX;
+    if (parts.x_sign == parts.y_sign && sum[63] != parts.x_sign)
+      return parts.x_sign ? SAT_MIN : SAT_MAX;
     return sum;
   endfunction
 
@@ -298,7 +300,9 @@ module fz_servo
   logic rotate;
 
   assign gate_bound = {15'd0, cfg_gate_r, 17'd0};
-  assign step_magnitude = at_least64(ext48(magnitude_r), ext48(STEP_LIMIT)) ? STEP_LIMIT : magnitude_r;
+  assign step_magnitude = at_least64(
+      ext48(magnitude_r), ext48(STEP_LIMIT)
+  ) ? STEP_LIMIT : magnitude_r;
   assign theta_negated = add64(~ext48(theta_r), 64'd0, 1'b1);
   assign p_wide = add64({{15{kp_high_r[32]}}, kp_high_r, 16'd0}, {32'd0, kp_low_r}, 1'b0);
   assign q_wide = add64({{15{ki_high_r[32]}}, ki_high_r, 16'd0}, {32'd0, ki_low_r}, 1'b0);
