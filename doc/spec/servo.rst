@@ -18,7 +18,7 @@ Epoch check
 A measurement is handed over in cycle t, the cycle in which its valid and ready are both high, and the datapath checks it in cycle t + 1. A measurement that is dropped for its source, for ``servo_enable`` (see Measurements) or for a running slew guard (see Slew guard) is not counted. Any other is discarded and counted on ``o_epoch_discard`` when:
 
 * its ``epoch`` differs from E_i(t + 1), the time base's epoch on the time bus in the cycle of the check,
-* ``i_phase_change`` for its time base is asserted in any cycle from t − 11 to t + 1, because a step that the time unit has taken shows its new epoch on the bus only ten cycles after the pulse, or
+* ``i_phase_change`` for its time base is asserted in any cycle from t − 11 to t + 1, because the time unit shows the new epoch of a step, set-time or slew on the bus only ten cycles after the pulse, or
 * ``i_phase_change`` for its time base is asserted while the measurement is still in the datapath, from t + 2 to t + 4 when the gate rejects it, to t + 10 when the decision is a step, a slew or no command, and to t + 18 when it is a rate command. No command results from it.
 
 A measurement discarded at the check, or by a phase change in cycles t + 2 to t + 5, has no effect. One discarded by a phase change from t + 6 on has already been accepted in cycle t + 5, so it has ended holdover and restarted the holdover count (see Holdover), and the phase change clears the window it entered. The epoch on the bus changes only ten cycles after a phase change, so E_i(t + 1) differs from E_i(t) only when the second condition holds. A log of E_i(t) therefore decides the check as well as E_i(t + 1).
