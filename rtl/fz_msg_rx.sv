@@ -267,7 +267,7 @@ module fz_msg_rx
 
   // a timed message with tlvs also goes to software as a copy, and losing the copy loses nothing else
   assign to_software = (dest == DEST_SW) || parsed.tlvs;
-  assign rate_ok = (i_cfg.port[dport].rate_period == '0) || (tokens_held[dport] != '0);
+  assign rate_ok = (i_cfg.port[dport].rate_period == '0) || (tokens_held[PORT_INDEX_W'(dport)] != '0);
   assign queue_ok = frame_fits && record_room;
   assign malformed = parsed_valid && parsed.malformed;
   assign rate_drop = parsed_valid && !parsed.malformed && to_software && !rate_ok;

@@ -32,9 +32,12 @@ module fz_p2p_resp
 
   localparam int RESERVE_W = $clog2(FOLLOW_UP_DEPTH + 1);
   localparam int RESP_COUNT_W = $clog2(RESP_DEPTH + 1);
+  localparam int PORT_INDEX_W = (NUM_PORTS > 1) ? $clog2(NUM_PORTS) : 1;
 
   logic answer;
   logic two_step;
+  logic [PORT_INDEX_W-1:0] msg_port;
+  logic [PORT_INDEX_W-1:0] result_port;
   logic write;
   fz_gen_desc_t resp;
   logic resp_queue_ready;
@@ -75,6 +78,10 @@ module fz_p2p_resp
   logic [RESERVE_W-1:0] reserved_r;
 
   // pdelay_resp descriptors
+  // ports of the record table, both below NUM_PORTS as the receive unit and the store give them
+  assign msg_port = PORT_INDEX_W'(i_msg.port);
+  assign result_port = PORT_INDEX_W'(i_result_tag.port);
+
   assign answer = (i_msg.msg_type == MSG_PDELAY_REQ) && i_cfg.port[i_msg.port].peer_enable
       && i_msg.rx_valid;
   assign two_step = i_cfg.port[i_msg.port].peer_two_step;
@@ -115,12 +122,12 @@ module fz_p2p_resp
   // record placement: same request, then a free entry, then the older one
   always_comb begin
     for (int index = 0; index < RECORDS; index++) begin
-      write_match[index] = record_r[i_msg.port][index].valid
-          && (record_r[i_msg.port][index].tb == i_msg.tb)
-          && (record_r[i_msg.port][index].sequence_id == i_msg.sequence_id);
-      write_free[index] = !record_r[i_msg.port][index].valid;
+      write_match[index] = record_r[msg_port][index].valid
+          && (record_r[msg_port][index].tb == i_msg.tb)
+          && (record_r[msg_port][index].sequence_id == i_msg.sequence_id);
+      write_free[index] = !record_r[msg_port][index].valid;
     end
-    write_index = victim_r[i_msg.port];
+    write_index = victim_r[msg_port];
     for (int index = RECORDS - 1; index >= 0; index--) begin
       if (write_free[index]) begin
         write_index = RECORD_W'(index);
@@ -136,9 +143,9 @@ module fz_p2p_resp
   // record lookup on a result
   always_comb begin
     for (int index = 0; index < RECORDS; index++) begin
-      result_match[index] = record_r[i_result_tag.port][index].valid
-          && (record_r[i_result_tag.port][index].tb == i_result_tag.tb)
-          && (record_r[i_result_tag.port][index].sequence_id == i_result_tag.sequence_id);
+      result_match[index] = record_r[result_port][index].valid
+          && (record_r[result_port][index].tb == i_result_tag.tb)
+          && (record_r[result_port][index].sequence_id == i_result_tag.sequence_id);
     end
     result_found = |result_match;
     result_index = '0;
@@ -147,7 +154,7 @@ module fz_p2p_resp
         result_index = RECORD_W'(index);
       end
     end
-    result_record = record_r[i_result_tag.port][result_index];
+    result_record = record_r[result_port][result_index];
   end
 
   assign release_result = i_result_valid && !(result_found && i_result_hit);
@@ -158,11 +165,11 @@ module fz_p2p_resp
     victim_nxt = victim_r;
 
     if (i_result_valid && result_found) begin
-      record_nxt[i_result_tag.port][result_index].valid = 1'b0;
+      record_nxt[result_port][result_index].valid = 1'b0;
     end
 
     if (write) begin
-      record_nxt[i_msg.port][write_index] = '{
+      record_nxt[msg_port][write_index] = '{
           valid: 1'b1,
           tb: i_msg.tb,
           sequence_id: i_msg.sequence_id,
@@ -170,7 +177,7 @@ module fz_p2p_resp
           correction: i_msg.correction,
           rx_count: i_msg.rx.count
       };
-      victim_nxt[i_msg.port] = (write_index == RECORD_W'(RECORDS - 1)) ? '0 : write_index + 1'b1;
+      victim_nxt[msg_port] = (write_index == RECORD_W'(RECORDS - 1)) ? '0 : write_index + 1'b1;
     end
 
     for (int port = 0; port < NUM_PORTS; port++) begin

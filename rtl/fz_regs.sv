@@ -66,6 +66,7 @@ module fz_regs
   localparam logic [1:0] RESP_SLVERR = 2'b10;
   localparam fz_reg_addr_t SW_TS_LAST = REG_SW_TS + 16'(4 * (SW_TS_WORDS - 1));
   localparam fz_reg_addr_t INPUT_TS_LAST = REG_INPUT_TS + 16'(4 * (INPUT_TS_WORDS - 1));
+  localparam int PORT_INDEX_W = (NUM_PORTS > 1) ? $clog2(NUM_PORTS) : 1;
 
   // write address and data, taken in either order
   logic aw_held_r;
@@ -279,6 +280,11 @@ module fz_regs
   assign sw_ts_padded = 512'(sw_ts_words);
   assign input_ts_padded = 512'(input_ts_words);
 
+  // port of a peer status read, only used below NUM_PORTS
+  logic [PORT_INDEX_W-1:0] peer_port;
+
+  assign peer_port = PORT_INDEX_W'(exec_addr[9:7]);
+
   // local read image
   always_comb begin
     local_hit  = 1'b1;
@@ -336,19 +342,19 @@ module fz_regs
           local_hit = 1'b1;
           if (USE_P2P) begin
             local_data = {
-              i_link_delay[exec_addr[9:7]][39:32],
+              i_link_delay[peer_port][39:32],
               8'h0,
-              i_link_count[exec_addr[9:7]],
+              i_link_count[peer_port],
               6'h0,
-              i_link_saturated[exec_addr[9:7]],
-              i_link_delay_valid[exec_addr[9:7]]
+              i_link_saturated[peer_port],
+              i_link_delay_valid[peer_port]
             };
           end
         end
         if ((exec_addr[15:10] == PORT_BASE[15:10]) && (int'(exec_addr[9:7]) < NUM_PORTS)
             && ({exec_addr[6:2], 2'b00} == PORT_LINK_DELAY)) begin
           local_hit = 1'b1;
-          if (USE_P2P) local_data = i_link_delay[exec_addr[9:7]][31:0];
+          if (USE_P2P) local_data = i_link_delay[peer_port][31:0];
         end
       end
     endcase
