@@ -212,6 +212,7 @@ package fz_partner_pkg;
     int duplicate_every;
     int swap_every;
     int follow_up_loss_every;
+    int follow_up_duplicate_every;
     int answers;
     int foreign_sent;
     int late_sent;
@@ -358,9 +359,12 @@ package fz_partner_pkg;
         swapped++;
       end else begin
         send(gen, response, response_edge, copies);
-        if (two_step)
-          send(gen, follow_up, response_edge + 40 + 40 * copies,
-               (follow_up_loss_every > 0 && answers % follow_up_loss_every == 0) ? 0 : to_block.copies());
+        if (two_step) begin
+          int follow_up_copies = to_block.copies();
+          if (follow_up_duplicate_every > 0 && answers % follow_up_duplicate_every == 0) follow_up_copies = 2;
+          if (follow_up_loss_every > 0 && answers % follow_up_loss_every == 0) follow_up_copies = 0;
+          send(gen, follow_up, response_edge + 40 + 40 * copies, follow_up_copies);
+        end
       end
       if (foreign_prob > 0.0 && fz_link::uniform() < foreign_prob) begin
         fz_frame other = frame(4'h3);

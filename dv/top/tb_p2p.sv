@@ -188,6 +188,7 @@ module `P2P_TOP;
     peers[5].from_block.delay_ns = 30.0;
     peers[5].to_block.delay_ns = 10.0;
     peers[5].zero_bodies = 1;
+    peers[5].follow_up_duplicate_every = 5;
     peers[5].from_block.mean_variation_ns = 20.0;
     peers[5].to_block.loss_prob = 0.15;
     peers[5].to_block.dup_prob = 0.15;
