@@ -390,3 +390,8 @@ Pulse per second
      - The 1PPS input every 20,000 cycles with jitter, a missing pulse, a 3-cycle and a 2-cycle glitch ahead of the edge (inside the filter's 4 cycles), an 8-cycle glitch 30 cycles ahead that is taken as the edge so the true edge falls outside the window, a 2-cycle low glitch inside a pulse, and a second pulse half a period after an edge. The window is 999,950,000 ns wide, so edges closer than 50 µs to the last accepted one are rejected. Event 0 and event 1 pulse between, event 1 with a 2-cycle glitch ahead and a pulse of exactly the filter's width, and once all three inputs rise in the same cycle. Software reads every record from INPUT_TS, and each must come from the source and carry the four timestamps that the model gives from the time bus two cycles after the pin changed, less 6.4 ns and the input delay, in order and lowest source first for the common edge. PPS_REJECTED must read the model's count of window rejects and EVENT_REJECTED zero. Time base 2 takes its time from the input with its servo enabled (window 4), and every 1PPS measurement the servo takes (``i_pps_meas`` of ``u_servo``) must equal the model's.
 
 Not done for the 1PPS unit: a time base steered to a 1PPS source over many seconds, which needs about 3 x 10^8 cycles a second of simulated time, and the servo's commands in ``tb_pps_edges_2`` are not compared with the double model. The expected-flag clearing after 10^9 + w ns is not reached in these runs.
+
+Status of the peer-delay, master, servo-mode and 1PPS tests
+============================================================
+
+With seed 1 in the simulator named in ``tools/`` (``make test TESTS='tb_p2p_* tb_follow_up_peer tb_slaves tb_servo_modes_* tb_pps_edges_*' SIMS=simulator``) every one of these tests passes. ``tb_p2p_1`` and ``tb_p2p_3`` also pass with seeds 2 and 3, and ``tb_slaves`` and ``tb_pps_edges_2`` with seed 2. The worst latencies measured on the way are 158 cycles from a Pdelay_Resp's start character to the last beat of its follow-up under the Sync burst of ``tb_follow_up_peer`` (126 cycles for the Follow_Ups there), and 92 cycles from a Delay_Req's arrival to the last beat of its Delay_Resp among 32 slaves in ``tb_slaves``. In Verilator only ``tb_pps_edges_1`` has run (17 checks, ``make test TESTS=tb_pps_edges_1 SIMS=verilator ALL_SIMS=1``). The others are listed in ``dv/known_issues.txt``.
