@@ -57,6 +57,7 @@ module fz_msg_rx
   localparam int MAX_BEATS = FRAME_MAX / 8;
   localparam int TOKEN_W = 8;
   localparam int PERIOD_W = 24;
+  localparam int PORT_INDEX_W = (NUM_PORTS > 1) ? $clog2(NUM_PORTS) : 1;
 
   // input beats
   logic                  accept;
@@ -276,7 +277,9 @@ module fz_msg_rx
 
   always_comb begin
     consume = '0;
-    consume[dport] = commit && (i_cfg.port[dport].rate_period != '0);
+    if (int'(dport) < NUM_PORTS) begin
+      consume[PORT_INDEX_W'(dport)] = commit && (i_cfg.port[dport].rate_period != '0);
+    end
   end
 
   assign decided = '{
@@ -298,9 +301,9 @@ module fz_msg_rx
       rate_drop_r <= '0;
       queue_drop_r <= '0;
       if (int'(dport) < NUM_PORTS) begin
-        malformed_r[dport]  <= malformed;
-        rate_drop_r[dport]  <= rate_drop;
-        queue_drop_r[dport] <= queue_drop;
+        malformed_r[PORT_INDEX_W'(dport)]  <= malformed;
+        rate_drop_r[PORT_INDEX_W'(dport)]  <= rate_drop;
+        queue_drop_r[PORT_INDEX_W'(dport)] <= queue_drop;
       end
     end
   end
@@ -508,7 +511,7 @@ module fz_msg_rx
     meta.words[0][23:22] = send_frame_r.tb;
     meta.words[0][24] = send_hit_r;
     meta.words[0][25] = send_entry_r.tc_edit;
-    meta.words[0][27:26] = send_entry_r.epoch;
+    meta.words[0][27:26] = send_entry_r.epoch[1:0];
     meta.words[0][31:28] = send_frame_r.msg_type;
     meta.words[1] = {send_entry_r.ts.frac, send_entry_r.ts.sec[47:32]};
     meta.words[2] = send_entry_r.ts.sec[31:0];

@@ -38,10 +38,12 @@ module fz_xchg_ctx
     input  logic                           i_meas_taken,
     output logic                           o_epoch_discard,
     output logic                           o_identity_discard,
-    output logic                           o_ns_range_discard
+    output logic                           o_ns_range_discard,
+    output logic                           o_sync_no_ts
 );
 
   localparam int ROW_W = $bits(fz_xchg_ctx_t);
+  localparam int PORT_INDEX_W = (NUM_PORTS > 1) ? $clog2(NUM_PORTS) : 1;
   localparam int PENDING_W = $clog2(MEAS_DEPTH + 1);
   localparam logic [31:0] NS_LIMIT = 32'd1_000_000_000;
 
@@ -196,6 +198,9 @@ module fz_xchg_ctx
   logic p2_out_equal_msg_r;
   logic p2_out_equal_t3_r;
   logic p2_requesting_ok_r;
+  logic p2_sync_epoch_equal_r;
+  logic p2_t3_epoch_equal_r;
+  logic p2_row_epoch_equal_r;
   logic p2_sync_reached_r;
   logic p2_delay_req_reached_r;
   logic [31:0] p2_sync_due_next_r;
@@ -223,6 +228,9 @@ module fz_xchg_ctx
     p2_out_equal_msg_r <= (p1_row.out_seq == p1_msg_r.sequence_id);
     p2_out_equal_t3_r <= (p1_row.out_seq == p1_t3_r.sequence_id);
     p2_requesting_ok_r <= (p1_msg_r.requesting == p1_own);
+    p2_sync_epoch_equal_r <= (p1_msg_r.rx.epoch == p1_row.t3_epoch);
+    p2_t3_epoch_equal_r <= (p1_t3_r.entry.epoch == p1_row.t2_epoch);
+    p2_row_epoch_equal_r <= (p1_row.t2_epoch == p1_row.t3_epoch);
     p2_sync_reached_r <= !p1_init && !sync_since[31];
     p2_delay_req_reached_r <= !p1_init && !delay_req_since[31];
     p2_sync_due_next_r <= ram_rdata.sync_due + p1_cfg.sync_interval;
@@ -271,6 +279,7 @@ module fz_xchg_ctx
   logic no_job;
   logic identity_discard;
   logic ns_discard;
+  logic sync_no_ts;
   logic sync_push;
   logic delay_req_push;
   logic credit_take;
@@ -285,6 +294,7 @@ module fz_xchg_ctx
     delay_req_done = 1'b0;
     identity_discard = 1'b0;
     ns_discard = 1'b0;
+    sync_no_ts = 1'b0;
     sync_push = 1'b0;
     delay_req_push = 1'b0;
     credit_take = 1'b0;
@@ -299,6 +309,7 @@ module fz_xchg_ctx
           end else begin
             unique case (p2_msg_r.msg_type)
               MSG_SYNC: begin
+                sync_no_ts = !p2_msg_r.rx_valid;
                 if (p2_msg_r.rx_valid && !(p2_row_r.last_valid && !p2_ahead_last_r)) begin
                   row_upd.last_valid = 1'b1;
                   row_upd.last_seq = p2_msg_r.sequence_id;
@@ -403,8 +414,15 @@ module fz_xchg_ctx
 
   // pairing: the second half to complete forms the exchange
   logic delay_half_complete;
+  logic sync_last_epoch_equal;
+  logic delay_last_epoch_equal;
 
   assign delay_half_complete = p2_row_r.out_valid && p2_row_r.t3_valid && p2_row_r.resp_valid;
+
+  // epochs are compared a stage early, t2 new with a Sync and t3 new with a store result
+  assign sync_last_epoch_equal = ((p2_kind_r == EV_MSG) && (p2_msg_r.msg_type == MSG_SYNC)) ?
+      p2_sync_epoch_equal_r : p2_row_epoch_equal_r;
+  assign delay_last_epoch_equal = (p2_kind_r == EV_T3) ? p2_t3_epoch_equal_r : p2_row_epoch_equal_r;
 
   always_comb begin
     row_nxt = row_upd;
@@ -413,7 +431,7 @@ module fz_xchg_ctx
     if (p2_valid_r && p2_slave && !p2_peer) begin
       if (sync_done && delay_half_complete) begin
         pair = 1'b1;
-        pair_epoch_bad = (row_upd.t2_epoch != p2_row_r.t3_epoch);
+        pair_epoch_bad = !sync_last_epoch_equal;
         if (pair_epoch_bad) begin
           row_nxt.out_valid  = 1'b0;
           row_nxt.t3_valid   = 1'b0;
@@ -421,7 +439,7 @@ module fz_xchg_ctx
         end
       end else if (delay_req_done && (p2_row_r.sync_half == HALF_COMPLETE)) begin
         pair = 1'b1;
-        pair_epoch_bad = (row_upd.t3_epoch != p2_row_r.t2_epoch);
+        pair_epoch_bad = !delay_last_epoch_equal;
         if (pair_epoch_bad) begin
           row_nxt.sync_half = HALF_EMPTY;
         end
@@ -432,7 +450,8 @@ module fz_xchg_ctx
         row_nxt.t3_valid   = 1'b0;
         row_nxt.resp_valid = 1'b0;
       end
-    end else if (p2_valid_r && p2_slave && p2_peer && sync_done && i_link_delay_valid[p2_port]) begin
+    end else if (p2_valid_r && p2_slave && p2_peer && sync_done
+        && i_link_delay_valid[PORT_INDEX_W'(p2_port)]) begin
       pair = 1'b1;
       row_nxt.sync_half = HALF_EMPTY;
     end
@@ -491,7 +510,7 @@ module fz_xchg_ctx
         c2: '0,
         adjust: asymmetry
     };
-    o_job.link_delay <= i_link_delay[p2_port];
+    o_job.link_delay <= i_link_delay[PORT_INDEX_W'(p2_port)];
   end
 
   always_ff @(posedge i_clk) begin
@@ -500,11 +519,13 @@ module fz_xchg_ctx
       o_epoch_discard <= 1'b0;
       o_identity_discard <= 1'b0;
       o_ns_range_discard <= 1'b0;
+      o_sync_no_ts <= 1'b0;
     end else begin
       o_job_valid <= p2_valid_r && job_go;
       o_epoch_discard <= p2_valid_r && pair && pair_epoch_bad;
       o_identity_discard <= p2_valid_r && identity_discard;
       o_ns_range_discard <= p2_valid_r && ns_discard;
+      o_sync_no_ts <= p2_valid_r && sync_no_ts;
     end
   end
 

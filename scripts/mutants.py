@@ -1,8 +1,9 @@
 #!/usr/bin/env python3
 """Draw one-line RTL faults into the mutant table, or apply each to a copy of rtl/ and run its test.
 
-draw: candidate lines of a unit's files are shuffled by shuf with a random source made from a fixed
-seed, and the first lines that one of the fixed operators fits become new rows of the table.
+draw: candidate lines of the files of one unit, or of several units together, are shuffled by shuf
+with a random source made from a fixed seed, and the first lines that one of the fixed operators
+fits become new rows of the table.
 run: each row is applied to build/mutants/<id>/rtl and its test is built and run there. A failing
 test (error, assertion or the testbench watchdog) kills the mutant. A build error or a wall-clock
 timeout is no kill.
@@ -17,6 +18,10 @@ import shutil
 import signal
 import subprocess
 import sys
+
+sys.dont_write_bytecode = True
+sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+import run_tests  # noqa: E402
 
 HEADER = [
     '# deliberate test bugs: each row is a one-line fault applied to a copy of rtl/ and never to the product',
@@ -100,11 +105,34 @@ def assertion_lines(lines):
     return skip
 
 
+def unit_files(unit, prefix=None):
+    """A unit's files: rtl/<unit>.sv and rtl/<unit>_*.sv, or every rtl/<prefix>*.sv, packages aside."""
+    if prefix:
+        pattern = re.escape(prefix) + r'\w*\.sv$'
+    else:
+        pattern = re.escape(unit) + r'(_\w+)?\.sv$'
+    return sorted(f'rtl/{name}' for name in os.listdir('rtl') if re.match(pattern, name) and not name.endswith('_pkg.sv'))
+
+
+def pick(mapping, path, default):
+    """The value of the longest key of mapping that starts the file's base name."""
+    name = os.path.basename(path)
+    keys = sorted((key for key in mapping if name.startswith(key)), key=len, reverse=True)
+    return mapping[keys[0]] if keys else default
+
+
 def draw(args):
     rows = read_table(args.table)
     taken = {(row['file'], row['line']) for row in rows}
-    files = args.files or sorted(f'rtl/{name}' for name in os.listdir('rtl')
-                                 if re.match(re.escape(args.unit) + r'(_\w+)?\.sv$', name))
+    # several units at once: --unit a,b with --prefix unit=prefix for units whose files share a prefix
+    units = args.unit.split(',')
+    prefixes = dict(item.split('=', 1) for item in (args.prefix or []))
+    tests = dict(item.split('=', 1) for item in (args.file_test or []))
+    owner = {}
+    for unit in units:
+        for path in unit_files(unit, prefixes.get(unit)):
+            owner[path] = unit
+    files = args.files or sorted(owner)
     candidates = []
     for path in files:
         lines = open(path).read().split('\n')
@@ -134,9 +162,9 @@ def draw(args):
         fitting = [operator for operator in OPERATORS if apply(operator, text)]
         operator = fitting[next_id % len(fitting)]
         kind = 'control' if CONTROL_WORDS.search(text.partition('//')[0]) else 'data'
-        rows.append({'id': next_id, 'unit': args.unit, 'file': path, 'line': number, 'kind': kind,
+        rows.append({'id': next_id, 'unit': owner.get(path, args.unit), 'file': path, 'line': number, 'kind': kind,
                      'operator': operator[0], 'old': text.strip(), 'new': apply(operator, text).strip(),
-                     'test': args.test, 'waiver': ''})
+                     'test': pick(tests, path, args.test), 'waiver': ''})
         next_id += 1
         added += 1
     write_table(args.table, rows)
@@ -165,12 +193,14 @@ def bench_list(test):
 
 
 def run_one(row, args, root):
-    build_template, run_template, _ = args.sim.split('@@')[1:]
+    build_template, run_template, random_template = args.sim.split('@@')[1:]
     folder = os.path.abspath(os.path.join(args.build, f"m{row['id']}" if row else 'baseline-' + root))
     shutil.rmtree(folder, ignore_errors=True)
     os.makedirs(folder)
     shutil.copytree('rtl', os.path.join(folder, 'rtl'))
     os.symlink(os.path.abspath('dv'), os.path.join(folder, 'dv'))
+    # top-level tests run the pcap check from scripts/
+    os.symlink(os.path.abspath('scripts'), os.path.join(folder, 'scripts'))
     test = row['test'] if row else root
     if row:
         path = os.path.join(folder, row['file'])
@@ -192,7 +222,12 @@ def run_one(row, args, root):
         match = re.match(r'\s*//\s*top\s*:\s*(\S+)', line)
         if match:
             top = match.group(1)
-    fields = dict(flist=flist, top=top, dut='', dir=folder, seed=1, random='')
+    # the design starts from random state, as in make test
+    bench = next((b for b in run_tests.discover() if b['flist'] == flist), None)
+    dut = bench['dut'] if bench else ''
+    fields = dict(flist=flist, top=top, dut=dut or '', dir=folder, out=folder, seed=1, random='')
+    if dut and random_template:
+        fields['random'] = random_template.format(**fields)
     with open(os.path.join(folder, 'run.log'), 'w') as log:
         if build_template:
             rc = run_command(build_template.format(**fields), folder, log, args.timeout)
@@ -245,13 +280,62 @@ def run(args):
     return status
 
 
+def equiv(args):
+    """Tries to prove a row's mutant equal to the original module with Yosys (equiv_simple and
+    equiv_induct), which settles a survivor that no test can kill."""
+    rows = {row['id']: row for row in read_table(args.table)}
+    row = rows.get(str(args.id))
+    if row is None:
+        print(f'no row {args.id}')
+        return 1
+    folder = os.path.abspath(os.path.join(args.build, f"equiv{row['id']}"))
+    shutil.rmtree(folder, ignore_errors=True)
+    os.makedirs(folder)
+    module = os.path.splitext(os.path.basename(row['file']))[0]
+    text = open(row['file']).read().split('\n')
+    index = int(row['line']) - 1
+    if text[index].strip() != row['old']:
+        print(f"row {row['id']}: line {row['line']} of {row['file']} no longer holds the fault's line")
+        return 1
+    gold = os.path.join(folder, 'gold.sv')
+    gate = os.path.join(folder, 'gate.sv')
+    open(gold, 'w').write('\n'.join(text))
+    indent = text[index][:len(text[index]) - len(text[index].lstrip())]
+    text[index] = indent + row['new']
+    open(gate, 'w').write(re.sub(r'\bmodule\s+' + module + r'\b', f'module {module}_gate', '\n'.join(text), count=1))
+    listed = [line.strip() for line in open('rtl/fz.f') if line.strip().startswith('rtl/') and line.strip().endswith('.sv')]
+    others = [path for path in listed if path != row['file']]
+    others += sorted(path for path in glob.glob('rtl/*.sv') if path not in listed and path != row['file'])
+    # the RAM wrapper maps to the PDK's macros, given as stubs (make build/macros/fz_macros.sv)
+    others += [path for path in [args.stubs] if path and os.path.exists(path)]
+    files = ' '.join(os.path.abspath(path) for path in others)
+    script = os.path.join(folder, 'equiv.ys')
+    with open(script, 'w') as out:
+        out.write(f'read_slang {files} {gold} --top {module}\n')
+        out.write(f'proc; flatten; memory; opt_clean; rename {module} gold\ndesign -stash gold\n')
+        out.write(f'read_slang {files} {gate} --top {module}_gate\n')
+        out.write(f'proc; flatten; memory; opt_clean; rename {module}_gate gate\ndesign -stash gate\n')
+        out.write('design -copy-from gold -as gold gold\ndesign -copy-from gate -as gate gate\n')
+        out.write('equiv_make gold gate equiv\nhierarchy -top equiv\nasync2sync\n')
+        out.write(f'equiv_simple -seq {args.depth}\nequiv_induct -seq {args.depth}\nequiv_status -assert\n')
+    with open(os.path.join(folder, 'equiv.log'), 'w') as log:
+        rc = run_command(f'yosys -q -l equiv.log.full {script}', folder, log, args.timeout)
+    if rc == 0:
+        print(f"row {row['id']}: proved equal to {module} (equiv_simple and equiv_induct, depth {args.depth})")
+        return 0
+    print(f"row {row['id']}: not proved equal ({'timed out' if rc is None else 'see ' + folder + '/equiv.log.full'})")
+    return 1
+
+
 def main():
     parser = argparse.ArgumentParser()
     sub = parser.add_subparsers(dest='command', required=True)
     draw_parser = sub.add_parser('draw')
     draw_parser.add_argument('--unit', required=True)
     draw_parser.add_argument('--files', nargs='*')
-    draw_parser.add_argument('--test', required=True)
+    draw_parser.add_argument('--test', required=True, help='test of a row whose file no --file-test names')
+    draw_parser.add_argument('--prefix', nargs='*', help='UNIT=PREFIX: the unit is every rtl/PREFIX*.sv')
+    draw_parser.add_argument('--file-test', nargs='*', help='FILE_PREFIX=TEST: the test of rows in those files')
     draw_parser.add_argument('--count', type=int, required=True)
     draw_parser.add_argument('--kind', choices=['control', 'data'])
     draw_parser.add_argument('--seed', type=int, default=1588)
@@ -264,7 +348,16 @@ def main():
     run_parser.add_argument('--unit', default='')
     run_parser.add_argument('--timeout', type=int, default=300)
     run_parser.add_argument('--jobs', type=int, default=2)
+    equiv_parser = sub.add_parser('equiv')
+    equiv_parser.add_argument('--id', required=True)
+    equiv_parser.add_argument('--table', default='dv/mutants/mutants.tsv')
+    equiv_parser.add_argument('--build', default='build/mutants')
+    equiv_parser.add_argument('--depth', type=int, default=5)
+    equiv_parser.add_argument('--stubs', default='build/macros/fz_macros.sv')
+    equiv_parser.add_argument('--timeout', type=int, default=1200)
     args = parser.parse_args()
+    if args.command == 'equiv':
+        return equiv(args)
     return draw(args) if args.command == 'draw' else run(args)
 
 

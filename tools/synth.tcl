@@ -2,6 +2,13 @@
 lassign $argv top file_list sdc netlist
 set libraries [lrange $argv 4 end]
 
+# threads from the environment, four unless told, since whole-design runs share the machine
+set threads 4
+if {[info exists ::env(SYNTH_THREADS)]} {
+  set threads $::env(SYNTH_THREADS)
+}
+set_thread_count $threads
+
 foreach library $libraries {
   read_liberty $library
 }
@@ -52,6 +59,8 @@ puts "==== results"
 report_results
 puts "==== cells"
 report_cell_usage
+puts "==== failing"
+report_checks -path_count 1000000 -slack_max 0 -format end
 puts "==== paths"
 report_checks -path_count 20 -format full
 puts "==== end"
