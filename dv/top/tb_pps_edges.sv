@@ -225,7 +225,7 @@ module `PPS_TOP;
     bit expected_flag = 0;
     logic [31:0] last_count;
     int window_rejects = 0;
-    fz_ts_t expected_stamps[$][NUM_DOMAINS];
+    fz_ts_t [NUM_DOMAINS-1:0] expected_stamps[$];
     int expected_sources[$];
     fz_meas_t expected_meas[$];
     int records = 0;
@@ -318,7 +318,7 @@ module `PPS_TOP;
           end
         end
         if (take) begin
-          fz_ts_t stamps[NUM_DOMAINS];
+          fz_ts_t [NUM_DOMAINS-1:0] stamps;
           for (int t = 0; t < NUM_DOMAINS; t++) stamps[t] = input_timestamp(bus.dom[t], IN_DELAY);
           expected_stamps.push_back(stamps);
           expected_sources.push_back(edge_now.source);
@@ -406,7 +406,7 @@ module `PPS_TOP;
     return value;
   endfunction
 
-  function automatic void check_record(int index, logic [31:0] words[13], int source, fz_ts_t stamps[NUM_DOMAINS]);
+  function automatic void check_record(int index, logic [31:0] words[13], int source, fz_ts_t [NUM_DOMAINS-1:0] stamps);
     env.checks.check(words[0][1:0] == 2'(source), $sformatf(
                      "record %0d from source %0d, model %0d", index, words[0][1:0], source));
     for (int t = 0; t < NUM_DOMAINS; t++) begin
