@@ -587,7 +587,8 @@ module `P2P_TOP;
       // follow-ups on the generated stream, against the model and the latency bound
       while (cpu_seen < env.cpu_out.frames.size()) begin
         fz_stream_frame generated = env.cpu_out.frames[cpu_seen];
-        fz_parsed parsed = parse_frame(generated.data);
+        fz_bytes_t body = generated.data;
+        fz_parsed parsed = parse_frame(body);
         int p = generated.port;
         int k = follow_ups[p];
         cpu_seen++;
@@ -793,6 +794,7 @@ module `P2P_TOP;
             u128_t ingress_count;
             u128_t egress_count;
             fz_corr_t expected;
+            fz_bytes_t entered;
             if (!sync_rx.exists(seq_number)) begin
               env.checks.check(0, $sformatf("port %0d: transit Sync %0d that never entered", p, seq_number));
               continue;
@@ -804,7 +806,8 @@ module `P2P_TOP;
                              "port %0d transit Sync %0d from port %0d equals the model", p, seq_number, ingress));
             ingress_count = free_total(env.cycle_of(sync_edge[seq_number] - 1));
             egress_count = free_total(env.cycle_of(left.start_cycle - 1));
-            expected = fz_corr_t'(get64(sync_in[seq_number], rx.ptp_off + 8)) +
+            entered = sync_in[seq_number];
+            expected = fz_corr_t'(get64(entered, rx.ptp_off + 8)) +
                 fz_corr_t'((egress_count >> 16) - (ingress_count >> 16)) + {32'd0, cfg.port[p].tx_latency} +
                 {32'd0, cfg.port[ingress].rx_latency} + fz_corr_t'(signed'(cfg.port[ingress].asymmetry)) +
                 fz_corr_t'(requesters[ingress].link_delay);
