@@ -36,8 +36,6 @@ module fz_pps
   logic [NUM_DOMAINS-1:0][29:0] threshold_r;
   logic [NUM_DOMAINS-1:0][47:0] previous_sec_r;
   logic [NUM_DOMAINS-1:0][47:0] next_sec_r;
-  logic [NUM_DOMAINS-1:0] jump_forward_r;
-  logic [NUM_DOMAINS-1:0] jump_forward;
   logic [NUM_DOMAINS-1:0][31:0] width_load_r;
   logic [NUM_DOMAINS-1:0][31:0] remaining_less;
   logic [NUM_DOMAINS-1:0][29:0] previous_ns_r;
@@ -56,18 +54,13 @@ module fz_pps
       logic [29:0] ns;
       ns = i_time_bus.dom[tb].ns;
       // a jump back never pulses, the threshold is met again on the way forward
-      jump_forward[tb] = i_time_bus.dom[tb].sec != previous_sec_r[tb] && i_time_bus.dom[tb].sec != next_sec_r[tb]
-                         && i_time_bus.dom[tb].sec > previous_sec_r[tb];
       if (i_time_bus.dom[tb].sec == previous_sec_r[tb]) begin
         crossing[tb] = previous_ns_r[tb] < threshold_r[tb] && threshold_r[tb] <= ns;
       end else if (i_time_bus.dom[tb].sec == next_sec_r[tb]) begin
         crossing[tb] = previous_ns_r[tb] < threshold_r[tb] || ns >= threshold_r[tb];
       end else begin
-        crossing[tb] = 1'b0;
+        crossing[tb] = i_time_bus.dom[tb].sec > previous_sec_r[tb];
       end
-
-      // a jump of two seconds or more is compared in full and pulses a cycle later
-      crossing[tb] = crossing[tb] || jump_forward_r[tb];
     end
   end
 
@@ -76,10 +69,9 @@ module fz_pps
       threshold_r    <= '0;
       previous_sec_r <= '0;
       next_sec_r     <= {NUM_DOMAINS{48'd1}};
-      jump_forward_r <= '0;
-      width_load_r   <= '0;
       previous_ns_r  <= '0;
       remaining_r    <= '0;
+      width_load_r   <= '0;
       pulse_r        <= '0;
     end else begin
       for (int tb = 0; tb < NUM_DOMAINS; tb++) begin
@@ -95,10 +87,11 @@ module fz_pps
 
         previous_sec_r[tb] <= i_time_bus.dom[tb].sec;
         next_sec_r[tb]     <= i_time_bus.dom[tb].sec + 48'd1;
-        jump_forward_r[tb] <= jump_forward[tb];
         previous_ns_r[tb]  <= i_time_bus.dom[tb].ns;
 
+        // the width is registered, so its decrement is not shared with the counter's behind the crossing
         width_load_r[tb]   <= (i_cfg.tb[tb].pps_width == '0) ? '0 : i_cfg.tb[tb].pps_width - 32'd1;
+
 
         // the crossing only selects between values that are ready
         if (!i_cfg.tb[tb].pps_enable) begin
@@ -451,7 +444,7 @@ module fz_pps
   for (genvar tb = 0; tb < NUM_DOMAINS; tb++) begin : g_check
     a_crossing_forward :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                     crossing[tb] && !jump_forward_r[tb] |-> i_time_bus.dom[tb].sec == next_sec_r[tb]
+                     crossing[tb] |-> i_time_bus.dom[tb].sec == next_sec_r[tb]
                                       || i_time_bus.dom[tb].sec > previous_sec_r[tb]
                                       || (i_time_bus.dom[tb].sec == previous_sec_r[tb]
                                           && i_time_bus.dom[tb].ns > previous_ns_r[tb]))

@@ -15,7 +15,7 @@ Output i follows time base i on the time bus. With c the compensation (``tb[i].p
 So the pulse starts when the time base first reaches each second boundary less c, and with c = 0 it starts on the change of second. Only a forward move of the time base crosses a threshold, and one move starts at most one pulse:
 
 * In ordinary cycles the time base advances by 2.2 to 4.2 ns, so it crosses each threshold exactly once. A rate change or a slew only changes when that happens.
-* A forward step or set-time that passes one or more thresholds starts one pulse, in the cycle after the bus shows the new time. A jump of two seconds or more, whose seconds need a full comparison, starts it one cycle later.
+* A forward step or set-time that passes one or more thresholds starts one pulse, in the cycle after the bus shows the new time.
 * A backward step or set-time starts no pulse, even across a second boundary. A threshold that the time base passes again after it starts another pulse when it is reached, because the time base then shows that second boundary again.
 
 The pulse starts in cycle n + 1, where n is the first bus cycle at or past the threshold, so D_i(n − 1) < (k, h) ≤ D_i(n) for the second k. In the cycle in which ``o_pps[i]`` rises, the time base therefore reads between one and two increments past the threshold, more than 2.2 ns and at most 8.4 ns (3.2 ns to 6.4 ns at the nominal rate), unless a step or set-time made the crossing.
