@@ -467,6 +467,12 @@ Pulse per second
      - Time base 2 follows the 1PPS input (16 edges 20,000 cycles apart, window 0) with its servo enabled, while software writes rate commands for time base 2 back to back in the first half of every period. The servo's commands are seen at the time unit's boundary (``i_servo_cmd``, ``o_servo_cmd_done`` and ``o_servo_cmd_dropped`` of ``u_phc``). A TB_COMMAND write executes in the cycle before its write response rises, and a servo command presented in that cycle must be answered by a drop in the next cycle, every other one by a done. At least one must meet a software command. SERVO_CMD_DROPPED must read the model's count, and the interrupts SERVO_CMD_DROPPED (bit 6) and STEPPED of time base 2 (bit 26, from a servo step that was taken) are raised, masked and cleared as in ``tb_pps_edges_3``.
 
 Not done for the 1PPS unit: a time base steered to a 1PPS source over many seconds, which needs about 3 x 10^8 cycles a second of simulated time, and the servo's commands in ``tb_pps_edges_2`` are not compared with the double model. The expected-flag clearing after 10^9 + w ns is not reached in these runs.
+
+Status of the peer-delay, master, servo-mode and 1PPS tests
+============================================================
+
+With seed 1 in the simulator named in ``tools/`` (``make test TESTS='tb_p2p_* tb_follow_up_peer tb_slaves tb_servo_modes_* tb_pps_edges_*' SIMS=simulator``) every one of these tests passes. ``tb_p2p_1`` and ``tb_p2p_3`` also pass with seeds 2 and 3, and ``tb_slaves`` and ``tb_pps_edges_2`` with seed 2. The worst latencies measured on the way are 158 cycles from a Pdelay_Resp's start character to the last beat of its follow-up under the Sync burst of ``tb_follow_up_peer`` (126 cycles for the Follow_Ups there), and 92 cycles from a Delay_Req's arrival to the last beat of its Delay_Resp among 32 slaves in ``tb_slaves``. In Verilator only ``tb_pps_edges_1`` has run (17 checks, ``make test TESTS=tb_pps_edges_1 SIMS=verilator ALL_SIMS=1``). The others are listed in ``dv/known_issues.txt``.
+
 Corner cases and the step epoch
 ========================
 Builds without options and with fewer ports

@@ -49,6 +49,7 @@ package fz_partner_pkg;
     fz_frame sent_follow_ups[$];
     fz_frame sent_delay_resps[$];
     bit hold_follow_up;
+    bit bad_two_step_body;
     fz_frame held[$];
 
     function new();
@@ -89,7 +90,9 @@ package fz_partner_pkg;
       sync.ptp.log_interval = 8'hFD;
       sync.ptp.set_two_step(two_step);
       sync.ptp.ts_sec = sec;
-      sync.ptp.ts_ns = ns;
+      sync.ptp.ts_ns  = ns;
+      // a two-step Sync's body is not used, so nanoseconds out of range must not matter
+      if (two_step && bad_two_step_body) sync.ptp.ts_ns = 32'd1_000_000_000 + ns % 1000;
       sync.ptp.correction = extra_sync + (two_step ? 0 : frac);
       word_frame.data = sync.build_with_fcs();
       word_frame.not_before = start_edge;
@@ -216,6 +219,7 @@ package fz_partner_pkg;
     int duplicate_every;
     int swap_every;
     int follow_up_loss_every;
+    int follow_up_duplicate_every;
     int answers;
     int foreign_sent;
     int late_sent;
@@ -364,9 +368,12 @@ package fz_partner_pkg;
         swapped++;
       end else begin
         send(gen, response, response_edge, copies);
-        if (two_step)
-          send(gen, follow_up, response_edge + 40 + 40 * copies,
-               (follow_up_loss_every > 0 && answers % follow_up_loss_every == 0) ? 0 : to_block.copies());
+        if (two_step) begin
+          int follow_up_copies = to_block.copies();
+          if (follow_up_duplicate_every > 0 && answers % follow_up_duplicate_every == 0) follow_up_copies = 2;
+          if (follow_up_loss_every > 0 && answers % follow_up_loss_every == 0) follow_up_copies = 0;
+          send(gen, follow_up, response_edge + 40 + 40 * copies, follow_up_copies);
+        end
       end
       if (foreign_prob > 0.0 && fz_link::uniform() < foreign_prob) begin
         fz_frame other = frame(4'h3);

@@ -241,7 +241,7 @@ module `PPS_TOP;
     bit expected_flag = 0;
     logic [31:0] last_count;
     int window_rejects = 0;
-    fz_ts_t expected_stamps[$][NUM_DOMAINS];
+    fz_ts_t [NUM_DOMAINS-1:0] expected_stamps[$];
     int expected_sources[$];
     fz_meas_t expected_meas[$];
     int records = 0;
@@ -336,7 +336,7 @@ module `PPS_TOP;
           end
         end
         if (take) begin
-          fz_ts_t stamps[NUM_DOMAINS];
+          fz_ts_t [NUM_DOMAINS-1:0] stamps;
           for (int t = 0; t < NUM_DOMAINS; t++) stamps[t] = input_timestamp(bus.dom[t], IN_DELAY);
           expected_stamps.push_back(stamps);
           expected_sources.push_back(edge_now.source);
@@ -429,7 +429,7 @@ module `PPS_TOP;
     bit buffer_full = 0;
     int report[3] = '{-1, -1, -1};
     int expected_records[$];
-    fz_ts_t stamps[int][NUM_DOMAINS];
+    fz_ts_t [NUM_DOMAINS-1:0] stamps[int];
     int rejects = 0;
     int records = 0;
     int next_stamp = 0;
@@ -689,8 +689,7 @@ module `PPS_TOP;
     return value;
   endfunction
 
-  function automatic void check_record(int index, logic [31:0] words[13], int source,
-                                       fz_ts_t stamps[NUM_DOMAINS]);
+  function automatic void check_record(int index, logic [31:0] words[13], int source, fz_ts_t [NUM_DOMAINS-1:0] stamps);
     env.checks.check(words[0][1:0] == 2'(source), $sformatf(
                      "record %0d from source %0d, model %0d", index, words[0][1:0], source));
     for (int t = 0; t < NUM_DOMAINS; t++) begin
