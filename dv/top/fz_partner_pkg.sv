@@ -370,7 +370,8 @@ package fz_partner_pkg;
         send(gen, response, response_edge, copies);
         if (two_step) begin
           int follow_up_copies = to_block.copies();
-          if (follow_up_duplicate_every > 0 && answers % follow_up_duplicate_every == 0) follow_up_copies = 2;
+          if (follow_up_duplicate_every > 0 && answers % follow_up_duplicate_every == 0)
+            follow_up_copies = 2;
           if (follow_up_loss_every > 0 && answers % follow_up_loss_every == 0) follow_up_copies = 0;
           send(gen, follow_up, response_edge + 40 + 40 * copies, follow_up_copies);
         end

@@ -689,7 +689,8 @@ module `PPS_TOP;
     return value;
   endfunction
 
-  function automatic void check_record(int index, logic [31:0] words[13], int source, fz_ts_t [NUM_DOMAINS-1:0] stamps);
+  function automatic void check_record(int index, logic [31:0] words[13], int source,
+                                       fz_ts_t [NUM_DOMAINS-1:0] stamps);
     env.checks.check(words[0][1:0] == 2'(source), $sformatf(
                      "record %0d from source %0d, model %0d", index, words[0][1:0], source));
     for (int t = 0; t < NUM_DOMAINS; t++) begin
