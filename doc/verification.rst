@@ -322,7 +322,7 @@ Status
 
 With seed 1 in the simulator named in ``tools/`` (``make test TESTS='tb_review_*' SIMS=simulator``), all six cases pass. Case 2 failed while the testbench set ``source_port`` only in its model configuration. The register writes left TB_SERVO_CTRL at its reset value (source port 0), so the exchange unit correctly sent nothing from port 1. The testbench now writes the register. In Verilator only case 1 has run (149 checks passed). The Verilator builds of the other cases did not finish within the build time limit on a loaded machine.
 
-Nine top-level tests check corner cases of the requirements. Five share one testbench source (``dv/top/tb_corner.sv``), which takes its case from the macro ``CORNER_CASE``, the number of steps from ``CORNER_STEPS`` and its module name from ``CORNER_TOP``. The negative path delay test (``dv/top/tb_corner_negative.sv``) reuses the servo testbench's log and double-precision comparison. Slave contexts are predicted by ``fz_slave_model``, fed in wire order from the monitors, and every frame by the shim models, so no expected value is taken from the design.
+Eleven top-level tests check corner cases of the requirements. Five share one testbench source (``dv/top/tb_corner.sv``), which takes its case from the macro ``CORNER_CASE``, the number of steps from ``CORNER_STEPS`` and its module name from ``CORNER_TOP``. The negative path delay test (``dv/top/tb_corner_negative.sv``) reuses the servo testbench's log and double-precision comparison. Slave contexts are predicted by ``fz_slave_model``, fed in wire order from the monitors, and every frame by the shim models, so no expected value is taken from the design.
 
 .. list-table::
    :header-rows: 1
@@ -343,8 +343,8 @@ Nine top-level tests check corner cases of the requirements. Five share one test
    * - ``tb_corner_negative_tlv``
      - The same test (macro ``NEGATIVE_TLV``, bucket off on the port) with a 10-octet organization extension TLV after the body of every Sync, Follow_Up and Delay_Resp of the master. The measurements and servo commands must still equal the models, so the slave context used every message, and after the run every message of the master must be read from the software queue byte for byte as a copy: record word 0 bit 19 set, and for a Sync the entry that the model's receive timestamp gives (60 copies with seed 1).
      - CPU path (Classification, Software receive queue), Exchange protocol (Measurements)
-   * - ``tb_corner_negative_tb3``
-     - The same test on time base 3 (macro ``SERVO_TB``, module name from ``NEGATIVE_TOP``), so the LOCKED, LOCK_LOST and HOLDOVER interrupts are raised, masked and cleared for a time base other than 0 (bits 15, 19 and 23).
+   * - ``tb_corner_negative_tb1`` to ``tb_corner_negative_tb3``
+     - The same test on time base 1, 2 or 3 (macro ``SERVO_TB``, module name from ``NEGATIVE_TOP``), so the LOCKED, LOCK_LOST and HOLDOVER interrupts are raised, masked and cleared for every time base.
      - Registers (Interrupts), Servo (Gate, PI filter)
    * - ``tb_corner_overflow``
      - Aging off, every port's bank filled with 64 ingress timestamps that no consumer takes, then two-step master contexts on all eight ports started together. The first Sync of each port must be refused and counted once in TS_OVERFLOW, must get no Follow_Up, and its credit must return by timeout (FOLLOW_UP_TIMEOUT reads 8), and the TS_OVERFLOW interrupt must be raised, masked and cleared. The fill is then aged out (TS_AGED reads 64 on each port), and the next two rounds of Syncs must each have their Follow_Up equal to the frame built from the model's egress time. No Follow_Up may appear that does not match its Sync.
@@ -393,7 +393,7 @@ Four top-level tests cover the environment's faulty links, resets in mid-traffic
 
 The frames that the token bucket admits are predicted exactly from their decision cycles and the period counter's phase since reset, as the CPU path chapter gives them. Port counter 0 follows the Receive parsing chapter, which counts good PTP frames there. The Registers chapter still calls it a counter that a correct design never pulses.
 
-Every port counter and every global counter is read over AXI4-Lite and compared with the model in at least one top-level test. SERVO_CMD_DROPPED is provoked and compared in ``tb_pps_edges_4`` and EVENT_REJECTED in ``tb_pps_edges_3``. NOTE_OVERFLOW is compared only at zero at the top level. The Timestamp store chapter (Queues) lets a port's notification queue fill only while its destination leaves the output queue full, and no legal top-level traffic is known to hold the exchange or the peer-delay unit back, so the loss rule is checked in ``tb_ts_store``, which holds the destination's ready low. The interrupt bits SERVO_CMD_DROPPED, EVENT_REJECTED and STEPPED (time base 2) are raised, masked and cleared by those two tests. NOTE_OVERFLOW is not. The LOCKED, LOCK_LOST and HOLDOVER bits are checked for time base 0 in ``tb_corner_negative`` and for time base 3 in ``tb_corner_negative_tb3``, and not for time bases 1 and 2.
+Every port counter and every global counter is read over AXI4-Lite and compared with the model in at least one top-level test. SERVO_CMD_DROPPED is provoked and compared in ``tb_pps_edges_4`` and EVENT_REJECTED in ``tb_pps_edges_3``. NOTE_OVERFLOW is compared only at zero at the top level. The Timestamp store chapter (Queues) lets a port's notification queue fill only while its destination leaves the output queue full, and no legal top-level traffic is known to hold the exchange or the peer-delay unit back, so the loss rule is checked in ``tb_ts_store``, which holds the destination's ready low. The interrupt bits SERVO_CMD_DROPPED, EVENT_REJECTED and STEPPED (time base 2) are raised, masked and cleared by those two tests. NOTE_OVERFLOW is not. The LOCKED, LOCK_LOST and HOLDOVER bits are checked for time base 0 in ``tb_corner_negative`` and for time bases 1 to 3 in ``tb_corner_negative_tb1`` to ``tb_corner_negative_tb3``.
 
 Peer delay tests
 ================
