@@ -4,11 +4,12 @@ SHELL := /bin/bash
 
 BUILD := build
 TOP := fz_top
-BUILDS := fz fz_lean
+BUILDS := fz fz_lean fz_ports1 fz_ports2 fz_ports4
 PACKAGES := rtl/fz_pkg.sv $(filter-out rtl/fz_pkg.sv,$(sort $(wildcard rtl/*_pkg.sv)))
 
 VERILATOR ?= verilator
 SLANG ?= slang
+VERIBLE_FORMAT ?= verible-verilog-format
 PYTHON ?= python3
 RUMUR ?= rumur
 CC ?= gcc
@@ -55,7 +56,7 @@ MACROS := fakeram7_64x256 fakeram7_128x64 fakeram_256x64 fakeram7_256x32 fakeram
 MACRO_LIBS := $(foreach macro,$(MACROS),$(LIB_DIR)/$(macro).lib)
 MACRO_STUBS := $(BUILD)/macros/fz_macros.sv
 
-.PHONY: ci lint lint-unit test coverage elab synth model mutants mutants-ci pcap-check versions clean check-platform
+.PHONY: ci lint lint-unit test coverage elab synth synth-units model mutants mutants-ci pcap-check versions clean check-platform
 
 CI_STEPS := lint test elab mutants-ci
 
@@ -81,6 +82,14 @@ lint:
 	  echo "lint: slang $$build"; \
 	  $(SLANG_LINT) -f rtl/$$build.f --top $(TOP) || status=1; \
 	done; \
+	echo "lint: format"; \
+	if command -v $(VERIBLE_FORMAT) > /dev/null; then \
+	  for file in rtl/*.sv; do \
+	    $(VERIBLE_FORMAT) --verify $$file > /dev/null 2>&1 || { echo "lint: $$file is not formatted"; status=1; }; \
+	  done; \
+	else \
+	  echo "lint: $(VERIBLE_FORMAT) not found"; status=1; \
+	fi; \
 	if [ $$status = 0 ]; then echo "lint passed"; else echo "lint FAILED"; fi; \
 	exit $$status
 
@@ -128,7 +137,28 @@ synth: check-platform
 	awk '/^==== /{part=$$2; next} part=="results"' $(BUILD)/synth/synth.log > $(BUILD)/synth/results.txt
 	awk '/^==== /{part=$$2; next} part=="cells"' $(BUILD)/synth/synth.log > $(BUILD)/synth/cells.txt
 	awk '/^==== /{part=$$2; next} part=="paths"' $(BUILD)/synth/synth.log > $(BUILD)/synth/paths.txt
+	awk '/^==== /{part=$$2; next} part=="failing"' $(BUILD)/synth/synth.log > $(BUILD)/synth/failing.txt
 	@cat $(BUILD)/synth/results.txt
+	@echo "failing endpoints: $$(grep -c . $(BUILD)/synth/failing.txt) (list in $(BUILD)/synth/failing.txt)"
+
+# each unit alone with the same script, constraints and libraries, then one table of them all
+SYNTH_UNIT_LIST := syn/units.tsv
+SYNTH_UNITS := $(shell grep -v '^\#' $(SYNTH_UNIT_LIST) | cut -f1)
+SYNTH_UNIT_DIR := $(BUILD)/synth-units
+SYNTH_UNIT_PACKAGES := $(shell grep -E '^rtl/.*_pkg\.sv' rtl/fz.f)
+
+synth-units: check-platform
+	@mkdir -p $(SYNTH_UNIT_DIR); status=0; \
+	for unit in $(SYNTH_UNITS); do \
+	  dir=$(SYNTH_UNIT_DIR)/$$unit; mkdir -p $$dir; \
+	  { echo "-y rtl"; echo "+libext+.sv"; printf '%s\n' $(SYNTH_UNIT_PACKAGES) rtl/$$unit.sv; } > $$dir/files.f; \
+	  echo "synth-units: $$unit"; \
+	  TMPDIR=/tmp $(SYNTH_RUN) $$unit $$dir/files.f syn/fz_top.sdc $$dir/$$unit.v \
+	    $(STD_LIBS) $(MACRO_LIBS) > $$dir/synth.log 2>&1 || \
+	    { echo "synth-units: $$unit FAILED"; tail -5 $$dir/synth.log; status=1; }; \
+	done; \
+	$(SYNTH_TABLE) --units $(SYNTH_UNIT_LIST) --logs $(SYNTH_UNIT_DIR) --out $(SYNTH_UNIT_DIR)/units.md || status=1; \
+	exit $$status
 
 model:
 	@models="$(wildcard dv/model/murphi/*.m)"; \
@@ -158,7 +188,7 @@ pcap-check:
 	$(PYTHON) scripts/pcap_check.py $(PCAP_FLAGS) $(PCAPS)
 
 versions:
-	@$(VERILATOR) --version; $(SLANG) --version; $(TOOL_VERSIONS); $(RUMUR) --version; tshark --version | head -1
+	@$(VERILATOR) --version; $(SLANG) --version; $(VERIBLE_FORMAT) --version | head -2 | paste -sd ' '; $(TOOL_VERSIONS); $(RUMUR) --version; tshark --version | head -1
 
 clean:
 	rm -rf $(BUILD)

@@ -57,13 +57,20 @@ The environment is split into packages so that other testbenches (the servo targ
    * - ``fz_partner_clock``, ``fz_master``
      - ``fz_partner_pkg``
      - link-partner clock with its own offset, rate and drift, and a one-step or two-step master that sends Sync and Follow_Up timed from that clock, can hold or repeat a Follow_Up, and answers every Delay_Req with a Delay_Resp
+   * - ``fz_peer``
+     - ``fz_partner_pkg``
+     - peer-delay link partner with its own clock and a link each way (delay, exponential variation, loss, duplication). It answers the block's Pdelay_Req one-step, or two-step with t2 and t3 in the bodies or with zero bodies, can add late copies of its previous answer, answers for another requester, follow-ups from another responder and follow-ups ahead of their response, can aim its turnaround so that the block's doubled delay lands on a chosen value, and as a requester measures the link from the block's answers
+   * - ``fz_slave``
+     - ``fz_partner_pkg``
+     - slave link partner behind a master port: takes Sync and Follow_Up from the link, sends Delay_Req with its own sourcePortIdentity and correctionField, and computes its mean path delay from t1 to t4
    * - ``fz_config_writer``, ``reset_config``
      - ``fz_regmap_pkg``
-     - writes a configuration structure through the register map, reads every counter, and gives the configuration that holds after reset
+     - writes a configuration structure through the register map, the servo registers of a time base on request (``servo``), reads every counter, and gives the configuration that holds after reset
 
 The testbench module includes ``fz_tb_harness.svh``, which declares the signals, instantiates the block, runs the cycle loop and gives the tasks ``run_edges`` and ``run_until_idle``, both under a cycle watchdog that ends the run with ``$fatal``. Cycles are counted as the specification counts them: cycle 0 follows the last edge that samples reset low, and the value of a signal in cycle n is the one the block samples, or the testbench reads, at the edge that ends that cycle.
 
-A slave link partner (Delay_Req only) is written inline in the master test. The noisy 1PPS source in use, a host that services the software queue and the servo's NumPy model are not yet part of the environment.
+The master test also has an inline slave link partner that sends Delay_Req only. The 1PPS test draws its input pins itself (``input_levels`` of ``fz_top_env``) rather than through ``fz_pps_source``. A host that services the software queue is not yet part of the environment.
+A slave link partner (Delay_Req only) is written inline in the master test, and a host that services the software queue inline in ``tb_swq``. The noisy 1PPS source in use and the servo's NumPy model are not yet part of the environment.
 
 Reference model
 ===============
@@ -75,7 +82,9 @@ Reference model
 * the transmit shim's decision: own and transparent frames, the one-step Sync timestamp and fraction, the one-step Pdelay_Resp and transparent corrections, the drain window's spoiled FCS and the insertion with its consumer;
 * the edit engine's byte changes: correctionField modulo 2^64, the incremental UDP checksum with a zero IPv4 checksum kept and a computed zero sent as 0xFFFF, the zeroed IPv4 checksum of a one-step Sync, the IPv6 compensation octets, and the FCS corrected by the CRC of the change so that a bad FCS stays bad;
 * the frame generator's Sync, Follow_Up, Delay_Req, Delay_Resp and peer-delay frames from a descriptor and the egress port's template (``gen_frame``);
-* the exchange unit's measurement (master to slave, slave to master, delay and offset in 2^-17 ns, with saturation) from t1 to t4, the correction fields and the asymmetry, and the slave context's matching of Sync, Follow_Up and Delay_Resp across sequenceId wrap (``fz_slave_model``).
+* the exchange unit's measurement (master to slave, slave to master, delay and offset in 2^-17 ns, with saturation) from t1 to t4, the correction fields and the asymmetry, and the slave context's matching of Sync, Follow_Up and Delay_Resp across sequenceId wrap (``fz_slave_model``), and the measurement of a slave context on a peer-delay port with the port's link delay in place of t3 and t4;;
+* the peer-delay requester of one port (``fz_peer_requester_model``): matching of Pdelay_Resp and Pdelay_Resp_Follow_Up in the precedence of the Peer delay chapter with the seven discard counters, the turnaround from correctionFields and bodies, the body checks, and the mean link delay limited to 1 ms;
+* the software receive queue's record metadata for a frame and its store entry (``swq_meta``), and the frames that a port's token bucket admits from their decision cycles (``bucket_admits``).
 
 The model reads the time from the time bus (``u_phc.o_time_bus``), which the specification defines as a boundary, at the cycles that the shim chapters give for their capture registers.
 
@@ -103,7 +112,6 @@ Packet captures
 Each top-level test writes ``<test>_xgmii.pcap`` (frames on ``o_mac_rx`` and ``o_pcs_tx``, FCS included) and ``<test>_cpu.pcap`` (frames on the CPU stream out, no FCS). ``scripts/check_pcap.py`` decodes them with tshark, with FCS, IPv4 and UDP checksum checking on, and fails on a malformed frame, an expert error, a bad checksum or FCS, a frame that tshark did not decode, a line it cannot parse, or any error running tshark. A frame that the testbench made faulty on purpose (a drop test frame, a frame cut by reset, a frame spoiled in a drain window) is listed with its reason in ``<file>.pcap.bad`` and left out. The environment self-check also writes two frames with a bad FCS and a bad UDP checksum to ``tb_env_negative.pcap``, and the run fails unless the script rejects them.
 
 Running
-=======
 
 Every ``dv/top/tb_NAME.f`` is a test of ``make test`` (``make test TESTS=tb_NAME SEEDS="1 2"`` runs one), and every top-level test runs in both simulators. The simulator named in ``tools/`` compiles each test on its own. Verilator builds the top-level tests together: the tests that include the harness and take the block from the same file list and build options share one binary, which holds a single instance of the block under a generated wrapper (``tb_shared``) and every test module beside it. ``+test=NAME`` picks the module that runs, and the others keep their clocks still. Each shared build is made once, before any test runs, with every core (``VERILATOR_JOBS``), and it is made again only when a file under ``rtl/`` or ``dv/`` has changed. A test that defines ``FZ_NUM_PORTS``, ``FZ_USE_TC``, ``FZ_USE_P2P`` or ``FZ_USE_IPV6`` before it includes the harness, or whose file list carries ``-G`` lines (``-f rtl/fz_lean.f`` for the lean build), gets a shared build of its own. Note that a test module that Verilator cannot compile stops the whole shared build it belongs to. ``tb_servo_target`` runs 6.7 million cycles, so its file list raises its run time limit to an hour (``// timeout: 3600``), and ``make servo-target`` runs it alone. The testbench runs the pcap check itself before it prints its result, so a bad report fails the test. It passes only when the simulation exits normally and prints ``tb_NAME: N checks passed``. Packet captures go to ``build/top/<simulator>/tb_NAME.seedN`` unless ``+outdir=DIR`` is given.
 
@@ -185,7 +193,6 @@ Test plan
 The benches that use the stand-in under ``dv/top/selfcheck`` (an ideal delay line with the block's ports, an abort beat after reset and a simple register responder) check the testbench code itself. ``tb_line_rate`` and ``tb_reset`` pass against it in both simulators. They are not part of ``make test``.
 
 Results
-=======
 
 The runs below were made on seed 1. The Verilator runs are those of ``make coverage``, from the shared build, and the simulator runs those of ``make test SIMS=simulator``.
 
@@ -232,11 +239,11 @@ Servo model
 
 ``dv/model/servo_model.py`` follows the Servo chapter step by step in NumPy double precision: epoch check, gate, four sub-window minima per direction, the offset estimate, the step, slew and PI decisions, lock and holdover. It keeps the integrator as a double and rounds nothing that the chapter does not round. It is used in two ways.
 
-``servo_model.py compare LOG`` reads a log that a top-level testbench writes at the servo's boundaries: every measurement that the servo takes (``u_servo.i_meas`` when valid and ready, with the time base's epoch on the time bus in that cycle), every command that reaches the time unit (``u_phc.i_servo_cmd``), the time unit's answers, and every ``o_phase_change`` pulse. The configuration comes from the testbench's own register writes. The model is run on the logged measurements, and every command must agree with it: the decisions, step values and slew amounts bit for bit, and each rate word w within the chapter's bound −k x 2^-21 ≤ r − w < 1 + k x 2^-21 against the model's unrounded value r after k PI updates. A command that the model does not predict, a predicted command that never comes, an unparsed line or a log without its end record fails the comparison. A measurement taken within 36 cycles before or 24 cycles after a phase change that the servo did not cause is also a failure, because the epoch check cannot then be decided from the log, so the testbenches keep software commands away from measurements.
+``servo_model.py compare LOG`` reads a log that a top-level testbench writes at the servo's boundaries: every measurement that the servo takes (``u_servo.i_meas`` when valid and ready, with the time base's epoch on the time bus in that cycle), every command that reaches the time unit (``u_phc.i_servo_cmd``), the time unit's answers, and every ``o_phase_change`` pulse. The configuration comes from the testbench's own register writes. The model is run on the logged measurements, and every command must agree with it: the decisions, step values and slew amounts bit for bit, and each rate word w within the chapter's bound −k x 2^-21 ≤ r − w < 1 + k x 2^-21 against the model's unrounded value r after k PI updates. A command that the model does not predict, a predicted command that never comes, an unparsed line or a log without its end record fails the comparison. The model applies the Servo chapter's epoch check exactly: a measurement is discarded when its epoch differs from the logged bus epoch or a phase change falls 11 cycles before to 1 cycle after its hand-over, and a phase change while it is still in the datapath (to 4, 10 or 18 cycles after, by the decision it reached) cancels it, after its window update when the phase change comes 6 or more cycles after the hand-over. Holdover is requested when the chapter's holdover count reaches the timeout, counted from 6 cycles after the last accepted measurement, from the first rate command, from the cycle the servo was enabled and from the end of a slew guard, and every measurement handed over from then on finds the time base in holdover. A time base is fresh after every window clear, so its first decision that is not a step slews, and the done answer to the servo's own slew loads the slew guard, during which measurements are dropped without a count. The config record carries ``slew_bound``, which the guard needs.
 
 ``servo_model.py closed-loop`` runs the model against a simulated master and link under the servo test conditions of the requirements: a Sync and a Delay_Req every 4,096 cycles, the master at +40 ppm and 200 µs away (ahead on odd seeds, behind on even ones), a 5 µs link, exponential delay variation of mean 100 ns per direction and 5 % outliers of 50 µs, timestamps in units of 2^-16 ns. It reports, per seed, the share of exchanges 513 to 1,512 whose time error lies within ±16 ns.
 
-With the chapter's defaults (window 32, kp 2294, ki 10276, gate 1,000 ns, step threshold 5,000 ns, slew threshold 1,000 ns) the double model meets the target on every seed run: 40 of 40 seeds with integer rate words and 40 of 40 with real ones, lowest share 100 %, largest 99th percentile 12.5 ns and largest error 12.7 ns after exchange 512. Each run steps once and then stays in the PI filter. The same run with kp four times larger, or with ki zero, falls to 57 to 87 %, so the figure depends on the gains and the check can fail. These are model results and say nothing about the RTL, which the testbenches below measure.
+With the chapter's defaults (window 32, kp 2294, ki 10276, gate 1,000 ns, step threshold 5,000 ns, slew threshold 1,000 ns), the fresh slew and the slew guard, the double model meets the target on every seed run: 40 of 40 seeds with integer rate words and 40 of 40 with real ones, lowest share 100 %, largest 99th percentile 12.4 ns and largest error 12.9 ns after exchange 512. Each run steps once, slews once at its first decision after the step and then stays in the PI filter. The same run with kp four times larger falls to 36 to 82 % and with ki zero to 56 to 86 % (seeds 1 to 10), so the figure depends on the gains and the check can fail. These are model results and say nothing about the RTL, which the testbenches below measure.
 
 Testbenches
 -----------
@@ -278,8 +285,8 @@ Each figure below was measured with seed 1 in the simulator named in ``tools/``,
      - make target
    * - servo
      - time error within ±16 ns on at least 99 % of exchanges 513 to 1,512
-     - 1,000 of 1,000 within ±16 ns, 99th percentile 6.44 ns, largest 6.83 ns (two-step master, 200 µs ahead). One servo step, 138 measurements rejected by the gate. All 1,359 rate words and the step agree with the double model. 477 s.
-     - ``make test TESTS=tb_servo_target TEST_TIMEOUT=2400``
+     - 1,000 of 1,000 within ±16 ns, 99th percentile 5.75 ns, largest 6.00 ns (two-step master, 200 µs ahead). One servo step and one slew, 138 measurements rejected by the gate and 2 held off by the slew guard. All 1,349 rate words, the step and the slew agree with the double model. 224 s.
+     - ``make servo-target``
    * - software step in mid-run
      - no exchange across the step reaches the servo, and the loop does not step again
      - one exchange discarded, none across the step taken, one servo step after the software step and none after it, last 64 exchanges within 6.00 ns. 168 s.
@@ -340,3 +347,190 @@ Status
 ------
 
 With seed 1 in the simulator named in ``tools/`` (``make test TESTS='tb_review_*' SIMS=simulator``), all six cases pass. Case 2 failed while the testbench set ``source_port`` only in its model configuration. The register writes left TB_SERVO_CTRL at its reset value (source port 0), so the exchange unit correctly sent nothing from port 1. The testbench now writes the register. In Verilator only case 1 has run (149 checks passed). The Verilator builds of the other cases did not finish within the build time limit on a loaded machine.
+
+Eleven top-level tests check corner cases of the requirements. Five share one testbench source (``dv/top/tb_corner.sv``), which takes its case from the macro ``CORNER_CASE``, the number of steps from ``CORNER_STEPS`` and its module name from ``CORNER_TOP``. The negative path delay test (``dv/top/tb_corner_negative.sv``) reuses the servo testbench's log and double-precision comparison. Slave contexts are predicted by ``fz_slave_model``, fed in wire order from the monitors, and every frame by the shim models, so no expected value is taken from the design.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 50 30
+
+   * - test
+     - stimulus and checks
+     - rule
+   * - ``tb_corner_residence``
+     - In three rounds (UDP/IPv4 two-step Sync, UDP/IPv6 one-step Sync with a negative correctionField, Ethernet Delay_Req with two tags) software sets an E2E transparent time base 10 µs before a second boundary, a frame enters port 0 and the switch holds it for 3,000 cycles, and software steps the time base (+0.25 s, −1 s, −700 ns) while the frame is held and after the boundary has passed. Each of the seven copies must equal the shim models and gain in correctionField exactly the residence on the continuous count plus both latencies, with a valid FCS and UDP checksum. The test also checks that the step fell inside the residence and after the boundary.
+     - Time bases (Step), Receive shim (Transparent edit), Transmit shim
+   * - ``tb_corner_wrap``
+     - A slave context across the sequenceId wrap with ``pending_limit`` 0. Two-step master: Syncs 65532 and 65533, Sync 65534 with its Follow_Up held, Sync 65535 whose Follow_Up is lost, Sync 0 followed by the late Follow_Up of 65534, Sync 1 with a lost Follow_Up, Syncs 2 and 3. One-step master after a context restart: Syncs 65533 and 65534, 65535 lost, Sync 0 followed by a late copy of 65534, Sync 1 followed by a late copy of 0, a Sync from the parent with 1,000,000,007 ns in its body, Sync 2 sent twice back to back. Every measurement, IDENTITY_DISCARD and NS_RANGE_DISCARD must equal the model, and the copy of Sync 2, whose insert finds the first entry still stored, must count once in TS_DUPLICATE and once in SYNC_NO_TS.
+     - Exchange protocol (Slave: Sync and Follow_Up)
+   * - ``tb_corner_negative``
+     - A slave port whose RX and TX latencies are set 3 µs above the true ones (zero), with asymmetry +1 µs, a master whose Syncs carry −200 ns and whose Delay_Resps carry −100 ns in correctionField, and a 500 ns link each way. Twelve exchanges with a two-step master, then twelve with a one-step master, with the servo enabled (window 4). Every measurement must equal the model bit for bit and have a negative path delay (about −4.7 µs), the servo's first decision must slew, since the time base is fresh, every later command must be a rate command, and every command must agree with the double-precision model. The slave starts 965 ns ahead, so the estimate lies within the lock threshold and the loop locks. When the exchanges stop, TB_STATUS must show holdover without lock, and the LOCKED, LOCK_LOST and HOLDOVER interrupts of the time base are raised, masked and cleared. The holdover command itself is left to the servo tests.
+     - Exchange protocol (Measurements), Servo (Gate, PI filter)
+   * - ``tb_corner_negative_tlv``
+     - The same test (macro ``NEGATIVE_TLV``, bucket off on the port) with a 10-octet organization extension TLV after the body of every Sync, Follow_Up and Delay_Resp of the master. The measurements and servo commands must still equal the models, so the slave context used every message, and after the run every message of the master must be read from the software queue byte for byte as a copy: record word 0 bit 19 set, and for a Sync the entry that the model's receive timestamp gives (60 copies with seed 1).
+     - CPU path (Classification, Software receive queue), Exchange protocol (Measurements)
+   * - ``tb_corner_negative_tb1`` to ``tb_corner_negative_tb3``
+     - The same test on time base 1, 2 or 3 (macro ``SERVO_TB``, module name from ``NEGATIVE_TOP``), so the LOCKED, LOCK_LOST and HOLDOVER interrupts are raised, masked and cleared for every time base.
+     - Registers (Interrupts), Servo (Gate, PI filter)
+   * - ``tb_corner_overflow``
+     - Aging off, every port's bank filled with 64 ingress timestamps that no consumer takes, then two-step master contexts on all eight ports started together. The first Sync of each port must be refused and counted once in TS_OVERFLOW, must get no Follow_Up, and its credit must return by timeout (FOLLOW_UP_TIMEOUT reads 8), and the TS_OVERFLOW interrupt must be raised, masked and cleared. The fill is then aged out (TS_AGED reads 64 on each port), and the next two rounds of Syncs must each have their Follow_Up equal to the frame built from the model's egress time. No Follow_Up may appear that does not match its Sync.
+     - Timestamp store (Insert), Exchange protocol (Follow_Up path)
+   * - ``tb_corner_pps``
+     - The 1PPS input with a filter of 4 cycles and a window that accepts edges 100 µs to about 2 s apart, one time base set to another time. A clean edge, an edge after a 3-cycle glitch that ends 3 cycles before it, an edge that drops out for two cycles after two high ones, a 10-cycle glitch 16 µs after that edge, a 3-cycle glitch later, and a clean edge. Each accepted edge must give one record equal to the four time bases in the bus cycle in which the synchronized level first showed (two cycles after the pin, after the dropout for the third edge), less the input delay. The glitches must give no record, and the long one must be counted once in PPS_REJECTED. The INPUT_TS and PPS_REJECTED interrupts are raised, masked and cleared.
+     - Pulse per second (Inputs, Expected-second window), Registers (Timestamp records)
+   * - ``tb_corner_epoch4``, ``tb_corner_epoch5``
+     - A slave context runs four exchanges with a two-step master and four with a one-step master, the Sync of each exchange ahead of its Delay_Req. Between the second Sync's t2 and the second Delay_Req's t3 software steps the time base four times (or five) by +20 µs. No measurement at the servo input may pair timestamps across the steps (path delay more than 5 µs from the 1 µs link), and the measurements and EPOCH_DISCARD must equal the model, which tells the two sides of a burst apart whatever the number of steps. The expected epoch of each measurement is the number of steps before it.
+     - Time bases (Step epoch), Exchange protocol (Measurements)
+
+The sequenceId wrap is covered in part by ``tb_wrap``: a two-step master from 65532 with a held Follow_Up released after the next Sync (before the wrap), a held Follow_Up released after a Follow_Up from another clock at sequenceId 0, a one-step Sync and its duplicate after the wrap, and the pending-age clear. ``tb_corner_wrap`` adds a Follow_Up lost at the wrap with the previous Follow_Up arriving after Sync 0, and a one-step master across the wrap with a lost Sync and late copies of the previous Sync. ``tb_e2e`` already includes exchanges with a negative path delay, without the servo.
+
+With seed 1 and seed 2 in the simulator named in ``tools/`` (``make test TESTS='tb_corner_*' SIMS=simulator``) every test of this table passes. ``tb_corner_epoch4`` failed while the step epoch had two bits, which four steps bring back to its value, so the exchange paired timestamps across the steps (2 of 8 measurements reached the servo with a path delay near −40 µs, and EPOCH_DISCARD did not count them). It passes with the 64-bit step epoch of the Time bases chapter. In Verilator, ``tb_corner_pps`` passes with seed 1 (28 checks, built in about 8 minutes with two compile jobs on a loaded host). The others have not run in Verilator yet.
+
+Links, the software queue and counters
+======================================
+
+Four top-level tests cover the environment's faulty links, resets in mid-traffic and the software side of the CPU path.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 54 30
+
+   * - test
+     - stimulus and checks
+     - rule
+   * - ``tb_env_link``
+     - A slave context exchanges with a master whose clock runs at +40 ppm and drifts by 20 ppm per ms, two-step for 15 measurements and one-step for 15 more, with the servo enabled (window 4). On the link from the master every fifth frame gets one bit flipped and every seventh other frame arrives twice, the copy 600 cycles later. Then 48 transparent Sync and Delay_Req frames (three encapsulations) enter another port of an E2E time base through the same faults. Every measurement must equal the model fed with the frames in wire order, every servo command must agree with the double-precision model, every frame towards the switch must equal the receive model (a bad FCS stays bad), every transparent copy must equal the transmit model's edit of one good frame, the copies must number seven per good frame, and counters 0 to 12 of every port must equal the model of every frame that entered.
+     - Receive parsing (Checks), Exchange protocol, Transmit shim
+   * - ``tb_swq``
+     - General, TLV-carrying (Announce, Signaling with an organization TLV, Management), reserved-type, unmapped-domain and event messages enter two ports and are trapped by the switch, a Sync twice back to back, and a frame of no protocol comes straight from the switch. A host model reads the queue through SWQ_STATUS and SWQ_DATA. Each record must hold the frame byte for byte as it entered, with the metadata and receive timestamp of the CPU path chapter from the receive model (the second copy of the Sync has none, and counts once in TS_DUPLICATE). A Delay_Req sent twice back to back into a master context must be answered once, with the model's Delay_Resp, and the copy must count in TS_DUPLICATE and DELAY_REQ_NO_TS. A 10-octet frame and a PTP frame with versionPTP 1 must count in CPU_MALFORMED, beats without a start bit must be dropped uncounted, and a frame cut by the next start must count once while the next frame reaches software. Twenty frames about 400 cycles apart into a bucket of 3 tokens that gains one every 3,125 cycles (the reset period) must be admitted exactly as the model's bucket admits them, the rest counted in SW_RATE_DROP, and 70 frames into a queue that is not read must leave 64 records and count 6 in SW_QUEUE_DROP. A one-step IPv6 Sync of the port's own identity, sent by software without compensation octets, must equal the transmit model and count in TX_NO_TRAILER. Ten Delay_Req leave a port with software timestamps on while no record is read: the first seven records (record buffer, output queue and port queue) must equal the transmit model's key and entry, and the other three count in SW_TS_OVERFLOW. The DRAIN_DONE, SWQ, SW_TS, SWTX_DONE, SW_QUEUE_DROP and SW_TS_OVERFLOW interrupts are each raised, masked and cleared (IRQ_STATUS, IRQ_ENABLE, IRQ_PENDING and ``o_irq``), and the level sources stay set while their level holds. Every port and global counter is then read and compared with the model.
+     - CPU path (Receive unit, Software receive queue), Registers (Counters, Interrupts, Software transmit buffer), Transmit shim
+   * - ``tb_swq_tlv``
+     - A master context on port 2 receives eight Delay_Reqs 3,000 cycles apart (Ethernet and UDP/IPv4, zero to two tags), those with an even sequenceId carrying an organization extension TLV. Every Delay_Req must be answered by a Delay_Resp equal to the model's, built from the model's receive timestamp. Each one with a TLV must also reach software byte for byte, with record word 0 bit 19 set and the looked-up entry in its record as the model gives it, and none without TLVs may. Then the port's bucket is emptied (burst 0, period 3,125), three more Delay_Reqs with TLVs must still be answered while their copies are dropped, and SW_RATE_DROP must read 3 and SW_QUEUE_DROP 0. Copies of messages for a slave context are checked in ``tb_corner_negative_tlv``, and copies of peer-delay messages are not tested.
+     - CPU path (Classification, Receive unit, Software receive queue)
+   * - ``tb_env_reset``
+     - Three resets, each while a 512-octet software frame is on the generated stream (ready 20 %), a 900-octet frame is on the trapped-frame stream, 1,500-octet frames are on both XGMII inputs of four ports and reads are queued. In the first cycle after each reset the environment offers an Announce on one receive input, a frame on one transmit input, a frame on the trapped-frame stream and a write of IRQ_ENABLE. Both XGMII frames must leave untouched 12 cycles later, the receive one counted once under its drop reason, the write must be taken in that cycle and read back, the generated stream must open with the abort beat, and the stream frame must reach software as a frame of no protocol. The environment checks every output while reset is held.
+     - Interface (Clock and reset), Registers (Bus interface), CPU path (Streams)
+   * - ``tb_swtx``
+     - Two-step master contexts on all eight ports (three encapsulations, zero to two tags) send a Sync every 300 cycles, which keeps the generator busy, while software sends 14 frames of 60 to 512 octets through both transmit buffers to random ports, with the stream ready 60 % of the cycles. Every generated frame must be a Sync equal to the model's, a Follow_Up equal to the frame built from its Sync's egress time, or the next software frame exactly as written and to its port, in request order. No beat may have a sparse ``tkeep``, and no software request may wait behind more than 64 frames of the second and third classes (plus the three taken ahead of it). Syncs that leave within 100 cycles of the contexts being disabled need no Follow_Up, because a Sync is the port's own only while its context has a role. With seeds 1 and 2 the longest wait was 64 and 58 frames.
+     - CPU path (Software frames, Arbitration and output)
+   * - ``tb_swtx_order``
+     - The same test (macro ``SWTX_ORDER``) with one more software request, written once the stream has been held for 900 cycles, so three frames are taken and Syncs of the eight masters wait. The stream is released 900 cycles later. A software request is taken only when no frame is taken and unsent, and strict priority serves a waiting Sync first, so the held software frame must leave after the three frames taken while the stream was held and after at least one Sync. The order between Follow_Ups and the second and third classes is not checked, because the cycle in which a Follow_Up descriptor is offered is not seen outside the block.
+     - CPU path (Arbitration and output)
+
+The frames that the token bucket admits are predicted exactly from their decision cycles and the period counter's phase since reset, as the CPU path chapter gives them. Port counter 0 follows the Receive parsing chapter, which counts good PTP frames there. The Registers chapter still calls it a counter that a correct design never pulses.
+
+Every port counter and every global counter is read over AXI4-Lite and compared with the model in at least one top-level test. SERVO_CMD_DROPPED is provoked and compared in ``tb_pps_edges_4`` and EVENT_REJECTED in ``tb_pps_edges_3``. NOTE_OVERFLOW is compared only at zero at the top level. The Timestamp store chapter (Queues) lets a port's notification queue fill only while its destination leaves the output queue full, and no legal top-level traffic is known to hold the exchange or the peer-delay unit back, so the loss rule is checked in ``tb_ts_store``, which holds the destination's ready low. The interrupt bits SERVO_CMD_DROPPED, EVENT_REJECTED and STEPPED (time base 2) are raised, masked and cleared by those two tests. NOTE_OVERFLOW is not. The LOCKED, LOCK_LOST and HOLDOVER bits are checked for time base 0 in ``tb_corner_negative`` and for time bases 1 to 3 in ``tb_corner_negative_tb1`` to ``tb_corner_negative_tb3``.
+
+Peer delay tests
+================
+
+Four top-level tests check the peer-delay unit against ``fz_peer`` link partners on all eight ports. They share ``dv/top/tb_p2p.sv``, which takes its case from ``P2P_CASE`` and its module name from ``P2P_TOP``, with one file list ``dv/top/tb_p2p_<n>.f`` per case. The tests read the link delay where the specification lets a testbench see it: through the port's link delay registers, whose result count shows every result written, in the measurements that a slave context on a peer-delay port hands to the servo (delay = 2L), and in the correctionField of transit Syncs of a P2P time base.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 56 30
+
+   * - test
+     - stimulus and checks
+     - rule
+   * - ``tb_p2p_1``, ``tb_p2p_3``
+     - Requesters on all eight ports every 6,000 cycles, one-step peers on ports 0 to 3 and two-step peers on 4 to 7, over links of 10 ns to 2.1 µs, one asymmetric, some with exponential variation, loss and duplication, one peer at +40 ppm, late copies of the previous answer, answers for another requester, follow-ups from another responder, follow-ups ahead of their response, lost follow-ups and follow-ups whose responseOriginTimestamp is past the second. Duplicates, swaps and lost follow-ups also come on every N-th answer, so that every kind occurs in every run. The port 3 peer aims its turnaround so that the doubled delay is exactly twice the 1 ms limit, one and two more, far beyond it, the same below, the old 32-bit ends, a negative and an ordinary value. Every Pdelay_Req equals the generator's frame with sequenceIds from 0, and is inserted for the peer-delay unit. Four ports are slave contexts of the four time bases (ports 0 to 3 in case 1, 4 to 7 in case 3), fed a one-step or two-step Sync in the middle of each interval, and every measurement the servo takes from them equals the model's bit for bit, link delay and offset included. Both ends of the range must reach the servo exactly, and at least four results must saturate. In the middle of every interval PORT_PEER_STATUS, PORT_LINK_DELAY and PORT_PEER_STATUS again are read on every port, and must show the model's valid bit, saturated bit, result count modulo 256 and 40-bit link delay, unchanged between the two status reads. Counters 19 to 26 of every port must read the model's counts after the requesters are stopped, and each of the eight must have counted at least once. On ports with a nominal-rate peer every measured link delay must lie within 0.01 ns of a delay the link drew.
+     - Peer delay (Launch, Matching, Link delay, Use of the link delay), Exchange protocol (Measurements), Registers (port registers, port counters)
+   * - ``tb_p2p_2``
+     - Responders on all eight ports at once, one-step on ports 0 to 3 and two-step on 4 to 7, each answering a requesting peer every 3,000 cycles over links of 200 ns to 5 µs, peers at 0 to 70 ppm. Every Pdelay_Resp on the link and every Pdelay_Resp_Follow_Up on the generated stream equals the model built from the Pdelay_Req's RX entry and the Pdelay_Resp's TX entry. The peer's own link delay, computed from its clock and the block's answers, must lie within 0.01 ns of the link's delay plus the error its clock rate makes over the round trip, so a one-step requester checks the one-step Pdelay_Resp. Every follow-up's last beat must be within 312 cycles of its Pdelay_Resp's start character on the link.
+     - Peer delay (Responder), CPU path (Message contents), design review findings 3 and 5
+   * - ``tb_p2p_4``
+     - Two time bases in P2P transparent mode: the peer-delay domain and a transit domain that the switch floods. All eight ports measure their links and answer their peers, and every interval a one-step or two-step upstream Sync enters one port in turn and is flooded to the seven others. Every copy equals the receive and transmit models, and its correctionField must gain exactly the egress count less the ingress count, both latencies, the ingress port's asymmetry and the link delay that the model holds for the ingress port, computed from the cycle numbers. Two-step Follow_Ups pass unchanged. Every Pdelay_Req, Pdelay_Resp and Pdelay_Resp_Follow_Up from a peer reaches the MAC as it arrived, the block's own Pdelay_Req leaves as generated and its Pdelay_Resp equals the own-message model, in both P2P time bases.
+     - Peer delay (Use of the link delay), Receive shim and Transmit shim (transparent edits), design review finding 2
+
+``tb_follow_up_peer`` is ``tb_follow_up`` built with ``FOLLOW_UP_PEERS``: the same 32 two-step master contexts and software frames, with two-step peer-delay responders on all eight ports in the load. A peer on every port sends a Pdelay_Req in each Sync interval, within 400 cycles of the Sync burst. Besides every check of ``tb_follow_up``, each Pdelay_Resp on the link must have its Pdelay_Resp_Follow_Up on the generated stream, equal to the model, with its last beat within 312 cycles of the Pdelay_Resp's start character on ``o_pcs_tx``.
+
+The links in these tests are at most a few microseconds long, so both ends of the ±1 ms range are reached through the peer's turnaround and not through a link of that length. The servo is disabled in them, so its decisions are not checked here.
+
+Master role with many slaves
+============================
+
+``tb_slaves`` runs master contexts of one time base on all eight ports, two-step on even ports and one-step on odd ones, every 8,192 cycles. Port 0 has 32 slave link partners (``fz_slave``) behind it, with their own clocks and path delays and distinct sourcePortIdentities, and every other port has one. Each slave takes every Sync and Follow_Up that leaves its port, and all slaves of a port send a Delay_Req 2,000 cycles after each Sync, so the 32 requests of port 0 arrive back to back with equal sequenceIds. Every Delay_Req must be answered exactly once on the generated stream by the frame the model builds from its RX timestamp (its own requestingPortIdentity, sequenceId, t4 and correctionField), with the last beat within 6,250 cycles (20 µs) of the request's start character, and every Delay_Resp on the link must be taken by exactly one slave. Every Follow_Up must carry its Sync's egress time in preciseOriginTimestamp plus correctionField, and every one-step Sync in originTimestamp plus correctionField. Each slave's mean path delay, computed from t1 to t4 as received, must lie within 0.01 ns of its path.
+
+Servo modes
+===========
+
+``tb_servo_modes`` reuses the servo testbench of the target tests (slave context on port 0, master at +40 ppm and 200 µs away, 5 µs links) and its log, and every run ends with the comparison of every servo command against the double-precision model. Besides, a checker reads the time base from the time bus in every cycle: the offset D − F must grow by exactly the rate word in force (taken from the servo's commands ten cycles after they are presented), plus a slew increment of at most ``slew_bound``, except in the step cycle of a step. The slew increments of each slew must add up exactly to its commanded amount, and with no slew pending they must be zero. Each case has its own file list ``dv/top/tb_servo_modes_<n>.f``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - test
+     - stimulus and checks
+   * - ``tb_servo_modes_1``
+     - After 64 measurements the master neither sends Sync nor answers Delay_Req for 24 intervals, beyond the holdover timeout of 65,536 cycles. TB_STATUS must show holdover and IRQ_STATUS its HOLDOVER bit, the only command during the silence must be the holdover rate command, and the time base must run at that rate word in every cycle. When the master returns, holdover must end without a step. The window was cleared on entry, so the first decision slews what is left.
+   * - ``tb_servo_modes_2``
+     - As case 1, but the master's time jumps by 20 µs during the silence. On return the servo must step exactly once.
+   * - ``tb_servo_modes_3``
+     - Links without variation. The gate is turned off (``gate`` 0). After convergence software steps the time base so that it lies −5,100 ns, 4,900 ns, 1,050 ns and −950 ns from the master in turn (the step is the target less the time error that the time bus and the master's clock show at that moment), 48 measurements apart, each between a Delay_Req and its Sync, so the window is cleared and the servo's next decision sees the step alone. The decisions must be one step (then slews of whatever the step left, since the step's clear makes the time base fresh again) and slews only for the three others, each side of the 5,000 ns step threshold. The time base is fresh after each clear, so the first decision slews whatever lies below the step threshold and the 1,000 ns slew threshold is not exercised by these steps, and every slew must keep to the slew bound in every cycle and end exactly. With the gate on, the measurements taken during a long slew, or after a jump of the master's time, are rejected for a whole window, which is longer than the holdover timeout, so the time base enters holdover and drifts, and the PI filter's transient after a small offset lasts several time constants. Both left residuals of some hundred nanoseconds at the next decision in earlier runs (the model agreed with every command), so the gate is off, each step aims at the offset from the time error, and the PI case comes last.
+   * - ``tb_servo_modes_4``
+     - After convergence software steps the time base by 800 ns, below the slew threshold, between a Delay_Req and its Sync. The servo must not step, and its first decision after the clear must slew. From exchange S + ceil(800 / 256) + 2 = 14 after the step, the Servo chapter's recovery bound (Loop dynamics) plus one exchange, 99 % of the next 57 exchanges must lie within ±16 ns.
+
+Pulse per second
+================
+
+``tb_pps_edges`` checks the 1PPS outputs and the three inputs from the Pulse per second chapter. The model functions ``pps_crossing``, ``input_timestamp`` and ``pps_measurement`` are in ``fz_model_pkg``, and the testbench draws the input pins itself through the environment's ``input_levels``, keyed by the edge that drives them. Each case has its own file list ``dv/top/tb_pps_edges_<n>.f``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 86
+
+   * - test
+     - stimulus and checks
+   * - ``tb_pps_edges_1``
+     - All four outputs enabled, with compensations of 0, 1,000 ns, 999,999,999 ns and the 30-bit maximum (taken as 999,999,999), and widths of 1,000, 1, 0 (taken as 1) and 50,000 cycles. Set-time places every time base 30 µs before its threshold, then 20 µs before it followed by a step of 40 µs across it, then just past it followed by a step of 2 µs back across it (within one second for time base 1, into the previous second for the others), and finally with fast rate words 10 µs before it. Every cycle of every output must equal the waveform that the chapter's crossing rule gives from the time bus values, each crossing starting W cycles of high level in the next cycle (a forward jump of two seconds or more a cycle later) and a crossing during a pulse restarting it. The step back must start no pulse on any time base.
+   * - ``tb_pps_edges_2``
+     - The 1PPS input every 20,000 cycles with jitter, a missing pulse, a 3-cycle and a 2-cycle glitch ahead of the edge (inside the filter's 4 cycles), an 8-cycle glitch 30 cycles ahead that is taken as the edge so the true edge falls outside the window, a 2-cycle low glitch inside a pulse, and a second pulse half a period after an edge. The window is 999,950,000 ns wide, so edges closer than 50 µs to the last accepted one are rejected. Event 0 and event 1 pulse between, event 1 with a 2-cycle glitch ahead and a pulse of exactly the filter's width, and once all three inputs rise in the same cycle. Software reads every record from INPUT_TS, and each must come from the source and carry the four timestamps that the model gives from the time bus two cycles after the pin changed, less 6.4 ns and the input delay, in order and lowest source first for the common edge. PPS_REJECTED must read the model's count of window rejects and EVENT_REJECTED zero. Time base 2 takes its time from the input with its servo enabled (window 4), and every 1PPS measurement the servo takes (``i_pps_meas`` of ``u_servo``) must equal the model's.
+   * - ``tb_pps_edges_3``
+     - Event inputs only, and software reads no record while they pulse: event 0 six times 1,000 cycles apart, event 1 three times between them, and both once in the same cycle. The register buffer takes the first report and each input's report register holds the next of its own, so the model rejects the later edges, and the edges of one cycle count one rejection (7 in all). The EVENT_REJECTED interrupt (bit 10) must be set, leave ``o_irq`` low while masked, drive it once enabled and clear on a write of one. Software then reads the three records, which must come from the model's sources in order (the buffer first, then the report registers, lowest source first) with the model's four timestamps. EVENT_REJECTED must read the model's count and PPS_REJECTED zero.
+   * - ``tb_pps_edges_4``
+     - Time base 2 follows the 1PPS input (16 edges 20,000 cycles apart, window 0) with its servo enabled, while software writes rate commands for time base 2 back to back in the first half of every period. The servo's commands are seen at the time unit's boundary (``i_servo_cmd``, ``o_servo_cmd_done`` and ``o_servo_cmd_dropped`` of ``u_phc``). A TB_COMMAND write executes in the cycle before its write response rises, and a servo command presented in that cycle must be answered by a drop in the next cycle, every other one by a done. At least one must meet a software command. SERVO_CMD_DROPPED must read the model's count, and the interrupts SERVO_CMD_DROPPED (bit 6) and STEPPED of time base 2 (bit 26, from a servo step that was taken) are raised, masked and cleared as in ``tb_pps_edges_3``.
+
+Not done for the 1PPS unit: a time base steered to a 1PPS source over many seconds, which needs about 3 x 10^8 cycles a second of simulated time, and the servo's commands in ``tb_pps_edges_2`` are not compared with the double model. The expected-flag clearing after 10^9 + w ns is not reached in these runs.
+
+Status of the peer-delay, master, servo-mode and 1PPS tests
+============================================================
+
+With seed 1 in the simulator named in ``tools/`` (``make test TESTS='tb_p2p_* tb_follow_up_peer tb_slaves tb_servo_modes_* tb_pps_edges_*' SIMS=simulator``) every one of these tests passes. ``tb_p2p_1`` and ``tb_p2p_3`` also pass with seeds 2 and 3, and ``tb_slaves`` and ``tb_pps_edges_2`` with seed 2. The worst latencies measured on the way are 158 cycles from a Pdelay_Resp's start character to the last beat of its follow-up under the Sync burst of ``tb_follow_up_peer`` (126 cycles for the Follow_Ups there), and 92 cycles from a Delay_Req's arrival to the last beat of its Delay_Resp among 32 slaves in ``tb_slaves``. In Verilator only ``tb_pps_edges_1`` has run (17 checks, ``make test TESTS=tb_pps_edges_1 SIMS=verilator ALL_SIMS=1``). The others are listed in ``dv/known_issues.txt``.
+
+Corner cases and the step epoch
+========================
+Builds without options and with fewer ports
+===========================================
+
+The main-path testbenches also run on the build with ``USE_TC``, ``USE_P2P`` and ``USE_IPV6`` all 0 and on builds with 1, 2 and 4 ports. Each such run has its own file list, which names the testbench module in a ``// top:`` line and takes the build from ``rtl/fz_lean.f`` or ``rtl/fz_ports<n>.f``. The harness writes the output files of a build other than the default one to a folder named after its port count and options, so one testbench on two builds never shares its files. The harness passes the build to the block, the environment and the model, so every expected value follows the build under test.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 24 46
+
+   * - file lists
+     - testbench
+     - build and adaptation
+   * - ``tb_lean_line_rate``, ``tb_lean_drops``, ``tb_lean_reset``, ``tb_lean_master``, ``tb_lean_e2e``
+     - ``tb_line_rate``, ``tb_drops``, ``tb_reset``, ``tb_master``, ``tb_e2e``
+     - without the three options. ``tb_e2e`` leaves out its UDP/IPv6 phases when the build has no IPv6, and ``tb_drops`` makes its faulty frames over Ethernet or UDP/IPv4 where it would pick UDP/IPv6, and marks faulty frames for the capture check as the decoder sees them, since the decoder takes UDP/IPv6 PTP whatever the build.
+   * - ``tb_ports1_line_rate``, ``tb_ports2_line_rate``, ``tb_ports4_line_rate``, ``tb_ports1_e2e``, ``tb_ports2_e2e``, ``tb_ports4_e2e``
+     - ``tb_line_rate``, ``tb_e2e``
+     - 1, 2 and 4 ports with every option
+
+Three further tests (``dv/top/tb_lean.sv``, case from ``LEAN_CASE``) check what the build without options does with what it leaves out, as the interface's "Builds without options" section gives. Each one also checks that no frame through any shim is altered or delayed beyond its 12 cycles, and reads every port and global counter against the model.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 84
+
+   * - test
+     - stimulus and checks
+   * - ``tb_lean_ipv6``
+     - UDP/IPv6 Syncs and Follow_Ups with zero to two tags into a port with software timestamps and a slave context, and UDP/IPv6 Delay_Req out of another. Every frame must pass both shims untouched, reach software as a frame of no protocol (record word 0 with bits 20 and 24 clear), give no software transmit timestamp and change no counter. The TPL_IPV6 registers must read zero after writes, and a master context with an IPv6 template must send Ethernet Syncs whose Follow_Ups equal the model's.
+   * - ``tb_lean_tc``
+     - TB_TC_MODE must read zero after a write of E2E and start no drain window. Syncs and Delay_Reqs flooded by the switch as in a transparent domain must leave all seven ports untouched, and the same frames trapped to software must carry store entries with ``tc_edit`` 0 and the continuous count, equal to the model.
+   * - ``tb_lean_p2p``
+     - PORT_CTRL bits 2 and 3 must read zero after writes of one, PORT_PDELAY_INTERVAL and the peer template registers must keep their values, and BUILD must read the port count with bits 8 to 10 clear. Pdelay_Req, Pdelay_Resp and Pdelay_Resp_Follow_Up into a port must reach software with the looked-up timestamp and produce no generated frame. An own Pdelay_Req sent through the software transmit buffer must leave untouched with a software transmit timestamp equal to the model, and counters 19 to 25 must read zero.

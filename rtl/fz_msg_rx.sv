@@ -57,6 +57,7 @@ module fz_msg_rx
   localparam int MAX_BEATS = FRAME_MAX / 8;
   localparam int TOKEN_W = 8;
   localparam int PERIOD_W = 24;
+  localparam int PORT_INDEX_W = (NUM_PORTS > 1) ? $clog2(NUM_PORTS) : 1;
 
   // input beats
   logic                  accept;
@@ -233,6 +234,7 @@ module fz_msg_rx
   fz_rx_dest_e                    dest;
   logic                           port_enable;
   logic                           timed;
+  logic                           to_software;
   logic                           rate_ok;
   logic                           queue_ok;
   logic                           frame_fits;
@@ -263,20 +265,29 @@ module fz_msg_rx
     end
   end
 
-  assign rate_ok = (i_cfg.port[dport].rate_period == '0) || (tokens_held[dport] != '0);
+  // a timed message with tlvs also goes to software as a copy, and losing the copy loses nothing else
+  assign to_software = (dest == DEST_SW) || parsed.tlvs;
+  assign rate_ok = (i_cfg.port[dport].rate_period == '0) || (tokens_held[PORT_INDEX_W'(dport)] != '0);
   assign queue_ok = frame_fits && record_room;
   assign malformed = parsed_valid && parsed.malformed;
-  assign rate_drop = parsed_valid && !parsed.malformed && (dest == DEST_SW) && !rate_ok;
-  assign queue_drop = parsed_valid && !parsed.malformed && (dest == DEST_SW) && rate_ok && !queue_ok;
-  assign commit = parsed_valid && !parsed.malformed && (dest == DEST_SW) && rate_ok && queue_ok;
+  assign rate_drop = parsed_valid && !parsed.malformed && to_software && !rate_ok;
+  assign queue_drop = parsed_valid && !parsed.malformed && to_software && rate_ok && !queue_ok;
+  assign commit = parsed_valid && !parsed.malformed && to_software && rate_ok && queue_ok;
   assign decided_push = parsed_valid && !parsed.malformed && ((dest != DEST_SW) || commit);
 
   always_comb begin
     consume = '0;
-    consume[dport] = commit && (i_cfg.port[dport].rate_period != '0);
+    if (int'(dport) < NUM_PORTS) begin
+      consume[PORT_INDEX_W'(dport)] = commit && (i_cfg.port[dport].rate_period != '0);
+    end
   end
 
-  assign decided = '{dest: dest, lookup: timed && fz_is_event(parsed.msg_type), frame: parsed};
+  assign decided = '{
+          dest: dest,
+          copy: (dest != DEST_SW) && commit,
+          lookup: timed && fz_is_event(parsed.msg_type),
+          frame: parsed
+      };
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -290,9 +301,9 @@ module fz_msg_rx
       rate_drop_r <= '0;
       queue_drop_r <= '0;
       if (int'(dport) < NUM_PORTS) begin
-        malformed_r[dport]  <= malformed;
-        rate_drop_r[dport]  <= rate_drop;
-        queue_drop_r[dport] <= queue_drop;
+        malformed_r[PORT_INDEX_W'(dport)]  <= malformed;
+        rate_drop_r[PORT_INDEX_W'(dport)]  <= rate_drop;
+        queue_drop_r[PORT_INDEX_W'(dport)] <= queue_drop;
       end
     end
   end
@@ -401,6 +412,7 @@ module fz_msg_rx
   // correctionField restore, low half then high half
   logic                send_valid_r;
   fz_rx_dest_e         send_dest_r;
+  logic                send_copy_r;
   // a frame that gets this far is never malformed
   /* verilator lint_off UNUSEDSIGNAL */
   fz_rx_frame_t        send_frame_r;
@@ -459,6 +471,7 @@ module fz_msg_rx
   always_ff @(posedge i_clk) begin
     if (waiting_pop) begin
       send_dest_r <= waiting.dest;
+      send_copy_r <= waiting.copy;
       send_frame_r <= waiting.frame;
       send_hit_r <= entry_hit;
       send_entry_r <= entry_hit ? result.entry : '0;
@@ -492,12 +505,13 @@ module fz_msg_rx
     meta = '0;
     meta.words[0][LEN_W-1:0] = send_frame_r.length;
     meta.words[0][18:16] = send_frame_r.port;
+    meta.words[0][19] = send_copy_r;
     meta.words[0][20] = send_frame_r.ptp;
     meta.words[0][21] = send_frame_r.mapped;
     meta.words[0][23:22] = send_frame_r.tb;
     meta.words[0][24] = send_hit_r;
     meta.words[0][25] = send_entry_r.tc_edit;
-    meta.words[0][27:26] = send_entry_r.epoch;
+    meta.words[0][27:26] = send_entry_r.epoch[1:0];
     meta.words[0][31:28] = send_frame_r.msg_type;
     meta.words[1] = {send_entry_r.ts.frac, send_entry_r.ts.sec[47:32]};
     meta.words[2] = send_entry_r.ts.sec[31:0];
@@ -506,7 +520,8 @@ module fz_msg_rx
     meta.words[5] = send_entry_r.count[31:0];
   end
 
-  assign meta_valid = send_valid_r && (send_dest_r == DEST_SW);
+  // a copy's record is written as its message leaves, so records stay in frame order
+  assign meta_valid = send_valid_r && send_go && ((send_dest_r == DEST_SW) || send_copy_r);
 
   // output registers
   always_ff @(posedge i_clk) begin
@@ -588,9 +603,19 @@ module fz_msg_rx
 
   a_one_outcome :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
-      {malformed, rate_drop, queue_drop, decided_push}
+      {malformed, rate_drop, queue_drop, commit}
   ))
   else $error("fz_msg_rx: frame with two outcomes");
+
+  a_drop_not_pushed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (rate_drop || queue_drop) && decided_push |-> (dest != DEST_SW))
+  else $error("fz_msg_rx: software frame both dropped and queued");
+
+  a_copy_has_tlvs :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (send_valid_r && send_copy_r) |-> ((send_dest_r != DEST_SW) && send_frame_r.tlvs))
+  else $error("fz_msg_rx: software copy of a message without tlvs");
 `endif
 
 endmodule

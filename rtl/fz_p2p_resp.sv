@@ -32,9 +32,12 @@ module fz_p2p_resp
 
   localparam int RESERVE_W = $clog2(FOLLOW_UP_DEPTH + 1);
   localparam int RESP_COUNT_W = $clog2(RESP_DEPTH + 1);
+  localparam int PORT_INDEX_W = (NUM_PORTS > 1) ? $clog2(NUM_PORTS) : 1;
 
   logic answer;
   logic two_step;
+  logic [PORT_INDEX_W-1:0] msg_port;
+  logic [PORT_INDEX_W-1:0] result_port;
   logic write;
   fz_gen_desc_t resp;
   logic resp_queue_ready;
@@ -58,12 +61,16 @@ module fz_p2p_resp
 
   logic stage1_valid_r;
   fz_gen_desc_t stage1_desc_r;
-  logic [31:0] stage1_correction_hi_r;
-  logic [31:0] stage1_count_hi_r;
-  logic stage1_carry_r;
+  fz_corr_t stage1_correction_r;
+  fz_corr_t stage1_count_r;
   logic [32:0] sum_lo;
   logic stage2_valid_r;
   fz_gen_desc_t stage2_desc_r;
+  logic [31:0] stage2_correction_hi_r;
+  logic [31:0] stage2_count_hi_r;
+  logic stage2_carry_r;
+  logic stage3_valid_r;
+  fz_gen_desc_t stage3_desc_r;
 
   logic follow_up_queue_ready;
   logic [RESERVE_W-1:0] follow_up_count;
@@ -71,6 +78,10 @@ module fz_p2p_resp
   logic [RESERVE_W-1:0] reserved_r;
 
   // pdelay_resp descriptors
+  // ports of the record table, both below NUM_PORTS as the receive unit and the store give them
+  assign msg_port = PORT_INDEX_W'(i_msg.port);
+  assign result_port = PORT_INDEX_W'(i_result_tag.port);
+
   assign answer = (i_msg.msg_type == MSG_PDELAY_REQ) && i_cfg.port[i_msg.port].peer_enable
       && i_msg.rx_valid;
   assign two_step = i_cfg.port[i_msg.port].peer_two_step;
@@ -111,12 +122,12 @@ module fz_p2p_resp
   // record placement: same request, then a free entry, then the older one
   always_comb begin
     for (int index = 0; index < RECORDS; index++) begin
-      write_match[index] = record_r[i_msg.port][index].valid
-          && (record_r[i_msg.port][index].tb == i_msg.tb)
-          && (record_r[i_msg.port][index].sequence_id == i_msg.sequence_id);
-      write_free[index] = !record_r[i_msg.port][index].valid;
+      write_match[index] = record_r[msg_port][index].valid
+          && (record_r[msg_port][index].tb == i_msg.tb)
+          && (record_r[msg_port][index].sequence_id == i_msg.sequence_id);
+      write_free[index] = !record_r[msg_port][index].valid;
     end
-    write_index = victim_r[i_msg.port];
+    write_index = victim_r[msg_port];
     for (int index = RECORDS - 1; index >= 0; index--) begin
       if (write_free[index]) begin
         write_index = RECORD_W'(index);
@@ -132,9 +143,9 @@ module fz_p2p_resp
   // record lookup on a result
   always_comb begin
     for (int index = 0; index < RECORDS; index++) begin
-      result_match[index] = record_r[i_result_tag.port][index].valid
-          && (record_r[i_result_tag.port][index].tb == i_result_tag.tb)
-          && (record_r[i_result_tag.port][index].sequence_id == i_result_tag.sequence_id);
+      result_match[index] = record_r[result_port][index].valid
+          && (record_r[result_port][index].tb == i_result_tag.tb)
+          && (record_r[result_port][index].sequence_id == i_result_tag.sequence_id);
     end
     result_found = |result_match;
     result_index = '0;
@@ -143,7 +154,7 @@ module fz_p2p_resp
         result_index = RECORD_W'(index);
       end
     end
-    result_record = record_r[i_result_tag.port][result_index];
+    result_record = record_r[result_port][result_index];
   end
 
   assign release_result = i_result_valid && !(result_found && i_result_hit);
@@ -154,11 +165,11 @@ module fz_p2p_resp
     victim_nxt = victim_r;
 
     if (i_result_valid && result_found) begin
-      record_nxt[i_result_tag.port][result_index].valid = 1'b0;
+      record_nxt[result_port][result_index].valid = 1'b0;
     end
 
     if (write) begin
-      record_nxt[i_msg.port][write_index] = '{
+      record_nxt[msg_port][write_index] = '{
           valid: 1'b1,
           tb: i_msg.tb,
           sequence_id: i_msg.sequence_id,
@@ -166,7 +177,7 @@ module fz_p2p_resp
           correction: i_msg.correction,
           rx_count: i_msg.rx.count
       };
-      victim_nxt[i_msg.port] = (write_index == RECORD_W'(RECORDS - 1)) ? '0 : write_index + 1'b1;
+      victim_nxt[msg_port] = (write_index == RECORD_W'(RECORDS - 1)) ? '0 : write_index + 1'b1;
     end
 
     for (int port = 0; port < NUM_PORTS; port++) begin
@@ -186,9 +197,7 @@ module fz_p2p_resp
     end
   end
 
-  // follow-up correction, low half
-  assign sum_lo = {1'b0, result_record.correction[31:0]} + {1'b0, i_result_count[31:0]};
-
+  // record found, operands registered so the match does not feed an adder
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       stage1_valid_r <= 1'b0;
@@ -205,16 +214,16 @@ module fz_p2p_resp
       stage1_desc_r.tb <= result_record.tb;
       stage1_desc_r.sequence_id <= result_record.sequence_id;
       stage1_desc_r.log_interval <= LOG_INTERVAL_PEER;
-      stage1_desc_r.correction[31:0] <= sum_lo[31:0];
       stage1_desc_r.count <= result_record.rx_count;
       stage1_desc_r.requesting <= result_record.requesting;
-      stage1_correction_hi_r <= result_record.correction[63:32];
-      stage1_count_hi_r <= i_result_count[63:32];
-      stage1_carry_r <= sum_lo[32];
+      stage1_correction_r <= result_record.correction;
+      stage1_count_r <= i_result_count;
     end
   end
 
-  // follow-up correction, high half
+  // follow-up correction, low half
+  assign sum_lo = {1'b0, stage1_correction_r[31:0]} + {1'b0, stage1_count_r[31:0]};
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       stage2_valid_r <= 1'b0;
@@ -226,8 +235,27 @@ module fz_p2p_resp
   always_ff @(posedge i_clk) begin
     if (stage1_valid_r) begin
       stage2_desc_r <= stage1_desc_r;
-      stage2_desc_r.correction[63:32] <= stage1_correction_hi_r + stage1_count_hi_r
-          + {31'd0, stage1_carry_r};
+      stage2_desc_r.correction[31:0] <= sum_lo[31:0];
+      stage2_correction_hi_r <= stage1_correction_r[63:32];
+      stage2_count_hi_r <= stage1_count_r[63:32];
+      stage2_carry_r <= sum_lo[32];
+    end
+  end
+
+  // follow-up correction, high half
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      stage3_valid_r <= 1'b0;
+    end else begin
+      stage3_valid_r <= stage2_valid_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (stage2_valid_r) begin
+      stage3_desc_r <= stage2_desc_r;
+      stage3_desc_r.correction[63:32] <= stage2_correction_hi_r + stage2_count_hi_r
+          + {31'd0, stage2_carry_r};
     end
   end
 
@@ -237,9 +265,9 @@ module fz_p2p_resp
   ) u_follow_up_queue (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
-      .i_valid(stage2_valid_r),
+      .i_valid(stage3_valid_r),
       .o_ready(follow_up_queue_ready),
-      .i_data (stage2_desc_r),
+      .i_data (stage3_desc_r),
       .o_valid(o_follow_up_valid),
       .i_ready(i_follow_up_ready),
       .o_data (o_follow_up),
@@ -270,7 +298,7 @@ module fz_p2p_resp
   else $error("fz_p2p_resp: queued follow-up without a reservation");
 
   a_follow_up_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) stage2_valid_r |-> follow_up_queue_ready)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) stage3_valid_r |-> follow_up_queue_ready)
   else $error("fz_p2p_resp: follow-up queue full on push");
 
   a_reserve_first :

@@ -5,7 +5,8 @@ package fz_pkg;
   localparam int NUM_DOMAINS = 4;
   localparam int PORT_W = 3;
   localparam int TB_W = 2;
-  localparam int EPOCH_W = 2;
+  // never wraps between resets, so equal epochs mean no phase change lies between two timestamps
+  localparam int EPOCH_W = 64;
   localparam int NUM_LOOKUPS = 3;
   localparam int SHIM_LATENCY = 12;
   localparam longint unsigned NS_PER_SEC = 64'd1_000_000_000;
@@ -461,9 +462,12 @@ package fz_pkg;
   localparam int LINK_DELAY_W = 40;
   typedef logic signed [LINK_DELAY_W-1:0] fz_link_delay_t;
   localparam fz_link_delay_t LINK_DELAY_LIMIT = 40'sd65_536_000_000;
+  localparam int RESULT_COUNT_W = 8;
+  typedef logic [RESULT_COUNT_W-1:0] fz_result_count_t;
 
   // peer-delay discards of one port
   typedef struct packed {
+    logic body_discard;
     logic foreign;
     logic follow_up_duplicate;
     logic follow_up_late;
@@ -497,6 +501,8 @@ package fz_pkg;
     logic sw_ts_overflow;
     logic pps_rejected;
     logic event_rejected;
+    logic sync_no_ts;
+    logic delay_req_no_ts;
   } fz_global_events_t;
 
   typedef struct packed {

@@ -37,6 +37,10 @@ module fz_regs
     input  fz_time_bus_t                        i_time_bus,
     input  fz_servo_status_t                    i_servo_status,
     input  fz_port_events_t   [  NUM_PORTS-1:0] i_port_events,
+    input  logic              [  NUM_PORTS-1:0] i_link_delay_valid,
+    input  logic              [  NUM_PORTS-1:0] i_link_saturated,
+    input  fz_link_delay_t    [  NUM_PORTS-1:0] i_link_delay,
+    input  fz_result_count_t  [  NUM_PORTS-1:0] i_link_count,
     input  fz_global_events_t                   i_global_events,
     input  logic                                i_swq_valid,
     output logic                                o_swq_ready,
@@ -62,6 +66,7 @@ module fz_regs
   localparam logic [1:0] RESP_SLVERR = 2'b10;
   localparam fz_reg_addr_t SW_TS_LAST = REG_SW_TS + 16'(4 * (SW_TS_WORDS - 1));
   localparam fz_reg_addr_t INPUT_TS_LAST = REG_INPUT_TS + 16'(4 * (INPUT_TS_WORDS - 1));
+  localparam int PORT_INDEX_W = (NUM_PORTS > 1) ? $clog2(NUM_PORTS) : 1;
 
   // write address and data, taken in either order
   logic aw_held_r;
@@ -240,7 +245,7 @@ module fz_regs
         sw_ts_r.key.tx,
         sw_ts_r.key.event_type,
         sw_ts_r.key.tb,
-        sw_ts_r.entry.epoch,
+        sw_ts_r.entry.epoch[1:0],
         sw_ts_r.entry.tc_edit,
         4'h0,
         sw_ts_r.key.sequence_id
@@ -275,6 +280,11 @@ module fz_regs
   assign sw_ts_padded = 512'(sw_ts_words);
   assign input_ts_padded = 512'(input_ts_words);
 
+  // port of a peer status read, only used below NUM_PORTS
+  logic [PORT_INDEX_W-1:0] peer_port;
+
+  assign peer_port = PORT_INDEX_W'(exec_addr[9:7]);
+
   // local read image
   always_comb begin
     local_hit  = 1'b1;
@@ -293,10 +303,10 @@ module fz_regs
       REG_TB_STATUS: begin
         local_data = {
           16'h0,
-          i_time_bus.epoch[3],
-          i_time_bus.epoch[2],
-          i_time_bus.epoch[1],
-          i_time_bus.epoch[0],
+          i_time_bus.epoch[3][1:0],
+          i_time_bus.epoch[2][1:0],
+          i_time_bus.epoch[1][1:0],
+          i_time_bus.epoch[0][1:0],
           i_servo_status.holdover,
           i_servo_status.locked
         };
@@ -326,6 +336,25 @@ module fz_regs
         end
         if (exec_addr[15:10] == SWTX_BASE[15:10]) begin
           local_hit = 1'b1;
+        end
+        if ((exec_addr[15:10] == PORT_BASE[15:10]) && (int'(exec_addr[9:7]) < NUM_PORTS)
+            && ({exec_addr[6:2], 2'b00} == PORT_PEER_STATUS)) begin
+          local_hit = 1'b1;
+          if (USE_P2P) begin
+            local_data = {
+              i_link_delay[peer_port][39:32],
+              8'h0,
+              i_link_count[peer_port],
+              6'h0,
+              i_link_saturated[peer_port],
+              i_link_delay_valid[peer_port]
+            };
+          end
+        end
+        if ((exec_addr[15:10] == PORT_BASE[15:10]) && (int'(exec_addr[9:7]) < NUM_PORTS)
+            && ({exec_addr[6:2], 2'b00} == PORT_LINK_DELAY)) begin
+          local_hit = 1'b1;
+          if (USE_P2P) local_data = i_link_delay[peer_port][31:0];
         end
       end
     endcase

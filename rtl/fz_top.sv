@@ -164,6 +164,8 @@ module fz_top
   // peer delay
   logic              [  NUM_PORTS-1:0]               link_delay_valid;
   fz_link_delay_t    [  NUM_PORTS-1:0]               link_delay;
+  logic              [  NUM_PORTS-1:0]               link_delay_saturated;
+  fz_result_count_t  [  NUM_PORTS-1:0]               link_delay_count;
   fz_peer_events_t   [  NUM_PORTS-1:0]               peer_events;
 
   // servo inputs
@@ -183,6 +185,8 @@ module fz_top
   logic                                              xchg_identity_discard;
   logic                                              xchg_ns_discard;
   logic                                              xchg_follow_up_timeout;
+  logic                                              xchg_sync_no_ts;
+  logic                                              xchg_delay_req_no_ts;
   logic                                              note_overflow;
   logic                                              sw_ts_overflow;
 
@@ -414,6 +418,8 @@ module fz_top
       .o_epoch_discard      (xchg_epoch_discard),
       .o_identity_discard   (xchg_identity_discard),
       .o_ns_range_discard   (xchg_ns_discard),
+      .o_sync_no_ts         (xchg_sync_no_ts),
+      .o_delay_req_no_ts    (xchg_delay_req_no_ts),
       .o_follow_up_timeout  (xchg_follow_up_timeout)
   );
 
@@ -448,6 +454,8 @@ module fz_top
         .o_pdelay_resp_fu      (gen_pdelay_resp_fu),
         .o_link_delay_valid    (link_delay_valid),
         .o_link_delay          (link_delay),
+        .o_link_delay_saturated(link_delay_saturated),
+        .o_link_delay_count    (link_delay_count),
         .o_events              (peer_events)
     );
   end else begin : g_no_p2p
@@ -463,6 +471,8 @@ module fz_top
     assign gen_pdelay_resp_fu = '0;
     assign link_delay_valid = '0;
     assign link_delay = '0;
+    assign link_delay_saturated = '0;
+    assign link_delay_count = '0;
     assign peer_events = '0;
 
     // peer traffic is never produced without peer delay
@@ -526,7 +536,9 @@ module fz_top
           note_overflow: note_overflow,
           sw_ts_overflow: sw_ts_overflow,
           pps_rejected: pps_rejected,
-          event_rejected: event_rejected
+          event_rejected: event_rejected,
+          sync_no_ts: xchg_sync_no_ts,
+          delay_req_no_ts: xchg_delay_req_no_ts
       };
 
   // registers
@@ -566,6 +578,10 @@ module fz_top
       .i_time_bus        (time_bus),
       .i_servo_status    (servo_status),
       .i_port_events     (port_events),
+      .i_link_delay_valid(link_delay_valid),
+      .i_link_saturated  (link_delay_saturated),
+      .i_link_delay      (link_delay),
+      .i_link_count      (link_delay_count),
       .i_global_events   (global_events),
       .i_swq_valid       (swq_valid),
       .o_swq_ready       (swq_ready),

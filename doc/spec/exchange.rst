@@ -148,7 +148,7 @@ A message for a context whose role is not slave is taken and dropped without a c
 
 1. its sourcePortIdentity must equal ``ctx.parent``, or it is discarded and counted as an identity discard;
 2. its body nanoseconds must be below 10^9, or it is discarded and counted as a range discard (for a Sync the check applies to a one-step Sync only);
-3. a Sync must carry an RX timestamp (``rx_valid``), or it is discarded.
+3. a Sync must carry an RX timestamp (``rx_valid``), or it is discarded and counted (``o_sync_no_ts``).
 
 .. list-table:: Sync and Follow_Up handling
    :header-rows: 1
@@ -196,6 +196,8 @@ Measurements
 ~~~~~~~~~~~~
 
 An exchange is formed when the second of the two halves completes: one complete Sync half and one complete Delay_Req half, neither used before. Both halves are then cleared, and the last sequenceId stays. If t2 and t3 carry different step epochs, the exchange is discarded and counted (``o_epoch_discard``), the half that was already waiting is cleared, and the one that just completed stays for the next exchange.
+
+Each half keeps the full 64-bit epoch of its timestamp. Because the epoch of a time base never wraps (Time bases, Step epoch), equal epochs mean that no step, set-time or slew of the time base took effect between t2 and t3, however long either half waited in the store or in the context. So a formed exchange never straddles a phase change, and one that did is always discarded. The measurement carries the common epoch, and the servo discards it if a phase change took effect after its timestamps were taken. A measurement of a peer-delay slave context carries the epoch of t2, and its link delay, which is measured on the continuous count, needs none.
 
 A slave context on a port with peer delay on (``port.peer_enable``) launches no Delay_Req. It forms an exchange from every complete Sync half while the port's link delay is valid (``i_link_delay_valid``), with the link delay ``L`` (signed, 2^-16 ns) in place of the Delay_Req half. Without a valid link delay the half stays until it is replaced.
 
@@ -247,7 +249,7 @@ In both kinds ``delay = (master_to_slave + slave_to_master) / 2`` and ``offset =
 Delay_Resp responder
 ~~~~~~~~~~~~~~~~~~~~
 
-A Delay_Req for a master context becomes a Delay_Resp descriptor (see the table above) without reading the context. The responder is a two-entry queue in front of the descriptor output, so it accepts a Delay_Req every cycle while the generator accepts descriptors, and Delay_Resp descriptors leave in request order. A message is taken and dropped without a response when its context's role is not master, it is not a Delay_Req, or it carries no RX timestamp. The epoch of t4 is not checked, because t4 is only reported.
+A Delay_Req for a master context becomes a Delay_Resp descriptor (see the table above) without reading the context. The responder is a two-entry queue in front of the descriptor output, so it accepts a Delay_Req every cycle while the generator accepts descriptors, and Delay_Resp descriptors leave in request order. A message is taken and dropped without a response when its context's role is not master, it is not a Delay_Req, or it carries no RX timestamp. A Delay_Req for a master context that is dropped for want of an RX timestamp is counted (``o_delay_req_no_ts``). The epoch of t4 is not checked, because t4 is only reported.
 
 Counters
 ~~~~~~~~
@@ -266,10 +268,19 @@ Counters
      - exchanges whose t2 and t3 step epochs differ
    * - ``o_follow_up_timeout``
      - Follow_Up credits returned by timeout
+   * - ``o_sync_no_ts``
+     - Sync for a slave context that passed the identity and range checks but carries no RX timestamp
+   * - ``o_delay_req_no_ts``
+     - Delay_Req for a master context that carries no RX timestamp, so no t4
 
 Each pulse is one cycle long per event. Two events of one counter never fall in the same cycle.
 
 Limits
 ~~~~~~
 
-The 2-bit epoch wraps after four steps, so an exchange whose halves are four steps apart is not detected. A slave context accepts messages from its configured parent only, so master selection in software must write ``ctx.parent`` before messages can be matched. Message-level behaviour was model-checked as described in the protocol models chapter.
+A slave context accepts messages from its configured parent only, so master selection in software must write ``ctx.parent`` before messages can be matched. Message-level behaviour was model-checked as described in the protocol models chapter.
+
+Testbench
+~~~~~~~~~
+
+``tb_xchg_ctx`` drives the context pipeline and the responder directly. It runs complete exchanges on one slave context whose t2 and t3 epochs are equal, whose t3 epoch is ahead by 1, 2, 4, 5, 8, 2^13, 2^26, 2^39 or 2^52, or whose t2 epoch is ahead by 4, 2^33 or 2^63. Each exchange is run in four arrival orders, so that a Sync, a Follow_Up, a store result and a Delay_Resp each complete the second half. A model of the two halves predicts every measurement, its epoch and every epoch discard from the rules above. It also checks the counts of a Sync without an RX timestamp and of a Delay_Req without t4, that neither count is made for a message that fails an earlier check or belongs to another role, and that the nanoseconds range applies to the body of a one-step Sync but not of a two-step one. Messages arrive one at a time, so the interlock and the queue reservations are left to the top-level tests.

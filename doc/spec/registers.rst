@@ -92,9 +92,9 @@ address      name                 access  reset        fields
 0x0040       TB_COMMAND           WO      0            3:0 set_time, 7:4 step, 11:8 rate, 15:12 slew,
                                                        bit *t* of each group for time base *t*,
                                                        16 snapshot
-0x0044       TB_STATUS            RO      0            3:0 locked, 7:4 holdover, 9:8 epoch of time
-                                                       base 0, 11:10, 13:12, 15:14 of time bases 1 to
-                                                       3
+0x0044       TB_STATUS            RO      0            3:0 locked, 7:4 holdover, 9:8 epoch bits 1:0
+                                                       of time base 0, 11:10, 13:12, 15:14 of time
+                                                       bases 1 to 3
 0x0050       SNAP_FREE_SEC_HI     RO      0            15:0 snapshot of F, seconds 47:32
 0x0054       SNAP_FREE_SEC_LO     RO      0            31:0 seconds 31:0
 0x0058       SNAP_FREE_NS         RO      0            29:0 nanoseconds
@@ -218,10 +218,26 @@ offset  name                  access  reset        fields
                                                    127 − 32 x *k* to 96 − 32 x *k*
 0x58    TPL_IPV6_DST_0 to 3   RW      FF0E::181    ``ipv6_dst``, same order
 0x68    TPL_IPV6_PEER_0 to 3  RW      FF02::6B     ``ipv6_dst_peer``, same order
+0x78    PORT_PEER_STATUS      RO      0            0 link delay valid, 1 link delay saturated, 15:8
+                                                   result count, 31:24 link delay 39:32
+0x7C    PORT_LINK_DELAY       RO      0            31:0 link delay 31:0
 ======  ====================  ======  ===========  ==================================================
 
 When ``USE_IPV6`` is 0 the three IPv6 address groups read zero and ignore writes. The template
 fields are used as the message generator chapter describes.
+
+PORT_PEER_STATUS and PORT_LINK_DELAY show the link delay of the port as the peer-delay unit
+presents it in the cycle in which the read executes: ``o_link_delay_valid[p]``,
+``o_link_delay_saturated[p]``, ``o_link_delay_count[p]`` and the signed 40-bit
+``o_link_delay[p]`` in units of 2^-16 ns, which the peer delay chapter defines. Both registers
+read zero when ``USE_P2P`` is 0, and writes are ignored.
+
+The two words of the link delay are read one at a time, and a new result can land between them.
+To read a consistent value, software reads PORT_PEER_STATUS, then PORT_LINK_DELAY, then
+PORT_PEER_STATUS again, and repeats the three reads when the result count differs between the
+two status reads. Every result needs its own Pdelay_Req, and a port launches one at most every
+1,024 cycles, so 256 results of one port take more than 250,000 cycles (0.8 ms) and the count
+cannot come back to the same value between two reads closer than that.
 
 Context registers
 -----------------
@@ -278,7 +294,7 @@ Port *p* counter *k* is at 0x1000 + 0x80 x *p* + 4 x *k*:
 ===  =====================  ====================================================================
 *k*  name                   event
 ===  =====================  ====================================================================
-0    DROP_NONE              ``rx_drop`` bit 0, never pulsed by a correct design
+0    DROP_NONE              PTP frame that passed every receive check (``rx_drop`` bit 0)
 1    DROP_XGMII             receive frame dropped for an XGMII error character
 2    DROP_FCS               bad FCS
 3    DROP_VERSION           versionPTP not 2
@@ -292,8 +308,8 @@ Port *p* counter *k* is at 0x1000 + 0x80 x *p* + 4 x *k*:
 11   TS_DUPLICATE           store insert refused as duplicate
 12   TS_OVERFLOW            store insert refused, bank full
 13   TS_AGED                store entry aged out
-14   SW_RATE_DROP           software frame dropped by the rate limit
-15   SW_QUEUE_DROP          software frame dropped, queue full
+14   SW_RATE_DROP           frame or copy for software dropped by the rate limit
+15   SW_QUEUE_DROP          frame or copy for software dropped, queue full
 16   CPU_MALFORMED          malformed frame on the CPU stream
 17   TX_NO_TRAILER          IPv6 one-step frame without compensation octets
 18   TX_DRAINED             event message whose FCS was spoiled in a drain window
@@ -304,9 +320,10 @@ Port *p* counter *k* is at 0x1000 + 0x80 x *p* + 4 x *k*:
 23   PDELAY_FU_LATE         Pdelay_Resp_Follow_Up without a two-step response for its sequenceId
 24   PDELAY_FU_DUPLICATE    second Pdelay_Resp_Follow_Up for one request
 25   PDELAY_FOREIGN         peer-delay response for another requester or from another responder
+26   PDELAY_BODY_DISCARD    two-step exchange discarded for its body timestamps
 ===  =====================  ====================================================================
 
-Counters 19 to 25 count the peer-delay discards that the peer delay chapter defines, with the
+Counters 19 to 26 count the peer-delay discards that the peer delay chapter defines, with the
 precedence given there. They read zero when ``USE_P2P`` is 0.
 
 Global counter *k* is at 0x1400 + 4 x *k*:
@@ -323,6 +340,8 @@ Global counter *k* is at 0x1400 + 4 x *k*:
 6    SW_TS_OVERFLOW      software transmit timestamp lost
 7    PPS_REJECTED        1PPS edge rejected
 8    EVENT_REJECTED      event input edge rejected
+9    SYNC_NO_TS          Sync for a slave context discarded without an RX timestamp
+10   DELAY_REQ_NO_TS     Delay_Req for a master context dropped without an RX timestamp
 ===  ==================  =====================================================================
 
 Interrupts
@@ -383,7 +402,7 @@ Software transmit timestamp record (SW_TS_0 at 0x0090, last word SW_TS_8 at 0x00
 word  address  fields
 ====  =======  ==================================================================================
 0     0x0090   31 valid, 30:28 port, 27 ``tx``, 26:25 ``event_type``, 24:23 time base, 22:21
-               epoch, 20 ``tc_edit``, 15:0 sequenceId
+               epoch bits 1:0, 20 ``tc_edit``, 15:0 sequenceId
 1     0x0094   sourcePortIdentity clockIdentity 63:32
 2     0x0098   clockIdentity 31:0
 3     0x009C   31:16 sourcePortIdentity portNumber, 15:0 timestamp seconds 47:32

@@ -1,7 +1,7 @@
 Servo
 -----
 
-The servo (fz_servo) steers the four domain time bases from measurements. One datapath serves all four, and each time base keeps its state in registers: the window minima, the integrator, the lock and holdover status and the holdover timer. For every measurement the servo checks the step epoch, applies an outlier gate against the window minimum, updates the minima of each direction, forms the offset estimate and then either steps, slews or runs a fixed-point PI filter that sets the rate word. Every value below is an integer, and every operation is stated with its rounding and saturation, so that a double-precision model of the same loop can follow it.
+The servo (fz_servo) steers the four domain time bases from measurements. One datapath serves all four, and each time base keeps its state in registers: the window minima, the integrator, the lock and holdover status, the holdover count and the slew guard. For every measurement the servo checks the step epoch, applies an outlier gate against the window minimum, updates the minima of each direction, forms the offset estimate and then either steps, slews or runs a fixed-point PI filter that sets the rate word. Every value below is an integer, and every operation is stated with its rounding and saturation, so that a double-precision model of the same loop can follow it.
 
 Measurements
 ~~~~~~~~~~~~
@@ -15,13 +15,13 @@ The datapath takes one measurement at a time and holds ``o_meas_ready`` and ``o_
 Epoch check
 ~~~~~~~~~~~
 
-A measurement is handed over in cycle t, the cycle in which its valid and ready are both high, and the datapath checks it in cycle t + 1. A measurement that is dropped for its source or for ``servo_enable`` (see Measurements) is not counted. Any other is discarded and counted on ``o_epoch_discard`` when:
+A measurement is handed over in cycle t, the cycle in which its valid and ready are both high, and the datapath checks it in cycle t + 1. A measurement that is dropped for its source, for ``servo_enable`` (see Measurements) or for a running slew guard (see Slew guard) is not counted. Any other is discarded and counted on ``o_epoch_discard`` when:
 
 * its ``epoch`` differs from E_i(t + 1), the time base's epoch on the time bus in the cycle of the check,
-* ``i_phase_change`` for its time base is asserted in any cycle from t − 11 to t + 1, because a step that the time unit has taken shows its new epoch on the bus only ten cycles after the pulse, or
+* ``i_phase_change`` for its time base is asserted in any cycle from t − 11 to t + 1, because the time unit shows the new epoch of a step, set-time or slew on the bus only ten cycles after the pulse, or
 * ``i_phase_change`` for its time base is asserted while the measurement is still in the datapath, from t + 2 to t + 4 when the gate rejects it, to t + 10 when the decision is a step, a slew or no command, and to t + 18 when it is a rate command. No command results from it.
 
-A measurement discarded at the check or in cycles t + 2 to t + 5 has no effect. One discarded from t + 6 on has already been accepted in cycle t + 5, so it has ended holdover and restarted the holdover count (see Holdover), and the phase change clears the window it entered. The epoch on the bus changes only ten cycles after a phase change, so E_i(t + 1) differs from E_i(t) only when the second condition holds. A log of E_i(t) therefore decides the check as well as E_i(t + 1).
+A measurement discarded at the check, or by a phase change in cycles t + 2 to t + 5, has no effect. One discarded by a phase change from t + 6 on has already been accepted in cycle t + 5, so it has ended holdover and restarted the holdover count (see Holdover), and the phase change clears the window it entered. The epoch on the bus changes only ten cycles after a phase change, so E_i(t + 1) differs from E_i(t) only when the second condition holds. A log of E_i(t) therefore decides the check as well as E_i(t + 1).
 
 Timeline
 ^^^^^^^^
@@ -81,12 +81,23 @@ and n, the number of accepted measurements since the last clear, goes up by one,
      - action
    * - ``step_threshold`` ≠ 0 and \|θ\| ≥ ``step_threshold`` x 2^17
      - step by −θ, limited to a magnitude of (10^9 − 1) x 2^17. The step value has ``neg`` set when θ > 0, ``sec`` 0, ``ns`` = floor(m / 2^17) and ``frac`` = (m mod 2^17) x 2^15, where m is the limited magnitude. The window is cleared, the lock is lost and ``o_status.stepped`` pulses for one cycle.
-   * - otherwise ``slew_threshold`` ≠ 0 and \|θ\| ≥ ``slew_threshold`` x 2^17
-     - slew by −θ x 2^15 (2^-32 ns). The window is cleared and the lock is lost.
+   * - otherwise ``slew_threshold`` ≠ 0, ``tb[i].slew_bound`` ≠ 0, and either the time base is fresh or \|θ\| ≥ ``slew_threshold`` x 2^17
+     - slew by −θ x 2^15 (2^-32 ns). The window is cleared and the lock is lost. When the time unit answers the command as done, the time base stops being fresh and its slew guard is loaded (see Slew guard).
    * - otherwise
      - PI filter, then a rate command
 
 A larger offset than 10^9 − 1 ns is removed by several steps, each after the window has filled to S again.
+
+A time base is fresh after reset and after every window clear, and it stops being fresh with the done answer to its own slew and with a PI update. So the first decision after a clear removes what is left of the offset by a slew, whatever its size, and the PI filter sees only the residual error. This matters because the filter turns a phase error into an excursion of the integrator, which then takes several loop time constants to unwind (see Loop dynamics). The phase change that the servo's own slew causes arrives with the done answer and does not make the time base fresh again. A dropped slew leaves it fresh.
+
+Slew guard
+~~~~~~~~~~
+
+Measurements taken while the servo's own slew is still moving the time base would enter the window with part of the slew in them, so the servo holds them off. The guard of a time base is a count in units of 2^-32 ns, zero after reset. When the time unit answers a slew of the servo as done in cycle d, the guard is loaded with
+
+  G = \|θ\| x 2^15 + B x 2^(L + 1),
+
+where B is ``tb[i].slew_bound`` and L the limited ``interval_log2``, so that it covers the slew at the bound and two Sync intervals after it, during which an exchange can still hold a timestamp from before the slew ended. In every following cycle the guard decreases by B and becomes zero once B covers what is left. A change of ``slew_bound`` reaches the guard one cycle after it reaches the time base's configuration. With B constant, the guard in cycle d + 1 + j is max(0, G − j x B). A measurement checked in a cycle in which its time base's guard is not zero is dropped without effect and is not counted, like one for a disabled servo. The holdover count is held at zero while the guard runs.
 
 PI filter
 ~~~~~~~~~
@@ -102,6 +113,19 @@ The gains are per exchange and the Sync interval is taken as 2^L cycles, L = ``i
 
 So a time base that is ahead (θ > 0) is slowed. In real terms the filter applies a rate correction of −(kp x e + Σ ki x e) nanoseconds per exchange, with e in nanoseconds, spread over the 2^L cycles of the interval. The integrator keeps its value through steps, slews, holdover and changes of the gains. A PI update takes effect in cycle t + 19, the cycle before its rate command is presented: the integrator and the lock count take their new values then, even if the time unit drops the command.
 
+Loop dynamics
+~~~~~~~~~~~~~
+
+With kp' = kp / 2^16 and ki' = ki / 2^24, the PI filter acting on a time error θ_k (ns) at exchange k gives
+
+  θ_(k+1) = θ_k − kp' x θ_k − I_k,    I_k = I_(k−1) + ki' x θ_k,
+
+whose characteristic equation is z^2 − (2 − kp' − ki') z + (1 − kp') = 0. With ki' near kp'^2 / 2 the two roots are complex with magnitude sqrt(1 − kp'), so the loop time constant is
+
+  τ = 2 / kp' = 2^17 / kp exchanges,
+
+57 exchanges (0.75 ms at 2^12 cycles per exchange) with the defaults. The window estimate lags a moving offset by about half of its span, which lowers the damping below the value that kp' and ki' alone give. This is why the configuration keeps kp' x W at most 1.3. A phase error handed to the filter decays with τ and first overshoots, so a step of a few hundred nanoseconds would stay outside ±16 ns for several τ. That is why the first decision after every window clear slews. After a clear, the time error is back within the error of the estimate no later than S + ceil(\|θ\| / (B x 2^L)) + 1 exchanges after the clear: S measurements form the estimate, and the slew then takes ceil(\|θ\| / (B x 2^L)) intervals. For a software step of 700 ns at the defaults that is 12 exchanges, well inside τ. The error of an estimate from S measurements is a few nanoseconds at the defaults but can reach a few tens of nanoseconds when the delay variation of the S exchanges is unusually one-sided, and the PI filter then removes the remainder with its time constant. The slew guard and the next S measurements follow before the next PI update, during which the rate word stays as it was.
+
 Lock
 ~~~~
 
@@ -110,9 +134,9 @@ Each time base keeps a lock count. A PI update with \|θ\| ≤ ``lock_threshold`
 Holdover
 ~~~~~~~~
 
-Each time base keeps a holdover count of cycles. The count is zero in cycle t + 6 when a measurement handed over in cycle t is accepted, and zero in every cycle up to and including the one in which the first rate command since reset for the time base is presented. It is also zero in every cycle that follows one in which ``servo_enable`` is clear or the time base is in holdover. In every other cycle it goes up by one. So with T = ``holdover_timeout`` not zero, the time base requests holdover in cycle t + 6 + T, where t is the cycle in which its last accepted measurement was handed over, or in cycle c + T if that is later, where c is the cycle of its first rate command. A value of zero turns holdover off.
+Each time base keeps a holdover count of cycles. The count is zero in cycle t + 6 when a measurement handed over in cycle t is accepted, and zero in every cycle up to and including the one in which the first rate command since reset for the time base is presented. It is also zero in every cycle that follows one in which ``servo_enable`` is clear, the time base is in holdover or its slew guard is not zero. In every other cycle it goes up by one. So with T = ``holdover_timeout`` not zero, the time base requests holdover in cycle t + 6 + T, where t is the cycle in which its last accepted measurement was handed over, or in cycle c + T if that is later, where c is the cycle of its first rate command. A value of zero turns holdover off.
 
-The request is served in the first cycle from then on in which the datapath is idle, the lowest-numbered time base first, and no measurement is taken in that cycle. So every measurement handed over in or after the cycle of the request finds the time base in holdover. A measurement handed over before it and accepted restarts the count, which withdraws the request, and one that is rejected or discarded does not. On entry the window is cleared, the lock is lost, ``holdover`` is set, and a rate command sets the rate word to floor(−I / 2^32) limited to the signed 32-bit range, the integrator alone. The time base then runs at its last frequency estimate.
+The request is served in the first cycle from then on in which the datapath is idle, the lowest-numbered time base first, and no measurement is taken in that cycle. Its rate command is presented three cycles later. So every measurement handed over in or after the cycle of the request finds the time base in holdover. A measurement handed over before it and accepted restarts the count, which withdraws the request, and one that is rejected or discarded does not. On entry the window is cleared, the lock is lost, ``holdover`` is set, and a rate command sets the rate word to floor(−I / 2^32) limited to the signed 32-bit range, the integrator alone. The time base then runs at its last frequency estimate.
 
 Holdover ends with the window update (cycle t + 5) of the next accepted measurement, which is then processed as usual. ``holdover`` is shown in TB_STATUS, and its rise sets the time base's HOLDOVER interrupt bit (see Registers).
 
@@ -188,10 +212,51 @@ The fields are per time base (``tb[i].servo``). The defaults place the loop in t
 
 With these defaults the slew bound of the time unit (``tb[i].slew_bound``) should be at least 2^28 (0.0625 ns per cycle), so that a slew of up to 5 µs ends within 20 exchanges.
 
+1PPS source
+~~~~~~~~~~~
+
+With ``source_pps`` set, the servo takes one measurement per accepted 1PPS edge, one every 312,500,000 cycles. L = 28 is the nearest setting, and the gains then act 1.16 times as strongly as for an exact interval. Each reading is the time error at the edge less the quantization of the synchronizer: the edge falls anywhere within a cycle, and the timestamp removes the full two cycles (see Pulse per second), so a reading lies between 0 and 3.2 ns below the time error. Because a = 2θ and b = −2θ, the window minima are the lowest and the highest reading, and the estimate is their midpoint. The loop drives that midpoint to zero, which leaves the time error at the edges between 0 and 3.2 ns, the time base ahead of the edge. The filter's response to the spread of the readings adds up to 0.5 ns on each side with the settings below. The bound for a time base steered from the 1PPS input is therefore −0.5 ns to +3.7 ns at every edge once the loop has settled, for an edge source without jitter, a constant oscillator frequency and a ``pps_in_delay`` equal to the board's delay. Jitter of the source adds the midpoint error of its readings over the window.
+
+The defaults are set for exchanges every 4,096 cycles and do not suit this source. With them an oscillator error of about 1 ppm already carries the time base past the step threshold within one sub-window, so every decision steps and the integrator never learns the frequency, and the holdover timeout of 65,536 cycles expires between edges. A 1PPS source needs these settings:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 20 56
+
+   * - field
+     - value
+     - reason
+   * - ``interval_log2``
+     - 28
+     - 2^28 cycles is the nearest power of two to one second
+   * - ``window``
+     - 4
+     - S = 1, so every edge is a decision and the window spans 3 to 4 s
+   * - ``kp``
+     - 32,768
+     - 0.5 per exchange
+   * - ``ki``
+     - 65,535
+     - the largest, about 2^-8 per exchange
+   * - ``gate``
+     - 0
+     - the expected-second window of the 1PPS unit already removes outlying edges
+   * - ``step_threshold``
+     - 0, or above \|y\| x 10^9 ns
+     - for an oscillator error y, so that the drift of one second is never stepped
+   * - ``slew_threshold``
+     - above \|y\| x 10^9 ns, not 0
+     - only the first decision after a clear slews
+   * - ``holdover_timeout``
+     - 10^9 or more
+     - at least three seconds without an edge
+
+ki cannot exceed about 2^-8 per exchange, so the integrator learns a frequency error with a time constant of about kp' / ki' = 128 exchanges (see Loop dynamics). The time base takes of the order of 1,000 s to settle from an error of 1 ppm, and 2,000 s from 40 ppm.
+
 Double-precision model
 ~~~~~~~~~~~~~~~~~~~~~~
 
-A model that follows this chapter in double precision, fed with the measurements that the servo took, reproduces every decision, every step and slew value and the integrator exactly, and the rate words to within a rounding bound. The argument is as follows. Every input is an integer below 2^48 in magnitude. The window, the gate, θ and the thresholds are comparisons and differences of such integers, which double precision holds exactly, so the decisions and the step and slew values agree bit for bit. In the PI filter, p and q are products below 2^47 in magnitude and are exact. P is exact before it is limited. For L ≤ 23, Q is exact and the integrator is a sum of integers. A double holds an integer exactly up to 2^53, so the model is exact while \|I\| stays below 2^53, which is a rate word of 2^21 (about 150 ppm). Beyond that each addition rounds by at most half a unit in the last place, 2^-22 of a rate-word step for \|I\| < 2^63, so after k updates the model's integrator is within k x 2^-22 of the servo's. For L > 23 the servo rounds Q down in every update, by less than one unit of 2^-32 of a step. The only other rounding is the final floor.
+A model that follows this chapter in double precision, fed with the measurements that the servo took, reproduces every decision, every step and slew value and the integrator exactly, and the rate words to within a rounding bound. The argument is as follows. Every input is an integer below 2^48 in magnitude. The window, the gate, θ and the thresholds are comparisons and differences of such integers, which double precision holds exactly, so the decisions and the step and slew values agree bit for bit. In the PI filter, p and q are products below 2^47 in magnitude and are exact. P is exact before it is limited. For L ≤ 23, Q is exact and the integrator is a sum of integers. A double holds an integer exactly up to 2^53, so the model is exact while \|I\| stays below 2^53, which is a rate word of 2^21 (about 150 ppm). Beyond that each addition rounds by at most half a unit in the last place, 2^-22 of a rate-word step for \|I\| < 2^63, so after k updates the model's integrator is within k x 2^-22 of the servo's. For L > 23 the servo rounds Q down in every update, by less than one unit of 2^-32 of a step. The only other rounding is the final floor. The slew guard can exceed 2^53, so a model keeps it as an integer, as it does the cycle numbers.
 
 Let r be the model's rate word before rounding, −(P + I) / 2^32 computed in double precision, and w the servo's. Then, unless either is limited,
 

@@ -219,7 +219,7 @@ package fz_model_pkg;
 
     // full receive prediction: capture is the port's registered bus value, C(n - 1) and D(n - 1)
     function fz_rx_result predict(int port, const ref fz_bytes_t data, input bit error_char, const ref fz_cfg_t cfg,
-                                  input fz_time_bus_t capture, input logic signed [31:0] link_delay);
+                                  input fz_time_bus_t capture, input fz_link_delay_t link_delay);
       fz_rx_result result = parse(data, error_char, cfg);
       fz_port_cfg_t port_cfg = cfg.port[port];
       fz_corr_t count_now;
@@ -526,6 +526,25 @@ package fz_model_pkg;
       meas.offset = 64'(ms - sm);
       return meas;
     endfunction
+
+    // measurement of a slave context on a peer-delay port, with the port's link delay in place of t3 and t4
+    function fz_meas_t p2p(fz_link_delay_t link_delay);
+      fz_meas_t meas;
+      bit sat;
+      s128_t ms = ts_diff(t2, t1, sat);
+      s128_t delay = s128_t'(link_delay);
+      if (!sat) ms = clamp_one_way(ms - c_sync - c_follow_up - asymmetry, sat);
+      meas = '0;
+      meas.tb = tb;
+      meas.kind = MEAS_P2P;
+      meas.epoch = epoch;
+      meas.saturated = sat;
+      meas.master_to_slave = 64'(2 * ms);
+      meas.slave_to_master = 64'(2 * (2 * delay - ms));
+      meas.delay = 64'(2 * delay);
+      meas.offset = 64'(2 * (ms - delay));
+      return meas;
+    endfunction
   endclass
 
   // frame generator: a descriptor built from the egress port's template
@@ -765,5 +784,267 @@ package fz_model_pkg;
       try_form();
     endfunction
   endclass
+
+  // software receive queue: record metadata and the token bucket (CPU path)
+
+  // the record the CPU path chapter gives for a trapped frame and its store entry
+  function automatic void swq_meta(const ref fz_bytes_t data, input int port, input bit ptp, input int tb,
+                                   input logic [3:0] msg_type, input bit hit, input fz_ts_entry_t entry,
+                                   output logic [31:0] meta[6]);
+    meta[0] = 32'(data.size());
+    meta[0][18:16] = 3'(port);
+    meta[0][20] = ptp;
+    meta[0][21] = tb >= 0;
+    meta[0][23:22] = tb >= 0 ? 2'(tb) : 2'd0;
+    meta[0][24] = hit;
+    meta[0][31:28] = ptp ? msg_type : 4'd0;
+    for (int i = 1; i < 6; i++) meta[i] = 0;
+    if (hit) begin
+      meta[0][25] = entry.tc_edit;
+      meta[0][27:26] = entry.epoch[1:0];
+      meta[1] = {entry.ts.frac, entry.ts.sec[47:32]};
+      meta[2] = entry.ts.sec[31:0];
+      meta[3] = {2'd0, entry.ts.ns};
+      meta[4] = entry.count[63:32];
+      meta[5] = entry.count[31:0];
+    end
+  endfunction
+
+  // token bucket of the CPU path chapter: tokens arrive in cycles k x period - 1 unless the bucket
+  // is full, and a frame reads the bucket in its decision cycle before that cycle's token
+  function automatic int bucket_admits(const ref longint decide[$], input int burst, input int period,
+                                       output bit admitted[$]);
+    int tokens = burst;
+    int passed = 0;
+    longint next_gain = period - 1;
+    admitted.delete();
+    foreach (decide[i]) begin
+      bit full_before;
+      bit pass;
+      while (next_gain < decide[i]) begin
+        if (tokens < burst) tokens++;
+        next_gain += period;
+      end
+      full_before = tokens == burst;
+      pass = tokens > 0;
+      if (pass) tokens--;
+      if (next_gain == decide[i]) begin
+        if (!full_before) tokens++;
+        next_gain += period;
+      end
+      admitted.push_back(pass);
+      passed += pass;
+    end
+    return passed;
+  endfunction
+
+  // peer-delay requester of one port: matching with the discard counters, turnaround and the mean link
+  // delay limited to 1 ms, all in 2^-16 ns
+
+  typedef enum int {
+    PEER_ACCEPTED,
+    PEER_FOREIGN,
+    PEER_RESP_LATE,
+    PEER_RESP_DUPLICATE,
+    PEER_RESP_LOST,
+    PEER_FU_LATE,
+    PEER_FU_DUPLICATE
+  } fz_peer_verdict_e;
+
+  class fz_peer_requester_model;
+    fz_port_id_t own_id;
+    bit active;
+    bit done;
+    logic [15:0] sequence_id;
+    bit have_t1;
+    fz_corr_t t1;
+    bit have_resp;
+    bit two_step;
+    fz_port_id_t responder;
+    fz_corr_t t4;
+    fz_corr_t c_resp;
+    logic [47:0] sec2;
+    logic [31:0] ns2;
+    bit have_follow_up;
+    fz_corr_t c_follow_up;
+    logic [47:0] sec3;
+    logic [31:0] ns3;
+
+    bit link_valid;
+    bit link_saturated;
+    fz_link_delay_t link_delay;
+    int results;
+    int computed;
+    int saturated;
+    int body_discards;
+    longint last_doubled;
+
+    // counters 19 to 25 of the port
+    int resp_lost;
+    int resp_late;
+    int resp_duplicate;
+    int fu_lost;
+    int fu_late;
+    int fu_duplicate;
+    int foreign;
+
+    function new(fz_port_id_t own_id);
+      this.own_id = own_id;
+    endfunction
+
+    function void disable_port();
+      active = 0;
+      link_valid = 0;
+      link_saturated = 0;
+      link_delay = 0;
+      results = 0;
+    endfunction
+
+    // a launch replaces the request, which is counted lost when it got no further than its response
+    function void on_launch(logic [15:0] seq_number);
+      if (active && !done) begin
+        if (!have_resp) resp_lost++;
+        else if (two_step && !have_follow_up) fu_lost++;
+      end
+      active = 1;
+      done = 0;
+      sequence_id = seq_number;
+      have_t1 = 0;
+      have_resp = 0;
+      have_follow_up = 0;
+    endfunction
+
+    function void on_t1(logic [15:0] seq_number, bit hit, fz_corr_t count);
+      if (!active || done || seq_number != sequence_id || have_t1) return;
+      if (!hit) begin
+        active = 0;
+        return;
+      end
+      have_t1 = 1;
+      t1 = count;
+      try_complete();
+    endfunction
+
+    function fz_peer_verdict_e on_resp(fz_ptp_msg msg, int tb, bit rx_valid, fz_corr_t count);
+      if (tb != 0 || {msg.req_clock_id, msg.req_port_num} != own_id) begin
+        foreign++;
+        return PEER_FOREIGN;
+      end
+      if (!active || msg.sequence_id != sequence_id) begin
+        resp_late++;
+        return PEER_RESP_LATE;
+      end
+      if (have_resp) begin
+        resp_duplicate++;
+        return PEER_RESP_DUPLICATE;
+      end
+      if (!rx_valid) begin
+        active = 0;
+        resp_lost++;
+        return PEER_RESP_LOST;
+      end
+      have_resp = 1;
+      t4 = count;
+      c_resp = fz_corr_t'(msg.correction);
+      two_step = msg.two_step();
+      responder = {msg.clock_id, msg.port_num};
+      sec2 = msg.ts_sec;
+      ns2 = msg.ts_ns;
+      try_complete();
+      return PEER_ACCEPTED;
+    endfunction
+
+    function fz_peer_verdict_e on_follow_up(fz_ptp_msg msg, int tb);
+      if (tb != 0 || {msg.req_clock_id, msg.req_port_num} != own_id) begin
+        foreign++;
+        return PEER_FOREIGN;
+      end
+      if (!active || msg.sequence_id != sequence_id || !have_resp || !two_step) begin
+        fu_late++;
+        return PEER_FU_LATE;
+      end
+      if ({msg.clock_id, msg.port_num} != responder) begin
+        foreign++;
+        return PEER_FOREIGN;
+      end
+      if (have_follow_up) begin
+        fu_duplicate++;
+        return PEER_FU_DUPLICATE;
+      end
+      have_follow_up = 1;
+      c_follow_up = fz_corr_t'(msg.correction);
+      sec3 = msg.ts_sec;
+      ns3 = msg.ts_ns;
+      try_complete();
+      return PEER_ACCEPTED;
+    endfunction
+
+    // a complete request stays outstanding as computed, so later answers count as duplicates
+    local function void try_complete();
+      fz_corr_t turnaround;
+      logic signed [63:0] doubled;
+      longint mean;
+      if (!active || done || !have_t1 || !have_resp || (two_step && !have_follow_up)) return;
+      done = 1;
+      computed++;
+      turnaround = c_resp;
+      if (two_step) begin
+        logic [47:0] seconds = sec3 - sec2;
+        if (ns2 >= 1_000_000_000 || ns3 >= 1_000_000_000 || !(seconds inside {48'd0, 48'd1})) begin
+          body_discards++;
+          return;
+        end
+        turnaround = c_resp + c_follow_up +
+            fz_corr_t'((longint'(seconds) * 1_000_000_000 + (longint'(ns3) - longint'(ns2))) * 65536);
+      end
+      doubled = signed'(t4 - t1 - turnaround);
+      last_doubled = doubled;
+      mean = doubled >>> 1;
+      link_saturated = mean > longint'(LINK_DELAY_LIMIT) || mean < -longint'(LINK_DELAY_LIMIT);
+      if (link_saturated) begin
+        saturated++;
+        mean = mean > 0 ? longint'(LINK_DELAY_LIMIT) : -longint'(LINK_DELAY_LIMIT);
+      end
+      results++;
+      link_valid = 1;
+      link_delay = fz_link_delay_t'(mean);
+    endfunction
+  endclass
+
+  // 1PPS outputs and inputs
+
+  // crossing of the threshold of time base i between two bus cycles: 0 none, 1 a crossing whose pulse
+  // starts in the next cycle, 2 a forward jump of two seconds or more, whose pulse starts a cycle later
+  function automatic int pps_crossing(fz_time_t earlier, fz_time_t later, logic [29:0] compensation);
+    longint threshold;
+    longint c = compensation >= 30'd1_000_000_000 ? 64'd999_999_999 : longint'(compensation);
+    threshold = c > 0 ? 1_000_000_000 - c : 0;
+    if (later.sec == earlier.sec) return int'(longint'(earlier.ns) < threshold && threshold <= longint'(later.ns));
+    if (later.sec == earlier.sec + 48'd1)
+      return int'(longint'(earlier.ns) < threshold || longint'(later.ns) >= threshold);
+    if (later.sec > earlier.sec + 48'd1) return 2;
+    return 0;
+  endfunction
+
+  localparam longint INPUT_SYNC_DELAY = 419_430;
+
+  // input timestamp: the time base in the edge's cycle, truncated to 2^-16 ns, less the input delay
+  function automatic fz_ts_t input_timestamp(fz_time_t value, logic [31:0] delay);
+    return ts_from_units(time_units(value) - s128_t'(INPUT_SYNC_DELAY) - s128_t'(delay));
+  endfunction
+
+  // servo measurement of a 1PPS edge for a time base that takes its time from the input
+  function automatic fz_meas_t pps_measurement(fz_ts_t stamp, fz_epoch_t epoch, fz_tb_t tb);
+    fz_meas_t meas = '0;
+    s128_t theta = stamp.ns < 500_000_000 ? s128_t'(stamp.ns) * 65536 + s128_t'(stamp.frac) :
+        (s128_t'(stamp.ns) - 1_000_000_000) * 65536 + s128_t'(stamp.frac);
+    meas.tb = tb;
+    meas.kind = MEAS_PPS;
+    meas.epoch = epoch;
+    meas.master_to_slave = 64'(2 * theta);
+    meas.slave_to_master = 64'(-2 * theta);
+    meas.offset = 64'(2 * theta);
+    return meas;
+  endfunction
 
 endpackage

@@ -16,11 +16,15 @@ package fz_regmap_pkg;
   localparam logic [15:0] REG_FOLLOW_UP_TIMEOUT = 16'h0030;
   localparam logic [15:0] REG_TB_COMMAND = 16'h0040;
   localparam logic [15:0] REG_TB_STATUS = 16'h0044;
+  localparam logic [15:0] REG_PPS_IN_CTRL = 16'h0034;
+  localparam logic [15:0] REG_PPS_WINDOW = 16'h0038;
+  localparam logic [15:0] REG_PPS_IN_DELAY = 16'h003C;
+  localparam logic [15:0] REG_INPUT_TS = 16'h00C0;
   localparam logic [15:0] REG_SWQ_DATA = 16'h0080;
   localparam logic [15:0] REG_SWQ_STATUS = 16'h0084;
 
-  localparam int PORT_COUNTERS = 19;
-  localparam int GLOBAL_COUNTERS = 9;
+  localparam int PORT_COUNTERS = 27;
+  localparam int GLOBAL_COUNTERS = 11;
 
   // port counter indices after the drop reasons
   localparam int CNT_TS_DUPLICATE = 11;
@@ -31,12 +35,28 @@ package fz_regmap_pkg;
   localparam int CNT_CPU_MALFORMED = 16;
   localparam int CNT_TX_NO_TRAILER = 17;
   localparam int CNT_TX_DRAINED = 18;
+  localparam int CNT_PDELAY_RESP_LOST = 19;
+  localparam int CNT_PDELAY_RESP_LATE = 20;
+  localparam int CNT_PDELAY_RESP_DUPLICATE = 21;
+  localparam int CNT_PDELAY_FU_LOST = 22;
+  localparam int CNT_PDELAY_FU_LATE = 23;
+  localparam int CNT_PDELAY_FU_DUPLICATE = 24;
+  localparam int CNT_PDELAY_FOREIGN = 25;
+  localparam int CNT_PDELAY_BODY_DISCARD = 26;
+  localparam int PORT_PEER_STATUS = 16'h78;
+  localparam int PORT_LINK_DELAY = 16'h7C;
 
   localparam int GCNT_SERVO_CMD_DROPPED = 0;
   localparam int GCNT_EPOCH_DISCARD = 1;
   localparam int GCNT_IDENTITY_DISCARD = 2;
   localparam int GCNT_NS_RANGE_DISCARD = 3;
   localparam int GCNT_FOLLOW_UP_TIMEOUT = 4;
+  localparam int GCNT_NOTE_OVERFLOW = 5;
+  localparam int GCNT_SW_TS_OVERFLOW = 6;
+  localparam int GCNT_PPS_REJECTED = 7;
+  localparam int GCNT_EVENT_REJECTED = 8;
+  localparam int GCNT_SYNC_NO_TS = 9;
+  localparam int GCNT_DELAY_REQ_NO_TS = 10;
 
   localparam int POST_RESET_DRAIN = 1 << 19;
 

@@ -228,6 +228,11 @@ package fz_top_env_pkg;
     fz_time_history time_bus;
     fz_pps_source pps_source;
 
+    // pin levels of the 1PPS input and the two event inputs from an edge on, when a testbench draws them
+    bit input_levels_on;
+    bit [2:0] input_levels[longint unsigned];
+    bit [2:0] input_level_now;
+
     fz_pcap pcap_xgmii;
     fz_pcap pcap_cpu;
     int xgmii_bad[$];
@@ -248,6 +253,10 @@ package fz_top_env_pkg;
     bit cpu_in_after_reset;
     bit cpu_in_abandon_at_reset;
     fz_bytes_t cpu_in_first_frame;
+    // offered in the first cycle after each reset: one frame per XGMII input and AXI4-Lite accesses
+    fz_bytes_t rx_after_reset[PORTS];
+    fz_bytes_t tx_after_reset[PORTS];
+    fz_axil_op_t axil_after_reset[$];
     longint unsigned release_edges[$];
     int cut_frames;
 
@@ -382,8 +391,14 @@ package fz_top_env_pkg;
       ins.cpu_in = cpu_in.next(outs.cpu_in_ready, sample_edge);
       ins.cpu_out_ready = cpu_out.ready();
       ins.axil = host.next(outs.axil, edge_count);
-      ins.pps = pps_source.level(sample_edge);
-      ins.event_in = 0;
+      if (input_levels_on) begin
+        if (input_levels.exists(sample_edge)) input_level_now = input_levels[sample_edge];
+        ins.pps = input_level_now[0];
+        ins.event_in = input_level_now[2:1];
+      end else begin
+        ins.pps = pps_source.level(sample_edge);
+        ins.event_in = 0;
+      end
       cpu_out_ready_r = ins.cpu_out_ready;
       in_r = ins;
       for (int p = 0; p < num_ports; p++) begin
@@ -412,6 +427,18 @@ package fz_top_env_pkg;
         frame.tag = 1;
         cpu_in.queue.push_front(frame);
       end
+      for (int i = axil_after_reset.size() - 1; i >= 0; i--) host.queue.push_front(axil_after_reset[i]);
+      for (int p = 0; p < PORTS; p++) begin
+        if (rx_after_reset[p].size() != 0) queue_first(rx_gen[p], rx_after_reset[p]);
+        if (tx_after_reset[p].size() != 0) queue_first(tx_gen[p], tx_after_reset[p]);
+      end
+    endfunction
+
+    local function void queue_first(fz_xgmii_gen gen, fz_bytes_t data);
+      fz_xgmii_frame frame = new();
+      frame.data = data;
+      frame.not_before = edge_count + 1;
+      gen.queue.push_front(frame);
     endfunction
 
     // bus value of the cycle before a start character, the shims' capture register

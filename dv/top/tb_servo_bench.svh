@@ -3,7 +3,11 @@
   import fz_partner_pkg::*;
 
   localparam int PORT = 0;
+`ifdef SERVO_TB
+  localparam int TB = `SERVO_TB;
+`else
   localparam int TB = 0;
+`endif
   localparam logic [7:0] DOMAIN = 8'd0;
   localparam int INTERVAL = 4096;
   localparam int SYNC_AFTER_REQUEST = 2048;
@@ -113,10 +117,10 @@
     env.host.write(tb_reg(TB, 16'h1C), {16'd0, tb_cfg.servo.lock_threshold});
     env.host.write(tb_reg(TB, 16'h20), tb_cfg.servo.holdover_timeout);
     env.host.write(tb_reg(TB, 16'h24), {1'b0, tb_cfg.slew_bound});
-    $fwrite(servo_log, "config %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d\n", TB, probe_cycle,
+    $fwrite(servo_log, "config %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d\n", TB, probe_cycle,
             tb_cfg.servo.window, tb_cfg.servo.interval_log2, tb_cfg.servo.kp, tb_cfg.servo.ki, tb_cfg.servo.gate,
             tb_cfg.servo.step_threshold, tb_cfg.servo.slew_threshold, tb_cfg.servo.lock_threshold,
-            tb_cfg.servo.holdover_timeout, tb_cfg.servo_enable, tb_cfg.source_pps);
+            tb_cfg.servo.holdover_timeout, tb_cfg.servo_enable, tb_cfg.source_pps, tb_cfg.slew_bound);
   endfunction
 
   // two-step master on odd seeds, one-step on even ones

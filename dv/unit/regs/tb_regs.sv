@@ -8,7 +8,7 @@ module tb_regs;
 
   localparam int WATCHDOG = 2_000_000;
   localparam int POST_RESET_DRAIN = 1 << 19;
-  localparam int PORT_COUNT = 26;
+  localparam int PORT_COUNT = 27;
   localparam logic [1:0] OKAY = 2'b00;
   localparam logic [1:0] SLVERR = 2'b10;
 
@@ -73,6 +73,10 @@ module tb_regs;
   fz_time_bus_t time_bus;
   fz_servo_status_t servo_status;
   fz_port_events_t [NUM_PORTS-1:0] port_events;
+  logic [NUM_PORTS-1:0] link_delay_valid;
+  logic [NUM_PORTS-1:0] link_delay_saturated;
+  fz_link_delay_t [NUM_PORTS-1:0] link_delay;
+  fz_result_count_t [NUM_PORTS-1:0] link_count;
   fz_global_events_t global_events;
   logic swq_valid;
   logic swq_ready;
@@ -129,6 +133,10 @@ module tb_regs;
       .i_time_bus        (time_bus),
       .i_servo_status    (servo_status),
       .i_port_events     (port_events),
+      .i_link_delay_valid(link_delay_valid),
+      .i_link_saturated  (link_delay_saturated),
+      .i_link_delay      (link_delay),
+      .i_link_count      (link_count),
       .i_global_events   (global_events),
       .i_swq_valid       (swq_valid),
       .o_swq_ready       (swq_ready),
@@ -498,9 +506,9 @@ module tb_regs;
   logic rvalid_prev;
   logic bvalid_prev;
   int unsigned port_count[NUM_PORTS][PORT_COUNT];
-  int unsigned global_count[9];
+  int unsigned global_count[11];
   int unsigned port_count_prev[NUM_PORTS][PORT_COUNT];
-  int unsigned global_count_prev[9];
+  int unsigned global_count_prev[11];
   int read_counter_index;
   int read_counter_port;
   int reset_release;
@@ -508,6 +516,7 @@ module tb_regs;
 
   function automatic logic [PORT_COUNT-1:0] port_pulses(input fz_port_events_t value);
     return {
+      value.peer.body_discard,
       value.peer.foreign,
       value.peer.follow_up_duplicate,
       value.peer.follow_up_late,
@@ -527,8 +536,10 @@ module tb_regs;
     };
   endfunction
 
-  function automatic logic [8:0] global_pulses(input fz_global_events_t value);
+  function automatic logic [10:0] global_pulses(input fz_global_events_t value);
     return {
+      value.delay_req_no_ts,
+      value.sync_no_ts,
       value.event_rejected,
       value.pps_rejected,
       value.sw_ts_overflow,
@@ -543,7 +554,7 @@ module tb_regs;
 
   // counter model: a read returns the count before the pulses of its execution cycle
   logic [PORT_COUNT-1:0] pulses;
-  logic [8:0] global_pulse;
+  logic [10:0] global_pulse;
   always @(posedge clk) begin
     if (!rst_n) begin
       foreach (port_count[port, index]) port_count[port][index] = 0;
@@ -568,7 +579,7 @@ module tb_regs;
         for (int index = 0; index < PORT_COUNT; index++) port_count[port][index] += pulses[index];
       end
       global_pulse = global_pulses(global_events);
-      for (int index = 0; index < 9; index++) global_count[index] += global_pulse[index];
+      for (int index = 0; index < 11; index++) global_count[index] += global_pulse[index];
       rvalid_prev <= rvalid;
       bvalid_prev <= bvalid;
     end
@@ -678,7 +689,7 @@ module tb_regs;
       for (int port = 0; port < NUM_PORTS; port++) begin
         port_events[port] = fz_port_events_t'(PORT_COUNT'($urandom() & $urandom() & $urandom()));
       end
-      global_events = fz_global_events_t'(9'($urandom() & $urandom() & $urandom()));
+      global_events = fz_global_events_t'(11'($urandom() & $urandom() & $urandom()));
     end
   end
 
@@ -727,7 +738,7 @@ module tb_regs;
         value.key.tx,
         value.key.event_type,
         value.key.tb,
-        value.entry.epoch,
+        value.entry.epoch[1:0],
         value.entry.tc_edit,
         4'h0,
         value.key.sequence_id
@@ -806,11 +817,9 @@ module tb_regs;
         'h046C,
         'h0600,
         'h07FC,
-        'h0878,
-        'h087C,
         'h1000 + 4 * PORT_COUNT,
         'h107C,
-        'h1424,
+        'h142C,
         'h143C,
         'h2000,
         'h7FFC,
@@ -830,6 +839,50 @@ module tb_regs;
       if (response !== SLVERR) fail($sformatf("write %h: response %b", addresses[index], response));
     end
     check_all_rw();
+  endtask
+
+  // link delay flags of each port, zero without peer delay
+  // link delay and its flags per port, zero without peer delay
+  function automatic logic [31:0] peer_status(input int port);
+    if (!USE_P2P) return 32'h0;
+    return {
+      link_delay[port][39:32],
+      8'h0,
+      link_count[port],
+      6'h0,
+      link_delay_saturated[port],
+      link_delay_valid[port]
+    };
+  endfunction
+
+  task automatic phase_peer_status();
+    for (int round = 0; round < 6; round++) begin
+      link_delay_valid = NUM_PORTS'($urandom());
+      link_delay_saturated = NUM_PORTS'($urandom()) & link_delay_valid;
+      if (round == 0) link_delay_saturated = link_delay_valid;
+      for (int port = 0; port < NUM_PORTS; port++) begin
+        link_delay[port] = {8'($urandom()), 32'($urandom())};
+        link_count[port] = 8'($urandom());
+      end
+      if (round == 1) link_delay[0] = -LINK_DELAY_LIMIT;
+      for (int port = 0; port < NUM_PORTS; port++) begin
+        read_expect(A_PORT + 'h80 * port + 'h78, peer_status(port), OKAY);
+        read_expect(A_PORT + 'h80 * port + 'h7C, USE_P2P ? link_delay[port][31:0] : 32'h0, OKAY);
+      end
+    end
+    for (int offset = 'h78; offset <= 'h7C; offset += 4) begin
+      logic [1:0] response;
+      axi_write(A_PORT + offset, 32'hFFFF_FFFF, 4'hF, response);
+      checks++;
+      if (response !== OKAY)
+        fail($sformatf("write to port offset %h: response %b", offset, response));
+    end
+    read_expect(A_PORT + 'h78, peer_status(0), OKAY);
+    read_expect(A_PORT + 'h7C, USE_P2P ? link_delay[0][31:0] : 32'h0, OKAY);
+    link_delay_valid = '0;
+    link_delay_saturated = '0;
+    link_delay = '0;
+    link_count = '0;
   endtask
 
   task automatic phase_random_access(input int count);
@@ -927,6 +980,16 @@ module tb_regs;
       $urandom(),
       $urandom(),
       $urandom(),
+      $urandom(),
+      $urandom(),
+      $urandom(),
+      $urandom(),
+      $urandom(),
+      $urandom(),
+      $urandom(),
+      $urandom(),
+      $urandom(),
+      $urandom(),
       $urandom()
     };
     servo_status.locked = 4'($urandom());
@@ -948,10 +1011,10 @@ module tb_regs;
     end
     read_expect(A_TB_STATUS, {
                 16'h0,
-                time_bus.epoch[3],
-                time_bus.epoch[2],
-                time_bus.epoch[1],
-                time_bus.epoch[0],
+                time_bus.epoch[3][1:0],
+                time_bus.epoch[2][1:0],
+                time_bus.epoch[1][1:0],
+                time_bus.epoch[0][1:0],
                 servo_status.holdover,
                 servo_status.locked
                 }, OKAY);
@@ -980,14 +1043,14 @@ module tb_regs;
     repeat (300) @(posedge clk);
     // reads while counting
     repeat (60) begin
-      if ($urandom_range(0, 3) == 0) read_counter(-1, $urandom_range(0, 8));
+      if ($urandom_range(0, 3) == 0) read_counter(-1, $urandom_range(0, 10));
       else read_counter($urandom_range(0, NUM_PORTS - 1), $urandom_range(0, PORT_COUNT - 1));
     end
     // clear while counting
     counter_clear_pending = 1'b1;
     axi_write(A_CONTROL, 32'h1, 4'h1, response);
     repeat (20) begin
-      if ($urandom_range(0, 3) == 0) read_counter(-1, $urandom_range(0, 8));
+      if ($urandom_range(0, 3) == 0) read_counter(-1, $urandom_range(0, 10));
       else read_counter($urandom_range(0, NUM_PORTS - 1), $urandom_range(0, PORT_COUNT - 1));
     end
     events_on = 1'b0;
@@ -998,7 +1061,7 @@ module tb_regs;
     for (int port = 0; port < NUM_PORTS; port++) begin
       for (int index = 0; index < PORT_COUNT; index++) read_counter(port, index);
     end
-    for (int index = 0; index < 9; index++) read_counter(-1, index);
+    for (int index = 0; index < 11; index++) read_counter(-1, index);
   endtask
 
   task automatic phase_interrupts();
@@ -1165,6 +1228,10 @@ module tb_regs;
   endtask
 
   task automatic phase_drain();
+    // a short window on every time base first, because a mode write restarts nothing without
+    // the transparent clock and a long window from the random phase would outlast the phase
+    write_model(A_DRAIN_CYCLES, 8, 4'hF);
+    for (int tb = 0; tb < NUM_DOMAINS; tb++) write_model(A_CTX + 'h20 * tb, $urandom(), 4'hF);
     for (int trial = 0; trial < 10; trial++) begin
       int tb = trial < 4 ? trial : $urandom_range(0, NUM_DOMAINS - 1);
       write_model(A_DRAIN_CYCLES, $urandom_range(0, 40), 4'hF);
@@ -1186,6 +1253,10 @@ module tb_regs;
     errors = 0;
     swq_gaps = 1'b1;
     port_events = '0;
+    link_delay_valid = '0;
+    link_delay_saturated = '0;
+    link_delay = '0;
+    link_count = '0;
     global_events = '0;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
@@ -1212,6 +1283,7 @@ module tb_regs;
 
     phase_reset_values();
     phase_unmapped();
+    phase_peer_status();
     phase_random_access(1500);
     phase_commands();
     phase_snapshot();

@@ -1,0 +1,9 @@
+// top: tb_line_rate
+-f rtl/fz_ports2.f
++incdir+dv/top
+dv/top/fz_tb_util_pkg.sv
+dv/top/fz_frame_pkg.sv
+dv/top/fz_env_pkg.sv
+dv/model/fz_model_pkg.sv
+dv/top/fz_top_env_pkg.sv
+dv/top/tb_line_rate.sv
