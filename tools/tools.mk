@@ -19,3 +19,6 @@ SYNTH_RUN = SYNTH_THREADS=$(SYNTH_THREADS) $(GATESYN) $(CURDIR)/tools/synth.tcl
 SYNTH_TABLE = $(PYTHON) $(CURDIR)/tools/synth_table.py
 
 TOOL_VERSIONS = $(POPPY) --version; $(GATESYN) --version; $(LAYPNR) -version; $(EQCHECK) --version
+
+# what the synthesis report prints in its failing-endpoint list when no endpoint fails
+SYNTH_NONE_FAILING := no path is found
