@@ -139,7 +139,7 @@ synth: check-platform
 	awk '/^==== /{part=$$2; next} part=="paths"' $(BUILD)/synth/synth.log > $(BUILD)/synth/paths.txt
 	awk '/^==== /{part=$$2; next} part=="failing"' $(BUILD)/synth/synth.log > $(BUILD)/synth/failing.txt
 	@cat $(BUILD)/synth/results.txt
-	@echo "failing endpoints: $$(grep -c . $(BUILD)/synth/failing.txt) (list in $(BUILD)/synth/failing.txt)"
+	@echo "failing endpoints: $$(grep -v "$(SYNTH_NONE_FAILING)" $(BUILD)/synth/failing.txt | grep -c .) (list in $(BUILD)/synth/failing.txt)"
 
 # each unit alone with the same script, constraints and libraries, then one table of them all
 SYNTH_UNIT_LIST := syn/units.tsv
