@@ -130,6 +130,8 @@ def run(command, log, timeout):
         return None, time.time() - start
 
 
+BENCH_BUILDS_AT_ONCE = 4
+
 ERROR_LINE = re.compile(r'^(\[\d+\] )?%(Error|Fatal)|^(ERROR|FATAL):', re.M)
 
 
@@ -346,29 +348,37 @@ def main():
             group_members = [b for b in every if b['shared'] and b['shared']['key'] in wanted]
             sim['folders'], sim['failures'] = build_shared(group_members, sim, args)
     jobs = []
-    # every build comes first, one at a time with all the cores its command asks for, and the
-    # runs follow in parallel
+    # the shared builds above take every core one at a time; the builds of single benches are
+    # small, so a few run at once, and every build ends before the runs start
     selected = []
+    builds = []
     for bench in benches:
         for sim in sims:
             if bench['sims'] and not args.all_sims and sim['name'] not in bench['sims']:
                 continue
             selected.append((bench, sim))
-            build_template = sim['templates'][0]
-            if not build_template or (bench['shared'] and sim.get('shared')):
-                continue
-            folder = os.path.join(args.build, sim['name'], bench['name'])
-            os.makedirs(folder, exist_ok=True)
-            stamp = os.path.join(folder, 'built')
-            if os.path.exists(stamp):
-                os.remove(stamp)
-            fields = dict(flist=bench['flist'], top=bench['top'], dut=bench['dut'] or '', dir=folder, out=folder,
-                          seed=seeds[0], random='')
-            with open(os.path.join(folder, 'build.log'), 'w') as log:
-                rc, seconds = run(build_template.format(**fields), log, args.build_timeout)
-            if rc == 0:
-                open(stamp, 'w').close()
-                print(f"built {bench['name']} for {sim['name']} in {seconds:.0f} s", flush=True)
+            if sim['templates'][0] and not (bench['shared'] and sim.get('shared')):
+                builds.append((bench, sim))
+
+    def build_one(bench, sim):
+        folder = os.path.join(args.build, sim['name'], bench['name'])
+        os.makedirs(folder, exist_ok=True)
+        stamp = os.path.join(folder, 'built')
+        if os.path.exists(stamp):
+            os.remove(stamp)
+        fields = dict(flist=bench['flist'], top=bench['top'], dut=bench['dut'] or '', dir=folder, out=folder,
+                      seed=seeds[0], random='')
+        with open(os.path.join(folder, 'build.log'), 'w') as log:
+            rc, seconds = run(sim['templates'][0].format(**fields), log, args.build_timeout)
+        if rc == 0:
+            open(stamp, 'w').close()
+            print(f"built {bench['name']} for {sim['name']} in {seconds:.0f} s", flush=True)
+
+    with concurrent.futures.ThreadPoolExecutor(max_workers=BENCH_BUILDS_AT_ONCE) as pool:
+        list(pool.map(lambda pair: build_one(*pair), builds))
+
+    # the longest runs start first, so that they do not trail the rest
+    selected.sort(key=lambda pair: -(pair[0]['timeout'] or 0))
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         for bench, sim in selected:
             jobs.append(pool.submit(lambda b=bench, s=sim: [one(b, s, seed, args) for seed in seeds]))
