@@ -131,6 +131,7 @@ def run(command, log, timeout):
 
 
 BENCH_BUILDS_AT_ONCE = 4
+SHARED_BUILDS_AT_ONCE = 3
 
 ERROR_LINE = re.compile(r'^(\[\d+\] )?%(Error|Fatal)|^(ERROR|FATAL):', re.M)
 
@@ -227,8 +228,8 @@ def write_group(folder, key, benches):
 
 
 def build_shared(benches, sim, args):
-    """Builds each shared group once, one group at a time; returns the group folder per bench name
-    and the failures per bench name."""
+    """Builds each shared group once, a few groups at a time; returns the group folder per bench
+    name and the failures per bench name."""
     build_template = sim['shared'][0]
     groups = {}
     for bench in benches:
@@ -236,7 +237,8 @@ def build_shared(benches, sim, args):
             groups.setdefault(bench['shared']['key'], []).append(bench)
     folders = {}
     failures = {}
-    for key, members in groups.items():
+
+    def build_group(key, members):
         folder = os.path.join(args.build, sim['name'], '_shared_' + group_name(key))
         flist, digest = write_group(folder, key, members)
         stamp = os.path.join(folder, 'built')
@@ -250,12 +252,16 @@ def build_shared(benches, sim, args):
             if rc != 0:
                 for bench in members:
                     failures[bench['name']] = ('build failed' if rc is not None else 'build timed out', log_path)
-                continue
+                return
             print(f"built {group_name(key)} for {sim['name']} ({len(members)} tests) in {seconds:.0f} s", flush=True)
             with open(stamp, 'w') as out:
                 out.write(digest)
         for bench in members:
             folders[bench['name']] = folder
+
+    # verilating a group runs on one core, so a few groups are built at once
+    with concurrent.futures.ThreadPoolExecutor(max_workers=SHARED_BUILDS_AT_ONCE) as pool:
+        list(pool.map(lambda item: build_group(*item), groups.items()))
     return folders, failures
 
 
@@ -348,8 +354,8 @@ def main():
             group_members = [b for b in every if b['shared'] and b['shared']['key'] in wanted]
             sim['folders'], sim['failures'] = build_shared(group_members, sim, args)
     jobs = []
-    # the shared builds above take every core one at a time; the builds of single benches are
-    # small, so a few run at once, and every build ends before the runs start
+    # the builds of single benches are small, so a few run at once, and every build ends before the
+    # runs start
     selected = []
     builds = []
     for bench in benches:
