@@ -424,7 +424,7 @@ Every port counter and every global counter is read over AXI4-Lite and compared 
 Peer delay tests
 ================
 
-Four top-level tests check the peer-delay unit against ``fz_peer`` link partners on all eight ports. They share ``dv/top/tb_p2p.sv``, which takes its case from ``P2P_CASE`` and its module name from ``P2P_TOP``, with one file list ``dv/top/tb_p2p_<n>.f`` per case. The tests read the link delay where the specification lets a testbench see it: through the port's link delay registers, whose result count shows every result written, in the measurements that a slave context on a peer-delay port hands to the servo (delay = 2L), and in the correctionField of transit Syncs of a P2P time base.
+Five top-level tests check the peer-delay unit against ``fz_peer`` link partners on all eight ports. They share ``dv/top/tb_p2p.sv``, which takes its case from ``P2P_CASE`` and its module name from ``P2P_TOP``, with one file list ``dv/top/tb_p2p_<n>.f`` per case. The tests read the link delay where the specification lets a testbench see it: through the port's link delay registers, whose result count shows every result written, in the measurements that a slave context on a peer-delay port hands to the servo (delay = 2L), and in the correctionField of transit Syncs of a P2P time base.
 
 .. list-table::
    :header-rows: 1
@@ -442,6 +442,9 @@ Four top-level tests check the peer-delay unit against ``fz_peer`` link partners
    * - ``tb_p2p_4``
      - Two time bases in P2P transparent mode: the peer-delay domain and a transit domain that the switch floods. All eight ports measure their links and answer their peers, and every interval a one-step or two-step upstream Sync enters one port in turn and is flooded to the seven others. Every copy equals the receive and transmit models, and its correctionField must gain exactly the egress count less the ingress count, both latencies, the ingress port's asymmetry and the link delay that the model holds for the ingress port, computed from the cycle numbers. Two-step Follow_Ups pass unchanged. Every Pdelay_Req, Pdelay_Resp and Pdelay_Resp_Follow_Up from a peer reaches the MAC as it arrived, the block's own Pdelay_Req leaves as generated and its Pdelay_Resp equals the own-message model, in both P2P time bases.
      - Peer delay (Use of the link delay), Receive shim and Transmit shim (transparent edits), design review finding 2
+   * - ``tb_p2p_5``
+     - Case 1 with drifting peer clocks: the one-step peer on port 0 and the two-step peer on port 4 drift by 20 ppm per ms, and the two-step peer on port 5, with zero bodies, starts at −25 ppm and drifts by −20 ppm per ms. All checks of case 1 hold, and the drifting ports are left out of the true-delay check as the +40 ppm port is.
+     - as ``tb_p2p_1``
 
 ``tb_follow_up_peer`` is ``tb_follow_up`` built with ``FOLLOW_UP_PEERS``: the same 32 two-step master contexts and software frames, with two-step peer-delay responders on all eight ports in the load. A peer on every port sends a Pdelay_Req in each Sync interval, within 400 cycles of the Sync burst. Besides every check of ``tb_follow_up``, each Pdelay_Resp on the link must have its Pdelay_Resp_Follow_Up on the generated stream, equal to the model, with its last beat within 312 cycles of the Pdelay_Resp's start character on ``o_pcs_tx``.
 
@@ -497,7 +500,7 @@ Not done for the 1PPS unit: a time base steered to a 1PPS source over many secon
 Status of the peer-delay, master, servo-mode and 1PPS tests
 ============================================================
 
-With seed 1 in the simulator named in ``tools/`` (``make test TESTS='tb_p2p_* tb_follow_up_peer tb_slaves tb_servo_modes_* tb_pps_edges_*' SIMS=simulator``) every one of these tests passes. ``tb_p2p_1`` and ``tb_p2p_3`` also pass with seeds 2 and 3, and ``tb_slaves`` and ``tb_pps_edges_2`` with seed 2. The worst latencies measured on the way are 158 cycles from a Pdelay_Resp's start character to the last beat of its follow-up under the Sync burst of ``tb_follow_up_peer`` (126 cycles for the Follow_Ups there), and 92 cycles from a Delay_Req's arrival to the last beat of its Delay_Resp among 32 slaves in ``tb_slaves``. In Verilator only ``tb_pps_edges_1`` has run (17 checks, ``make test TESTS=tb_pps_edges_1 SIMS=verilator ALL_SIMS=1``). The others are listed in ``dv/known_issues.txt``.
+With seed 1 in the simulator named in ``tools/`` (``make test TESTS='tb_p2p_* tb_follow_up_peer tb_slaves tb_servo_modes_* tb_pps_edges_*' SIMS=simulator``) every one of these tests passes. ``tb_p2p_5`` was added later and has run alone with seed 1 in the simulator, where it passes with 619 checks. ``tb_p2p_1`` and ``tb_p2p_3`` also pass with seeds 2 and 3, and ``tb_slaves`` and ``tb_pps_edges_2`` with seed 2. The worst latencies measured on the way are 158 cycles from a Pdelay_Resp's start character to the last beat of its follow-up under the Sync burst of ``tb_follow_up_peer`` (126 cycles for the Follow_Ups there), and 92 cycles from a Delay_Req's arrival to the last beat of its Delay_Resp among 32 slaves in ``tb_slaves``. In Verilator only ``tb_pps_edges_1`` has run (17 checks, ``make test TESTS=tb_pps_edges_1 SIMS=verilator ALL_SIMS=1``). The others are listed in ``dv/known_issues.txt``.
 
 Corner cases and the step epoch
 ========================

@@ -21,6 +21,7 @@ module `P2P_TOP;
   localparam int LAUNCHES = 14;
   localparam real TRUE_DELAY_LIMIT_NS = 0.01;
   localparam int FOLLOW_UP_LIMIT = 312;
+  localparam real DRIFT_PPM_PER_MS = 20.0;
 
   fz_cfg_t cfg;
   fz_rx_model rx_model;
@@ -121,7 +122,7 @@ module `P2P_TOP;
   // requester against peer link partners on all eight ports. The link delay has no observation point of
   // its own, so the four observed ports are slave contexts of the four time bases, and every
   // measurement they form carries the port's link delay (delay = 2L) and the offset built with it
-  task automatic case_requester(int observed_base);
+  task automatic case_requester(int observed_base, bit drift = 0);
     int tx_seen[NUM_PORTS];
     int rx_seen[NUM_PORTS];
     int launches[NUM_PORTS];
@@ -203,6 +204,14 @@ module `P2P_TOP;
     peers[7].from_block.delay_ns = 150.0;
     peers[7].to_block.delay_ns = 150.0;
     peers[7].bad_body_prob = 0.3;
+
+    // drifting peer clocks, one-step on port 0 and two-step on ports 4 and 5
+    if (drift) begin
+      peers[0].clock.drift_ppm_per_ms = DRIFT_PPM_PER_MS;
+      peers[4].clock.drift_ppm_per_ms = DRIFT_PPM_PER_MS;
+      peers[5].clock.ppm = -25.0;
+      peers[5].clock.drift_ppm_per_ms = -DRIFT_PPM_PER_MS;
+    end
 
     // doubled delays at both ends of the range and past them, the old 32-bit ends, a negative and an
     // ordinary one
@@ -435,7 +444,7 @@ module `P2P_TOP;
     // the model against the true link on the plain ports: the measured delays near the sampled ones
     for (int t = 0; t < NUM_DOMAINS; t++) begin
       int p = observed_base + t;
-      if (peers[p].clock.ppm != 0.0 || p == 3) continue;
+      if (peers[p].clock.ppm != 0.0 || peers[p].clock.drift_ppm_per_ms != 0.0 || p == 3) continue;
       for (int i = 0; i < seen_meas[t].size(); i++) begin
         real seen_ns = real'(seen_meas[t][i].delay) / 131072.0;
         foreach (peers[p].records[k]) begin
@@ -856,6 +865,7 @@ module `P2P_TOP;
       2: case_responder();
       3: case_requester(4);
       4: case_transparent();
+      5: case_requester(0, 1);
       default: $fatal(1, "tb_p2p: no case %0d", CASE);
     endcase
     env.close(outdir);
