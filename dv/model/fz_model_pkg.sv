@@ -1013,8 +1013,8 @@ package fz_model_pkg;
 
   // 1PPS outputs and inputs
 
-  // crossing of the threshold of time base i between two bus cycles: 0 none, 1 a crossing whose pulse
-  // starts in the next cycle, 2 a forward jump of two seconds or more, whose pulse starts a cycle later
+  // crossing of the threshold of time base i between two bus cycles: 0 none, 1 a crossing, 2 a forward
+  // jump of two seconds or more. Either pulse starts in the next cycle.
   function automatic int pps_crossing(fz_time_t earlier, fz_time_t later, logic [29:0] compensation);
     longint threshold;
     longint c = compensation >= 30'd1_000_000_000 ? 64'd999_999_999 : longint'(compensation);

@@ -66,7 +66,6 @@ module `PPS_TOP;
   bit have_before;
   fz_time_bus_t bus_before;
   int remaining[NUM_DOMAINS];
-  bit jump_pending[NUM_DOMAINS];
   int crossings[NUM_DOMAINS];
   int output_cycles;
   int output_faults;
@@ -90,19 +89,16 @@ module `PPS_TOP;
                              ));
         end
         if (remaining[i] > 0) remaining[i]--;
-        if (jump_pending[i]) begin
-          remaining[i] = width;
-          jump_pending[i] = 0;
-        end
         if (have_before) begin
           automatic
           int
           crossing = pps_crossing(
               bus_before.dom[i], time_bus_probe.dom[i], cfg.tb[i].pps_compensation
           );
-          if (crossing == 1) remaining[i] = width;
-          if (crossing == 2) jump_pending[i] = 1;
-          if (crossing != 0) crossings[i]++;
+          if (crossing != 0) begin
+            remaining[i] = width;
+            crossings[i]++;
+          end
         end
       end
       bus_before  = time_bus_probe;
