@@ -135,4 +135,4 @@ The exchange messages and one store bank with the exchange context pipeline are 
      - A Follow_Up or a duplicate Sync that lives in the network longer than the pending limit is taken as new, and t1 and t2 come from different Syncs.
      - medium
      - The exchange chapter requires the pending limit to cover the longest message lifetime. The rule cannot be enforced in hardware.
-     - exchange model. The top-level cases of this kind are written down but not yet run.
+     - exchange model, and ``tb_wrap`` (a held Follow_Up released after the pending limit has cleared the context) and ``tb_corner_wrap`` (late Follow_Ups and late one-step Sync copies across the sequenceId wrap with a pending limit of 0), which hold every measurement to the model. ``tb_corner_wrap`` passes in both simulators.

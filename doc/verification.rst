@@ -69,8 +69,7 @@ The environment is split into packages so that other testbenches (the servo targ
 
 The testbench module includes ``fz_tb_harness.svh``, which declares the signals, instantiates the block, runs the cycle loop and gives the tasks ``run_edges`` and ``run_until_idle``, both under a cycle watchdog that ends the run with ``$fatal``. Cycles are counted as the specification counts them: cycle 0 follows the last edge that samples reset low, and the value of a signal in cycle n is the one the block samples, or the testbench reads, at the edge that ends that cycle.
 
-The master test also has an inline slave link partner that sends Delay_Req only. The 1PPS test draws its input pins itself (``input_levels`` of ``fz_top_env``) rather than through ``fz_pps_source``. A host that services the software queue is not yet part of the environment.
-A slave link partner (Delay_Req only) is written inline in the master test, and a host that services the software queue inline in ``tb_swq``. The noisy 1PPS source in use and the servo's NumPy model are not yet part of the environment.
+The master test writes its slave link partner (Delay_Req only) inline. A host that services the software queue is written in ``tb_swq_host.svh``, which ``tb_swq`` and the other tests that read the queue include. The servo's NumPy model is run by the servo testbench and is described under Targets and the servo model.
 
 Reference model
 ===============
@@ -82,7 +81,7 @@ Reference model
 * the transmit shim's decision: own and transparent frames, the one-step Sync timestamp and fraction, the one-step Pdelay_Resp and transparent corrections, the drain window's spoiled FCS and the insertion with its consumer;
 * the edit engine's byte changes: correctionField modulo 2^64, the incremental UDP checksum with a zero IPv4 checksum kept and a computed zero sent as 0xFFFF, the zeroed IPv4 checksum of a one-step Sync, the IPv6 compensation octets, and the FCS corrected by the CRC of the change so that a bad FCS stays bad;
 * the frame generator's Sync, Follow_Up, Delay_Req, Delay_Resp and peer-delay frames from a descriptor and the egress port's template (``gen_frame``);
-* the exchange unit's measurement (master to slave, slave to master, delay and offset in 2^-17 ns, with saturation) from t1 to t4, the correction fields and the asymmetry, and the slave context's matching of Sync, Follow_Up and Delay_Resp across sequenceId wrap (``fz_slave_model``), and the measurement of a slave context on a peer-delay port with the port's link delay in place of t3 and t4;;
+* the exchange unit's measurement (master to slave, slave to master, delay and offset in 2^-17 ns, with saturation) from t1 to t4, the correction fields and the asymmetry, and the slave context's matching of Sync, Follow_Up and Delay_Resp across sequenceId wrap (``fz_slave_model``), and the measurement of a slave context on a peer-delay port with the port's link delay in place of t3 and t4;
 * the peer-delay requester of one port (``fz_peer_requester_model``): matching of Pdelay_Resp and Pdelay_Resp_Follow_Up in the precedence of the Peer delay chapter with the seven discard counters, the turnaround from correctionFields and bodies, the body checks, and the mean link delay limited to 1 ms;
 * the software receive queue's record metadata for a frame and its store entry (``swq_meta``), and the frames that a port's token bucket admits from their decision cycles (``bucket_admits``).
 
@@ -112,122 +111,77 @@ Packet captures
 Each top-level test writes ``<test>_xgmii.pcap`` (frames on ``o_mac_rx`` and ``o_pcs_tx``, FCS included) and ``<test>_cpu.pcap`` (frames on the CPU stream out, no FCS). ``scripts/check_pcap.py`` decodes them with tshark, with FCS, IPv4 and UDP checksum checking on, and fails on a malformed frame, an expert error, a bad checksum or FCS, a frame that tshark did not decode, a line it cannot parse, or any error running tshark. A frame that the testbench made faulty on purpose (a drop test frame, a frame cut by reset, a frame spoiled in a drain window) is listed with its reason in ``<file>.pcap.bad`` and left out. The environment self-check also writes two frames with a bad FCS and a bad UDP checksum to ``tb_env_negative.pcap``, and the run fails unless the script rejects them.
 
 Running
+=======
 
-Every ``dv/top/tb_NAME.f`` is a test of ``make test`` (``make test TESTS=tb_NAME SEEDS="1 2"`` runs one), and every top-level test runs in both simulators. The simulator named in ``tools/`` compiles each test on its own. Verilator builds the top-level tests together: the tests that include the harness and take the block from the same file list and build options share one binary, which holds a single instance of the block under a generated wrapper (``tb_shared``) and every test module beside it. ``+test=NAME`` picks the module that runs, and the others keep their clocks still. Each shared build is made once, before any test runs, with every core (``VERILATOR_JOBS``), and it is made again only when a file under ``rtl/`` or ``dv/`` has changed. A test that defines ``FZ_NUM_PORTS``, ``FZ_USE_TC``, ``FZ_USE_P2P`` or ``FZ_USE_IPV6`` before it includes the harness, or whose file list carries ``-G`` lines (``-f rtl/fz_lean.f`` for the lean build), gets a shared build of its own. Note that a test module that Verilator cannot compile stops the whole shared build it belongs to. ``tb_servo_target`` runs 6.7 million cycles, so its file list raises its run time limit to an hour (``// timeout: 3600``), and ``make servo-target`` runs it alone. The testbench runs the pcap check itself before it prints its result, so a bad report fails the test. It passes only when the simulation exits normally and prints ``tb_NAME: N checks passed``. Packet captures go to ``build/top/<simulator>/tb_NAME.seedN`` unless ``+outdir=DIR`` is given.
+Every ``dv/top/tb_NAME.f`` and every ``dv/unit/<unit>/tb_NAME.f`` is a test of ``make test`` (``make test TESTS=tb_NAME SEEDS="1 2"`` runs one), and every test runs in both simulators. The simulator named in ``tools/`` compiles each test on its own, and so does Verilator for the unit tests and ``tb_env``. Verilator builds the other top-level tests together: the tests that include the harness and take the block from the same file list and build options share one binary, which holds a single instance of the block under a generated wrapper (``tb_shared``) and every test module beside it. ``+test=NAME`` picks the module that runs, and the others keep their clocks still. Each shared build is made once, before any test runs, with every core (``VERILATOR_JOBS``), and it is made again only when a file under ``rtl/`` or ``dv/`` has changed. A test that defines ``FZ_NUM_PORTS``, ``FZ_USE_TC``, ``FZ_USE_P2P`` or ``FZ_USE_IPV6`` before it includes the harness, or whose file list carries ``-G`` lines (``-f rtl/fz_lean.f`` for the lean build), gets a shared build of its own. A test module that Verilator cannot compile stops the whole shared build it belongs to. The build splits the block's logic into many C++ functions and is stopped after 2,700 s (``BUILD_TIMEOUT``).
 
-``make coverage`` runs every test in Verilator, which builds with line coverage (its points include both arms of every ``if`` and ``case``), merges the points of all unit and top-level runs over every instance, and writes the share of line and branch points hit per unit of ``rtl/`` to ``build/coverage/summary.txt``. Coverage is reported and is not yet a gate.
+A test passes only when the simulation exits normally, reports no error and prints ``tb_NAME: N checks passed`` with N above zero, within its run time limit of 300 s (``TEST_TIMEOUT``). The servo-mode tests raise their limit to 1,200 s in their file lists, and ``tb_servo_target``, which runs 6.7 million cycles, to an hour (``// timeout: 3600``). ``make servo-target`` runs ``tb_servo_target`` alone in the simulator. The testbench runs the pcap check itself before it prints its result, so a bad report fails the test. Packet captures go to ``build/top/<simulator>/tb_NAME.seedN`` unless ``+outdir=DIR`` is given. A failing test that ``dv/known_issues.txt`` lists, for one simulator or for both, is reported as a known issue with the reason written there and is not counted as a failure. Any other failure fails ``make test``.
+
+``make ci`` runs ``make lint`` (Verilator and slang on the five builds, and the format check), ``make test``, ``make elab`` (design rules of synthesis on the five builds) and ``make mutants-ci``, each even after an earlier one has failed.
+
+``make coverage`` runs every test in Verilator, which builds with line coverage (its points include both arms of every ``if`` and ``case``), merges the points of all unit and top-level runs over every instance, and writes the share of line and branch points hit per unit of ``rtl/`` to ``build/coverage/summary.txt``. Coverage is reported and is not a gate.
 
 Test plan
 =========
 
 .. list-table::
    :header-rows: 1
-   :widths: 14 34 22 18 12
+   :widths: 16 40 24 20
 
    * - test
      - what it checks
      - covers
      - cover points
-     - status
    * - ``tb_env``
      - builder against parser for every message type and encapsulation, CRC check value, model arithmetic against the parser's independent checksum (receive edit, one-step Sync over IPv4 and IPv6), XGMII and stream round trips, pcap through tshark, and rejection of the negative pcap
      - the environment itself
      - every message type, 0 to 2 tags, all encapsulations
-     - passes in Verilator and the simulator
    * - ``tb_line_rate``
      - 300 frames each way on every port, 60 % at the minimum gap, mostly 64 octets, some that only resemble PTP. Every output word equals the input word 12 cycles earlier, idle in cycles 0 to 11, and every frame's latency, bytes and preceding gap are measured and reported
      - requirement targets (shim latency, gaps), Receive shim and Transmit shim chapters (Delay line)
      - minimum gap, terminate lanes 0 to 3, tagged frames
-     - passes on the RTL in Verilator, seed 1 (see Results)
    * - ``tb_drops``
      - every drop reason on every port (XGMII error inside and in place of the terminate, FCS, bit errors, versionPTP, short header, messageLength against type and frame, domain, IPv4 options and fragment, UDP length, IP packet past the frame, IPv6 extension headers), plus good, general and non-PTP frames. Output unchanged word for word, every port and global counter read over AXI4-Lite against the model, no duplicate insert from a good frame that follows a bad one with the same key
      - Receive parsing chapter, invariant on malformed frames
      - each drop reason on each port, all encapsulations
-     - passes on the RTL in Verilator, seed 1
    * - ``tb_tc``
      - end-to-end transparent time base, Syncs and Delay_Reqs in every encapsulation flooded from port 0 to seven ports with random residence, roles rewritten while copies wait in the switch, a disabled port among the egress ports. Every output frame equals the model, every copy gains exactly its residence, zero IPv4 checksums stay zero, and one IPv4 and one IPv6 copy are planned so that the updated checksum computes to zero and must leave as 0xFFFF. Copies inside the post-reset drain window must leave with the FCS spoiled and be counted
      - design review findings 1 (as changed to a per-time-base mode) and 4, transparent-clock invariant, drain window
      - zero checksum kept, 0xFFFF sent, drain spoil, 0 to 2 tags
-     - passes on the RTL in Verilator, seed 1
    * - ``tb_reset``
      - six resets at random points inside traffic on all ports both ways, on the CPU stream in (frame continued or abandoned across the reset, a new frame in cycle 0) and on AXI4-Lite. Outputs quiet while reset is held, the error character in the first reset cycle for a cut frame, the resynchronizing rule after reset word for word, no partial frame ending in a terminate, the abort beat as the first generated transfer, and a read offered in the first cycle after reset answered
      - design review finding 7, Clock and reset section of the interface
      - frame cut on output, input frame in progress at release, access in cycle 0
-     - passes on the RTL in Verilator, seed 1
    * - ``tb_e2e``
      - one slave context on port 0 against a master with its own offset and a 40 ppm rate, one-step and two-step, over Ethernet, UDP/IPv4 and UDP/IPv6 with zero, one and two tags (18 phases of two exchanges). Every Delay_Req on the generated stream and on the link equals the frame built from the port's template, and every measurement taken by the servo equals the model's, computed from t1 and t4 in the master's frames, t2 and t3 from the time bus at the shims' capture cycles, the correction fields and the asymmetry
      - requirement corner case on negative correctionField and negative path delay, Exchange protocol chapter (Measurements), CPU path chapter (Message contents)
      - negative Sync and Follow_Up correctionField, a Delay_Resp correction that makes the path delay negative, an asymmetry that makes master to slave negative
-     - written, not yet run on the RTL
    * - ``tb_master``
      - four master contexts (two-step on ports 0 and 2, one-step on 1 and 3) over Ethernet, UDP/IPv4 and UDP/IPv6 with zero to two tags, each answering a slave link partner's Delay_Req. Every generated Sync, Follow_Up and Delay_Resp equals the frame the model builds from the descriptor rules and the template, every frame on the link equals the transmit model's output, and the Follow_Up and one-step Sync timestamps satisfy the Follow_Up invariant
      - Follow_Up invariant, CPU path chapter (Message contents), Transmit shim chapter (Edits), the master's Delay_Resp steps
      - one-step and two-step, negative Delay_Req correctionField, all encapsulations
-     - written, not yet run on the RTL
    * - ``tb_wrap``
      - a two-step master whose sequenceId wraps: Sync 65534 with its Follow_Up lost, a late Follow_Up 65534 after Sync 65535, a held Follow_Up that completes a waiting Sync, a Follow_Up from a foreign clock, a duplicate one-step Sync, and a held Follow_Up released after the pending age has cleared the context. The slave context model (``fz_slave_model``) is fed the frames in wire order and must give exactly the measurements the servo takes and the identity discard count
-     - design review finding 8, requirement corner case on wrap, the exchange message model's first, second, third and sixth cases
+     - design review finding 8, requirement corner case on wrap, the exchange message model's first, second, third and sixth cases. The fourth and fifth cases (t3 after the Delay_Resp, a t3 miss, a stale t3) need the store held back and are not covered.
      - late, lost, early, duplicate and foreign messages across the wrap, and a two-step Sync whose body nanoseconds are out of range, which must not be discarded because its body is not used
-     - written, not yet run on the RTL. The fourth and fifth cases (t3 after the Delay_Resp, a t3 miss, a stale t3) need the store held back and are not covered.
    * - ``tb_peer``
      - the peer-delay responder on every port, one-step on even ports and two-step on odd ones, with templates in every encapsulation. Six Pdelay_Req per port from peers with random identities, sequenceIds and correctionFields (some negative), taken by the switch to the CPU port. Every Pdelay_Resp and Pdelay_Resp_Follow_Up on the generated stream equals the frame built from the responder's descriptor (Peer delay chapter, Responder) and the port's template, and every Pdelay_Resp on the link equals the transmit model's output. The follow-up's correctionField is the request's plus the response's TX count less the request's RX count
      - Peer delay chapter (Responder), CPU path chapter (Message contents), Transmit shim chapter (Edits)
      - one-step and two-step answers, negative correctionField, every encapsulation
-     - passes on the RTL in the simulator, seed 1
    * - ``tb_pps``
      - each time base set by software a few microseconds before a second boundary, with compensation zero, small, and above 10^9 (taken as 999,999,999), widths of zero and random, and one output disabled. Every cycle of ``o_pps`` equals the waveform computed from the time bus history by the crossing rule, including the crossing that the set-time itself makes
      - Pulse per second chapter (1PPS outputs), Time bases chapter (set-time and epoch)
      - crossing by set-time and by the second boundary, width zero, compensation clamp, disabled output
-     - passes on the RTL in the simulator, seed 1. The 1PPS and event inputs are not tested at the top level.
    * - ``tb_pps_in``
      - every time base takes its time from the 1PPS input (window off, glitch filter 3, random board delay), two set just before a second boundary and two just after. Six edges on ``i_pps``, and each measurement that the 1PPS unit hands to the servo (``i_pps_meas`` of ``u_servo``) equals the chapter's measurement from the bus time of the cycle in which the synchronized level first shows, less 419,430 and the board delay. That cycle is searched one to four cycles after the pin, and every edge must match at the same one
      - Pulse per second chapter (Inputs, Timestamps, Reports)
      - offsets on both sides of the second, board delay
-     - passes on the RTL in the simulator, seed 1. The window, the glitch filter's rejection, the event inputs and the report registers are not tested.
    * - ``tb_drain``
      - inside the post-reset drain window, three rounds of nine frames on the transmit path of every port in random order: Sync of a mapped domain, Sync, Delay_Req over UDP/IPv4, Pdelay_Req over UDP/IPv6 and a tagged Pdelay_Resp of an unmapped domain, a Follow_Up, a Sync sent to UDP port 320, a Sync with versionPTP 1, and a frame that is not PTP. Every frame on the link equals the transmit model's output, its FCS is spoiled exactly when the model spoils it, DRAIN_STATUS shows the windows, and TX_DRAINED of every port equals the model's count
      - Transmit shim chapter (Drain), Registers chapter (Drain windows)
      - event messages of an unmapped domain and with failed header checks spoiled, general messages and port 320 kept
-     - passes on the RTL in the simulator, seed 1
 
-The benches that use the stand-in under ``dv/top/selfcheck`` (an ideal delay line with the block's ports, an abort beat after reset and a simple register responder) check the testbench code itself. ``tb_line_rate`` and ``tb_reset`` pass against it in both simulators. They are not part of ``make test``.
-
-Results
-
-The runs below were made on seed 1. The Verilator runs are those of ``make coverage``, from the shared build, and the simulator runs those of ``make test SIMS=simulator``.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 20 80
-
-   * - test
-     - result
-   * - ``tb_env``
-     - 11,217 checks passed, pcap check clean, negative pcap rejected (``make test TESTS=tb_env``, both simulators)
-   * - ``tb_line_rate``
-     - 14,433 checks passed. Latency 12 cycles on all 4,800 frames (minimum and maximum), 4,784 gaps compared and unchanged, 2,887 frames sent at the minimum gap. 4,800 frames decoded clean.
-   * - ``tb_drops``
-     - 847 checks passed. Model counts over the eight ports by reason code 0 to 10: 318, 75, 67, 28, 70, 41, 34, 49, 44, 67, 43. Every port and global counter equal to the model.
-   * - ``tb_reset``
-     - 125 checks passed over six resets, 36 frames cut on the outputs, each ending in an error character.
-   * - ``tb_tc``
-     - 1,054 checks passed. 170 transparent copies each gained exactly their residence, 28 copies kept a zero IPv4 checksum, 2 copies left with a checksum of 0xFFFF, 14 copies in the post-reset drain window left with a spoiled FCS and were counted.
-
-In ``make coverage`` every top-level test but ``tb_servo_step`` and ``tb_servo_target`` passed in Verilator on seed 1: ``tb_line_rate`` (14,433 checks), ``tb_drops`` (887), ``tb_reset`` (127), ``tb_tc`` (1,266), ``tb_e2e`` (172), ``tb_master`` (509), ``tb_wrap`` (19, before its out-of-range Sync body was added), ``tb_burst`` (546), ``tb_follow_up`` (1,164), ``tb_drain`` (674), ``tb_peer`` (771), ``tb_pps`` (14), ``tb_pps_in`` (40) and ``tb_review_1`` to ``tb_review_6``. ``tb_servo_step`` fails in Verilator and passes in the simulator (see ``dv/known_issues.txt``). Verilator ran the whole block at about 4,200 cycles a second (``tb_e2e``, 786,859 cycles in 187 s), slower than the simulator, so ``tb_servo_target`` (6.7 million cycles) needs about half an hour in it and was not run to completion. In the simulator every top-level test except ``tb_servo_target``, which was not rerun, passes on seed 1 with the harness, environment and model as they now stand, each with its pcap check clean.
-
-Line and branch coverage of ``rtl/``, merged by ``scripts/coverage.py`` over the 29 Verilator runs of ``make coverage`` that had ended (every unit and top-level test except ``tb_servo_target``, with ``tb_servo_step`` and ``tb_regs_lean`` stopped at their first failure), is 889 of 940 line points (94.6 %) and 1,003 of 1,106 branch points (90.7 %). The lowest units are the servo (82.8 % and 73.5 %), the peer-delay unit (82.0 % and 77.8 %) and the trapped-frame path (91.6 % and 85.6 %). Verilator counts a line point per block of statements, so the figure is of blocks and not of source lines.
-
-Mutants
-=======
-
-``dv/mutants/mutants.tsv`` holds deliberate test bugs: one-line faults from a fixed list of operators, drawn by ``scripts/mutants.py draw`` with shuf and a fixed seed, half in control logic and half in data paths. Each row names the test meant to catch it. ``make mutants`` applies each row to a copy of ``rtl/`` (never to the product), starts the design from random state as ``make test`` does, and runs the row's test in the simulator. An error, a failed assertion or the testbench's cycle watchdog kills the mutant. A build error or a wall-clock time-out is no kill. A row that survives needs a test that kills it or a proof that it is equivalent, and ``scripts/mutants.py equiv --id N`` tries the proof with Yosys (``equiv_simple`` and ``equiv_induct`` on the faulty module against the original). ``make ci`` runs the rows of the units in ``CI_MUTANT_UNITS`` (``dv/tests.mk``), which are the units whose rows are all killed or waived.
-
-Rows 11 to 30 were drawn across the exchange, servo, frame generator, trapped-frame path, RX and TX shims, peer delay, 1PPS and register units (the servo drew no row). Run against the tests first named, 13 were killed and 7 survived (rows 11, 19, 20, 22, 26, 27 and 29). ``tb_peer`` was then written for the peer-delay responder and kills rows 11 and 27, ``tb_pps_in`` kills row 26, ``tb_master`` kills row 29, and a two-step Sync with an out-of-range body, added to ``tb_wrap``, kills row 19. Row 22 is proved equivalent and waived for that reason. Row 20 (the peer-delay unit's store lookups) survives every test tried, including ``tb_peer`` with every port answering two-step at once, and no proof was found.
-
-Known issues
-============
-
-Known issues with these tests are listed in ``dv/known_issues.txt``. The shared Verilator build of the default block (``VERILATOR_JOBS=4``, C++ at ``-O1`` with ``-O0`` for cold code) took 633 s in ``make coverage`` and 890 s in ``make test SIMS=verilator TESTS=tb_line_rate`` on the eight-core host, while other builds and simulations kept its load average between 25 and 55. An earlier build without split functions was stopped by the build time-out at 900 s, which is now 2,700 s. The unit benches' Verilator builds took 36 to 273 s each under the same load. A first form of the shared build, which instantiated the block once in every test module, had not finished verilating after 12 minutes and 6 GB, so the shared build holds a single block. Mutant row 20 survives and is not waived (see Mutants), so the peer-delay unit's rows are not yet run by CI.
+The benches that use the stand-in under ``dv/top/selfcheck`` (an ideal delay line with the block's ports, an abort beat after reset and a simple register responder) check the testbench code itself. They are not part of ``make test``.
 
 Targets and the servo model
 ===========================
@@ -270,40 +224,6 @@ Testbenches
 
 The stream towards the switch is always ready in ``tb_burst`` and ``tb_follow_up``, as the targets state. The servo tests define the time error at one reference for both directions. The master model's link runs from its clock to the block's pins, with the RX and TX latencies zero. A port latches the bus value of the cycle before the start character, so the time base as seen by the ports in cycle n is the bus value of cycle n − 1, and that is what is compared with the master's time of cycle n. A test counts its exchanges from the first measurement that the servo takes after the post-reset drain window.
 
-Results
--------
-
-Each figure below was measured with seed 1 in the simulator named in ``tools/``, started from random state. The Verilator runs of these four testbenches have not been made yet. Times are wall-clock on a shared host under heavy load.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 22 26 30 22
-
-   * - target
-     - requirement
-     - measured
-     - make target
-   * - servo
-     - time error within ±16 ns on at least 99 % of exchanges 513 to 1,512
-     - 1,000 of 1,000 within ±16 ns, 99th percentile 5.75 ns, largest 6.00 ns (two-step master, 200 µs ahead). One servo step and one slew, 138 measurements rejected by the gate and 2 held off by the slew guard. All 1,349 rate words, the step and the slew agree with the double model. 224 s.
-     - ``make servo-target``
-   * - software step in mid-run
-     - no exchange across the step reaches the servo, and the loop does not step again
-     - one exchange discarded, none across the step taken, one servo step after the software step and none after it, last 64 exchanges within 6.00 ns. 168 s.
-     - ``make test TESTS=tb_servo_step``
-   * - Delay_Req burst
-     - 256 Delay_Req answered, each response within 20 µs
-     - 256 of 256 answered, worst 3,109 cycles (9.95 µs) from the request's start character to the response's last beat on the generated stream, no duplicate or overflow count. 74 s.
-     - ``make test TESTS=tb_burst``
-   * - Follow_Up latency
-     - last beat within 312 cycles of its Sync's egress start
-     - 384 of 384 Follow_Ups, worst 113 cycles, 33 software frames sent among them. 132 s.
-     - ``make test TESTS=tb_follow_up``
-
-With seed 2 (one-step master, 200 µs behind) ``tb_servo_step``, ``tb_burst`` and ``tb_follow_up`` also pass, with a worst recovered error of 10.63 ns, 3,109 cycles and 113 cycles. The seed 2 run of ``tb_servo_target`` was stopped after 171 measurements, all of them in agreement with the double model, and has no figure yet.
-
-The servo target test runs 6.7 million cycles, which is past the per-test time-out of ``make test`` and beyond the ten minutes that all of CI aims at, so it is run on its own with the longer time-out and is listed in the known issues until it has a make target of its own.
-
 Directed tests of transparent timing, restore, drain and steps
 ==============================================================
 
@@ -343,12 +263,10 @@ Cases
      - A transparent Sync (UDP/IPv4, E2E time base) and an own one-step Pdelay_Resp are first sent outside any drain window, where they must leave with a valid FCS and equal the model. The same two frames are then queued in the switch model, the block is reset, the configuration is written again, and the frames leave about 150,000 cycles after reset. Both must leave with a spoiled FCS, equal the model with the post-reset window set, and count once each in TX_DRAINED.
      - Transmit shim (Drain), Registers
 
-Status
-------
+Corner cases and the step epoch
+===============================
 
-With seed 1 in the simulator named in ``tools/`` (``make test TESTS='tb_review_*' SIMS=simulator``), all six cases pass. Case 2 failed while the testbench set ``source_port`` only in its model configuration. The register writes left TB_SERVO_CTRL at its reset value (source port 0), so the exchange unit correctly sent nothing from port 1. The testbench now writes the register. In Verilator only case 1 has run (149 checks passed). The Verilator builds of the other cases did not finish within the build time limit on a loaded machine.
-
-Eleven top-level tests check corner cases of the requirements. Five share one testbench source (``dv/top/tb_corner.sv``), which takes its case from the macro ``CORNER_CASE``, the number of steps from ``CORNER_STEPS`` and its module name from ``CORNER_TOP``. The negative path delay test (``dv/top/tb_corner_negative.sv``) reuses the servo testbench's log and double-precision comparison. Slave contexts are predicted by ``fz_slave_model``, fed in wire order from the monitors, and every frame by the shim models, so no expected value is taken from the design.
+Eleven top-level tests check corner cases of the requirements. Six share one testbench source (``dv/top/tb_corner.sv``), which takes its case from the macro ``CORNER_CASE``, the number of steps from ``CORNER_STEPS`` and its module name from ``CORNER_TOP``. The negative path delay test (``dv/top/tb_corner_negative.sv``) reuses the servo testbench's log and double-precision comparison. Slave contexts are predicted by ``fz_slave_model``, fed in wire order from the monitors, and every frame by the shim models, so no expected value is taken from the design.
 
 .. list-table::
    :header-rows: 1
@@ -384,8 +302,6 @@ Eleven top-level tests check corner cases of the requirements. Five share one te
 
 The sequenceId wrap is covered in part by ``tb_wrap``: a two-step master from 65532 with a held Follow_Up released after the next Sync (before the wrap), a held Follow_Up released after a Follow_Up from another clock at sequenceId 0, a one-step Sync and its duplicate after the wrap, and the pending-age clear. ``tb_corner_wrap`` adds a Follow_Up lost at the wrap with the previous Follow_Up arriving after Sync 0, and a one-step master across the wrap with a lost Sync and late copies of the previous Sync. ``tb_e2e`` already includes exchanges with a negative path delay, without the servo.
 
-With seed 1 and seed 2 in the simulator named in ``tools/`` (``make test TESTS='tb_corner_*' SIMS=simulator``) every test of this table passes. ``tb_corner_epoch4`` failed while the step epoch had two bits, which four steps bring back to its value, so the exchange paired timestamps across the steps (2 of 8 measurements reached the servo with a path delay near −40 µs, and EPOCH_DISCARD did not count them). It passes with the 64-bit step epoch of the Time bases chapter. In Verilator, ``tb_corner_pps`` passes with seed 1 (28 checks, built in about 8 minutes with two compile jobs on a loaded host). The others have not run in Verilator yet.
-
 Links, the software queue and counters
 ======================================
 
@@ -411,13 +327,13 @@ Four top-level tests cover the environment's faulty links, resets in mid-traffic
      - Three resets, each while a 512-octet software frame is on the generated stream (ready 20 %), a 900-octet frame is on the trapped-frame stream, 1,500-octet frames are on both XGMII inputs of four ports and reads are queued. In the first cycle after each reset the environment offers an Announce on one receive input, a frame on one transmit input, a frame on the trapped-frame stream and a write of IRQ_ENABLE. Both XGMII frames must leave untouched 12 cycles later, the receive one counted once under its drop reason, the write must be taken in that cycle and read back, the generated stream must open with the abort beat, and the stream frame must reach software as a frame of no protocol. The environment checks every output while reset is held.
      - Interface (Clock and reset), Registers (Bus interface), CPU path (Streams)
    * - ``tb_swtx``
-     - Two-step master contexts on all eight ports (three encapsulations, zero to two tags) send a Sync every 300 cycles, which keeps the generator busy, while software sends 14 frames of 60 to 512 octets through both transmit buffers to random ports, with the stream ready 60 % of the cycles. Every generated frame must be a Sync equal to the model's, a Follow_Up equal to the frame built from its Sync's egress time, or the next software frame exactly as written and to its port, in request order. No beat may have a sparse ``tkeep``, and no software request may wait behind more than 64 frames of the second and third classes (plus the three taken ahead of it). Syncs that leave within 100 cycles of the contexts being disabled need no Follow_Up, because a Sync is the port's own only while its context has a role. With seeds 1 and 2 the longest wait was 64 and 58 frames.
+     - Two-step master contexts on all eight ports (three encapsulations, zero to two tags) send a Sync every 300 cycles, which keeps the generator busy, while software sends 14 frames of 60 to 512 octets through both transmit buffers to random ports, with the stream ready 60 % of the cycles. Every generated frame must be a Sync equal to the model's, a Follow_Up equal to the frame built from its Sync's egress time, or the next software frame exactly as written and to its port, in request order. No beat may have a sparse ``tkeep``, and no software request may wait behind more than 64 frames of the second and third classes (plus the three taken ahead of it). Syncs that leave within 100 cycles of the contexts being disabled need no Follow_Up, because a Sync is the port's own only while its context has a role.
      - CPU path (Software frames, Arbitration and output)
    * - ``tb_swtx_order``
      - The same test (macro ``SWTX_ORDER``) with one more software request, written once the stream has been held for 900 cycles, so three frames are taken and Syncs of the eight masters wait. The stream is released 900 cycles later. A software request is taken only when no frame is taken and unsent, and strict priority serves a waiting Sync first, so the held software frame must leave after the three frames taken while the stream was held and after at least one Sync. The order between Follow_Ups and the second and third classes is not checked, because the cycle in which a Follow_Up descriptor is offered is not seen outside the block.
      - CPU path (Arbitration and output)
 
-The frames that the token bucket admits are predicted exactly from their decision cycles and the period counter's phase since reset, as the CPU path chapter gives them. Port counter 0 follows the Receive parsing chapter, which counts good PTP frames there. The Registers chapter still calls it a counter that a correct design never pulses.
+The frames that the token bucket admits are predicted exactly from their decision cycles and the period counter's phase since reset, as the CPU path chapter gives them. Port counter 0 counts good PTP frames, as the Receive parsing and Registers chapters give.
 
 Every port counter and every global counter is read over AXI4-Lite and compared with the model in at least one top-level test. SERVO_CMD_DROPPED is provoked and compared in ``tb_pps_edges_4`` and EVENT_REJECTED in ``tb_pps_edges_3``. NOTE_OVERFLOW is compared only at zero at the top level. The Timestamp store chapter (Queues) lets a port's notification queue fill only while its destination leaves the output queue full, and no legal top-level traffic is known to hold the exchange or the peer-delay unit back, so the loss rule is checked in ``tb_ts_store``, which holds the destination's ready low. The interrupt bits SERVO_CMD_DROPPED, EVENT_REJECTED and STEPPED (time base 2) are raised, masked and cleared by those two tests. NOTE_OVERFLOW is not. The LOCKED, LOCK_LOST and HOLDOVER bits are checked for time base 0 in ``tb_corner_negative`` and for time bases 1 to 3 in ``tb_corner_negative_tb1`` to ``tb_corner_negative_tb3``.
 
@@ -494,13 +410,6 @@ Pulse per second
 
 Not done for the 1PPS unit: a time base steered to a 1PPS source over many seconds, which needs about 3 x 10^8 cycles a second of simulated time, and the servo's commands in ``tb_pps_edges_2`` are not compared with the double model. The expected-flag clearing after 10^9 + w ns is not reached in these runs.
 
-Status of the peer-delay, master, servo-mode and 1PPS tests
-============================================================
-
-With seed 1 in the simulator named in ``tools/`` (``make test TESTS='tb_p2p_* tb_follow_up_peer tb_slaves tb_servo_modes_* tb_pps_edges_*' SIMS=simulator``) every one of these tests passes. ``tb_p2p_1`` and ``tb_p2p_3`` also pass with seeds 2 and 3, and ``tb_slaves`` and ``tb_pps_edges_2`` with seed 2. The worst latencies measured on the way are 158 cycles from a Pdelay_Resp's start character to the last beat of its follow-up under the Sync burst of ``tb_follow_up_peer`` (126 cycles for the Follow_Ups there), and 92 cycles from a Delay_Req's arrival to the last beat of its Delay_Resp among 32 slaves in ``tb_slaves``. In Verilator only ``tb_pps_edges_1`` has run (17 checks, ``make test TESTS=tb_pps_edges_1 SIMS=verilator ALL_SIMS=1``). The others are listed in ``dv/known_issues.txt``.
-
-Corner cases and the step epoch
-========================
 Builds without options and with fewer ports
 ===========================================
 
@@ -534,3 +443,487 @@ Three further tests (``dv/top/tb_lean.sv``, case from ``LEAN_CASE``) check what 
      - TB_TC_MODE must read zero after a write of E2E and start no drain window. Syncs and Delay_Reqs flooded by the switch as in a transparent domain must leave all seven ports untouched, and the same frames trapped to software must carry store entries with ``tc_edit`` 0 and the continuous count, equal to the model.
    * - ``tb_lean_p2p``
      - PORT_CTRL bits 2 and 3 must read zero after writes of one, PORT_PDELAY_INTERVAL and the peer template registers must keep their values, and BUILD must read the port count with bits 8 to 10 clear. Pdelay_Req, Pdelay_Resp and Pdelay_Resp_Follow_Up into a port must reach software with the looked-up timestamp and produce no generated frame. An own Pdelay_Req sent through the software transmit buffer must leave untouched with a software transmit timestamp equal to the model, and counters 19 to 25 must read zero.
+
+Mutants
+=======
+
+``dv/mutants/mutants.tsv`` holds deliberate test bugs: one-line faults from a fixed list of operators, drawn by ``scripts/mutants.py draw`` with shuf and a fixed seed, half in control logic and half in data paths. Each row names the test meant to catch it. ``make mutants`` applies each row to a copy of ``rtl/`` (never to the product), starts the design from random state as ``make test`` does, and runs the row's test in the simulator. An error, a failed assertion or the testbench's cycle watchdog kills the mutant. A build error or a wall-clock time-out is no kill. A row that survives needs a test that kills it or a proof that it is equivalent, and ``scripts/mutants.py equiv --id N`` tries the proof with Yosys (``equiv_simple`` and ``equiv_induct`` on the faulty module against the original). ``make ci`` runs the rows of the units in ``CI_MUTANT_UNITS`` (``dv/tests.mk``), which are the units whose rows are all killed or waived.
+
+Rows 11 to 30 were drawn across the exchange, servo, frame generator, trapped-frame path, RX and TX shims, peer delay, 1PPS and register units (the servo drew no row). Earlier runs of ``make mutants`` found rows 11 and 27 killed by ``tb_peer``, row 26 by ``tb_pps_in``, row 29 by ``tb_master`` and row 19 by ``tb_wrap`` (its two-step Sync whose body is out of range). Row 22 is proved equivalent and waived for that reason. Row 20 (the peer-delay unit's store lookups) survived every test tried, including ``tb_peer`` with every port answering two-step at once, and no proof was found, so it is not waived and the peer-delay unit's rows (11 and 20) are not run by CI. Those earlier runs are not part of the Results below.
+
+Results
+=======
+
+The results below come from one run of ``make ci`` (``make lint``, ``make test`` in both simulators, ``make elab`` and ``make mutants-ci``) on a clean copy of the design, with seed 1 on an eight-core host. The run had not ended when this chapter was written, 38 minutes after it started. ``make lint`` had passed (Verilator and slang on the five builds, and the format check). ``make test`` had made every build and was still running tests. ``make elab`` and ``make mutants-ci`` had not started. This chapter therefore gives no CI wall time, no summary line of ``make test``, no result of ``make elab`` and no mutant summary. Because the summary of ``make test`` had not been printed, a result below is read from the test's own log: a test is given as passed when its log holds its pass line with the check count and no error line. Its exit code had not yet been judged. A test marked "not finished" was running, and one marked "not started" had not begun.
+
+Verilator made each build alone with all eight cores before any test ran. The simulator compiles each test as part of its run.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 20 30
+
+   * - Verilator build
+     - tests
+     - wall time
+   * - shared build of the default block
+     - 52
+     - 259 s
+   * - shared build without options (``rtl/fz_lean.f``)
+     - 8
+     - 126 s
+   * - shared build with 1 port
+     - 2
+     - 81 s
+   * - shared build with 2 ports
+     - 2
+     - 78 s
+   * - shared build with 4 ports
+     - 2
+     - 116 s
+   * - ``tb_env`` and the 14 unit tests, each on its own
+     - 15
+     - 11 to 130 s (``tb_ts_store_ports4`` the longest, ``tb_ts_store`` 112 s)
+
+The check count of a test can differ between the simulators, since each draws its random stimulus from the seed with its own generator.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 22 10 30 10
+
+   * - test
+     - Verilator
+     - checks
+     - simulator
+     - checks
+   * - ``tb_fifo``
+     - passed
+     - 89,913
+     - passed
+     - 89,949
+   * - ``tb_ram``
+     - passed
+     - 65,741
+     - passed
+     - 66,223
+   * - ``tb_sync``
+     - passed
+     - 4,972
+     - passed
+     - 4,970
+   * - ``tb_util``
+     - passed
+     - 60,801
+     - passed
+     - 60,801
+   * - ``tb_edit``
+     - passed
+     - 45,953
+     - passed
+     - 46,808
+   * - ``tb_edit_no_ipv6``
+     - passed
+     - 43,588
+     - passed
+     - 43,546
+   * - ``tb_p2p``
+     - passed
+     - 71
+     - passed
+     - 71
+   * - ``tb_phc``
+     - passed
+     - 2,520,000
+     - passed
+     - 2,520,000
+   * - ``tb_regs``
+     - passed
+     - 2,662,031
+     - passed
+     - 2,661,973
+   * - ``tb_regs_lean``
+     - passed
+     - 2,654,352
+     - passed
+     - 2,654,558
+   * - ``tb_ts_store``
+     - passed
+     - 828,346
+     - passed
+     - 828,186
+   * - ``tb_ts_store_ports1``
+     - passed
+     - 227,917
+     - passed
+     - 227,837
+   * - ``tb_ts_store_ports4``
+     - passed
+     - 486,460
+     - passed
+     - 486,688
+   * - ``tb_xchg_ctx``
+     - passed
+     - 246
+     - passed
+     - 246
+   * - ``tb_burst``
+     - passed
+     - 546
+     - passed
+     - 546
+   * - ``tb_corner_epoch4``
+     - passed
+     - 20
+     - passed
+     - 20
+   * - ``tb_corner_epoch5``
+     - passed
+     - 20
+     - passed
+     - 20
+   * - ``tb_corner_negative``
+     - passed
+     - 55
+     - passed
+     - 55
+   * - ``tb_corner_negative_tb1``
+     - passed
+     - 55
+     - passed
+     - 55
+   * - ``tb_corner_negative_tb2``
+     - passed
+     - 55
+     - passed
+     - 55
+   * - ``tb_corner_negative_tb3``
+     - passed
+     - 55
+     - passed
+     - 55
+   * - ``tb_corner_negative_tlv``
+     - passed
+     - 476
+     - passed
+     - 476
+   * - ``tb_corner_overflow``
+     - passed
+     - 84
+     - passed
+     - 84
+   * - ``tb_corner_pps``
+     - passed
+     - 28
+     - passed
+     - 28
+   * - ``tb_corner_residence``
+     - passed
+     - 132
+     - passed
+     - 132
+   * - ``tb_corner_wrap``
+     - passed
+     - 24
+     - passed
+     - 24
+   * - ``tb_drain``
+     - passed
+     - 674
+     - passed
+     - 674
+   * - ``tb_drops``
+     - passed
+     - 1,017
+     - passed
+     - 1,017
+   * - ``tb_e2e``
+     - passed
+     - 172
+     - passed
+     - 172
+   * - ``tb_env``
+     - passed
+     - 11,217
+     - passed
+     - 11,179
+   * - ``tb_env_link``
+     - passed
+     - 555
+     - passed
+     - 554
+   * - ``tb_env_reset``
+     - passed
+     - 80
+     - passed
+     - 80
+   * - ``tb_follow_up``
+     - passed
+     - 1,164
+     - passed
+     - 1,164
+   * - ``tb_follow_up_peer``
+     - passed
+     - 1,358
+     - passed
+     - 1,358
+   * - ``tb_lean_drops``
+     - passed
+     - 1,014
+     - passed
+     - 1,014
+   * - ``tb_lean_e2e``
+     - passed
+     - 118
+     - passed
+     - 118
+   * - ``tb_lean_ipv6``
+     - passed
+     - 304
+     - passed
+     - 304
+   * - ``tb_lean_line_rate``
+     - passed
+     - 14,433
+     - passed
+     - 14,433
+   * - ``tb_lean_master``
+     - passed
+     - 413
+     - passed
+     - 429
+   * - ``tb_lean_p2p``
+     - passed
+     - 275
+     - passed
+     - 275
+   * - ``tb_lean_reset``
+     - passed
+     - 82
+     - passed
+     - 119
+   * - ``tb_lean_tc``
+     - passed
+     - 328
+     - passed
+     - 328
+   * - ``tb_line_rate``
+     - passed
+     - 14,433
+     - passed
+     - 14,433
+   * - ``tb_master``
+     - passed
+     - 509
+     - passed
+     - 509
+   * - ``tb_p2p_1``
+     - passed
+     - 625
+     - passed
+     - 619
+   * - ``tb_p2p_2``
+     - passed
+     - 469
+     - passed
+     - 469
+   * - ``tb_p2p_3``
+     - passed
+     - 614
+     - passed
+     - 626
+   * - ``tb_p2p_4``
+     - passed
+     - 838
+     - passed
+     - 838
+   * - ``tb_peer``
+     - passed
+     - 837
+     - passed
+     - 837
+   * - ``tb_ports1_e2e``
+     - passed
+     - 172
+     - passed
+     - 172
+   * - ``tb_ports1_line_rate``
+     - passed
+     - 1,812
+     - passed
+     - 1,812
+   * - ``tb_ports2_e2e``
+     - passed
+     - 172
+     - passed
+     - 172
+   * - ``tb_ports2_line_rate``
+     - passed
+     - 3,615
+     - passed
+     - 3,615
+   * - ``tb_ports4_e2e``
+     - passed
+     - 172
+     - passed
+     - 172
+   * - ``tb_ports4_line_rate``
+     - passed
+     - 7,221
+     - passed
+     - 7,221
+   * - ``tb_pps``
+     - passed
+     - 14
+     - passed
+     - 14
+   * - ``tb_pps_edges_1``
+     - failed at its first wrong output cycle, which stops the run (not listed as a known issue)
+     - 
+     - failed, 7 wrong output cycles (8 checks failed, 16 passed), listed as a known issue
+     - 
+   * - ``tb_pps_edges_2``
+     - passed
+     - 199
+     - passed
+     - 199
+   * - ``tb_pps_edges_3``
+     - passed
+     - 33
+     - passed
+     - 33
+   * - ``tb_pps_edges_4``
+     - passed
+     - 56
+     - passed
+     - 56
+   * - ``tb_pps_in``
+     - passed
+     - 40
+     - passed
+     - 40
+   * - ``tb_reset``
+     - passed
+     - 82
+     - passed
+     - 119
+   * - ``tb_review_1``
+     - not finished
+     - 
+     - passed
+     - 173
+   * - ``tb_review_2``
+     - not finished
+     - 
+     - passed
+     - 25
+   * - ``tb_review_3``
+     - not finished
+     - 
+     - passed
+     - 1,762
+   * - ``tb_review_4``
+     - not finished
+     - 
+     - passed
+     - 14
+   * - ``tb_review_5``
+     - not finished
+     - 
+     - passed
+     - 26
+   * - ``tb_review_6``
+     - not finished
+     - 
+     - not finished
+     - 
+   * - ``tb_servo_modes_1``
+     - not finished
+     - 
+     - not started
+     - 
+   * - ``tb_servo_modes_2``
+     - not started
+     - 
+     - not started
+     - 
+   * - ``tb_servo_modes_3``
+     - not started
+     - 
+     - not started
+     - 
+   * - ``tb_servo_modes_4``
+     - not started
+     - 
+     - not started
+     - 
+   * - ``tb_servo_step``
+     - not started
+     - 
+     - not started
+     - 
+   * - ``tb_servo_target``
+     - not started
+     - 
+     - not started
+     - 
+   * - ``tb_slaves``
+     - not started
+     - 
+     - not started
+     - 
+   * - ``tb_swq``
+     - not started
+     - 
+     - not started
+     - 
+   * - ``tb_swq_tlv``
+     - not started
+     - 
+     - not started
+     - 
+   * - ``tb_swtx``
+     - not started
+     - 
+     - not started
+     - 
+   * - ``tb_swtx_order``
+     - not started
+     - 
+     - not started
+     - 
+   * - ``tb_tc``
+     - not started
+     - 
+     - not started
+     - 
+   * - ``tb_wrap``
+     - not started
+     - 
+     - not started
+     - 
+
+Of the four target tests, ``tb_burst`` and ``tb_follow_up`` had ended in both simulators with the same figures in each.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 28 34 18
+
+   * - target
+     - requirement
+     - measured
+     - make target
+   * - Delay_Req burst
+     - 256 Delay_Req answered, each response within 20 µs
+     - 256 of 256 answered (546 checks), worst 3,109 cycles (9.95 µs) from the request's start character to the response's last beat on the generated stream
+     - ``make test TESTS=tb_burst``
+   * - Follow_Up latency
+     - last beat within 312 cycles of its Sync's egress start
+     - worst 113 cycles, 33 software frames requested among them
+     - ``make test TESTS=tb_follow_up``
+
+``tb_follow_up_peer`` had ended in the simulator, with a worst of 111 cycles for the Follow_Ups and 158 cycles from a Pdelay_Resp's start character to the last beat of its follow-up. ``tb_servo_target`` and ``tb_servo_step`` had not started, so the servo targets have no figure from this run.
+
+``dv/known_issues.txt`` lists ``tb_regs_lean`` as failing in both simulators, because a write to TB_TC_MODE in the build without options started a time-base drain window (DRAIN_STATUS read 0x41 or 0x81 where the Registers chapter gives 0x01). In this run it passed in both. The list also gives reasons for tests that had not started: ``tb_servo_step`` fails in Verilator ("128 measurements after the step pair timestamps across it") while it passes in the simulator, not yet diagnosed between the testbench and the design. ``tb_servo_target`` takes about half an hour in Verilator. The list's other entries name Verilator runs as not yet made, and every test they name that had ended passed in Verilator in this run.
+
+``tb_pps_edges_1`` failed in both simulators. In the simulator 7 of its 82,848 checked output cycles were wrong (8 checks failed and 16 passed), which the known issues list gives for the simulator: the testbench models a forward jump of two seconds or more as starting its pulse one cycle late, which the Pulse per second chapter no longer says. In Verilator the first wrong output cycle (``o_pps[0]`` high in cycle 1,650 where the model expects it low) stopped the run. The list has no entry for ``tb_pps_edges_1`` in Verilator, so that failure counts as a failure of ``make test``.
+
+Not run for these results: seeds other than 1, ``make coverage`` (so no coverage figure is given), ``make model``, synthesis, ``make mutants`` for the peer-delay unit's rows, which are outside ``CI_MUTANT_UNITS``, the stand-in benches under ``dv/top/selfcheck``, and ``servo_model.py closed-loop``.
