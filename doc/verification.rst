@@ -340,7 +340,7 @@ Every port counter and every global counter is read over AXI4-Lite and compared 
 Peer delay tests
 ================
 
-Four top-level tests check the peer-delay unit against ``fz_peer`` link partners on all eight ports. They share ``dv/top/tb_p2p.sv``, which takes its case from ``P2P_CASE`` and its module name from ``P2P_TOP``, with one file list ``dv/top/tb_p2p_<n>.f`` per case. The tests read the link delay where the specification lets a testbench see it: through the port's link delay registers, whose result count shows every result written, in the measurements that a slave context on a peer-delay port hands to the servo (delay = 2L), and in the correctionField of transit Syncs of a P2P time base.
+Five top-level tests check the peer-delay unit against ``fz_peer`` link partners on all eight ports. They share ``dv/top/tb_p2p.sv``, which takes its case from ``P2P_CASE`` and its module name from ``P2P_TOP``, with one file list ``dv/top/tb_p2p_<n>.f`` per case. The tests read the link delay where the specification lets a testbench see it: through the port's link delay registers, whose result count shows every result written, in the measurements that a slave context on a peer-delay port hands to the servo (delay = 2L), and in the correctionField of transit Syncs of a P2P time base.
 
 .. list-table::
    :header-rows: 1
@@ -358,6 +358,9 @@ Four top-level tests check the peer-delay unit against ``fz_peer`` link partners
    * - ``tb_p2p_4``
      - Two time bases in P2P transparent mode: the peer-delay domain and a transit domain that the switch floods. All eight ports measure their links and answer their peers, and every interval a one-step or two-step upstream Sync enters one port in turn and is flooded to the seven others. Every copy equals the receive and transmit models, and its correctionField must gain exactly the egress count less the ingress count, both latencies, the ingress port's asymmetry and the link delay that the model holds for the ingress port, computed from the cycle numbers. Two-step Follow_Ups pass unchanged. Every Pdelay_Req, Pdelay_Resp and Pdelay_Resp_Follow_Up from a peer reaches the MAC as it arrived, the block's own Pdelay_Req leaves as generated and its Pdelay_Resp equals the own-message model, in both P2P time bases.
      - Peer delay (Use of the link delay), Receive shim and Transmit shim (transparent edits), design review finding 2
+   * - ``tb_p2p_5``
+     - Case 1 with drifting peer clocks: the one-step peer on port 0 and the two-step peer on port 4 drift by 20 ppm per ms, and the two-step peer on port 5, with zero bodies, starts at −25 ppm and drifts by −20 ppm per ms. All checks of case 1 hold, and the drifting ports are left out of the true-delay check as the +40 ppm port is.
+     - as ``tb_p2p_1``
 
 ``tb_follow_up_peer`` is ``tb_follow_up`` built with ``FOLLOW_UP_PEERS``: the same 32 two-step master contexts and software frames, with two-step peer-delay responders on all eight ports in the load. A peer on every port sends a Pdelay_Req in each Sync interval, within 400 cycles of the Sync burst. Besides every check of ``tb_follow_up``, each Pdelay_Resp on the link must have its Pdelay_Resp_Follow_Up on the generated stream, equal to the model, with its last beat within 312 cycles of the Pdelay_Resp's start character on ``o_pcs_tx``.
 
