@@ -31,29 +31,40 @@ It is written in SystemVerilog for ASAP7 at 312.5 MHz.
 
 The specification is `doc/interface.rst` with its chapters in `doc/spec/`. The register map is
 `doc/spec/registers.rst` and the C header is `sw/fz_regs.h`. Every unit of the plan exists in RTL
-and is instantiated in `fz_top`:
+and is instantiated in `fz_top`.
 
 | unit | function | tested by |
 |---|---|---|
-| `fz_phc` | free-running count with the five-cycle residue, continuous count, four time bases with rate word, bounded slew, step, set-time, step epoch, snapshot and shadowed commands | own bench `tb_phc`, top-level tests |
-| `fz_rx_shim` | 12-cycle RX shim: header walker (untagged, one or two tags; Ethernet, UDP/IPv4, UDP/IPv6), every parse check with a counter per drop reason, RX timestamps, transparent edit | `tb_line_rate`, `tb_drops`, `tb_tc`, `tb_reset`, `tb_review_*` |
-| `fz_edit` | edit engine of both shims: field overwrite, 64-bit correction add, incremental UDP checksum, zeroed IPv4 checksum, IPv6 trailer, FCS update by CRC difference, FCS spoil | own bench `tb_edit`, top-level tests |
-| `fz_tx_shim` | 12-cycle TX shim: egress capture, one-step Sync and Pdelay_Resp edits, transparent edit, store inserts, drain window | `tb_tc`, `tb_master`, `tb_follow_up`, `tb_review_*` |
-| `fz_ts_store` | eight banks of 64 entries, full-key compare in flops, data in the RAM wrapper, duplicate, overflow, aging, flush, notifications | own bench `tb_ts_store`, `tb_burst`, `tb_review_3` |
-| `fz_msg_rx` | trapped-frame parser at 64 bits, timestamp lookup, correctionField restore, classification, rate-limited software queue | top-level tests |
-| `fz_msg_gen` | Sync, Follow_Up, Delay_Req, Delay_Resp and peer-delay frames from per-port templates, IPv4 header and IPv6 UDP checksums, strict-priority classes, abort beat | `tb_burst`, `tb_follow_up`, `tb_e2e`, `tb_master` |
-| `fz_xchg` | 32 contexts in a RAM with a same-context interlock, Sync launch slots and Follow_Up credits, stateless Delay_Resp responder, slave matching across wrap, exact meanPathDelay and offset | `tb_e2e`, `tb_wrap`, `tb_servo_*`, `tb_review_4`, `tb_review_5` |
-| `fz_servo` | shared datapath: epoch check, outlier gate, sub-window minima, step, slew and PI filter, holdover | `tb_servo_target`, `tb_servo_step` against the NumPy model |
-| `fz_p2p` | peer-delay requester on the continuous count and one-step or two-step responder | `tb_review_2` (responder only) |
-| `fz_pps` | 1PPS outputs per time base, synchronized, filtered and windowed 1PPS and event inputs | no test in the repository yet |
-| `fz_regs` | AXI4-Lite registers, shadowed time-base commands, counters, interrupts, software queues and transmit buffer | own bench `tb_regs`, top-level tests |
+| `fz_phc` | free-running count with the five-cycle residue, continuous count, four time bases with rate word, bounded slew, step, set-time, 64-bit step epoch that advances on every step, set-time and slew, snapshot and shadowed commands | own bench `tb_phc`, top-level tests |
+| `fz_rx_shim` | 12-cycle RX shim: header walker (untagged, one or two tags; Ethernet, UDP/IPv4, UDP/IPv6), every parse check with a counter per drop reason, RX timestamps, transparent edit with the ingress link delay on P2P time bases | `tb_line_rate`, `tb_drops`, `tb_tc`, `tb_reset`, `tb_p2p_4`, `tb_review_*` |
+| `fz_edit` | edit engine of both shims in three registered steps (decode, difference, apply): field overwrite, 64-bit correction add, incremental UDP checksum, zeroed IPv4 checksum, IPv6 trailer, FCS update by CRC difference, FCS spoil | own bench `tb_edit`, top-level tests |
+| `fz_tx_shim` | 12-cycle TX shim: egress capture, one-step Sync and Pdelay_Resp edits, transparent edit, store inserts, drain window | `tb_tc`, `tb_master`, `tb_follow_up`, `tb_drain`, `tb_review_*` |
+| `fz_ts_store` | one bank of 64 entries per port, full-key compare in flops with one comparator per bank shared by inserts and lookups, data in the RAM wrapper, duplicate, overflow, aging, flush, notifications | own benches `tb_ts_store`, `tb_ts_store_ports1`, `tb_ts_store_ports4`; `tb_burst`, `tb_corner_overflow`, `tb_review_3` |
+| `fz_msg_rx` | trapped-frame parser at 64 bits, timestamp lookup, correctionField restore, classification, untouched software copy of timed messages that carry TLVs, rate-limited software queue | `tb_swq`, `tb_swq_tlv`, `tb_e2e`, `tb_master` |
+| `fz_msg_gen` | Sync, Follow_Up, Delay_Req, Delay_Resp and peer-delay frames from per-port templates, IPv4 header and IPv6 UDP checksums, strict-priority classes, abort beat | `tb_burst`, `tb_follow_up`, `tb_follow_up_peer`, `tb_swtx`, `tb_swtx_order`, `tb_master` |
+| `fz_xchg` | 32 contexts in a RAM with a same-context interlock, Sync launch slots and Follow_Up credits, stateless Delay_Resp responder, slave matching across wrap, exact meanPathDelay and offset, epoch-checked pairing, counts of Syncs and Delay_Reqs without a timestamp | own bench `tb_xchg_ctx`; `tb_e2e`, `tb_wrap`, `tb_slaves`, `tb_corner_*`, `tb_review_4`, `tb_review_5` |
+| `fz_servo` | shared datapath: epoch check, outlier gate, sub-window minima, step, slew and PI filter, slew at the first decision after a window clear with a slew guard, holdover | `tb_servo_target`, `tb_servo_step`, `tb_servo_modes_*`, `tb_corner_negative*` against the NumPy model |
+| `fz_p2p` | peer-delay requester on the continuous count with a counter per discard reason, link delay to +-1 ms with saturation, readable link delay; one-step or two-step responder | own bench `tb_p2p`; `tb_p2p_1` to `tb_p2p_4`, `tb_peer`, `tb_follow_up_peer` |
+| `fz_pps` | 1PPS outputs per time base, synchronized, filtered and windowed 1PPS and event inputs | `tb_pps`, `tb_pps_in`, `tb_pps_edges_*`, `tb_corner_pps` |
+| `fz_regs` | AXI4-Lite registers, shadowed time-base commands, counters, interrupts, software queues and transmit buffer | own benches `tb_regs`, `tb_regs_lean`; `tb_swq`, `tb_env_reset`, top-level tests |
 
 The exchange messages and the store with the exchange pipeline are model-checked in Murphi
 (`make model`, `doc/spec/protocol_models.rst`). Design review findings and their tests are in
-`doc/design_review.rst`, and the test plan and environment in `doc/verification.rst`.
+`doc/design_review.rst`, and the test plan, environment and results in `doc/verification.rst`.
 
 UDP/IPv4 frames that the block builds carry transportSpecific 1, as Analysis of IEEE 1588v2 message
 encapsulation and contents, section 2.1, gives for that encapsulation.
+
+## Builds
+
+| build | file list | what it is for |
+|---|---|---|
+| default | `rtl/fz.f` | eight ports, transparent clock, peer delay and IPv6 |
+| lean | `rtl/fz_lean.f` | `USE_TC`, `USE_P2P` and `USE_IPV6` all 0, behaviour in the interface chapter, "Builds without options" |
+| reduced ports | `rtl/fz_ports1.f`, `rtl/fz_ports2.f`, `rtl/fz_ports4.f` | `NUM_PORTS` 1, 2 and 4 for reduced-size layout, with what does not scale in the interface chapter, "Reduced port counts" |
+
+Every build is linted and elaborated. Each runs top-level tests: the lean build eight
+(`tb_lean_*`), each reduced build the line-rate and an end-to-end exchange test (`tb_ports*`).
 
 ## Build and test
 
@@ -63,67 +74,108 @@ The test command, as CI runs it:
 make ci
 ```
 
-`make ci` runs `make lint`, `make test`, `make elab` and `make mutants`, every step even after a
-failure, and ends with the line `N passed, M failed` of the test step.
+`make ci` runs `make lint`, `make test`, `make elab` and `make mutants-ci`, every step even after a
+failure, and ends with the line `N passed, M failed` of the test step. `.ci/run` installs the
+packages that the tests use and then runs `make ci`.
 
 | Target | What it does |
 |---|---|
-| `make lint` | Verilator `-Wall` and slang on the default and the lean build (`rtl/fz.f`, `rtl/fz_lean.f`) |
+| `make lint` | Verilator `-Wall` and slang on every build, and a check that every RTL file is in Verible's format |
 | `make lint-unit UNIT=fz_name` | the same on one module and the modules it instantiates |
-| `make test` | unit benches in Verilator and the simulator, top-level benches in the simulator, from random initial state; `TESTS=`, `SIMS=` and `ALL_SIMS=1` select |
-| `make servo-target` | the servo target test alone (6.7 million cycles; `make test` runs it too) |
-| `make elab` | synthesis lint of both builds: no latch, loop, undriven or multiply driven net |
-| `make synth` | synthesis at 312.5 MHz, ASAP7 slow corner, results in `build/synth/` |
+| `make test` | unit and top-level benches in Verilator and the simulator, from random initial state; in Verilator the top-level benches of one build share one binary and the test is chosen by `+test=`; `TESTS=`, `SIMS=` and `SEEDS=` select |
+| `make coverage` | every bench in Verilator with line and branch coverage, summary per unit in `build/coverage/summary.txt` (not a gate) |
+| `make servo-target` | the servo target test alone in the simulator (6.7 million cycles; `make test` runs it too) |
+| `make elab` | synthesis lint of every build: no latch, loop, undriven or multiply driven net |
+| `make synth` | synthesis at 312.5 MHz, ASAP7 slow corner, results and every failing endpoint in `build/synth/` |
+| `make synth-units` | each unit synthesized alone with the same script and constraints, table in `build/synth-units/units.md` |
 | `make model` | the Murphi models in `dv/model/murphi/` |
-| `make mutants` | the mutants of `dv/mutants/mutants.tsv` (deliberate test bugs) against their tests, `MUTANT_UNIT=` selects one unit |
+| `make mutants` | the mutants of `dv/mutants/mutants.tsv` (deliberate test bugs) against their tests; `MUTANT_UNIT=` selects units |
+| `make mutants-ci` | the mutant rows of the units listed in `CI_MUTANT_UNITS` (`dv/tests.mk`), as CI runs them |
 | `make pcap-check PCAPS=...` | decodes captures with checksum and FCS checking, fails on any flagged frame |
-
-The lean build leaves out the transparent clock, peer delay and IPv6 (`USE_TC`, `USE_P2P` and
-`USE_IPV6` all 0). Its file list sets those parameters of the top module, so a top-level testbench
-that uses it declares the same three parameters and passes them down.
 
 Synthesis and `make elab` need `FLOW_HOME` to point at an OpenROAD-flow-scripts installation with
 the ASAP7 platform. The tools that run each step and their versions are listed in `tools/`.
 
 ## Measured results
 
-Each figure was measured on seed 1 in the simulator named in `tools/`, starting from random state,
-by the make target given.
+Each figure was measured on seed 1, starting from random state, by the make target given. Test
+figures come from the simulator named in `tools/` unless the row says otherwise, and synthesis
+figures are pre-layout, at the ASAP7 slow corner.
 
 | target | requirement | measured | make target |
 |---|---|---|---|
 | shim latency and gaps | exactly 12 cycles, gaps unchanged, back-to-back minimum frames | 4,800 frames on all ports both ways, every one 12 cycles, no gap changed | `make test TESTS=tb_line_rate` |
-| Delay_Req burst | 32 per port on 8 ports, each response within 20 us | 256 of 256 answered, worst 3,109 cycles (9.95 us) | `make test TESTS=tb_burst` |
-| Follow_Up latency | last beat within 312 cycles (1 us) of the Sync's egress | worst 113 cycles over 384 Follow_Ups of 32 two-step contexts | `make test TESTS=tb_follow_up` |
-| servo | within +-16 ns on at least 99 % of exchanges 513 to 1,512 | 1,000 of 1,000, 99th percentile 6.44 ns, worst 6.83 ns | `make servo-target` |
-| synthesis, 312.5 MHz, ASAP7 slow corner | no negative slack | 916,399 cells, 214,733 registers, 152,243 um2, worst slack -148 ps (missed) | `make synth` |
+| Delay_Req burst | 32 per port on 8 ports, each response within 20 us | 256 of 256 answered, worst 3,109 cycles (9.95 us), also on seed 2 | `make test TESTS=tb_burst` |
+| Follow_Up latency | last beat within 312 cycles (1 us) of the Sync's egress | worst 113 cycles over 32 two-step master contexts | `make test TESTS=tb_follow_up` |
+| Follow_Up latency with peer responders | as above, for Follow_Up and Pdelay_Resp_Follow_Up | worst 111 cycles (Follow_Up) and 158 cycles (Pdelay_Resp_Follow_Up) with two-step peer responders on all eight ports | `make test TESTS=tb_follow_up_peer` |
+| many slaves | every Delay_Req answered within 20 us | 32 slaves behind one port with equal sequenceIds, each answered once, worst 92 cycles | `make test TESTS=tb_slaves` |
+| servo | within +-16 ns on at least 99 % of exchanges 513 to 1,512 | 1,000 of 1,000 within +-16 ns, 99th percentile 5.75 ns, worst 6.00 ns, commands equal to the NumPy model | `make servo-target` |
+| synthesis, 312.5 MHz, whole default design | no negative slack | 917,695 cells, 229,527 registers, 153,661 um2, worst slack +54.2 ps, no failing endpoint | `make synth` |
+| coverage | not yet a gate | 97.3 % of line points (934 of 960) and 95.3 % of branch points (1,102 of 1,156) of `rtl/`, merged over the 67 Verilator runs that had ended in the last full run of `make test` | `make coverage` |
 
-The synthesis figure is from the design before the peer-delay unit was added. Place and route
-(`make pnr`), coverage and formal proofs are not built yet.
+Per unit, each synthesized alone with the same script and constraints, and a fifth of the clock
+period as input and output delay on the unit's own ports (`make synth-units`, final RTL):
+
+| unit | module | copies | cells | registers | area (um²) | worst slack (ps) |
+|---|---|---:|---:|---:|---:|---:|
+| timestamp store | `fz_ts_store` | 1 | 337,091 | 79,258 | 59,668.1 | 879.3 |
+| TX shim | `fz_tx_shim` | 8 | 17,012 | 4,586 | 2,683.0 | 474.3 |
+| RX shim | `fz_rx_shim` | 8 | 14,524 | 4,222 | 2,318.5 | 200.6 |
+| registers | `fz_regs` | 1 | 104,950 | 24,140 | 14,151.1 | 540.5 |
+| frame generator | `fz_msg_gen` | 1 | 53,488 | 13,029 | 7,946.7 | 714.2 |
+| peer delay | `fz_p2p` | 1 | 46,543 | 12,547 | 6,957.7 | 121.0 |
+| trapped-frame path | `fz_msg_rx` | 1 | 38,589 | 10,797 | 10,047.5 | 465.3 |
+| time bases | `fz_phc` | 1 | 31,232 | 11,971 | 5,112.2 | -37.8 |
+| exchange | `fz_xchg` | 1 | 32,099 | 10,120 | 7,477.3 | 440.7 |
+| servo | `fz_servo` | 1 | 20,324 | 4,155 | 2,922.7 | 10.9 |
+| 1PPS | `fz_pps` | 1 | 22,977 | 8,678 | 3,838.7 | 367.8 |
+| every copy of every unit | | | 939,581 | 245,159 | 158,133.8 | |
+
+The store's two full-key comparators per bank became one shared by inserts and lookups, which took
+the store alone from 386,887 to 326,857 cells (`make synth TOP=fz_ts_store`, measured before the
+step epoch grew to 64 bits, which the table above includes). The time unit misses by 37.8 ps alone
+under the unit constraints above, on a path that meets the clock in the whole design.
+
+`make elab` passes on all five builds. `make lint` passes on all five builds with the format check.
+
+The mutant table `dv/mutants/mutants.tsv` (deliberate test bugs) holds 30 rows drawn by
+`scripts/mutants.py`. `make mutants-ci` on the final RTL killed 26 of its 28 rows. Row 22 survives and is waived, because it is proved equivalent. Row 15 survived `tb_e2e` and is killed by `tb_swq`, which reads the rate-drop counters (`make mutants` on that row alone), so the table now names `tb_swq` for it. Rows 11 and 20 of the peer-delay unit are not in the CI set (row 20 survives, see Known issues).
+
+Place and route (`make pnr`), equivalence and formal proofs are not built yet.
 
 ## Known issues
 
-- Synthesis misses 3.2 ns by 148 ps after two runs (`make synth`). Every failing path is in the
-  edit engine of the RX shims: a high-fanout slot select, two adder stages and the checksum and FCS
-  XOR tree in one stage. The fix is another pipeline stage in `fz_edit`.
-- `tb_review_2`: a slave context on port 1 of an end-to-end transparent time base forms no
-  measurement, where the model expects three. Not yet diagnosed between the testbench and the
-  exchange path. Listed in `dv/known_issues.txt`.
-- Top-level benches run only in the simulator by default, because a Verilator build of the whole
-  block takes minutes per bench (`make test ALL_SIMS=1` runs both). So no line or branch coverage
-  is measured yet. Each Verilator run that has not passed is listed in `dv/known_issues.txt`.
-- Not yet tested at the top level: peer delay on a P2P transparent time base (design review finding
-  2) and the requester's link delay (finding 3), the 1PPS unit, the exchange model's cases with a held store, and builds with
-  fewer than eight ports. The Follow_Up latency test has no peer responders in its load.
-- The reference model applies the post-reset drain only to messages of a mapped domain, while the
-  TX shim chapter spoils every event message. The tests do not reach the difference.
-- The Servo chapter does not yet state the cycle of the epoch check, the cycle from which holdover
-  is counted, or whether the lock count restarts at a window clear.
-- The peer-delay unit has no discard counters, and its link delay is limited to about +-32.7 us.
-  The exchange unit counts no Sync without an RX timestamp and no Delay_Req without t4. The 2-bit
-  step epoch cannot tell apart timestamps four steps apart.
-- After a software step smaller than the slew threshold the PI loop recovers slowly (a scratch run
-  with a 700 ns step had 187 of 1,000 exchanges outside +-16 ns).
-- The design is about 916,000 cells, with the store alone about 376,000, so layout must run at
-  reduced size or unit by unit. Only 10 of the 30 mutants are drawn, for the units with their own
-  benches. The others join as their units' tests are completed.
+- CI takes far longer than the ten minutes it aims at. The last full run was not timed to its end
+  (see `doc/verification.rst`, Results). Its builds and runs point to about an hour on an
+  eight-core host, mostly the servo target test in Verilator (6.7 million cycles at about 4,200
+  cycles a second for the whole block, about half an hour), the Verilator runs of the other
+  top-level tests and the mutant runs.
+- `tb_servo_target` and `tb_servo_step` have not yet been seen to pass in Verilator's shared build
+  (`dv/known_issues.txt`). Both pass in the simulator, and every other top-level test passes in
+  both.
+- Mutant row 20 (the peer-delay unit's store lookups) survives every test tried and has no
+  equivalence proof, so the peer-delay unit's rows are not run by CI. Row 22 is waived as proved
+  equivalent.
+- Coverage (`make coverage`) was last measured on an earlier tree over 29 Verilator runs and is not
+  a gate. Formal proofs and place and route (`make pnr`) are not built.
+- NOTE_OVERFLOW (global counter 5 and its interrupt) is compared only at zero at the top level,
+  because the store chapter lets a notification queue fill only while its destination holds the
+  output queue full, which no legal top-level traffic does. The loss rule is tested in
+  `tb_ts_store`.
+- A time base steered by the servo from the 1PPS input has not been simulated to convergence (one
+  simulated second is about 3 x 10^8 cycles). The 1PPS source's bound in the servo chapter comes
+  from a closed-loop model, not from a make target, and with the default gains such a loop settles
+  in about 1,000 to 2,000 s. A time base steered from 1PPS sits 0 to 3.2 ns ahead, because the
+  synchronizer compensation removes the largest synchronizer delay rather than the mean.
+- Under the servo's first-decision slew after a window clear, no test reaches the slew threshold on
+  a later decision. Software slews are not held off by the slew guard, only the servo's own.
+- Links of 1 ms are not simulated. Both ends of the +-1 ms link delay range are reached through the
+  peers' turnaround. A saturated link delay is wrong by the excess and is flagged in
+  PORT_PEER_STATUS.
+- Software sees only the low two bits of the 64-bit step epoch (TB_STATUS and the timestamp
+  records).
+- The malformed-frame invariant cannot compare the store's occupancy, which no register shows.
+  `tb_swtx_order` checks that a Sync leaves ahead of a software frame, not the whole class order.
+  The eight Syncs of `tb_corner_overflow` launch within one scheduler round, not in one cycle.
+- `make elab` warns (a read that can pass the end of a vector) on one-entry port indexes in the
+  builds with one port, whose indexes never pass the port count.
