@@ -113,7 +113,7 @@ Each top-level test writes ``<test>_xgmii.pcap`` (frames on ``o_mac_rx`` and ``o
 Running
 =======
 
-Every ``dv/top/tb_NAME.f`` and every ``dv/unit/<unit>/tb_NAME.f`` is a test of ``make test`` (``make test TESTS=tb_NAME SEEDS="1 2"`` runs one), and every test runs in both simulators. The simulator named in ``tools/`` compiles each test on its own, and so does Verilator for the unit tests and ``tb_env``. Verilator builds the other top-level tests together: the tests that include the harness and take the block from the same file list and build options share one binary, which holds a single instance of the block under a generated wrapper (``tb_shared``) and every test module beside it. ``+test=NAME`` picks the module that runs, and the others keep their clocks still. Each shared build is made once, before any test runs, with every core (``VERILATOR_JOBS``), and it is made again only when a file under ``rtl/`` or ``dv/`` has changed. A test that defines ``FZ_NUM_PORTS``, ``FZ_USE_TC``, ``FZ_USE_P2P`` or ``FZ_USE_IPV6`` before it includes the harness, or whose file list carries ``-G`` lines (``-f rtl/fz_lean.f`` for the lean build), gets a shared build of its own. A test module that Verilator cannot compile stops the whole shared build it belongs to. The build splits the block's logic into many C++ functions and is stopped after 2,700 s (``BUILD_TIMEOUT``).
+Every ``dv/top/tb_NAME.f`` and every ``dv/unit/<unit>/tb_NAME.f`` is a test of ``make test`` (``make test TESTS=tb_NAME SEEDS="1 2"`` runs one), and every test runs in both simulators. The simulator named in ``tools/`` compiles each test on its own, and so does Verilator for the unit tests and ``tb_env``. Verilator builds the other top-level tests together: the tests that include the harness and take the block from the same file list and build options share one binary, which holds a single instance of the block under a generated wrapper (``tb_shared``) and every test module beside it. ``+test=NAME`` picks the module that runs, and the others keep their clocks still. Each shared build is made once, before any test runs, with every core (``VERILATOR_JOBS``) and up to three groups at once, because verilating a group runs on one core. It is made again only when a file under ``rtl/`` or ``dv/`` has changed. Up to four single-bench builds run at once, and the runs start with the longest time limit first. A test that defines ``FZ_NUM_PORTS``, ``FZ_USE_TC``, ``FZ_USE_P2P`` or ``FZ_USE_IPV6`` before it includes the harness, or whose file list carries ``-G`` lines (``-f rtl/fz_lean.f`` for the lean build), gets a shared build of its own. A test module that Verilator cannot compile stops the whole shared build it belongs to. The build splits the block's logic into many C++ functions and is stopped after 2,700 s (``BUILD_TIMEOUT``).
 
 A test passes only when the simulation exits normally, reports no error and prints ``tb_NAME: N checks passed`` with N above zero, within its run time limit of 300 s (``TEST_TIMEOUT``). The servo-mode tests raise their limit to 1,200 s in their file lists, and ``tb_servo_target``, which runs 6.7 million cycles, to an hour (``// timeout: 3600``). ``make servo-target`` runs ``tb_servo_target`` alone in the simulator. The testbench runs the pcap check itself before it prints its result, so a bad report fails the test. Packet captures go to ``build/top/<simulator>/tb_NAME.seedN`` unless ``+outdir=DIR`` is given. A failing test that ``dv/known_issues.txt`` lists, for one simulator or for both, is reported as a known issue with the reason written there and is not counted as a failure. Any other failure fails ``make test``.
 
@@ -457,9 +457,9 @@ Rows 11 to 30 were drawn across the exchange, servo, frame generator, trapped-fr
 Results
 =======
 
-The results below come from one run of ``make ci`` (``make lint``, ``make test`` in both simulators, ``make elab`` and ``make mutants-ci``) on a clean copy of the design, with seed 1 on an eight-core host. The run had not ended when this chapter was written, 38 minutes after it started. ``make lint`` had passed (Verilator and slang on the five builds, and the format check). ``make test`` had made every build and was still running tests. ``make elab`` and ``make mutants-ci`` had not started. This chapter therefore gives no CI wall time, no summary line of ``make test``, no result of ``make elab`` and no mutant summary. Because the summary of ``make test`` had not been printed, a result below is read from the test's own log: a test is given as passed when its log holds its pass line with the check count and no error line. Its exit code had not yet been judged. A test marked "not finished" was running, and one marked "not started" had not begun.
+The results below come from one run of ``make ci`` (``make lint``, ``make test`` in both simulators, ``make elab`` and ``make mutants-ci``) on a clean copy of the design, with seed 1 on an eight-core host, read from each test's own log about 50 minutes after the run started. A test is given as passed when its log holds its pass line with the check count and no error line, and as not finished when it was still running. ``make lint`` had passed on the five builds with the format check. ``make test`` had not printed its summary, and ``make elab`` and ``make mutants-ci`` of that run had not started, so the run gives no CI wall time. ``make elab`` (every build passes) and ``make mutants-ci`` (26 of 28 rows killed, row 22 waived as proved equivalent, row 15 since killed by ``tb_swq``) were run on their own on the same design. The run built the Verilator groups one after another. The test runner now builds up to three shared groups and four single benches at once and starts the runs with the longest time limit first.
 
-Verilator made each build alone with all eight cores before any test ran. The simulator compiles each test as part of its run.
+In that run Verilator made each build alone with all eight cores before any test ran. The simulator compiles each test as part of its run.
 
 .. list-table::
    :header-rows: 1
@@ -809,100 +809,100 @@ The check count of a test can differ between the simulators, since each draws it
      - passed
      - 119
    * - ``tb_review_1``
-     - not finished
-     - 
+     - passed
+     - 173
      - passed
      - 173
    * - ``tb_review_2``
-     - not finished
-     - 
+     - passed
+     - 25
      - passed
      - 25
    * - ``tb_review_3``
-     - not finished
-     - 
+     - passed
+     - 1,762
      - passed
      - 1,762
    * - ``tb_review_4``
-     - not finished
-     - 
+     - passed
+     - 14
      - passed
      - 14
    * - ``tb_review_5``
-     - not finished
-     - 
+     - passed
+     - 26
      - passed
      - 26
    * - ``tb_review_6``
-     - not finished
-     - 
-     - not finished
-     - 
+     - passed
+     - 40
+     - passed
+     - 40
    * - ``tb_servo_modes_1``
+     - passed
+     - 556,948
+     - passed
+     - 556,719
+   * - ``tb_servo_modes_2``
+     - passed
+     - 556,992
+     - passed
+     - 556,955
+   * - ``tb_servo_modes_3``
+     - passed
+     - 940,671
+     - passed
+     - 940,671
+   * - ``tb_servo_modes_4``
+     - passed
+     - 13
+     - passed
+     - 13
+   * - ``tb_servo_step``
      - not finished
      - 
-     - not started
-     - 
-   * - ``tb_servo_modes_2``
-     - not started
-     - 
-     - not started
-     - 
-   * - ``tb_servo_modes_3``
-     - not started
-     - 
-     - not started
-     - 
-   * - ``tb_servo_modes_4``
-     - not started
-     - 
-     - not started
-     - 
-   * - ``tb_servo_step``
-     - not started
-     - 
-     - not started
-     - 
+     - passed
+     - 17
    * - ``tb_servo_target``
-     - not started
+     - not finished
      - 
-     - not started
-     - 
+     - passed
+     - 12
    * - ``tb_slaves``
-     - not started
-     - 
-     - not started
-     - 
+     - passed
+     - 2,030
+     - passed
+     - 2,030
    * - ``tb_swq``
-     - not started
-     - 
-     - not started
-     - 
+     - passed
+     - 433
+     - passed
+     - 433
    * - ``tb_swq_tlv``
-     - not started
-     - 
-     - not started
-     - 
+     - passed
+     - 79
+     - passed
+     - 79
    * - ``tb_swtx``
-     - not started
-     - 
-     - not started
-     - 
+     - passed
+     - 1,608
+     - passed
+     - 1,816
    * - ``tb_swtx_order``
-     - not started
-     - 
-     - not started
-     - 
+     - passed
+     - 1,989
+     - passed
+     - 2,199
    * - ``tb_tc``
-     - not started
-     - 
-     - not started
-     - 
+     - passed
+     - 1,266
+     - passed
+     - 1,266
    * - ``tb_wrap``
-     - not started
-     - 
-     - not started
-     - 
+     - passed
+     - 21
+     - passed
+     - 21
 
 Of the four target tests, ``tb_burst`` and ``tb_follow_up`` had ended in both simulators with the same figures in each.
 
@@ -923,10 +923,10 @@ Of the four target tests, ``tb_burst`` and ``tb_follow_up`` had ended in both si
      - worst 113 cycles, 33 software frames requested among them
      - ``make test TESTS=tb_follow_up``
 
-``tb_follow_up_peer`` had ended in the simulator, with a worst of 111 cycles for the Follow_Ups and 158 cycles from a Pdelay_Resp's start character to the last beat of its follow-up. ``tb_servo_target`` and ``tb_servo_step`` had not started, so the servo targets have no figure from this run.
+``tb_follow_up_peer`` gave a worst of 111 cycles for the Follow_Ups and 158 cycles from a Pdelay_Resp's start character to the last beat of its follow-up. ``tb_servo_target`` passed in the simulator with 1,000 of 1,000 exchanges within ±16 ns, a 99th percentile of 5.75 ns and a worst of 6.00 ns, and every servo command equal to the double model (``make servo-target``). In Verilator ``tb_servo_target`` and ``tb_servo_step`` had not finished, and both stay in ``dv/known_issues.txt``.
 
-``dv/known_issues.txt`` lists ``tb_regs_lean`` as failing in both simulators, because a write to TB_TC_MODE in the build without options started a time-base drain window (DRAIN_STATUS read 0x41 or 0x81 where the Registers chapter gives 0x01). In this run it passed in both. The list also gives reasons for tests that had not started: ``tb_servo_step`` fails in Verilator ("128 measurements after the step pair timestamps across it") while it passes in the simulator, not yet diagnosed between the testbench and the design. ``tb_servo_target`` takes about half an hour in Verilator. The list's other entries name Verilator runs as not yet made, and every test they name that had ended passed in Verilator in this run.
+``tb_pps_edges_1`` failed in both simulators in that run, because its checker started the pulse of a forward jump of two seconds or more one cycle late, which the Pulse per second chapter no longer says. The checker now starts every crossing's pulse in the cycle after the bus shows it, and the test passes in both simulators on its own (17 checks each). ``tb_p2p_5`` was added after the run and passes in both simulators on its own (619 checks in the simulator).
 
-``tb_pps_edges_1`` failed in both simulators. In the simulator 7 of its 82,848 checked output cycles were wrong (8 checks failed and 16 passed), which the known issues list gives for the simulator: the testbench models a forward jump of two seconds or more as starting its pulse one cycle late, which the Pulse per second chapter no longer says. In Verilator the first wrong output cycle (``o_pps[0]`` high in cycle 1,650 where the model expects it low) stopped the run. The list has no entry for ``tb_pps_edges_1`` in Verilator, so that failure counts as a failure of ``make test``.
+Line and branch coverage of ``rtl/``, merged by ``scripts/coverage.py`` (as ``make coverage`` does) over the 67 Verilator runs of this run that had ended, is 934 of 960 line points (97.3 %) and 1,102 of 1,156 branch points (95.3 %). Verilator counts a line point per block of statements, so the figure is of blocks and not of source lines. The lowest units are the servo (93.9 % and 79.5 %) and the header walker (95.5 % and 89.1 %).
 
-Not run for these results: seeds other than 1, ``make coverage`` (so no coverage figure is given), ``make model``, synthesis, ``make mutants`` for the peer-delay unit's rows, which are outside ``CI_MUTANT_UNITS``, the stand-in benches under ``dv/top/selfcheck``, and ``servo_model.py closed-loop``.
+Not run for these results: seeds other than 1, ``make model``, synthesis, ``make mutants`` for the peer-delay unit's rows, which are outside ``CI_MUTANT_UNITS``, the stand-in benches under ``dv/top/selfcheck``, and ``servo_model.py closed-loop``.
