@@ -3,7 +3,8 @@ SEEDS ?= 1
 TESTS ?=
 SIMS ?=
 TEST_JOBS ?= $(shell nproc)
-TEST_TIMEOUT ?= 300
+# wall-clock limit of one run; Verilator runs of the whole block take up to about 220 s of one core
+TEST_TIMEOUT ?= 600
 KNOWN_ISSUES := dv/known_issues.txt
 MUTANT_TIMEOUT ?= 300
 MUTANT_TABLE ?= dv/mutants/mutants.tsv
