@@ -44,7 +44,7 @@ and is instantiated in `fz_top`.
 | `fz_msg_gen` | Sync, Follow_Up, Delay_Req, Delay_Resp and peer-delay frames from per-port templates, IPv4 header and IPv6 UDP checksums, strict-priority classes, abort beat | `tb_burst`, `tb_follow_up`, `tb_follow_up_peer`, `tb_swtx`, `tb_swtx_order`, `tb_master` |
 | `fz_xchg` | 32 contexts in a RAM with a same-context interlock, Sync launch slots and Follow_Up credits, stateless Delay_Resp responder, slave matching across wrap, exact meanPathDelay and offset, epoch-checked pairing, counts of Syncs and Delay_Reqs without a timestamp | own bench `tb_xchg_ctx`; `tb_e2e`, `tb_wrap`, `tb_slaves`, `tb_corner_*`, `tb_review_4`, `tb_review_5` |
 | `fz_servo` | shared datapath: epoch check, outlier gate, sub-window minima, step, slew and PI filter, slew at the first decision after a window clear with a slew guard, holdover | `tb_servo_target`, `tb_servo_step`, `tb_servo_modes_*`, `tb_corner_negative*` against the NumPy model |
-| `fz_p2p` | peer-delay requester on the continuous count with a counter per discard reason, link delay to +-1 ms with saturation, readable link delay; one-step or two-step responder | own bench `tb_p2p`; `tb_p2p_1` to `tb_p2p_4`, `tb_peer`, `tb_follow_up_peer` |
+| `fz_p2p` | peer-delay requester on the continuous count with a counter per discard reason, link delay to +-1 ms with saturation, readable link delay; one-step or two-step responder | own bench `tb_p2p`; `tb_p2p_1` to `tb_p2p_5`, `tb_peer`, `tb_follow_up_peer` |
 | `fz_pps` | 1PPS outputs per time base, synchronized, filtered and windowed 1PPS and event inputs | `tb_pps`, `tb_pps_in`, `tb_pps_edges_*`, `tb_corner_pps` |
 | `fz_regs` | AXI4-Lite registers, shadowed time-base commands, counters, interrupts, software queues and transmit buffer | own benches `tb_regs`, `tb_regs_lean`; `tb_swq`, `tb_env_reset`, top-level tests |
 
@@ -139,9 +139,11 @@ under the unit constraints above, on a path that meets the clock in the whole de
 `make elab` passes on all five builds. `make lint` passes on all five builds with the format check.
 
 The mutant table `dv/mutants/mutants.tsv` (deliberate test bugs) holds 30 rows drawn by
-`scripts/mutants.py`. `make mutants-ci` on the final RTL killed 26 of its 28 rows. Row 22 survives and is waived, because it is proved equivalent. Row 15 survived `tb_e2e` and is killed by `tb_swq`, which reads the rate-drop counters (`make mutants` on that row alone), so the table now names `tb_swq` for it. Rows 11 and 20 of the peer-delay unit are not in the CI set (row 20 survives, see Known issues).
-
-Place and route (`make pnr`), equivalence and formal proofs are not built yet.
+`scripts/mutants.py`. `make mutants-ci` on the final RTL killed 26 of its 28 rows. Row 22
+survives and is waived, because it is proved equivalent. Row 15 survived `tb_e2e` and is killed by
+`tb_swq`, which reads the rate-drop counters (`make mutants` on that row alone), so the table now
+names `tb_swq` for it. Rows 11 and 20 of the peer-delay unit are not in the CI set (row 20
+survives, see Known issues).
 
 ## Known issues
 
@@ -156,8 +158,8 @@ Place and route (`make pnr`), equivalence and formal proofs are not built yet.
 - Mutant row 20 (the peer-delay unit's store lookups) survives every test tried and has no
   equivalence proof, so the peer-delay unit's rows are not run by CI. Row 22 is waived as proved
   equivalent.
-- Coverage (`make coverage`) was last measured on an earlier tree over 29 Verilator runs and is not
-  a gate. Formal proofs and place and route (`make pnr`) are not built.
+- Coverage is measured (`make coverage`) but is not yet a CI gate. Formal proofs, equivalence
+  runs and place and route (`make pnr`) are not built.
 - NOTE_OVERFLOW (global counter 5 and its interrupt) is compared only at zero at the top level,
   because the store chapter lets a notification queue fill only while its destination holds the
   output queue full, which no legal top-level traffic does. The loss rule is tested in
