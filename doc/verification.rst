@@ -457,9 +457,9 @@ Rows 11 to 30 were drawn across the exchange, servo, frame generator, trapped-fr
 Results
 =======
 
-The results below come from one run of ``make ci`` (``make lint``, ``make test`` in both simulators, ``make elab`` and ``make mutants-ci``) on a clean copy of the design, with seed 1 on an eight-core host, read from each test's own log about 50 minutes after the run started. A test is given as passed when its log holds its pass line with the check count and no error line, and as not finished when it was still running. ``make lint`` had passed on the five builds with the format check. ``make test`` had not printed its summary, and ``make elab`` and ``make mutants-ci`` of that run had not started, so the run gives no CI wall time. ``make elab`` (every build passes) and ``make mutants-ci`` (26 of 28 rows killed, row 22 waived as proved equivalent, row 15 since killed by ``tb_swq``) were run on their own on the same design. The run built the Verilator groups one after another. The test runner now builds up to three shared groups and four single benches at once and starts the runs with the longest time limit first.
+The results below come from one run of ``.ci/run`` (``make lint``, ``make test`` in both simulators, ``make elab`` and ``make mutants-ci``) on a clean copy of the design, with seed 1 on an eight-core host. ``make lint`` passed on the five builds with the format check. ``make test`` ended with 164 passed and 0 failed, no failure listed as a known issue. ``make elab`` did not run in that environment, which lacked ``FLOW_HOME``, and passed on every build when run in the same copy with it set. ``make mutants-ci`` killed 27 of its 28 rows, and row 22, which survives, is waived as proved equivalent. The whole run took 2,559 s (43 minutes), of which the Verilator builds took about 8 minutes, the test runs about 29 minutes and the mutants about 8 minutes.
 
-In that run Verilator made each build alone with all eight cores before any test ran. The simulator compiles each test as part of its run.
+The shared Verilator builds ran up to three at once and the single-bench builds up to four at once, all before the first test run.
 
 .. list-table::
    :header-rows: 1
@@ -469,23 +469,23 @@ In that run Verilator made each build alone with all eight cores before any test
      - tests
      - wall time
    * - shared build of the default block
-     - 52
-     - 259 s
+     - 53
+     - 322 s
    * - shared build without options (``rtl/fz_lean.f``)
      - 8
-     - 126 s
+     - 206 s
    * - shared build with 1 port
      - 2
-     - 81 s
+     - 101 s
    * - shared build with 2 ports
      - 2
-     - 78 s
+     - 155 s
    * - shared build with 4 ports
      - 2
-     - 116 s
+     - 109 s
    * - ``tb_env`` and the 14 unit tests, each on its own
      - 15
-     - 11 to 130 s (``tb_ts_store_ports4`` the longest, ``tb_ts_store`` 112 s)
+     - 11 to 158 s (``tb_ts_store`` the longest)
 
 The check count of a test can differ between the simulators, since each draws its random stimulus from the seed with its own generator.
 
@@ -779,10 +779,10 @@ The check count of a test can differ between the simulators, since each draws it
      - passed
      - 14
    * - ``tb_pps_edges_1``
-     - failed at its first wrong output cycle, which stops the run (not listed as a known issue)
-     - 
-     - failed, 7 wrong output cycles (8 checks failed, 16 passed), listed as a known issue
-     - 
+     - passed
+     - 17
+     - passed
+     - 17
    * - ``tb_pps_edges_2``
      - passed
      - 199
@@ -859,13 +859,13 @@ The check count of a test can differ between the simulators, since each draws it
      - passed
      - 13
    * - ``tb_servo_step``
-     - not finished
-     - 
+     - passed
+     - 17
      - passed
      - 17
    * - ``tb_servo_target``
-     - not finished
-     - 
+     - passed
+     - 12
      - passed
      - 12
    * - ``tb_slaves``
@@ -903,8 +903,13 @@ The check count of a test can differ between the simulators, since each draws it
      - 21
      - passed
      - 21
+   * - ``tb_p2p_5``
+     - passed
+     - 625
+     - passed
+     - 619
 
-Of the four target tests, ``tb_burst`` and ``tb_follow_up`` had ended in both simulators with the same figures in each.
+The four target tests passed in both simulators. ``tb_burst`` and ``tb_follow_up`` gave the same figures in each, shown below.
 
 .. list-table::
    :header-rows: 1
@@ -923,10 +928,8 @@ Of the four target tests, ``tb_burst`` and ``tb_follow_up`` had ended in both si
      - worst 113 cycles, 33 software frames requested among them
      - ``make test TESTS=tb_follow_up``
 
-``tb_follow_up_peer`` gave a worst of 111 cycles for the Follow_Ups and 158 cycles from a Pdelay_Resp's start character to the last beat of its follow-up. ``tb_servo_target`` passed in the simulator with 1,000 of 1,000 exchanges within ±16 ns, a 99th percentile of 5.75 ns and a worst of 6.00 ns, and every servo command equal to the double model (``make servo-target``). In Verilator ``tb_servo_target`` and ``tb_servo_step`` had not finished, and both stay in ``dv/known_issues.txt``.
+``tb_follow_up_peer`` gave a worst of 111 cycles for the Follow_Ups and 158 cycles from a Pdelay_Resp's start character to the last beat of its follow-up. ``tb_servo_target`` gave 1,000 of 1,000 exchanges within ±16 ns in both, with every servo command equal to the double model: a 99th percentile of 5.75 ns and a worst of 6.00 ns in the simulator (``make servo-target``), and 9.52 ns and 10.17 ns in Verilator, whose random start state and stimulus differ. It ran for 135 s in the simulator and 1,726 s in Verilator, which runs the whole block at about 3,900 cycles a second. ``tb_servo_step`` took 342 s in Verilator.
 
-``tb_pps_edges_1`` failed in both simulators in that run, because its checker started the pulse of a forward jump of two seconds or more one cycle late, which the Pulse per second chapter no longer says. The checker now starts every crossing's pulse in the cycle after the bus shows it, and the test passes in both simulators on its own (17 checks each). ``tb_p2p_5`` was added after the run and passes in both simulators on its own (619 checks in the simulator).
-
-Line and branch coverage of ``rtl/``, merged by ``scripts/coverage.py`` (as ``make coverage`` does) over the 67 Verilator runs of this run that had ended, is 934 of 960 line points (97.3 %) and 1,102 of 1,156 branch points (95.3 %). Verilator counts a line point per block of statements, so the figure is of blocks and not of source lines. The lowest units are the servo (93.9 % and 79.5 %) and the header walker (95.5 % and 89.1 %).
+Line and branch coverage of ``rtl/``, merged by ``scripts/coverage.py`` (as ``make coverage`` does) over 67 Verilator runs of an earlier full run on the same RTL, is 934 of 960 line points (97.3 %) and 1,102 of 1,156 branch points (95.3 %). Verilator counts a line point per block of statements, so the figure is of blocks and not of source lines. The lowest units are the servo (93.9 % and 79.5 %) and the header walker (95.5 % and 89.1 %).
 
 Not run for these results: seeds other than 1, ``make model``, synthesis, ``make mutants`` for the peer-delay unit's rows, which are outside ``CI_MUTANT_UNITS``, the stand-in benches under ``dv/top/selfcheck``, and ``servo_model.py closed-loop``.

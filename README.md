@@ -109,9 +109,10 @@ figures are pre-layout, at the ASAP7 slow corner.
 | Follow_Up latency | last beat within 312 cycles (1 us) of the Sync's egress | worst 113 cycles over 32 two-step master contexts | `make test TESTS=tb_follow_up` |
 | Follow_Up latency with peer responders | as above, for Follow_Up and Pdelay_Resp_Follow_Up | worst 111 cycles (Follow_Up) and 158 cycles (Pdelay_Resp_Follow_Up) with two-step peer responders on all eight ports | `make test TESTS=tb_follow_up_peer` |
 | many slaves | every Delay_Req answered within 20 us | 32 slaves behind one port with equal sequenceIds, each answered once, worst 92 cycles | `make test TESTS=tb_slaves` |
-| servo | within +-16 ns on at least 99 % of exchanges 513 to 1,512 | 1,000 of 1,000 within +-16 ns, 99th percentile 5.75 ns, worst 6.00 ns, commands equal to the NumPy model | `make servo-target` |
+| servo | within +-16 ns on at least 99 % of exchanges 513 to 1,512 | 1,000 of 1,000 within +-16 ns, 99th percentile 5.75 ns, worst 6.00 ns, commands equal to the NumPy model (in Verilator, with its own start state: 1,000 of 1,000, 9.52 ns, 10.17 ns) | `make servo-target` |
 | synthesis, 312.5 MHz, whole default design | no negative slack | 917,695 cells, 229,527 registers, 153,661 um2, worst slack +54.2 ps, no failing endpoint | `make synth` |
-| coverage | not yet a gate | 97.3 % of line points (934 of 960) and 95.3 % of branch points (1,102 of 1,156) of `rtl/`, merged over the 67 Verilator runs that had ended in the last full run of `make test` | `make coverage` |
+| every test in both simulators | self-checking tests pass | 164 of 164 runs pass (82 benches, each in Verilator and the simulator), none listed as a known issue | `make test` |
+| coverage | not yet a gate | 97.3 % of line points (934 of 960) and 95.3 % of branch points (1,102 of 1,156) of `rtl/`, merged over 67 Verilator runs of an earlier full run | `make coverage` |
 
 Per unit, each synthesized alone with the same script and constraints, and a fifth of the clock
 period as input and output delay on the unit's own ports (`make synth-units`, final RTL):
@@ -139,22 +140,19 @@ under the unit constraints above, on a path that meets the clock in the whole de
 `make elab` passes on all five builds. `make lint` passes on all five builds with the format check.
 
 The mutant table `dv/mutants/mutants.tsv` (deliberate test bugs) holds 30 rows drawn by
-`scripts/mutants.py`. `make mutants-ci` on the final RTL killed 26 of its 28 rows. Row 22
-survives and is waived, because it is proved equivalent. Row 15 survived `tb_e2e` and is killed by
-`tb_swq`, which reads the rate-drop counters (`make mutants` on that row alone), so the table now
-names `tb_swq` for it. Rows 11 and 20 of the peer-delay unit are not in the CI set (row 20
-survives, see Known issues).
+`scripts/mutants.py`. `make mutants-ci` on the final RTL killed 27 of its 28 rows. Row 22
+survives and is waived, because it is proved equivalent. Row 15 survived `tb_e2e` once the
+trapped-frame path began to copy TLV-carrying messages to software, and is killed by `tb_swq`,
+which reads the rate-drop counters, so the table names `tb_swq` for it. Rows 11 and 20 of the
+peer-delay unit are not in the CI set (row 20 survives, see Known issues).
 
 ## Known issues
 
-- CI takes far longer than the ten minutes it aims at. The last full run was not timed to its end
-  (see `doc/verification.rst`, Results). Its builds and runs point to about an hour on an
-  eight-core host, mostly the servo target test in Verilator (6.7 million cycles at about 4,200
-  cycles a second for the whole block, about half an hour), the Verilator runs of the other
-  top-level tests and the mutant runs.
-- `tb_servo_target` and `tb_servo_step` have not yet been seen to pass in Verilator's shared build
-  (`dv/known_issues.txt`). Both pass in the simulator, and every other top-level test passes in
-  both.
+- CI takes far longer than the ten minutes it aims at: 43 minutes (2,559 s) on this eight-core host
+  (`.ci/run` from a clean clone). The servo target test in Verilator alone takes about 29 minutes
+  (6.7 million cycles at about 3,900 cycles a second for the whole block), and the servo step and
+  servo mode tests need a 600 s wall-clock limit per run there. The mutant runs take about 8
+  minutes.
 - Mutant row 20 (the peer-delay unit's store lookups) survives every test tried and has no
   equivalence proof, so the peer-delay unit's rows are not run by CI. Row 22 is waived as proved
   equivalent.
