@@ -150,8 +150,8 @@ peer-delay unit are not in the CI set (row 20 survives, see Known issues).
 
 - CI takes far longer than the ten minutes it aims at: 43 minutes (2,559 s) on this eight-core host
   (`.ci/run` from a clean clone). The servo target test in Verilator alone takes about 29 minutes
-  (6.7 million cycles at about 3,900 cycles a second for the whole block), and the servo step and
-  servo mode tests need a 600 s wall-clock limit per run there. The mutant runs take about 8
+  (6.7 million cycles at about 3,900 cycles a second for the whole block), and `tb_servo_step`
+  takes 342 s there, inside the 600 s wall-clock limit of a run. The mutant runs take about 8
   minutes.
 - Mutant row 20 (the peer-delay unit's store lookups) survives every test tried and has no
   equivalence proof, so the peer-delay unit's rows are not run by CI. Row 22 is waived as proved
