@@ -785,6 +785,29 @@ package fz_model_pkg;
     endfunction
   endclass
 
+  // software transmit timestamp record of the Registers chapter (SW_TS_0 to SW_TS_8)
+  function automatic void sw_ts_record(input int port, input fz_tx_result tx, output logic [31:0] words[9]);
+    words[0] = {
+      1'b1,
+      3'(port),
+      tx.key.tx,
+      tx.key.event_type,
+      tx.key.tb,
+      tx.entry.epoch[1:0],
+      tx.entry.tc_edit,
+      4'd0,
+      tx.key.sequence_id
+    };
+    words[1] = tx.key.source[79:48];
+    words[2] = tx.key.source[47:16];
+    words[3] = {tx.key.source[15:0], tx.entry.ts.sec[47:32]};
+    words[4] = tx.entry.ts.sec[31:0];
+    words[5] = {2'd0, tx.entry.ts.ns};
+    words[6] = {16'd0, tx.entry.ts.frac};
+    words[7] = tx.entry.count[63:32];
+    words[8] = tx.entry.count[31:0];
+  endfunction
+
   // software receive queue: record metadata and the token bucket (CPU path)
 
   // the record the CPU path chapter gives for a trapped frame and its store entry

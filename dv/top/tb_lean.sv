@@ -498,25 +498,7 @@ module `LEAN_TOP;
         run_until_idle(5_000);
         begin
           logic [31:0] words[9];
-          words[0] = {
-            1'b1,
-            3'(TX_PORT),
-            tx.key.tx,
-            tx.key.event_type,
-            tx.key.tb,
-            tx.entry.epoch[1:0],
-            tx.entry.tc_edit,
-            4'd0,
-            tx.key.sequence_id
-          };
-          words[1] = tx.key.source[79:48];
-          words[2] = tx.key.source[47:16];
-          words[3] = {tx.key.source[15:0], tx.entry.ts.sec[47:32]};
-          words[4] = tx.entry.ts.sec[31:0];
-          words[5] = {2'd0, tx.entry.ts.ns};
-          words[6] = {16'd0, tx.entry.ts.frac};
-          words[7] = tx.entry.count[63:32];
-          words[8] = tx.entry.count[31:0];
+          sw_ts_record(TX_PORT, tx, words);
           for (int w = 0; w < 9; w++)
           env.checks.check(
               env.host.done[first+w].rdata == words[w], $sformatf(
