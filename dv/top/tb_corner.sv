@@ -40,72 +40,32 @@ module `CORNER_TOP;
 `ifndef FZ_NO_SERVO_PROBE
   always @(posedge clk) begin
     if (env_running && rst_n) begin
-      if (dut.u_servo.i_meas_valid && dut.u_servo.o_meas_ready) seen_meas.push_back(dut.u_servo.i_meas);
-      for (int t = 0; t < NUM_DOMAINS; t++) if (dut.u_phc.o_phase_change[t]) phase_edges[t].push_back(env.edge_count);
+      if (dut.u_servo.i_meas_valid && dut.u_servo.o_meas_ready)
+        seen_meas.push_back(dut.u_servo.i_meas);
+      for (int t = 0; t < NUM_DOMAINS; t++)
+      if (dut.u_phc.o_phase_change[t]) phase_edges[t].push_back(env.edge_count);
     end
   end
 `endif
 
+  `include "fz_tb_tasks.svh"
   `include "tb_corner_slave.svh"
   `include "tb_irq.svh"
 
   // common set-up
 
   function automatic void base_config();
-    cfg = reset_config();
-    cfg.global_cfg.clock_id = 64'h00AA_BBFF_FECC_DD00;
-    cfg.global_cfg.drain_cycles = 0;
-    cfg.tb[TB].map_valid = 1;
-    cfg.tb[TB].domain = DOMAIN;
-    cfg.tb[TB].source_port = PORT;
-    cfg.tb[TB_OTHER].map_valid = 1;
-    cfg.tb[TB_OTHER].domain = DOMAIN_OTHER;
-    cfg.tb[TB_OTHER].source_port = PORT;
-    for (int p = 0; p < NUM_PORTS; p++) begin
-      cfg.port[p].enable = 1;
-      cfg.port[p].template_hdr.src_mac = 48'h0200_00AA_BB00 | p;
-      for (int t = 0; t < NUM_DOMAINS; t++) cfg.ctx[p][t].sync_phase = 32'h7FFF_FFFF;
-    end
+    common_config();
+    port_source_macs();
+    map_time_base(TB, DOMAIN, PORT);
+    map_time_base(TB_OTHER, DOMAIN_OTHER, PORT);
   endfunction
 
   task automatic start(string name);
-    harness_setup(name);
-    watchdog_edges = POST_RESET_DRAIN + 1_000_000;
-    rx_model = new();
-    tx_model = new();
+    start_block(name);
     master = new();
     master.domain = DOMAIN;
-    master.extra_sync = 0;
-    master.extra_follow_up = 0;
-    master.extra_delay_resp = 0;
-    writer = new(env.host);
-    env.use_switch = 1;
   endtask
-
-  task automatic configure_and_wait_drain();
-    run_edges(12);
-    writer.all(cfg, NUM_PORTS);
-    run_until_idle(40_000);
-    run_edges(POST_RESET_DRAIN + 1_000 - env.cycle_of(env.edge_count));
-  endtask
-
-  function automatic fz_bytes_t strip_fcs(fz_bytes_t data);
-    fz_bytes_t body = data;
-    repeat (4) void'(body.pop_back());
-    return body;
-  endfunction
-
-  function automatic fz_parsed parse_with_fcs(fz_bytes_t data);
-    fz_bytes_t body = strip_fcs(data);
-    return parse_frame(body);
-  endfunction
-
-  function automatic logic [31:0] read_result(int tag);
-    logic [31:0] value = 'x;
-    foreach (env.host.done[i])
-    if (!env.host.done[i].op.write && env.host.done[i].op.tag == tag) value = env.host.done[i].rdata;
-    return value;
-  endfunction
 
   task automatic read_counters();
     writer.read_counters(NUM_PORTS);
@@ -113,49 +73,14 @@ module `CORNER_TOP;
     run_until_idle(50_000);
   endtask
 
-  function automatic logic [31:0] port_count(int port, int index);
-    return read_result(1000 + 100 * port + index);
-  endfunction
-
-  function automatic logic [31:0] global_count(int index);
-    return read_result(2000 + index);
-  endfunction
-
   function automatic logic [31:0] irq_status();
     return read_result(3000);
   endfunction
 
-  // time-base commands through the shadow registers
-  function automatic void set_time(int tb, fz_time_t value);
-    env.host.write(tb_reg(tb, 16'h40), {16'd0, value.sec[47:32]});
-    env.host.write(tb_reg(tb, 16'h44), value.sec[31:0]);
-    env.host.write(tb_reg(tb, 16'h48), {2'd0, value.ns});
-    env.host.write(tb_reg(tb, 16'h4C), value.frac);
-    env.host.write(REG_TB_COMMAND, 32'(1 << tb));
-  endfunction
-
-  function automatic void step_shadow(int tb, bit neg, logic [47:0] sec, int ns);
-    env.host.write(tb_reg(tb, 16'h50), {neg, 15'd0, sec[47:32]});
-    env.host.write(tb_reg(tb, 16'h54), sec[31:0]);
-    env.host.write(tb_reg(tb, 16'h58), 32'(ns));
-    env.host.write(tb_reg(tb, 16'h5C), 32'd0);
-  endfunction
-
-  function automatic void step_command(int tb);
-    env.host.write(REG_TB_COMMAND, 32'(1 << (4 + tb)));
-  endfunction
-
-  function automatic fz_ts_t body_time(fz_ptp_msg msg);
-    fz_ts_t value;
-    value.sec  = msg.ts_sec;
-    value.ns   = 30'(msg.ts_ns);
-    value.frac = 0;
-    return value;
-  endfunction
-
   function automatic void compare_measurements(const ref fz_meas_t expected[$], input string what);
-    env.checks.check(seen_meas.size() == expected.size(), $sformatf(
-                     "%s: %0d measurements taken, model %0d", what, seen_meas.size(), expected.size()));
+    env.checks.check(
+        seen_meas.size() == expected.size(), $sformatf(
+        "%s: %0d measurements taken, model %0d", what, seen_meas.size(), expected.size()));
     foreach (expected[i]) begin
       if (i >= seen_meas.size()) break;
       env.checks.check(seen_meas[i] == expected[i], $sformatf(
@@ -218,7 +143,8 @@ module `CORNER_TOP;
       env.rx_gen[PORT].push(word_frame);
 
       // step once the frame has left the receive side, after the boundary has passed
-      while (env.mac_rx_mon[PORT].frames.size() == mac_first && env.edge_count < watchdog_edges - 50_000) run_edges(1);
+      while (env.mac_rx_mon[PORT].frames.size() == mac_first && env.edge_count < watchdog_edges - 50_000)
+      run_edges(1);
       run_edges(1_800);
       case (round)
         0: step_shadow(TB_OTHER, 0, 0, 250_000_000);
@@ -231,7 +157,8 @@ module `CORNER_TOP;
 
       for (int i = rx_first; i < env.rx_in_mon[PORT].frames.size(); i++)
       if (env.rx_in_mon[PORT].frames[i].data == original) arrived = env.rx_in_mon[PORT].frames[i];
-      if (mac_first < env.mac_rx_mon[PORT].frames.size()) forwarded = env.mac_rx_mon[PORT].frames[mac_first];
+      if (mac_first < env.mac_rx_mon[PORT].frames.size())
+        forwarded = env.mac_rx_mon[PORT].frames[mac_first];
       env.checks.check(arrived != null && forwarded != null, $sformatf(
                        "round %0d: frame entered and left port %0d", round, PORT));
       if (arrived == null || forwarded == null) continue;
@@ -245,20 +172,24 @@ module `CORNER_TOP;
       end
 
       // the step landed while the frame was in the switch and after the second boundary
-      env.checks.check(
-          phase_edges[TB_OTHER].size() == phase_first + 2, $sformatf(
-          "round %0d: %0d phase changes, set-time and step expected", round, phase_edges[TB_OTHER].size() - phase_first
-          ));
+      env.checks.check(phase_edges[TB_OTHER].size() == phase_first + 2, $sformatf(
+                       "round %0d: %0d phase changes, set-time and step expected",
+                       round,
+                       phase_edges[TB_OTHER].size() - phase_first
+                       ));
       if (phase_edges[TB_OTHER].size() == phase_first + 2) begin
         longint unsigned step_edge = phase_edges[TB_OTHER][phase_first+1];
         fz_time_bus_t before_step = env.time_bus.at(step_edge + 5);
-        env.checks.check(step_edge > forwarded.term_cycle && step_edge + 12 < forwarded.term_cycle + HOLD, $sformatf(
-                         "round %0d: step at edge %0d while the frame was held (left the port at %0d)",
-                         round,
-                         step_edge,
-                         forwarded.term_cycle
-                         ));
-        env.checks.check(before_step.dom[TB_OTHER].sec == arrived.capture.dom[TB_OTHER].sec + 1, $sformatf(
+        env.checks.check(
+            step_edge > forwarded.term_cycle && step_edge + 12 < forwarded.term_cycle + HOLD,
+            $sformatf(
+            "round %0d: step at edge %0d while the frame was held (left the port at %0d)",
+            round,
+            step_edge,
+            forwarded.term_cycle
+            ));
+        env.checks.check(before_step.dom[TB_OTHER].sec == arrived.capture.dom[TB_OTHER].sec + 1,
+                         $sformatf(
                          "round %0d: second boundary passed before the step (%0d s at ingress, %0d s before the step)",
                          round,
                          arrived.capture.dom[TB_OTHER].sec,
@@ -274,28 +205,27 @@ module `CORNER_TOP;
           fz_bytes_t copy = forwarded.data;
           fz_drain_t drain = '0;
           fz_tx_result tx;
-          u128_t ingress_count;
-          u128_t egress_count;
           fz_corr_t residence;
           if (!parsed.is_ptp || parsed.ptp.sequence_id != 16'(100 + round)) continue;
           copies++;
           tx = tx_model.predict(q, copy, 0, cfg, seen.capture, drain);
-          env.checks.check(seen.data == tx.out, $sformatf("round %0d port %0d: copy equals the model", round, q));
-          ingress_count = free_total(env.cycle_of(arrived.start_cycle - 1));
-          egress_count = free_total(env.cycle_of(seen.start_cycle - 1));
-          residence = fz_corr_t'((egress_count >> 16) - (ingress_count >> 16)) + {32'd0, cfg.port[q].tx_latency} +
-              {32'd0, cfg.port[PORT].rx_latency};
-          env.checks.check(fz_corr_t'(parsed.ptp.correction) - fz_corr_t'(frame.ptp.correction) == residence, $sformatf(
-                           "round %0d port %0d: correctionField gained %0d, residence %0d",
-                           round,
-                           q,
-                           fz_corr_t'(parsed.ptp.correction) - fz_corr_t'(frame.ptp.correction),
-                           residence
-                           ));
-          env.checks.check(seen.capture.epoch[TB_OTHER] != arrived.capture.epoch[TB_OTHER], $sformatf(
-                           "round %0d port %0d: time base stepped between ingress and egress", round, q));
-          env.checks.check(fcs_ok(seen.data) && (parsed.enc == ENC_L2 || parsed.udp_csum_ok), $sformatf(
-                           "round %0d port %0d: FCS and UDP checksum valid", round, q));
+          env.checks.check(seen.data == tx.out, $sformatf(
+                           "round %0d port %0d: copy equals the model", round, q));
+          residence = expected_residence(PORT, arrived.start_cycle, q, seen.start_cycle);
+          env.checks.check(
+              fz_corr_t'(parsed.ptp.correction) - fz_corr_t'(frame.ptp.correction) == residence,
+              $sformatf(
+              "round %0d port %0d: correctionField gained %0d, residence %0d",
+              round,
+              q,
+              fz_corr_t'(parsed.ptp.correction) - fz_corr_t'(frame.ptp.correction),
+              residence
+              ));
+          env.checks.check(
+              seen.capture.epoch[TB_OTHER] != arrived.capture.epoch[TB_OTHER], $sformatf(
+              "round %0d port %0d: time base stepped between ingress and egress", round, q));
+          env.checks.check(fcs_ok(seen.data) && (parsed.enc == ENC_L2 || parsed.udp_csum_ok),
+                           $sformatf("round %0d port %0d: FCS and UDP checksum valid", round, q));
         end
       end
     end
@@ -383,7 +313,8 @@ module `CORNER_TOP;
     endcase
   endfunction
 
-  task automatic run_script(string what, output longint unsigned first, output longint unsigned last);
+  task automatic run_script(string what, output longint unsigned first,
+                            output longint unsigned last);
     int window = 0;
     int tx_seen;
     first = env.edge_count;
@@ -397,7 +328,8 @@ module `CORNER_TOP;
         fz_xgmii_frame request = env.pcs_tx_mon[PORT].frames[tx_seen];
         tx_seen++;
         if (master.answer(env.rx_gen[PORT], request.data, request.start_cycle)) begin
-          for (int i = 0; i < script[window].size(); i++) act(script[window][i], request.start_cycle + 800 + 600 * i);
+          for (int i = 0; i < script[window].size(); i++)
+          act(script[window][i], request.start_cycle + 800 + 600 * i);
           window++;
         end
       end
@@ -412,11 +344,24 @@ module `CORNER_TOP;
     last = env.edge_count;
   endtask
 
-  task automatic case_wrap();
-    fz_meas_t expected[$];
-    longint unsigned no_marks[$];
+  // plays the script, then adds the slave model's exchanges and discards for the frames it sent
+  task automatic play_script(string what, ref fz_meas_t expected[$], ref int identity,
+                             ref int ns_range);
     longint unsigned first;
     longint unsigned last;
+    longint unsigned no_marks[$];
+    fz_slave_model   slave;
+    run_script(what, first, last);
+    slave =
+        corner_predict(PORT, TB, cfg, {master.clock_id, master.port_num}, first, last, no_marks);
+    foreach (slave.measurements[i]) expected.push_back(slave.measurements[i]);
+    identity += slave.identity_discards;
+    ns_range += slave.range_discards;
+    env.checks.note($sformatf("%s: %0d exchanges predicted", what, slave.measurements.size()));
+  endtask
+
+  task automatic case_wrap();
+    fz_meas_t expected[$];
     int identity = 0;
     int ns_range = 0;
     base_config();
@@ -446,14 +391,7 @@ module `CORNER_TOP;
     add(5, ACT_SYNC_LOSE);
     add(6, ACT_SYNC);
     add(7, ACT_SYNC);
-    run_script("two-step", first, last);
-    begin
-      fz_slave_model slave = corner_predict(PORT, TB, cfg, {master.clock_id, master.port_num}, first, last, no_marks);
-      foreach (slave.measurements[i]) expected.push_back(slave.measurements[i]);
-      identity += slave.identity_discards;
-      ns_range += slave.range_discards;
-      env.checks.note($sformatf("two-step: %0d exchanges predicted", slave.measurements.size()));
-    end
+    play_script("two-step", expected, identity, ns_range);
 
     // one-step: Sync 65535 is lost, a copy of 65534 arrives late after Sync 0
     master.two_step = 0;
@@ -468,31 +406,27 @@ module `CORNER_TOP;
     add(4, ACT_LATE_COPY, 0);
     add(5, ACT_BAD_NS, 1_000_000_007);
     add(5, ACT_SYNC_TWICE);
-    run_script("one-step", first, last);
-    begin
-      fz_slave_model slave = corner_predict(PORT, TB, cfg, {master.clock_id, master.port_num}, first, last, no_marks);
-      foreach (slave.measurements[i]) expected.push_back(slave.measurements[i]);
-      identity += slave.identity_discards;
-      ns_range += slave.range_discards;
-      env.checks.note($sformatf("one-step: %0d exchanges predicted", slave.measurements.size()));
-    end
+    play_script("one-step", expected, identity, ns_range);
 
     compare_measurements(expected, "wrap");
     read_counters();
-    env.checks.check(global_count(GCNT_IDENTITY_DISCARD) == identity, $sformatf(
-                     "IDENTITY_DISCARD reads %0d, model %0d", global_count(GCNT_IDENTITY_DISCARD), identity));
+    env.checks.check(
+        global_value(GCNT_IDENTITY_DISCARD) == identity, $sformatf(
+        "IDENTITY_DISCARD reads %0d, model %0d", global_value(GCNT_IDENTITY_DISCARD), identity));
     // the copy right behind a Sync finds the first entry still stored, so it has no timestamp
-    env.checks.check(global_count(GCNT_SYNC_NO_TS) == 1 && port_count(PORT, CNT_TS_DUPLICATE) == 1, $sformatf(
+    env.checks.check(global_value(GCNT_SYNC_NO_TS) == 1 && counter_value(PORT, CNT_TS_DUPLICATE
+                     ) == 1, $sformatf(
                      "SYNC_NO_TS reads %0d and TS_DUPLICATE %0d after a Sync sent twice back to back",
-                     global_count(
+                     global_value(
                          GCNT_SYNC_NO_TS
                      ),
-                     port_count(
+                     counter_value(
                          PORT, CNT_TS_DUPLICATE
                      )
                      ));
-    env.checks.check(global_count(GCNT_NS_RANGE_DISCARD) == ns_range && ns_range == 1, $sformatf(
-                     "NS_RANGE_DISCARD reads %0d, model %0d", global_count(GCNT_NS_RANGE_DISCARD), ns_range));
+    env.checks.check(
+        global_value(GCNT_NS_RANGE_DISCARD) == ns_range && ns_range == 1, $sformatf(
+        "NS_RANGE_DISCARD reads %0d, model %0d", global_value(GCNT_NS_RANGE_DISCARD), ns_range));
   endtask
 
   // eight two-step Syncs into full banks
@@ -546,8 +480,9 @@ module `CORNER_TOP;
     run_edges(500);
     read_counters();
     for (int p = 0; p < NUM_PORTS; p++)
-      env.checks.check(port_count(p, CNT_TS_OVERFLOW) == 0, $sformatf(
-                       "port %0d: bank filled without overflow (%0d)", p, port_count(p, CNT_TS_OVERFLOW)));
+      env.checks.check(
+          counter_value(p, CNT_TS_OVERFLOW) == 0, $sformatf(
+          "port %0d: bank filled without overflow (%0d)", p, counter_value(p, CNT_TS_OVERFLOW)));
 
     // the master contexts start together, the first Syncs meet full banks
     for (int p = 0; p < NUM_PORTS; p++) begin
@@ -559,13 +494,22 @@ module `CORNER_TOP;
     run_edges(FIRST_SYNC + 1_000 + TIMEOUT + 2_000);
     read_counters();
     for (int p = 0; p < NUM_PORTS; p++) begin
-      refused += port_count(p, CNT_TS_OVERFLOW);
-      env.checks.check(
-          port_count(p, CNT_TS_OVERFLOW) == 1, $sformatf(
-          "port %0d: TS_OVERFLOW reads %0d after one Sync into a full bank", p, port_count(p, CNT_TS_OVERFLOW)));
+      refused += counter_value(p, CNT_TS_OVERFLOW);
+      env.checks.check(counter_value(p, CNT_TS_OVERFLOW) == 1, $sformatf(
+                       "port %0d: TS_OVERFLOW reads %0d after one Sync into a full bank",
+                       p,
+                       counter_value(
+                           p, CNT_TS_OVERFLOW
+                       )
+                       ));
     end
-    env.checks.check(global_count(GCNT_FOLLOW_UP_TIMEOUT) == NUM_PORTS, $sformatf(
-                     "FOLLOW_UP_TIMEOUT reads %0d, %0d credits owed", global_count(GCNT_FOLLOW_UP_TIMEOUT), NUM_PORTS));
+    env.checks.check(global_value(GCNT_FOLLOW_UP_TIMEOUT) == NUM_PORTS, $sformatf(
+                     "FOLLOW_UP_TIMEOUT reads %0d, %0d credits owed",
+                     global_value(
+                         GCNT_FOLLOW_UP_TIMEOUT
+                     ),
+                     NUM_PORTS
+                     ));
     irq_cycle(4, 0, "TS_OVERFLOW");
 
     // age the fill out once, then stop aging so no later entry is taken by a tick
@@ -577,9 +521,11 @@ module `CORNER_TOP;
     freed_edge = env.edge_count;
     read_counters();
     for (int p = 0; p < NUM_PORTS; p++)
-      env.checks.check(port_count(p, CNT_TS_AGED) == BANK_DEPTH, $sformatf(
-                       "port %0d: TS_AGED reads %0d, %0d filled", p, port_count(p, CNT_TS_AGED), BANK_DEPTH));
-    env.checks.check(freed_edge < roles_edge + FIRST_SYNC + SYNC_INTERVAL - 2_000, "banks freed before the next Syncs");
+      env.checks.check(
+          counter_value(p, CNT_TS_AGED) == BANK_DEPTH, $sformatf(
+          "port %0d: TS_AGED reads %0d, %0d filled", p, counter_value(p, CNT_TS_AGED), BANK_DEPTH));
+    env.checks.check(freed_edge < roles_edge + FIRST_SYNC + SYNC_INTERVAL - 2_000,
+                     "banks freed before the next Syncs");
     run_edges(roles_edge + FIRST_SYNC + (ROUNDS - 1) * SYNC_INTERVAL + 2_000 - env.edge_count);
     for (int p = 0; p < NUM_PORTS; p++) begin
       cfg.ctx[p][TB].role = ROLE_DISABLED;
@@ -594,31 +540,26 @@ module `CORNER_TOP;
         fz_xgmii_frame sync = env.pcs_tx_mon[p].frames[i];
         fz_drain_t drain = '0;
         fz_tx_result predicted;
-        fz_gen_desc_t desc = '0;
+        fz_gen_desc_t desc;
         fz_bytes_t expected;
         int found = -1;
         int round;
         if (sync.start_cycle < roles_edge) continue;
         predicted = tx_model.predict(p, sync.data, 0, cfg, sync.capture, drain);
-        if (!predicted.parsed.is_ptp || predicted.parsed.ptp.msg_type != 4'h0 || predicted.parsed.tb != TB) continue;
+        if (!predicted.parsed.is_ptp || predicted.parsed.ptp.msg_type != 4'h0 || predicted.parsed.tb != TB)
+          continue;
         round = sync.start_cycle < freed_edge ? 0 : (sync.start_cycle < roles_edge + FIRST_SYNC + SYNC_INTERVAL +
                                                      SYNC_INTERVAL / 2 ? 1 : 2);
         syncs_per_round[round]++;
-        desc.kind = GEN_FOLLOW_UP;
-        desc.port = fz_port_t'(p);
-        desc.tb = fz_tb_t'(TB);
-        desc.sequence_id = predicted.parsed.ptp.sequence_id;
-        desc.log_interval = cfg.ctx[p][TB].log_sync_interval;
-        desc.correction = predicted.parsed.ptp.correction;
-        desc.timestamp = predicted.egress;
+        desc = follow_up_desc(p, TB, predicted);
         expected = gen_frame(cfg, desc);
         foreach (env.cpu_out.frames[j]) begin
           fz_bytes_t body = env.cpu_out.frames[j].data;
           fz_parsed  parsed = parse_frame(body);
           if (used.exists(
                   j
-              ) || env.cpu_out.frames[j].port != p || !parsed.is_ptp || parsed.ptp.msg_type != 4'h8 ||
-                  parsed.ptp.sequence_id != desc.sequence_id || parsed.ptp.domain != DOMAIN)
+              ) || env.cpu_out.frames[j].port != p || !parsed.is_ptp || parsed.ptp.msg_type !=
+                  4'h8 || parsed.ptp.sequence_id != desc.sequence_id || parsed.ptp.domain != DOMAIN)
             continue;
           found   = j;
           used[j] = 1;
@@ -626,12 +567,15 @@ module `CORNER_TOP;
           break;
         end
         if (round == 0)
-          env.checks.check(found < 0, $sformatf(
-                           "port %0d Sync %0d refused by the full bank has no Follow_Up", p, desc.sequence_id));
-        else
           env.checks.check(
-              found >= 0 && env.cpu_out.frames[found].data == expected, $sformatf(
-              "port %0d Sync %0d after the banks were freed: Follow_Up equal to the model", p, desc.sequence_id));
+              found < 0, $sformatf(
+              "port %0d Sync %0d refused by the full bank has no Follow_Up", p, desc.sequence_id));
+        else
+          env.checks.check(found >= 0 && env.cpu_out.frames[found].data == expected, $sformatf(
+                           "port %0d Sync %0d after the banks were freed: Follow_Up equal to the model",
+                           p,
+                           desc.sequence_id
+                           ));
         if (found >= 0) matched++;
       end
     foreach (env.cpu_out.frames[j]) begin
@@ -641,7 +585,8 @@ module `CORNER_TOP;
     end
     foreach (syncs_per_round[r])
       env.checks.check(syncs_per_round[r] == NUM_PORTS, $sformatf(
-                       "round %0d: %0d Syncs left, %0d expected", r, syncs_per_round[r], NUM_PORTS));
+                       "round %0d: %0d Syncs left, %0d expected", r, syncs_per_round[r], NUM_PORTS
+                       ));
     env.checks.check(wrong == 0 && follow_ups == matched, $sformatf(
                      "%0d Follow_Ups on the generated stream, %0d matched to their Sync, %0d with a wrong body",
                      follow_ups,
@@ -701,13 +646,18 @@ module `CORNER_TOP;
                         ));
     end
     records_checked++;
-    env.checks.check(
-        ok, $sformatf(
-        "%s: record equals the time bases at bus cycle %0d less the input delay", what, env.cycle_of(sync_edge)));
+    env.checks.check(ok, $sformatf(
+                     "%s: record equals the time bases at bus cycle %0d less the input delay",
+                     what,
+                     env.cycle_of(
+                         sync_edge
+                     )
+                     ));
   endfunction
 
   task automatic pps_wait_edge(int count);
-    while (env.pps_source.edges.size() < count && env.edge_count < watchdog_edges - 10_000) run_edges(1);
+    while (env.pps_source.edges.size() < count && env.edge_count < watchdog_edges - 10_000)
+      run_edges(1);
   endtask
 
   task automatic case_pps();
@@ -779,8 +729,9 @@ module `CORNER_TOP;
     env.host.read(16'h00C0, 350);
     read_counters();
     env.checks.check(read_result(350) == 0, "rejected and filtered glitches gave no record");
-    env.checks.check(global_count(7) == 1, $sformatf(
-                     "PPS_REJECTED reads %0d after one glitch outside the window", global_count(7)));
+    env.checks.check(global_value(7) == 1, $sformatf(
+                     "PPS_REJECTED reads %0d after one glitch outside the window", global_value(7)
+                     ));
     irq_cycle(9, 0, "PPS_REJECTED");
 
     // edge 4, clean again
@@ -817,7 +768,7 @@ module `CORNER_TOP;
     env.time_checker.domains_follow_free = 0;
     step_shadow(TB, 0, 0, STEP_NS);
     read_counters();
-    discards_before = global_count(GCNT_EPOCH_DISCARD);
+    discards_before = global_value(GCNT_EPOCH_DISCARD);
 
     for (int phase = 0; phase < 2; phase++) begin
       int requests = 0;
@@ -839,7 +790,8 @@ module `CORNER_TOP;
           tx_seen++;
           if (master.answer(env.rx_gen[PORT], request.data, request.start_cycle)) begin
             requests++;
-            if (requests < EXCHANGES) master.send_sync(env.rx_gen[PORT], request.start_cycle + 1_500);
+            if (requests < EXCHANGES)
+              master.send_sync(env.rx_gen[PORT], request.start_cycle + 1_500);
             // the steps fall after the next Sync's t2 and before the next Delay_Req's t3
             if (requests == 1) burst_edge = request.start_cycle + 2_200;
           end
@@ -878,12 +830,21 @@ module `CORNER_TOP;
       if (delay_ns > DELAY_NS + ACROSS_NS || delay_ns < DELAY_NS - ACROSS_NS) across++;
     end
     env.checks.check(across == 0, $sformatf(
-                     "%0d of %0d measurements pair timestamps across the %0d steps", across, seen_meas.size(), STEPS));
+                     "%0d of %0d measurements pair timestamps across the %0d steps",
+                     across,
+                     seen_meas.size(),
+                     STEPS
+                     ));
     compare_measurements(expected, $sformatf("%0d steps", STEPS));
     read_counters();
-    env.checks.check(
-        global_count(GCNT_EPOCH_DISCARD) - discards_before == epoch_expected, $sformatf(
-        "EPOCH_DISCARD gained %0d, model %0d", global_count(GCNT_EPOCH_DISCARD) - discards_before, epoch_expected));
+    env.checks.check(global_value(GCNT_EPOCH_DISCARD) - discards_before == epoch_expected,
+                     $sformatf(
+                     "EPOCH_DISCARD gained %0d, model %0d",
+                     global_value(
+                         GCNT_EPOCH_DISCARD
+                     ) - discards_before,
+                     epoch_expected
+                     ));
   endtask
 
   task automatic run_test();

@@ -27,12 +27,7 @@ module `LEAN_TOP;
   fz_config_writer writer;
   int frames_checked;
 
-  function automatic logic [31:0] read_result(int tag);
-    logic [31:0] value = 'x;
-    foreach (env.host.done[i])
-    if (!env.host.done[i].op.write && env.host.done[i].op.tag == tag) value = env.host.done[i].rdata;
-    return value;
-  endfunction
+  `include "fz_tb_tasks.svh"
 
   task automatic read_register(logic [15:0] address, output logic [31:0] value);
     int first = env.host.done.size();
@@ -41,7 +36,8 @@ module `LEAN_TOP;
     value = env.host.done[first].rdata;
   endtask
 
-  function automatic fz_frame ptp_frame(logic [3:0] msg_type, int seq_number, fz_enc_e enc, int vlans = 0);
+  function automatic fz_frame ptp_frame(logic [3:0] msg_type, int seq_number, fz_enc_e enc,
+                                        int vlans = 0);
     fz_frame frame = new();
     frame.enc = enc;
     frame.vlans = vlans;
@@ -61,88 +57,103 @@ module `LEAN_TOP;
   endfunction
 
   function automatic void base_config();
-    cfg = reset_config();
-    cfg.global_cfg.clock_id = 64'h00AA_BBFF_FECC_DD00;
-    cfg.global_cfg.drain_cycles = 0;
-    cfg.tb[TB].map_valid = 1;
-    cfg.tb[TB].domain = DOMAIN;
-    for (int p = 0; p < NUM_PORTS; p++) begin
-      cfg.port[p].enable = 1;
-      cfg.port[p].sw_timestamps = 1;
-      cfg.port[p].rx_latency = 32'($urandom_range(0, 1 << 22));
-      cfg.port[p].tx_latency = 32'($urandom_range(0, 1 << 22));
-      for (int t = 0; t < NUM_DOMAINS; t++) cfg.ctx[p][t].sync_phase = 32'h7FFF_FFFF;
-    end
+    common_config();
+    random_latencies(0, 1 << 22);
+    map_time_base(TB, DOMAIN);
+    for (int p = 0; p < NUM_PORTS; p++) cfg.port[p].sw_timestamps = 1;
   endfunction
 
   task automatic start(string name);
-    harness_setup(name);
-    watchdog_edges = POST_RESET_DRAIN + 1_000_000;
-    rx_model = new();
-    tx_model = new();
-    writer = new(env.host);
-    env.use_switch = 1;
+    start_block(name);
     env.cpu_out.ready_percent = 100;
     env.checks.check(!USE_TC && !USE_P2P && !USE_IPV6, $sformatf(
-                     "built without the options (USE_TC %0d, USE_P2P %0d, USE_IPV6 %0d)", USE_TC, USE_P2P, USE_IPV6));
-  endtask
-
-  task automatic configure_and_wait_drain();
-    run_edges(12);
-    writer.all(cfg, NUM_PORTS);
-    run_until_idle(40_000);
-    run_edges(POST_RESET_DRAIN + 1_000 - env.cycle_of(env.edge_count));
+                     "built without the options (USE_TC %0d, USE_P2P %0d, USE_IPV6 %0d)",
+                     USE_TC,
+                     USE_P2P,
+                     USE_IPV6
+                     ));
   endtask
 
   // frames from first_edge on both sides of every port: the output is the input unchanged, 12 cycles later
   function automatic void check_untouched(longint unsigned first_edge, string what);
     for (int p = 0; p < NUM_PORTS; p++) begin
-      int out_index = 0;
-      foreach (env.rx_in_mon[p].frames[i]) begin
-        fz_xgmii_frame arrived = env.rx_in_mon[p].frames[i];
-        if (arrived.start_cycle < first_edge) continue;
-        while (out_index < env.mac_rx_mon[p].frames.size() &&
-               env.mac_rx_mon[p].frames[out_index].start_cycle < arrived.start_cycle)
-        out_index++;
-        env.checks.check(
-            out_index < env.mac_rx_mon[p].frames.size() &&
-                             env.mac_rx_mon[p].frames[out_index].data == arrived.data &&
-                             env.mac_rx_mon[p].frames[out_index].start_cycle == arrived.start_cycle + SHIM_LATENCY,
-            $sformatf("%s: frame %0d into port %0d left the receive side untouched", what, i, p));
-        frames_checked++;
-      end
-      out_index = 0;
-      foreach (env.tx_in_mon[p].frames[i]) begin
-        fz_xgmii_frame arrived = env.tx_in_mon[p].frames[i];
-        if (arrived.start_cycle < first_edge) continue;
-        while (out_index < env.pcs_tx_mon[p].frames.size() &&
-               env.pcs_tx_mon[p].frames[out_index].start_cycle < arrived.start_cycle)
-        out_index++;
-        env.checks.check(
-            out_index < env.pcs_tx_mon[p].frames.size() &&
-                             env.pcs_tx_mon[p].frames[out_index].data == arrived.data &&
-                             env.pcs_tx_mon[p].frames[out_index].start_cycle == arrived.start_cycle + SHIM_LATENCY,
-            $sformatf("%s: frame %0d out of port %0d left the transmit side untouched", what, i, p));
-        frames_checked++;
-      end
+      check_side_untouched(env.rx_in_mon[p], env.mac_rx_mon[p], first_edge, $sformatf(
+                           "into port %0d left the receive side", p), what);
+      check_side_untouched(env.tx_in_mon[p], env.pcs_tx_mon[p], first_edge, $sformatf(
+                           "out of port %0d left the transmit side", p), what);
     end
+  endfunction
+
+  function automatic void check_side_untouched(fz_xgmii_mon entering, fz_xgmii_mon leaving,
+                                               longint unsigned first_edge, string side,
+                                               string what);
+    int out_index = 0;
+    foreach (entering.frames[i]) begin
+      fz_xgmii_frame arrived = entering.frames[i];
+      if (arrived.start_cycle < first_edge) continue;
+      while (out_index < leaving.frames.size() && leaving.frames[out_index].start_cycle < arrived.start_cycle)
+      out_index++;
+      env.checks.check(
+          out_index < leaving.frames.size() && leaving.frames[out_index].data == arrived.data &&
+              leaving.frames[out_index].start_cycle == arrived.start_cycle + SHIM_LATENCY,
+          $sformatf("%s: frame %0d %s untouched", what, i, side));
+      frames_checked++;
+    end
+  endfunction
+
+  // the first record not yet taken that holds the frame, its words against the model
+  function automatic int match_record(const ref fz_bytes_t body, const ref logic [31:0] meta[6],
+                                      ref bit taken[int], input string what);
+    int found = -1;
+    foreach (records[r])
+    if (!taken.exists(r) && records[r].data == body) begin
+      found = r;
+      taken[r] = 1;
+      break;
+    end
+    env.checks.check(found >= 0, $sformatf("%s reached software untouched", what));
+    if (found >= 0)
+      foreach (meta[w])
+      env.checks.check(
+          records[found].meta[w] == meta[w], $sformatf(
+          "%s record word %0d reads %08h, model %08h", what, w, records[found].meta[w], meta[w]));
+    return found;
+  endfunction
+
+  // a PTP frame trapped on the receive port, its record from the receive model
+  function automatic int match_trapped(fz_xgmii_frame arrived, ref bit taken[int],
+                                       input string what);
+    fz_bytes_t data = arrived.data;
+    fz_bytes_t body = strip_fcs(data);
+    fz_rx_result rx = rx_model.predict(RX_PORT, data, 0, cfg, arrived.capture, 0);
+    logic [31:0] meta[6];
+    swq_meta(body, RX_PORT, 1, rx.tb, rx.ptp.msg_type, rx.insert, rx.entry, meta);
+    return match_record(body, meta, taken, what);
+  endfunction
+
+  function automatic void push_frame(fz_xgmii_gen generator, fz_frame frame, int gap);
+    fz_xgmii_frame word_frame = new();
+    word_frame.data = frame.build_with_fcs();
+    word_frame.gap_request = gap;
+    generator.push(word_frame);
   endfunction
 
   // every counter against the values given, zero elsewhere
   task automatic check_counters(int port_expected[int], int global_expected[int], string what);
-    writer.read_counters(NUM_PORTS);
-    run_until_idle(50_000);
+    read_all_counters();
     for (int p = 0; p < NUM_PORTS; p++)
       for (int k = 0; k < PORT_COUNTERS; k++) begin
         int model = port_expected.exists(100 * p + k) ? port_expected[100*p+k] : 0;
         env.checks.check(
-            read_result(1000 + 100 * p + k) === 32'(model), $sformatf(
-            "%s: port %0d counter %0d reads %0d, model %0d", what, p, k, read_result(1000 + 100 * p + k), model));
+            counter_value(p, k) === 32'(model), $sformatf(
+            "%s: port %0d counter %0d reads %0d, model %0d", what, p, k, counter_value(p, k), model
+            ));
       end
     for (int k = 0; k < GLOBAL_COUNTERS; k++) begin
       int model = global_expected.exists(k) ? global_expected[k] : 0;
-      env.checks.check(read_result(2000 + k) === 32'(model), $sformatf(
-                       "%s: global counter %0d reads %0d, model %0d", what, k, read_result(2000 + k), model));
+      env.checks.check(
+          global_value(k) === 32'(model), $sformatf(
+          "%s: global counter %0d reads %0d, model %0d", what, k, global_value(k), model));
     end
   endtask
 
@@ -211,20 +222,10 @@ module `LEAN_TOP;
       fz_frame sync = ptp_frame(MSG_SYNC, 10 + k, ENC_IPV6, k);
       fz_frame follow_up = ptp_frame(MSG_FOLLOW_UP, 10 + k, ENC_IPV6, k);
       fz_frame request = ptp_frame(MSG_DELAY_REQ, 20 + k, ENC_IPV6, k);
-      fz_xgmii_frame word_frame;
       sync.ptp.set_two_step(1);
-      word_frame = new();
-      word_frame.data = sync.build_with_fcs();
-      word_frame.gap_request = 100;
-      env.rx_gen[RX_PORT].push(word_frame);
-      word_frame = new();
-      word_frame.data = follow_up.build_with_fcs();
-      word_frame.gap_request = 100;
-      env.rx_gen[RX_PORT].push(word_frame);
-      word_frame = new();
-      word_frame.data = request.build_with_fcs();
-      word_frame.gap_request = 100;
-      env.tx_gen[TX_PORT].push(word_frame);
+      push_frame(env.rx_gen[RX_PORT], sync, 100);
+      push_frame(env.rx_gen[RX_PORT], follow_up, 100);
+      push_frame(env.tx_gen[TX_PORT], request, 100);
     end
     run_until_idle(20_000);
     run_edges(60_000);
@@ -234,31 +235,20 @@ module `LEAN_TOP;
     service_queue();
     foreach (env.rx_in_mon[RX_PORT].frames[i]) begin
       fz_xgmii_frame arrived = env.rx_in_mon[RX_PORT].frames[i];
-      fz_bytes_t body = arrived.data;
+      fz_bytes_t body = strip_fcs(arrived.data);
       logic [31:0] meta[6];
       fz_ts_entry_t none = '0;
-      int found = -1;
       if (arrived.start_cycle < first_edge) continue;
-      repeat (4) void'(body.pop_back());
       swq_meta(body, RX_PORT, 0, -1, 0, 0, none, meta);
-      foreach (records[r])
-      if (!taken.exists(r) && records[r].data == body) begin
-        found = r;
-        taken[r] = 1;
-        break;
-      end
-      env.checks.check(found >= 0, $sformatf("IPv6 frame %0d reached software untouched", i));
-      if (found >= 0)
-        foreach (meta[w])
-        env.checks.check(records[found].meta[w] == meta[w], $sformatf(
-                         "IPv6 frame %0d record word %0d reads %08h, model %08h", i, w, records[found].meta[w], meta[w]
-                         ));
+      void'(match_record(body, meta, taken, $sformatf("IPv6 frame %0d", i)));
     end
-    env.checks.check(records.size() == 6, $sformatf("%0d software records, 6 expected", records.size()));
+    env.checks.check(records.size() == 6, $sformatf(
+                     "%0d software records, 6 expected", records.size()));
 
     // no software transmit timestamp for the IPv6 Delay_Req
     read_register(16'h0090, value);
-    env.checks.check(value == 0, $sformatf("no software transmit timestamp (SW_TS_0 0x%08h)", value));
+    env.checks.check(value == 0, $sformatf("no software transmit timestamp (SW_TS_0 0x%08h)", value
+                     ));
 
     // the master's IPv6 template builds Ethernet Syncs and Follow_Ups
     begin
@@ -266,24 +256,23 @@ module `LEAN_TOP;
       foreach (env.pcs_tx_mon[MASTER_PORT].frames[i]) begin
         fz_xgmii_frame sync = env.pcs_tx_mon[MASTER_PORT].frames[i];
         fz_drain_t drain = '0;
-        fz_tx_result predicted = tx_model.predict(MASTER_PORT, sync.data, 0, cfg, sync.capture, drain);
-        fz_gen_desc_t desc = '0;
+        fz_tx_result predicted = tx_model.predict(
+            MASTER_PORT, sync.data, 0, cfg, sync.capture, drain
+        );
+        fz_gen_desc_t desc;
         fz_bytes_t expected;
         bit found = 0;
         if (!predicted.parsed.is_ptp || predicted.parsed.ptp.msg_type != 4'h0) continue;
         syncs++;
-        env.checks.check(predicted.parsed.encap == ENCAP_L2, "Sync from an IPv6 template is Ethernet");
-        desc.kind = GEN_FOLLOW_UP;
-        desc.port = fz_port_t'(MASTER_PORT);
-        desc.tb = fz_tb_t'(TB);
-        desc.sequence_id = predicted.parsed.ptp.sequence_id;
-        desc.log_interval = cfg.ctx[MASTER_PORT][TB].log_sync_interval;
-        desc.correction = predicted.parsed.ptp.correction;
-        desc.timestamp = predicted.egress;
+        env.checks.check(predicted.parsed.encap == ENCAP_L2,
+                         "Sync from an IPv6 template is Ethernet");
+        desc = follow_up_desc(MASTER_PORT, TB, predicted);
         expected = gen_frame(cfg, desc);
         foreach (env.cpu_out.frames[j])
-        if (env.cpu_out.frames[j].port == MASTER_PORT && env.cpu_out.frames[j].data == expected) found = 1;
-        env.checks.check(found, $sformatf("Follow_Up of Sync %0d is the model's Ethernet frame", desc.sequence_id));
+        if (env.cpu_out.frames[j].port == MASTER_PORT && env.cpu_out.frames[j].data == expected)
+          found = 1;
+        env.checks.check(found, $sformatf(
+                         "Follow_Up of Sync %0d is the model's Ethernet frame", desc.sequence_id));
       end
       env.checks.check(syncs != 0, $sformatf("%0d Syncs left the master port", syncs));
     end
@@ -317,18 +306,18 @@ module `LEAN_TOP;
     env.switch_model.flood_domain[DOMAIN] = 1;
     first_edge = env.edge_count;
     for (int k = 0; k < 6; k++) begin
-      fz_frame frame = ptp_frame(k % 2 ? MSG_DELAY_REQ : MSG_SYNC, 30 + k, fz_enc_e'(k % 2 ? ENC_IPV4 : ENC_L2), k % 3);
-      fz_xgmii_frame word_frame = new();
-      word_frame.data = frame.build_with_fcs();
-      word_frame.gap_request = 200;
-      env.rx_gen[RX_PORT].push(word_frame);
+      fz_frame frame = ptp_frame(
+          k % 2 ? MSG_DELAY_REQ : MSG_SYNC, 30 + k, fz_enc_e'(k % 2 ? ENC_IPV4 : ENC_L2), k % 3
+      );
+      push_frame(env.rx_gen[RX_PORT], frame, 200);
     end
     run_until_idle(20_000);
     run_edges(3_000);
     check_untouched(first_edge, "transparent");
     for (int q = 0; q < NUM_PORTS; q++) begin
       if (q == RX_PORT) continue;
-      foreach (env.pcs_tx_mon[q].frames[i]) if (env.pcs_tx_mon[q].frames[i].start_cycle >= first_edge) copies++;
+      foreach (env.pcs_tx_mon[q].frames[i])
+      if (env.pcs_tx_mon[q].frames[i].start_cycle >= first_edge) copies++;
     end
     env.checks.check(copies == 6 * (NUM_PORTS - 1), $sformatf("%0d copies forwarded", copies));
 
@@ -342,7 +331,8 @@ module `LEAN_TOP;
       rx = rx_model.predict(RX_PORT, data, 0, cfg, arrived.capture, 0);
       env.checks.check(!rx.edited, "model makes no transparent edit");
     end
-    env.checks.check(records.size() == 0, $sformatf("%0d software records for flooded frames", records.size()));
+    env.checks.check(records.size() == 0, $sformatf(
+                     "%0d software records for flooded frames", records.size()));
 
     // the same frames trapped instead: a record with tc_edit 0 and the count at capture
     env.switch_model.flood_domain[DOMAIN] = 0;
@@ -350,10 +340,7 @@ module `LEAN_TOP;
     records.delete();
     for (int k = 0; k < 4; k++) begin
       fz_frame frame = ptp_frame(k % 2 ? MSG_DELAY_REQ : MSG_SYNC, 40 + k, ENC_L2, k % 3);
-      fz_xgmii_frame word_frame = new();
-      word_frame.data = frame.build_with_fcs();
-      word_frame.gap_request = 200;
-      env.rx_gen[RX_PORT].push(word_frame);
+      push_frame(env.rx_gen[RX_PORT], frame, 200);
     end
     run_until_idle(20_000);
     run_edges(1_000);
@@ -363,32 +350,15 @@ module `LEAN_TOP;
       int stamped = 0;
       foreach (env.rx_in_mon[RX_PORT].frames[i]) begin
         fz_xgmii_frame arrived = env.rx_in_mon[RX_PORT].frames[i];
-        fz_bytes_t data = arrived.data;
-        fz_bytes_t body;
-        fz_rx_result rx;
-        logic [31:0] meta[6];
-        int found = -1;
+        int found;
         if (arrived.start_cycle < first_edge) continue;
-        rx   = rx_model.predict(RX_PORT, data, 0, cfg, arrived.capture, 0);
-        body = data;
-        repeat (4) void'(body.pop_back());
-        swq_meta(body, RX_PORT, 1, rx.tb, rx.ptp.msg_type, rx.insert, rx.entry, meta);
-        foreach (records[r])
-        if (!taken.exists(r) && records[r].data == body) begin
-          found = r;
-          taken[r] = 1;
-          break;
-        end
-        env.checks.check(found >= 0, $sformatf("trapped frame %0d reached software untouched", i));
+        found = match_trapped(arrived, taken, $sformatf("trapped frame %0d", i));
         if (found < 0) continue;
         if (records[found].meta[0][24]) stamped++;
         env.checks.check(records[found].meta[0][25] == 1'b0, "store entry has tc_edit 0");
-        foreach (meta[w])
-        env.checks.check(
-            records[found].meta[w] == meta[w], $sformatf(
-            "trapped frame %0d record word %0d reads %08h, model %08h", i, w, records[found].meta[w], meta[w]));
       end
-      env.checks.check(stamped == 4, $sformatf("%0d of 4 records carry a receive timestamp", stamped));
+      env.checks.check(stamped == 4, $sformatf("%0d of 4 records carry a receive timestamp", stamped
+                       ));
     end
 
     model_drops(port_expected);
@@ -416,7 +386,8 @@ module `LEAN_TOP;
     env.host.write(port_reg(RX_PORT, 16'h44), 32'hE000_0077);
     run_until_idle(2_000);
     read_register(port_reg(RX_PORT, 16'h00), value);
-    env.checks.check(value == 32'h3, $sformatf("PORT_CTRL reads 0x%08h after a write of 0xF", value));
+    env.checks.check(value == 32'h3, $sformatf("PORT_CTRL reads 0x%08h after a write of 0xF", value
+                     ));
     read_register(port_reg(RX_PORT, 16'h04), value);
     env.checks.check(value == 32'd2_000, $sformatf("PORT_PDELAY_INTERVAL keeps %0d", value));
     read_register(port_reg(RX_PORT, 16'h38), value);
@@ -424,7 +395,8 @@ module `LEAN_TOP;
     read_register(port_reg(RX_PORT, 16'h44), value);
     env.checks.check(value == 32'hE000_0077, $sformatf("TPL_IPV4_PEER keeps 0x%08h", value));
     read_register(REG_BUILD, value);
-    env.checks.check(value == {12'd0, 4'd4, 5'd0, 3'b000, 8'(NUM_PORTS)}, $sformatf("BUILD reads 0x%08h", value));
+    env.checks.check(value == {12'd0, 4'd4, 5'd0, 3'b000, 8'(NUM_PORTS)}, $sformatf(
+                     "BUILD reads 0x%08h", value));
 
     // peer-delay messages in, with the port's peer delay written on: no response, no link delay
     cpu_first  = env.cpu_out.frames.size();
@@ -433,41 +405,18 @@ module `LEAN_TOP;
       fz_frame frame = ptp_frame(
           k == 0 ? MSG_PDELAY_REQ : (k == 1 ? MSG_PDELAY_RESP : MSG_PDELAY_RESP_FU), 60 + k, ENC_L2
       );
-      fz_xgmii_frame word_frame = new();
       frame.dst_mac = 48'h0180_C200_000E;
       frame.ptp.req_clock_id = cfg.global_cfg.clock_id;
       frame.ptp.req_port_num = 16'(RX_PORT + 1);
-      word_frame.data = frame.build_with_fcs();
-      word_frame.gap_request = 300;
-      env.rx_gen[RX_PORT].push(word_frame);
+      push_frame(env.rx_gen[RX_PORT], frame, 300);
     end
     run_until_idle(20_000);
     run_edges(20_000);
     service_queue();
     foreach (env.rx_in_mon[RX_PORT].frames[i]) begin
       fz_xgmii_frame arrived = env.rx_in_mon[RX_PORT].frames[i];
-      fz_bytes_t data = arrived.data;
-      fz_bytes_t body;
-      fz_rx_result rx;
-      logic [31:0] meta[6];
-      int found = -1;
       if (arrived.start_cycle < first_edge) continue;
-      rx   = rx_model.predict(RX_PORT, data, 0, cfg, arrived.capture, 0);
-      body = data;
-      repeat (4) void'(body.pop_back());
-      swq_meta(body, RX_PORT, 1, rx.tb, rx.ptp.msg_type, rx.insert, rx.entry, meta);
-      foreach (records[r])
-      if (!taken.exists(r) && records[r].data == body) begin
-        found = r;
-        taken[r] = 1;
-        break;
-      end
-      env.checks.check(found >= 0, $sformatf("peer-delay message %0d reached software untouched", i));
-      if (found >= 0)
-        foreach (meta[w])
-        env.checks.check(
-            records[found].meta[w] == meta[w], $sformatf(
-            "peer-delay message %0d record word %0d reads %08h, model %08h", i, w, records[found].meta[w], meta[w]));
+      void'(match_trapped(arrived, taken, $sformatf("peer-delay message %0d", i)));
     end
     env.checks.check(env.cpu_out.frames.size() == cpu_first, $sformatf(
                      "%0d frames generated, none expected", env.cpu_out.frames.size() - cpu_first));
@@ -483,7 +432,8 @@ module `LEAN_TOP;
       request.ptp.port_num = 16'(TX_PORT + 1);
       data = request.build();
       software_send(TX_PORT, data);
-      env.checks.check(env.pcs_tx_mon[TX_PORT].frames.size() == tx_first + 1, "own Pdelay_Req left once");
+      env.checks.check(env.pcs_tx_mon[TX_PORT].frames.size() == tx_first + 1,
+                       "own Pdelay_Req left once");
       if (env.pcs_tx_mon[TX_PORT].frames.size() > tx_first) begin
         fz_xgmii_frame seen = env.pcs_tx_mon[TX_PORT].frames[tx_first];
         fz_bytes_t sent = data;
@@ -500,9 +450,12 @@ module `LEAN_TOP;
           logic [31:0] words[9];
           sw_ts_record(TX_PORT, tx, words);
           for (int w = 0; w < 9; w++)
-          env.checks.check(
-              env.host.done[first+w].rdata == words[w], $sformatf(
-              "software timestamp word %0d reads %08h, model %08h", w, env.host.done[first+w].rdata, words[w]));
+          env.checks.check(env.host.done[first+w].rdata == words[w], $sformatf(
+                           "software timestamp word %0d reads %08h, model %08h",
+                           w,
+                           env.host.done[first+w].rdata,
+                           words[w]
+                           ));
         end
       end
     end
@@ -527,7 +480,8 @@ module `LEAN_TOP;
       end
       default: $fatal(1, "tb_lean: no case %0d", CASE);
     endcase
-    env.checks.check(frames_checked != 0 || CASE == 3, $sformatf("%0d frames checked untouched", frames_checked));
+    env.checks.check(frames_checked != 0 || CASE == 3, $sformatf(
+                     "%0d frames checked untouched", frames_checked));
     env.close(outdir);
     env.checks.finish();
   endtask

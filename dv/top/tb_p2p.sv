@@ -40,30 +40,21 @@ module `P2P_TOP;
   end
 `endif
 
+  `include "fz_tb_tasks.svh"
+
   function automatic void base_config();
-    cfg = reset_config();
-    cfg.global_cfg.clock_id = 64'h00AA_BBFF_FECC_DD00;
-    cfg.global_cfg.drain_cycles = 0;
-    cfg.tb[TB_PEER].map_valid = 1;
-    cfg.tb[TB_PEER].domain = DOMAIN_PEER;
+    common_config();
+    random_latencies(1 << 16, 1 << 22);
+    port_source_macs();
+    map_time_base(TB_PEER, DOMAIN_PEER);
     for (int p = 0; p < NUM_PORTS; p++) begin
-      cfg.port[p].enable = 1;
       cfg.port[p].peer_enable = 0;
       cfg.port[p].pdelay_interval = INTERVAL;
-      cfg.port[p].rx_latency = 32'($urandom_range(1 << 16, 1 << 22));
-      cfg.port[p].tx_latency = 32'($urandom_range(1 << 16, 1 << 22));
-      cfg.port[p].template_hdr.src_mac = 48'h0200_00AA_BB00 | p;
-      for (int t = 0; t < NUM_DOMAINS; t++) cfg.ctx[p][t].sync_phase = 32'h7FFF_FFFF;
     end
   endfunction
 
   task automatic start(string name);
-    harness_setup(name);
-    watchdog_edges = POST_RESET_DRAIN + 1_000_000;
-    rx_model = new();
-    tx_model = new();
-    writer = new(env.host);
-    env.use_switch = 1;
+    start_block(name);
     foreach (peers[p]) begin
       peers[p] = new();
       peers[p].domain = DOMAIN_PEER;
@@ -74,17 +65,12 @@ module `P2P_TOP;
       masters[p].clock_id = 64'h0050_C2FF_FE12_3400 | p;
       masters[p].clock.offset_ns = 1.3e9 + 1_000.0 * p;
       masters[p].two_step = p % 2;
-      masters[p].extra_sync = 0;
-      masters[p].extra_follow_up = 0;
-      masters[p].extra_delay_resp = 0;
     end
   endtask
 
-  task automatic configure_and_wait_drain();
-    run_edges(12);
-    writer.all(cfg, NUM_PORTS);
-    run_until_idle(40_000);
-    run_edges(POST_RESET_DRAIN + 1_000 - env.cycle_of(env.edge_count));
+  // the peers take the port latencies just written
+  task automatic configure_with_peers();
+    configure_and_wait_drain();
     foreach (peers[p]) begin
       peers[p].tx_latency_ns = real'(cfg.port[p].tx_latency) / 65536.0;
       peers[p].rx_latency_ns = real'(cfg.port[p].rx_latency) / 65536.0;
@@ -93,21 +79,29 @@ module `P2P_TOP;
     end
   endtask
 
-  function automatic fz_bytes_t strip_fcs(fz_bytes_t data);
-    fz_bytes_t body = data;
-    repeat (4) void'(body.pop_back());
-    return body;
+  // own Pdelay_Req and the responder's answer as the generator builds them
+  function automatic fz_gen_desc_t request_desc(int port, int sequence_number);
+    fz_gen_desc_t desc = '0;
+    desc.kind = GEN_PDELAY_REQ;
+    desc.port = fz_port_t'(port);
+    desc.tb = fz_tb_t'(TB_PEER);
+    desc.sequence_id = 16'(sequence_number);
+    desc.log_interval = 8'h7F;
+    return desc;
   endfunction
 
-  function automatic fz_parsed parse_with_fcs(fz_bytes_t data);
-    fz_bytes_t body = strip_fcs(data);
-    return parse_frame(body);
-  endfunction
-
-  function automatic fz_bytes_t with_fcs(fz_bytes_t data);
-    fz_bytes_t framed = data;
-    append_fcs(framed);
-    return framed;
+  function automatic fz_gen_desc_t answer_desc(int port, fz_rx_result request, bit two_step);
+    fz_gen_desc_t desc = '0;
+    desc.kind = GEN_PDELAY_RESP;
+    desc.port = fz_port_t'(port);
+    desc.tb = fz_tb_t'(TB_PEER);
+    desc.sequence_id = request.ptp.sequence_id;
+    desc.two_step = two_step;
+    desc.log_interval = 8'h7F;
+    desc.correction = two_step ? 0 : fz_corr_t'(request.ptp.correction);
+    desc.count = two_step ? 0 : request.entry.count;
+    desc.requesting = {request.ptp.clock_id, request.ptp.port_num};
+    return desc;
   endfunction
 
   task automatic enable_peers(bit two_step[NUM_PORTS]);
@@ -150,16 +144,14 @@ module `P2P_TOP;
     base_config();
     for (int t = 0; t < NUM_DOMAINS; t++) begin
       int p = observed_base + t;
-      cfg.tb[t].map_valid = 1;
-      cfg.tb[t].domain = DOMAIN_PEER + 8'(t);
-      cfg.tb[t].source_port = fz_port_t'(p);
+      map_time_base(t, DOMAIN_PEER + 8'(t), p);
       cfg.port[p].asymmetry = 32'($urandom_range(0, 1 << 24)) - 32'(1 << 23);
       masters[p].domain = DOMAIN_PEER + 8'(t);
       cfg.ctx[p][t].role = ROLE_SLAVE;
       cfg.ctx[p][t].sync_interval = 200_000;
       cfg.ctx[p][t].parent = {masters[p].clock_id, masters[p].port_num};
     end
-    configure_and_wait_drain();
+    configure_with_peers();
     for (int t = 0; t < NUM_DOMAINS; t++) writer.servo(t, cfg.tb[t]);
     run_until_idle(5_000);
 
@@ -295,7 +287,8 @@ module `P2P_TOP;
             exchange.asymmetry = cfg.port[p].asymmetry;
             exchange.epoch = sync_rx[p].entry.epoch;
             exchange.tb = fz_tb_t'(p - observed_base);
-            env.checks.check(requesters[p].link_valid, $sformatf("port %0d link delay valid at Sync %0d", p, k));
+            env.checks.check(requesters[p].link_valid, $sformatf(
+                             "port %0d link delay valid at Sync %0d", p, k));
             expected_meas[p-observed_base].push_back(exchange.p2p(requesters[p].link_delay));
           end
         end
@@ -307,15 +300,10 @@ module `P2P_TOP;
           fz_bytes_t data = left.data;
           fz_parsed parsed = parse_with_fcs(data);
           fz_tx_result tx;
-          fz_gen_desc_t desc = '0;
           tx_seen[p]++;
           if (!parsed.is_ptp || parsed.ptp.msg_type != MSG_PDELAY_REQ) continue;
-          desc.kind = GEN_PDELAY_REQ;
-          desc.port = fz_port_t'(p);
-          desc.tb = fz_tb_t'(TB_PEER);
-          desc.sequence_id = 16'(launches[p]);
-          desc.log_interval = 8'h7F;
-          env.checks.check(data == with_fcs(gen_frame(cfg, desc)), $sformatf(
+          env.checks.check(data == with_fcs(gen_frame(cfg, request_desc(p, launches[p]))),
+                           $sformatf(
                            "port %0d Pdelay_Req %0d equals the generator's frame", p, launches[p]));
           launches[p]++;
           last_launch[p] = left.start_cycle;
@@ -340,9 +328,9 @@ module `P2P_TOP;
 
     run_until_idle(20_000);
     foreach (status_port[i]) begin
-      logic [31:0] first = read_value(status_tag[i]);
-      logic [31:0] low = read_value(status_tag[i] + 1);
-      logic [31:0] second = read_value(status_tag[i] + 2);
+      logic [31:0] first = read_result(status_tag[i]);
+      logic [31:0] low = read_result(status_tag[i] + 1);
+      logic [31:0] second = read_result(status_tag[i] + 2);
       fz_link_delay_t seen = {first[31:24], low};
       env.checks.check(
           first == second && first[0] == status_valid[i] && first[1] == status_saturated[i] &&
@@ -368,8 +356,7 @@ module `P2P_TOP;
       requesters[p].disable_port();
     end
     run_until_idle(20_000);
-    writer.read_counters(NUM_PORTS);
-    run_until_idle(100_000);
+    read_all_counters(100_000);
 
     // discard counters of every port against the model
     for (int p = 0; p < NUM_PORTS; p++) begin
@@ -384,7 +371,8 @@ module `P2P_TOP;
           requesters[p].body_discards
       };
       for (int k = 0; k < 8; k++) begin
-        env.checks.check(counter_value(p, CNT_PDELAY_RESP_LOST + k) == 32'(model_counts[k]), $sformatf(
+        env.checks.check(counter_value(p, CNT_PDELAY_RESP_LOST + k) == 32'(model_counts[k]),
+                         $sformatf(
                          "port %0d counter %0d reads %0d, model %0d",
                          p,
                          CNT_PDELAY_RESP_LOST + k,
@@ -397,15 +385,21 @@ module `P2P_TOP;
       end
     end
     for (int k = 0; k < 8; k++)
-      env.checks.check(exercised[k] > 0, $sformatf(
-                       "peer-delay counter %0d exercised %0d times", CNT_PDELAY_RESP_LOST + k, exercised[k]));
+      env.checks.check(
+          exercised[k] > 0, $sformatf(
+          "peer-delay counter %0d exercised %0d times", CNT_PDELAY_RESP_LOST + k, exercised[k]));
 
     // every measurement of the observed ports against the model
     for (int t = 0; t < NUM_DOMAINS; t++) begin
       int p = observed_base + t;
-      env.checks.check(seen_meas[t].size() == expected_meas[t].size() && expected_meas[t].size() >= LAUNCHES / 2,
-                       $sformatf(
-                       "port %0d: %0d measurements taken, model %0d", p, seen_meas[t].size(), expected_meas[t].size()));
+      env.checks.check(
+          seen_meas[t].size() == expected_meas[t].size() && expected_meas[t].size() >= LAUNCHES / 2,
+          $sformatf(
+          "port %0d: %0d measurements taken, model %0d",
+          p,
+          seen_meas[t].size(),
+          expected_meas[t].size()
+          ));
       if (seen_meas[t].size() != expected_meas[t].size()) begin
         for (int i = 0; i < seen_meas[t].size(); i++)
         env.checks.note($sformatf("port %0d seen delay %0d", p, seen_meas[t][i].delay));
@@ -413,8 +407,10 @@ module `P2P_TOP;
         env.checks.note($sformatf("port %0d model delay %0d", p, expected_meas[t][i].delay));
       end
       for (int i = 0; i < expected_meas[t].size() && i < seen_meas[t].size(); i++) begin
-        env.checks.check(seen_meas[t][i] == expected_meas[t][i], $sformatf(
-                         "port %0d measurement %0d: seen %p model %p", p, i, seen_meas[t][i], expected_meas[t][i]));
+        env.checks.check(
+            seen_meas[t][i] == expected_meas[t][i], $sformatf(
+            "port %0d measurement %0d: seen %p model %p", p, i, seen_meas[t][i], expected_meas[t][i]
+            ));
         if (seen_meas[t][i] == expected_meas[t][i] && expected_meas[t][i].delay == 2 * longint'(LINK_DELAY_LIMIT))
           saw_max = 1;
         if (seen_meas[t][i] == expected_meas[t][i] && expected_meas[t][i].delay == -2 * longint'(LINK_DELAY_LIMIT))
@@ -423,7 +419,8 @@ module `P2P_TOP;
     end
 
     for (int p = 0; p < NUM_PORTS; p++) begin
-      env.checks.check(launches[p] >= LAUNCHES - 1, $sformatf("port %0d launched %0d times", p, launches[p]));
+      env.checks.check(launches[p] >= LAUNCHES - 1, $sformatf(
+                       "port %0d launched %0d times", p, launches[p]));
       env.checks.check(requesters[p].computed > 0, $sformatf(
                        "port %0d: %0d exchanges computed", p, requesters[p].computed));
       env.checks.note($sformatf(
@@ -456,7 +453,8 @@ module `P2P_TOP;
         end
       end
     end
-    env.checks.check(true_checked > 0, $sformatf("%0d measured link delays match a sampled true delay", true_checked));
+    env.checks.check(true_checked > 0, $sformatf(
+                     "%0d measured link delays match a sampled true delay", true_checked));
 
     // the range ends reach the servo on the targeted port, and the values past them are discarded
     if (observed_base == 0) begin
@@ -473,24 +471,9 @@ module `P2P_TOP;
     return 1;
   endfunction
 
-  function automatic logic [31:0] read_value(int tag);
-    logic [31:0] value = '1;
-    foreach (env.host.done[i])
-    if (!env.host.done[i].op.write && env.host.done[i].op.tag == tag) value = env.host.done[i].rdata;
-    return value;
-  endfunction
-
-  // counter reads, tagged by index
-  function automatic logic [31:0] counter_value(int port, int index);
-    logic [31:0] value = '1;
-    foreach (env.host.done[i])
-    if (!env.host.done[i].op.write && env.host.done[i].op.tag == 1000 + 100 * port + index)
-      value = env.host.done[i].rdata;
-    return value;
-  endfunction
-
   // a peer clock off the nominal rate scales the round trip it measures
-  function automatic real rate_limit(int port, longint unsigned request_edge, longint unsigned response_edge);
+  function automatic real rate_limit(int port, longint unsigned request_edge,
+                                     longint unsigned response_edge);
     real round_trip_ns = real'(response_edge - request_edge) * 3.2 + 2.0 * peers[port].from_block.delay_ns +
         2.0 * peers[port].to_block.delay_ns;
     return TRUE_DELAY_LIMIT_NS + peers[port].clock.ppm * 1.0e-6 * round_trip_ns;
@@ -516,7 +499,7 @@ module `P2P_TOP;
 
     base_config();
     for (int p = 0; p < NUM_PORTS; p++) cfg.port[p].pdelay_interval = 32'hFFFF_FFFF;
-    configure_and_wait_drain();
+    configure_with_peers();
     foreach (peers[p]) begin
       peers[p].from_block.delay_ns = 200.0 + 700.0 * p;
       peers[p].to_block.delay_ns = 200.0 + 650.0 * p;
@@ -557,7 +540,6 @@ module `P2P_TOP;
           if (!parsed.is_ptp) continue;
           if (parsed.ptp.msg_type == MSG_PDELAY_RESP) begin
             int k = answered[p];
-            fz_gen_desc_t desc = '0;
             fz_bytes_t expected;
             fz_tx_result tx;
             answered[p]++;
@@ -565,29 +547,32 @@ module `P2P_TOP;
               env.checks.check(0, $sformatf("port %0d: Pdelay_Resp %0d with no request", p, k));
               continue;
             end
-            desc.kind = GEN_PDELAY_RESP;
-            desc.port = fz_port_t'(p);
-            desc.tb = fz_tb_t'(TB_PEER);
-            desc.sequence_id = request_rx[p][k].ptp.sequence_id;
-            desc.two_step = two_step[p];
-            desc.log_interval = 8'h7F;
-            desc.correction = two_step[p] ? 0 : fz_corr_t'(request_rx[p][k].ptp.correction);
-            desc.count = two_step[p] ? 0 : request_rx[p][k].entry.count;
-            desc.requesting = {request_rx[p][k].ptp.clock_id, request_rx[p][k].ptp.port_num};
-            expected = with_fcs(gen_frame(cfg, desc));
+            expected = with_fcs(gen_frame(cfg, answer_desc(p, request_rx[p][k], two_step[p])));
             tx = tx_model.predict(p, expected, 0, cfg, left.capture, '0);
-            env.checks.check(data == tx.out, $sformatf("port %0d Pdelay_Resp %0d equals the model", p, k));
-            env.checks.check(request_rx[p][k].insert, $sformatf("port %0d Pdelay_Req %0d timestamped", p, k));
+            env.checks.check(data == tx.out, $sformatf(
+                             "port %0d Pdelay_Resp %0d equals the model", p, k));
+            env.checks.check(request_rx[p][k].insert, $sformatf(
+                             "port %0d Pdelay_Req %0d timestamped", p, k));
             response_tx[p].push_back(tx);
             response_edge[p].push_back(left.start_cycle);
             if (!two_step[p]) begin
               real measured = peers[p].measured_ns(
-                  k, request_edge[p][k], left.start_cycle, parsed.ptp.correction, 0, 0, peers[p].from_block.delay_ns
+                  k,
+                  request_edge[p][k],
+                  left.start_cycle,
+                  parsed.ptp.correction,
+                  0,
+                  0,
+                  peers[p].from_block.delay_ns
               );
               real true_ns = (peers[p].from_block.delay_ns + peers[p].to_block.delay_ns) / 2.0;
               real limit = rate_limit(p, request_edge[p][k], left.start_cycle);
               env.checks.check(measured - true_ns < limit && true_ns - measured < limit, $sformatf(
-                               "port %0d one-step requester measures %0.4f ns, link %0.4f ns", p, measured, true_ns));
+                               "port %0d one-step requester measures %0.4f ns, link %0.4f ns",
+                               p,
+                               measured,
+                               true_ns
+                               ));
             end
           end
         end
@@ -604,47 +589,59 @@ module `P2P_TOP;
         if (!parsed.is_ptp || parsed.ptp.msg_type != MSG_PDELAY_RESP_FU) continue;
         follow_ups[p]++;
         if (k >= response_tx[p].size()) begin
-          env.checks.check(0, $sformatf("port %0d: follow-up %0d before its Pdelay_Resp left", p, k));
+          env.checks.check(0, $sformatf("port %0d: follow-up %0d before its Pdelay_Resp left", p, k
+                           ));
           continue;
         end
         begin
-          fz_gen_desc_t desc = '0;
+          fz_gen_desc_t desc = answer_desc(p, request_rx[p][k], 0);
           int latency = int'(generated.last_cycle - response_edge[p][k]);
           real measured;
           real true_ns = (peers[p].from_block.delay_ns + peers[p].to_block.delay_ns) / 2.0;
           real limit;
           desc.kind = GEN_PDELAY_RESP_FU;
-          desc.port = fz_port_t'(p);
-          desc.tb = fz_tb_t'(TB_PEER);
-          desc.sequence_id = request_rx[p][k].ptp.sequence_id;
-          desc.log_interval = 8'h7F;
           desc.correction = fz_corr_t'(request_rx[p][k].ptp.correction) + response_tx[p][k].entry.count;
-          desc.count = request_rx[p][k].entry.count;
-          desc.requesting = {request_rx[p][k].ptp.clock_id, request_rx[p][k].ptp.port_num};
           env.checks.check(generated.data == gen_frame(cfg, desc), $sformatf(
                            "port %0d Pdelay_Resp_Follow_Up %0d equals the model", p, k));
           env.checks.check(latency <= FOLLOW_UP_LIMIT, $sformatf(
-                           "port %0d follow-up %0d: last beat %0d cycles after the Pdelay_Resp left", p, k, latency));
+                           "port %0d follow-up %0d: last beat %0d cycles after the Pdelay_Resp left",
+                           p,
+                           k,
+                           latency
+                           ));
           if (latency > worst_latency) worst_latency = latency;
           latency_checked++;
-          measured = peers[p].measured_ns(k, request_edge[p][k], response_edge[p][k], 0, 1, parsed.ptp.correction,
-                                          peers[p].from_block.delay_ns);
+          measured = peers[p].measured_ns(
+              k,
+              request_edge[p][k],
+              response_edge[p][k],
+              0,
+              1,
+              parsed.ptp.correction,
+              peers[p].from_block.delay_ns
+          );
           limit = rate_limit(p, request_edge[p][k], response_edge[p][k]);
-          env.checks.check(measured - true_ns < limit && true_ns - measured < limit, $sformatf(
-                           "port %0d two-step requester measures %0.4f ns, link %0.4f ns", p, measured, true_ns));
+          env.checks.check(
+              measured - true_ns < limit && true_ns - measured < limit, $sformatf(
+              "port %0d two-step requester measures %0.4f ns, link %0.4f ns", p, measured, true_ns
+              ));
         end
       end
     end
 
     for (int p = 0; p < NUM_PORTS; p++) begin
-      env.checks.check(requests_sent[p] > 0 && answered[p] == requests_sent[p], $sformatf(
-                       "port %0d: %0d Pdelay_Resp for %0d requests", p, answered[p], requests_sent[p]));
+      env.checks.check(
+          requests_sent[p] > 0 && answered[p] == requests_sent[p], $sformatf(
+          "port %0d: %0d Pdelay_Resp for %0d requests", p, answered[p], requests_sent[p]));
       if (two_step[p])
-        env.checks.check(follow_ups[p] == requests_sent[p], $sformatf(
-                         "port %0d: %0d follow-ups for %0d requests", p, follow_ups[p], requests_sent[p]));
+        env.checks.check(
+            follow_ups[p] == requests_sent[p], $sformatf(
+            "port %0d: %0d follow-ups for %0d requests", p, follow_ups[p], requests_sent[p]));
     end
-    env.checks.check(latency_checked > 0, $sformatf("%0d follow-up latencies checked", latency_checked));
-    env.checks.note($sformatf("worst follow-up latency %0d cycles over %0d", worst_latency, latency_checked));
+    env.checks.check(latency_checked > 0, $sformatf(
+                     "%0d follow-up latencies checked", latency_checked));
+    env.checks.note($sformatf(
+                    "worst follow-up latency %0d cycles over %0d", worst_latency, latency_checked));
   endtask
 
   // P2P transparent time bases: transit Syncs gain residence, asymmetry and the ingress link delay, and
@@ -673,11 +670,11 @@ module `P2P_TOP;
 
     base_config();
     cfg.tb[TB_PEER].tc_mode = TC_P2P;
-    cfg.tb[TB_TRANSIT].map_valid = 1;
-    cfg.tb[TB_TRANSIT].domain = DOMAIN_TRANSIT;
+    map_time_base(TB_TRANSIT, DOMAIN_TRANSIT);
     cfg.tb[TB_TRANSIT].tc_mode = TC_P2P;
-    for (int p = 0; p < NUM_PORTS; p++) cfg.port[p].asymmetry = 32'($urandom_range(0, 1 << 24)) - 32'(1 << 23);
-    configure_and_wait_drain();
+    for (int p = 0; p < NUM_PORTS; p++)
+      cfg.port[p].asymmetry = 32'($urandom_range(0, 1 << 24)) - 32'(1 << 23);
+    configure_with_peers();
     env.switch_model.flood_domain[DOMAIN_TRANSIT] = 1;
 
     foreach (peers[p]) begin
@@ -703,7 +700,9 @@ module `P2P_TOP;
         while (rx_seen[p] < env.rx_in_mon[p].frames.size()) begin
           fz_xgmii_frame arrived = env.rx_in_mon[p].frames[rx_seen[p]];
           fz_bytes_t data = arrived.data;
-          fz_rx_result rx = rx_model.predict(p, data, 0, cfg, arrived.capture, requesters[p].link_delay);
+          fz_rx_result rx = rx_model.predict(
+              p, data, 0, cfg, arrived.capture, requesters[p].link_delay
+          );
           rx_seen[p]++;
           if (!rx.is_ptp || rx.drop != DROP_NONE) continue;
           case (rx.ptp.msg_type)
@@ -711,8 +710,9 @@ module `P2P_TOP;
             MSG_PDELAY_RESP_FU: void'(requesters[p].on_follow_up(rx.ptp, rx.tb));
             MSG_PDELAY_REQ: request_rx[p].push_back(rx);
             MSG_SYNC: begin
-              env.checks.check(requesters[p].link_valid, $sformatf(
-                               "port %0d link delay valid at transit Sync %0d", p, rx.ptp.sequence_id));
+              env.checks.check(
+                  requesters[p].link_valid, $sformatf(
+                  "port %0d link delay valid at transit Sync %0d", p, rx.ptp.sequence_id));
               sync_in[rx.ptp.sequence_id]   = data;
               sync_rx[rx.ptp.sequence_id]   = rx;
               sync_edge[rx.ptp.sequence_id] = arrived.start_cycle;
@@ -733,9 +733,11 @@ module `P2P_TOP;
             bit found = 0;
             for (int i = rx_seen[p] - 1; i >= 0 && !found; i--)
             if (env.rx_in_mon[p].frames[i].data == passed.data) found = 1;
-            env.checks.check(
-                found, $sformatf(
-                "port %0d peer-delay message type %0h passes the receive shim unchanged", p, parsed.ptp.msg_type));
+            env.checks.check(found, $sformatf(
+                             "port %0d peer-delay message type %0h passes the receive shim unchanged",
+                             p,
+                             parsed.ptp.msg_type
+                             ));
             peer_frames_checked++;
           end
         end
@@ -748,15 +750,10 @@ module `P2P_TOP;
           tx_seen[p]++;
           if (!parsed.is_ptp) continue;
           if (parsed.ptp.msg_type == MSG_PDELAY_REQ) begin
-            fz_gen_desc_t desc = '0;
-            fz_tx_result  tx = tx_model.predict(p, data, 0, cfg, left.capture, '0);
-            desc.kind = GEN_PDELAY_REQ;
-            desc.port = fz_port_t'(p);
-            desc.tb = fz_tb_t'(TB_PEER);
-            desc.sequence_id = 16'(launches[p]);
-            desc.log_interval = 8'h7F;
-            env.checks.check(data == with_fcs(gen_frame(cfg, desc)), $sformatf(
-                             "port %0d Pdelay_Req %0d leaves as generated in a P2P time base", p, launches[p]));
+            fz_tx_result tx = tx_model.predict(p, data, 0, cfg, left.capture, '0);
+            env.checks.check(
+                data == with_fcs(gen_frame(cfg, request_desc(p, launches[p]))), $sformatf(
+                "port %0d Pdelay_Req %0d leaves as generated in a P2P time base", p, launches[p]));
             launches[p]++;
             requesters[p].on_launch(parsed.ptp.sequence_id);
             requesters[p].on_t1(parsed.ptp.sequence_id, 1, tx.entry.count);
@@ -776,50 +773,41 @@ module `P2P_TOP;
             end
           end else if (parsed.ptp.msg_type == MSG_PDELAY_RESP) begin
             int k = answered[p]++;
-            fz_gen_desc_t desc = '0;
+            fz_bytes_t expected;
             fz_tx_result tx;
             if (k >= request_rx[p].size()) begin
               env.checks.check(0, $sformatf("port %0d: Pdelay_Resp %0d with no request", p, k));
               continue;
             end
-            desc.kind = GEN_PDELAY_RESP;
-            desc.port = fz_port_t'(p);
-            desc.tb = fz_tb_t'(TB_PEER);
-            desc.sequence_id = request_rx[p][k].ptp.sequence_id;
-            desc.two_step = two_step[p];
-            desc.log_interval = 8'h7F;
-            desc.correction = two_step[p] ? 0 : fz_corr_t'(request_rx[p][k].ptp.correction);
-            desc.count = two_step[p] ? 0 : request_rx[p][k].entry.count;
-            desc.requesting = {request_rx[p][k].ptp.clock_id, request_rx[p][k].ptp.port_num};
-            tx = tx_model.predict(p, with_fcs(gen_frame(cfg, desc)), 0, cfg, left.capture, '0);
-            env.checks.check(data == tx.out && !tx.transparent, $sformatf(
-                             "port %0d Pdelay_Resp %0d in a P2P time base equals the own-message model", p, k));
+            expected = with_fcs(gen_frame(cfg, answer_desc(p, request_rx[p][k], two_step[p])));
+            tx = tx_model.predict(p, expected, 0, cfg, left.capture, '0);
+            env.checks.check(
+                data == tx.out && !tx.transparent, $sformatf(
+                "port %0d Pdelay_Resp %0d in a P2P time base equals the own-message model", p, k));
             responses_checked++;
           end else if (parsed.ptp.msg_type == MSG_SYNC && parsed.ptp.domain == DOMAIN_TRANSIT) begin
             int seq_number = parsed.ptp.sequence_id;
             int ingress;
             fz_rx_result rx;
             fz_tx_result tx;
-            u128_t ingress_count;
-            u128_t egress_count;
             fz_corr_t expected;
             fz_bytes_t entered;
             if (!sync_rx.exists(seq_number)) begin
-              env.checks.check(0, $sformatf("port %0d: transit Sync %0d that never entered", p, seq_number));
+              env.checks.check(0, $sformatf(
+                               "port %0d: transit Sync %0d that never entered", p, seq_number));
               continue;
             end
             ingress = sync_port[seq_number];
             rx = sync_rx[seq_number];
             tx = tx_model.predict(p, rx.out, 0, cfg, left.capture, '0);
-            env.checks.check(data == tx.out, $sformatf(
-                             "port %0d transit Sync %0d from port %0d equals the model", p, seq_number, ingress));
-            ingress_count = free_total(env.cycle_of(sync_edge[seq_number] - 1));
-            egress_count = free_total(env.cycle_of(left.start_cycle - 1));
+            env.checks.check(
+                data == tx.out, $sformatf(
+                "port %0d transit Sync %0d from port %0d equals the model", p, seq_number, ingress
+                ));
             entered = sync_in[seq_number];
             expected = fz_corr_t'(get64(entered, rx.ptp_off + 8)) +
-                fz_corr_t'((egress_count >> 16) - (ingress_count >> 16)) + {32'd0, cfg.port[p].tx_latency} +
-                {32'd0, cfg.port[ingress].rx_latency} + fz_corr_t'(signed'(cfg.port[ingress].asymmetry)) +
-                fz_corr_t'(requesters[ingress].link_delay);
+                expected_residence(ingress, sync_edge[seq_number], p, left.start_cycle) + fz_corr_t'
+                (signed'(cfg.port[ingress].asymmetry)) + fz_corr_t'(requesters[ingress].link_delay);
             env.checks.check(fz_corr_t'(parsed.ptp.correction) == expected, $sformatf(
                              "port %0d transit Sync %0d from port %0d: correctionField %0d, expected %0d",
                              p,
@@ -841,10 +829,12 @@ module `P2P_TOP;
 
     env.checks.check(copies_checked == syncs_sent * (NUM_PORTS - 1) && syncs_sent > 0, $sformatf(
                      "%0d transit copies checked for %0d Syncs", copies_checked, syncs_sent));
-    env.checks.check(follow_ups_checked > 0, $sformatf("%0d transit Follow_Ups checked", follow_ups_checked));
-    env.checks.check(peer_frames_checked > 0, $sformatf("%0d peer-delay frames checked at the MAC", peer_frames_checked
-                     ));
-    env.checks.check(responses_checked > 0, $sformatf("%0d responder answers checked", responses_checked));
+    env.checks.check(follow_ups_checked > 0, $sformatf(
+                     "%0d transit Follow_Ups checked", follow_ups_checked));
+    env.checks.check(peer_frames_checked > 0, $sformatf(
+                     "%0d peer-delay frames checked at the MAC", peer_frames_checked));
+    env.checks.check(responses_checked > 0, $sformatf(
+                     "%0d responder answers checked", responses_checked));
     env.checks.note($sformatf(
                     "%0d transit Syncs, %0d copies, %0d Follow_Ups, %0d peer-delay frames at the MAC, %0d answers",
                     syncs_sent,
@@ -855,7 +845,10 @@ module `P2P_TOP;
                     ));
     for (int p = 0; p < NUM_PORTS; p++)
       env.checks.check(requesters[p].computed > LAUNCHES / 2, $sformatf(
-                       "port %0d: %0d peer-delay exchanges computed in a P2P time base", p, requesters[p].computed));
+                       "port %0d: %0d peer-delay exchanges computed in a P2P time base",
+                       p,
+                       requesters[p].computed
+                       ));
   endtask
 
   task automatic run_test();

@@ -44,7 +44,8 @@ module `REVIEW_TOP;
 `ifndef FZ_NO_SERVO_PROBE
   always @(posedge clk) begin
     if (env_running && rst_n) begin
-      if (dut.u_servo.i_meas_valid && dut.u_servo.o_meas_ready) seen_meas.push_back(dut.u_servo.i_meas);
+      if (dut.u_servo.i_meas_valid && dut.u_servo.o_meas_ready)
+        seen_meas.push_back(dut.u_servo.i_meas);
       if (dut.u_phc.o_phase_change[TB_PLAIN]) phase_change_edges.push_back(env.edge_count);
       if (dut.u_phc.i_servo_cmd.valid && dut.u_phc.i_servo_cmd.step && dut.u_phc.i_servo_cmd.tb == TB_PLAIN)
         servo_step_edges.push_back(env.edge_count);
@@ -54,24 +55,15 @@ module `REVIEW_TOP;
   end
 `endif
 
+  `include "fz_tb_tasks.svh"
+
   // configuration shared by the cases
   function automatic void base_config();
-    cfg = reset_config();
-    cfg.global_cfg.clock_id = 64'h00AA_BBFF_FECC_DD00;
-    cfg.global_cfg.drain_cycles = 0;
-    cfg.tb[TB_PLAIN].map_valid = 1;
-    cfg.tb[TB_PLAIN].domain = DOMAIN_PLAIN;
-    cfg.tb[TB_PLAIN].source_port = PORT;
-    cfg.tb[TB_TC].map_valid = 1;
-    cfg.tb[TB_TC].domain = DOMAIN_TC;
-    cfg.tb[TB_TC].source_port = PORT;
-    for (int p = 0; p < NUM_PORTS; p++) begin
-      cfg.port[p].enable = 1;
-      cfg.port[p].rx_latency = 32'($urandom_range(1 << 16, 1 << 22));
-      cfg.port[p].tx_latency = 32'($urandom_range(1 << 16, 1 << 22));
-      cfg.port[p].template_hdr.src_mac = 48'h0200_00AA_BB00 | p;
-      for (int t = 0; t < NUM_DOMAINS; t++) cfg.ctx[p][t].sync_phase = 32'h7FFF_FFFF;
-    end
+    common_config();
+    random_latencies(1 << 16, 1 << 22);
+    port_source_macs();
+    map_time_base(TB_PLAIN, DOMAIN_PLAIN, PORT);
+    map_time_base(TB_TC, DOMAIN_TC, PORT);
   endfunction
 
   function automatic void slave_context(int tb);
@@ -83,26 +75,12 @@ module `REVIEW_TOP;
   endfunction
 
   task automatic start(string name);
-    harness_setup(name);
-    watchdog_edges = POST_RESET_DRAIN + 1_000_000;
-    rx_model = new();
-    tx_model = new();
+    start_block(name);
     master = new();
-    master.extra_sync = 0;
-    master.extra_follow_up = 0;
-    master.extra_delay_resp = 0;
-    writer = new(env.host);
-    env.use_switch = 1;
   endtask
 
-  task automatic configure_and_wait_drain();
-    run_edges(12);
-    writer.all(cfg, NUM_PORTS);
-    run_until_idle(40_000);
-    run_edges(POST_RESET_DRAIN + 1_000 - env.cycle_of(env.edge_count));
-  endtask
-
-  function automatic fz_frame ptp_frame(logic [3:0] msg_type, logic [7:0] domain, int seq_number, fz_enc_e enc);
+  function automatic fz_frame ptp_frame(logic [3:0] msg_type, logic [7:0] domain, int seq_number,
+                                        fz_enc_e enc);
     fz_frame frame = new();
     frame.enc = enc;
     frame.vlans = 0;
@@ -118,50 +96,10 @@ module `REVIEW_TOP;
     return frame;
   endfunction
 
-  function automatic fz_bytes_t strip_fcs(fz_bytes_t data);
-    fz_bytes_t body = data;
-    repeat (4) void'(body.pop_back());
-    return body;
-  endfunction
-
-  function automatic fz_parsed parse_with_fcs(fz_bytes_t data);
-    fz_bytes_t body = strip_fcs(data);
-    return parse_frame(body);
-  endfunction
-
-  // counter reads, tagged by index
-  function automatic logic [31:0] counter_value(int port, int index);
-    logic [31:0] value = '1;
-    foreach (env.host.done[i])
-    if (!env.host.done[i].op.write && env.host.done[i].op.tag == 1000 + 100 * port + index)
-      value = env.host.done[i].rdata;
-    return value;
-  endfunction
-
-  function automatic logic [31:0] global_value(int index);
-    logic [31:0] value = '1;
-    foreach (env.host.done[i])
-    if (!env.host.done[i].op.write && env.host.done[i].op.tag == 2000 + index) value = env.host.done[i].rdata;
-    return value;
-  endfunction
-
-  task automatic read_all_counters();
-    writer.read_counters(NUM_PORTS);
-    run_until_idle(50_000);
-  endtask
-
   // domain time at an edge as the ports see it (the bus of the cycle before), 2^-16 ns
   function automatic s128_t slave_units(longint unsigned edge_number, int tb);
     fz_time_bus_t bus = env.time_bus.at(edge_number - 1);
     return time_units(bus.dom[tb]);
-  endfunction
-
-  function automatic fz_ts_t body_time(fz_ptp_msg msg);
-    fz_ts_t value;
-    value.sec  = msg.ts_sec;
-    value.ns   = 30'(msg.ts_ns);
-    value.frac = 0;
-    return value;
   endfunction
 
   // slave exchanges with the partner master on port PORT, time base tb; a burst of transit
@@ -199,7 +137,8 @@ module `REVIEW_TOP;
         end
       end
     end
-    env.checks.check(requests == exchanges, $sformatf("%0d Delay_Req answered of %0d", requests, exchanges));
+    env.checks.check(requests == exchanges, $sformatf(
+                     "%0d Delay_Req answered of %0d", requests, exchanges));
     run_edges(DELAY_REQ_INTERVAL / 2);
     env.host.write(ctx_reg(slave_port, tb, 16'h00), ROLE_DISABLED);
     run_until_idle(40_000);
@@ -212,18 +151,25 @@ module `REVIEW_TOP;
       if (parsed.ptp.msg_type == 4'h9) responses_rx.push_back(env.rx_in_mon[slave_port].frames[i]);
     end
 
-    for (int k = 0; k < requests_tx.size() && k < responses_rx.size() && k < syncs_rx.size(); k++) begin
-      fz_exchange  exchange = new();
-      fz_bytes_t   sync_data = syncs_rx[k].data;
-      fz_bytes_t   request_data = requests_tx[k].data;
-      fz_drain_t   drain = '0;
-      fz_rx_result sync_rx = rx_model.predict(slave_port, sync_data, 0, cfg, syncs_rx[k].capture, 0);
-      fz_tx_result request_tx = tx_model.predict(slave_port, request_data, 0, cfg, requests_tx[k].capture, drain);
+    for (
+        int k = 0; k < requests_tx.size() && k < responses_rx.size() && k < syncs_rx.size(); k++
+    ) begin
+      fz_exchange exchange = new();
+      fz_bytes_t sync_data = syncs_rx[k].data;
+      fz_bytes_t request_data = requests_tx[k].data;
+      fz_drain_t drain = '0;
+      fz_rx_result sync_rx = rx_model.predict(
+          slave_port, sync_data, 0, cfg, syncs_rx[k].capture, 0
+      );
+      fz_tx_result request_tx = tx_model.predict(
+          slave_port, request_data, 0, cfg, requests_tx[k].capture, drain
+      );
       fz_ptp_msg   precise = master.two_step ? master.sent_follow_ups[k].ptp : master.sent_syncs[k].ptp;
-      fz_ptp_msg   response = master.sent_delay_resps[k].ptp;
-      s128_t       sync_error;
-      s128_t       request_error;
-      env.checks.check(sync_rx.insert && request_tx.insert, $sformatf("exchange %0d: t2 and t3 inserted", k));
+      fz_ptp_msg response = master.sent_delay_resps[k].ptp;
+      s128_t sync_error;
+      s128_t request_error;
+      env.checks.check(sync_rx.insert && request_tx.insert, $sformatf(
+                       "exchange %0d: t2 and t3 inserted", k));
       exchange.t1 = body_time(precise);
       exchange.t2 = sync_rx.entry.ts;
       exchange.t3 = request_tx.entry.ts;
@@ -259,7 +205,8 @@ module `REVIEW_TOP;
   endfunction
 
   function automatic void compare_measurements();
-    env.checks.check(seen_meas.size() == expected_meas.size() && expected_meas.size() != 0, $sformatf(
+    env.checks.check(seen_meas.size() == expected_meas.size() && expected_meas.size() != 0,
+                     $sformatf(
                      "%0d measurements taken, model %0d", seen_meas.size(), expected_meas.size()));
     foreach (expected_meas[i]) begin
       if (i >= seen_meas.size()) break;
@@ -282,7 +229,9 @@ module `REVIEW_TOP;
 
     for (int enc = 0; enc < 3; enc++)
       for (int tc = 0; tc < 2; tc++) begin
-        fz_frame frame = ptp_frame(MSG_SYNC, tc ? DOMAIN_TC : DOMAIN_PLAIN, seq_number, fz_enc_e'(enc));
+        fz_frame frame = ptp_frame(
+            MSG_SYNC, tc ? DOMAIN_TC : DOMAIN_PLAIN, seq_number, fz_enc_e'(enc)
+        );
         fz_xgmii_frame word_frame = new();
         frame.ptp.type_specific = tc ? 32'h0000_0001 : 32'h8000_0000;
         frame.ptp.correction = 0;
@@ -310,20 +259,21 @@ module `REVIEW_TOP;
         foreach (env.rx_in_mon[PORT].frames[k])
         if (env.rx_in_mon[PORT].frames[k].data == original) arrived = env.rx_in_mon[PORT].frames[k];
         if (arrived == null) begin
-          env.checks.check(0, $sformatf("port %0d: sequenceId %0d never entered", q, parsed.ptp.sequence_id));
+          env.checks.check(0, $sformatf(
+                           "port %0d: sequenceId %0d never entered", q, parsed.ptp.sequence_id));
           continue;
         end
         copies++;
-        env.checks.check(get32(seen.data, parsed.ptp_off + 16) == sent[parsed.ptp.sequence_id].ptp.type_specific,
-                         $sformatf("port %0d sequenceId %0d keeps its reserved bytes", q, parsed.ptp.sequence_id));
+        env.checks.check(
+            get32(seen.data, parsed.ptp_off + 16) == sent[parsed.ptp.sequence_id].ptp.type_specific,
+            $sformatf("port %0d sequenceId %0d keeps its reserved bytes", q, parsed.ptp.sequence_id
+            ));
         if (parsed.ptp.domain == DOMAIN_PLAIN) begin
-          env.checks.check(seen.data == original, $sformatf(
-                           "port %0d sequenceId %0d leaves byte for byte unchanged", q, parsed.ptp.sequence_id));
+          env.checks.check(
+              seen.data == original, $sformatf(
+              "port %0d sequenceId %0d leaves byte for byte unchanged", q, parsed.ptp.sequence_id));
         end else begin
-          u128_t ingress_count = free_total(env.cycle_of(arrived.start_cycle - 1));
-          u128_t egress_count = free_total(env.cycle_of(seen.start_cycle - 1));
-          fz_corr_t expected = fz_corr_t'((egress_count >> 16) - (ingress_count >> 16)) +
-              {32'd0, cfg.port[q].tx_latency} + {32'd0, cfg.port[PORT].rx_latency};
+          fz_corr_t expected = expected_residence(PORT, arrived.start_cycle, q, seen.start_cycle);
           fz_parsed original_parsed = parse_with_fcs(original);
           foreach (original[b]) begin
             bit field = (b >= original_parsed.ptp_off + 8 && b < original_parsed.ptp_off + 16) ||
@@ -331,9 +281,12 @@ module `REVIEW_TOP;
                         b >= original.size() - 4;
             if (!field && (b >= seen.data.size() || original[b] != seen.data[b])) differ++;
           end
-          env.checks.check(
-              seen.data.size() == original.size() && differ == 0, $sformatf(
-              "port %0d sequenceId %0d changed %0d bytes outside correctionField", q, parsed.ptp.sequence_id, differ));
+          env.checks.check(seen.data.size() == original.size() && differ == 0, $sformatf(
+                           "port %0d sequenceId %0d changed %0d bytes outside correctionField",
+                           q,
+                           parsed.ptp.sequence_id,
+                           differ
+                           ));
           env.checks.check(fz_corr_t'(parsed.ptp.correction) == expected, $sformatf(
                            "port %0d sequenceId %0d gained %0d, residence %0d",
                            q,
@@ -342,11 +295,13 @@ module `REVIEW_TOP;
                            expected
                            ));
           env.checks.check(fcs_ok(seen.data), "edited copy has a valid FCS");
-          if (parsed.enc != ENC_L2) env.checks.check(parsed.udp_csum_ok, "edited copy has a valid UDP checksum");
+          if (parsed.enc != ENC_L2)
+            env.checks.check(parsed.udp_csum_ok, "edited copy has a valid UDP checksum");
         end
       end
     end
-    env.checks.check(copies == 6 * (NUM_PORTS - 1), $sformatf("%0d forwarded copies checked", copies));
+    env.checks.check(copies == 6 * (NUM_PORTS - 1), $sformatf("%0d forwarded copies checked", copies
+                     ));
   endtask
 
   // peer delay responder after a long uptime, and a restored Sync on a transparent slave
@@ -391,20 +346,16 @@ module `REVIEW_TOP;
     run_until_idle(20_000);
     run_edges(5_000);
     foreach (env.rx_in_mon[PORT].frames[k])
-      if (env.rx_in_mon[PORT].frames[k].data == request_data) request_in = env.rx_in_mon[PORT].frames[k];
+      if (env.rx_in_mon[PORT].frames[k].data == request_data)
+        request_in = env.rx_in_mon[PORT].frames[k];
     env.checks.check(request_in != null, "Pdelay_Req entered the port");
     for (int i = tx_first; i < env.pcs_tx_mon[PORT].frames.size(); i++) begin
       fz_xgmii_frame seen = env.pcs_tx_mon[PORT].frames[i];
       fz_parsed parsed = parse_with_fcs(seen.data);
-      u128_t ingress_count;
-      u128_t egress_count;
       fz_corr_t turnaround;
       if (!parsed.is_ptp || parsed.ptp.msg_type != MSG_PDELAY_RESP || request_in == null) continue;
       resp_seen++;
-      ingress_count = free_total(env.cycle_of(request_in.start_cycle - 1));
-      egress_count = free_total(env.cycle_of(seen.start_cycle - 1));
-      turnaround = fz_corr_t'((egress_count >> 16) - (ingress_count >> 16)) +
-          {32'd0, cfg.port[PORT].tx_latency} + {32'd0, cfg.port[PORT].rx_latency};
+      turnaround = expected_residence(PORT, request_in.start_cycle, PORT, seen.start_cycle);
       env.checks.check(
           !parsed.ptp.two_step() && parsed.ptp.sequence_id == 16'd77 && parsed.ptp.req_clock_id == PEER_CLOCK,
           "one-step Pdelay_Resp answers the request");
@@ -416,7 +367,8 @@ module `REVIEW_TOP;
                            seen.start_cycle
                        )
                        ));
-      env.checks.check(parsed.ptp.ts_sec == 0 && parsed.ptp.ts_ns == 0, "one-step requestReceiptTimestamp zero");
+      env.checks.check(parsed.ptp.ts_sec == 0 && parsed.ptp.ts_ns == 0,
+                       "one-step requestReceiptTimestamp zero");
       env.checks.check(fcs_ok(seen.data), "Pdelay_Resp has a valid FCS");
     end
     env.checks.check(resp_seen == 1, $sformatf("%0d Pdelay_Resp seen, 1 expected", resp_seen));
@@ -490,10 +442,13 @@ module `REVIEW_TOP;
       real offset_ns = real'(expected_meas[i].offset) / 131072.0;
       real delay_ns = real'(expected_meas[i].delay) / 131072.0;
       real residual = offset_ns - true_offset_ns[i];
-      env.checks.check(residual < RESIDUAL_LIMIT_NS && residual > -RESIDUAL_LIMIT_NS, $sformatf(
-                       "exchange %0d: offset %0.3f ns against the true %0.3f ns", i, offset_ns, true_offset_ns[i]));
-      env.checks.check(delay_ns > 5000.0 - RESIDUAL_LIMIT_NS && delay_ns < 5000.0 + RESIDUAL_LIMIT_NS, $sformatf(
-                       "exchange %0d: mean path delay %0.3f ns", i, delay_ns));
+      env.checks.check(
+          residual < RESIDUAL_LIMIT_NS && residual > -RESIDUAL_LIMIT_NS, $sformatf(
+          "exchange %0d: offset %0.3f ns against the true %0.3f ns", i, offset_ns, true_offset_ns[i]
+          ));
+      env.checks.check(
+          delay_ns > 5000.0 - RESIDUAL_LIMIT_NS && delay_ns < 5000.0 + RESIDUAL_LIMIT_NS, $sformatf(
+          "exchange %0d: mean path delay %0.3f ns", i, delay_ns));
     end
   endtask
 
@@ -525,34 +480,14 @@ module `REVIEW_TOP;
     cfg.tb[TB_PLAIN].servo.lock_threshold = 50;
     cfg.tb[TB_PLAIN].servo.holdover_timeout = 65536;
     configure_and_wait_drain();
-    begin
-      fz_tb_cfg_t tb_cfg = cfg.tb[TB_PLAIN];
-      env.host.write(tb_reg(TB_PLAIN, 16'h08), {
-                     11'd0,
-                     tb_cfg.servo.interval_log2,
-                     1'b0,
-                     tb_cfg.servo.window,
-                     1'b0,
-                     tb_cfg.source_port,
-                     2'd0,
-                     tb_cfg.source_pps,
-                     tb_cfg.servo_enable
-                     });
-      env.host.write(tb_reg(TB_PLAIN, 16'h0C), {tb_cfg.servo.ki, tb_cfg.servo.kp});
-      env.host.write(tb_reg(TB_PLAIN, 16'h10), tb_cfg.servo.gate);
-      env.host.write(tb_reg(TB_PLAIN, 16'h14), tb_cfg.servo.step_threshold);
-      env.host.write(tb_reg(TB_PLAIN, 16'h18), tb_cfg.servo.slew_threshold);
-      env.host.write(tb_reg(TB_PLAIN, 16'h1C), {16'd0, tb_cfg.servo.lock_threshold});
-      env.host.write(tb_reg(TB_PLAIN, 16'h20), tb_cfg.servo.holdover_timeout);
-      env.host.write(tb_reg(TB_PLAIN, 16'h24), {1'b0, tb_cfg.slew_bound});
-      run_until_idle(5_000);
-    end
+    writer.servo(TB_PLAIN, cfg.tb[TB_PLAIN]);
+    run_until_idle(5_000);
     env.time_checker.domains_follow_free = 0;
 
     // the slave is 200 us ahead of the master, which software corrects with one step
     master.clock.offset_ns = 0.0;
-    master.clock.offset_ns = real'(slave_units(env.edge_count - 1, TB_PLAIN)) / 65536.0 - 200_000.0 -
-        real'(master.clock.amount_at(real'(env.edge_count - 1) * 3.2)) / 65536.0;
+    master.clock.offset_ns = real'(slave_units(env.edge_count - 1, TB_PLAIN)) / 65536.0 -
+        200_000.0 - real'(master.clock.amount_at(real'(env.edge_count - 1) * 3.2)) / 65536.0;
     read_all_counters();
     discards_before = global_value(GCNT_EPOCH_DISCARD);
     begin
@@ -571,16 +506,14 @@ module `REVIEW_TOP;
       while (tx_seen < env.pcs_tx_mon[PORT].frames.size()) begin
         fz_xgmii_frame request = env.pcs_tx_mon[PORT].frames[tx_seen];
         tx_seen++;
-        if (master.answer(env.rx_gen[PORT], request.data, request.start_cycle)) request_edge = request.start_cycle;
+        if (master.answer(env.rx_gen[PORT], request.data, request.start_cycle))
+          request_edge = request.start_cycle;
       end
     end
     env.checks.check(request_edge != 0, "Delay_Req left the slave");
     response_edge = request_edge + master.response_cycles;
-    env.host.write(tb_reg(TB_PLAIN, 16'h50), {1'b1, 31'd0});
-    env.host.write(tb_reg(TB_PLAIN, 16'h54), 32'd0);
-    env.host.write(tb_reg(TB_PLAIN, 16'h58), 32'd200_000);
-    env.host.write(tb_reg(TB_PLAIN, 16'h5C), 32'd0);
-    env.host.write(REG_TB_COMMAND, 32'(1 << (4 + TB_PLAIN)));
+    step_shadow(TB_PLAIN, 1, 0, 200_000);
+    step_command(TB_PLAIN);
     while (!env.host.idle() && env.edge_count < request_edge + 2_000) run_edges(1);
     write_edge = env.edge_count;
 
@@ -603,13 +536,18 @@ module `REVIEW_TOP;
 
     env.checks.check(
         phase_change_edges.size() != 0 && phase_change_edges[0] > request_edge && phase_change_edges[0] < response_edge,
-        $sformatf("step applied between t3 (edge %0d) and the Delay_Resp (edge %0d)", request_edge, response_edge));
+        $sformatf(
+        "step applied between t3 (edge %0d) and the Delay_Resp (edge %0d)",
+        request_edge,
+        response_edge
+        ));
     // a slew of the servo also pulses the phase change, in the cycle after its command
     begin
       int steps_seen = 0;
       foreach (phase_change_edges[i]) begin
         bit slew_answer = 0;
-        foreach (servo_slew_edges[k]) if (phase_change_edges[i] == servo_slew_edges[k] + 1) slew_answer = 1;
+        foreach (servo_slew_edges[k])
+        if (phase_change_edges[i] == servo_slew_edges[k] + 1) slew_answer = 1;
         if (!slew_answer) steps_seen++;
       end
       env.checks.check(steps_seen == 1, $sformatf(
@@ -619,8 +557,9 @@ module `REVIEW_TOP;
                        servo_slew_edges.size()
                        ));
     end
-    env.checks.check(servo_step_edges.size() == 0, $sformatf(
-                     "servo issued %0d step commands after the software step", servo_step_edges.size()));
+    env.checks.check(
+        servo_step_edges.size() == 0, $sformatf(
+        "servo issued %0d step commands after the software step", servo_step_edges.size()));
     foreach (seen_meas[i]) if (seen_meas[i].epoch == old_epoch) stale++;
     read_all_counters();
     env.checks.check(global_value(GCNT_EPOCH_DISCARD) - discards_before >= stale, $sformatf(
@@ -630,16 +569,19 @@ module `REVIEW_TOP;
                          GCNT_EPOCH_DISCARD
                      ) - discards_before
                      ));
-    env.checks.check(seen_meas.size() != 0, $sformatf("%0d measurements after the step", seen_meas.size()));
-    env.checks.note(
-        $sformatf(
-        "step written by edge %0d, %0d measurements, %0d with the pre-step epoch", write_edge, seen_meas.size(), stale
-        ));
+    env.checks.check(seen_meas.size() != 0, $sformatf(
+                     "%0d measurements after the step", seen_meas.size()));
+    env.checks.note($sformatf(
+                    "step written by edge %0d, %0d measurements, %0d with the pre-step epoch",
+                    write_edge,
+                    seen_meas.size(),
+                    stale
+                    ));
   endtask
 
   // frames held in the switch across a block reset
-  function automatic void held_frames(int sync_port, int resp_port, int seq_number, longint unsigned not_before,
-                                      ref fz_bytes_t held[int]);
+  function automatic void held_frames(int sync_port, int resp_port, int seq_number,
+                                      longint unsigned not_before, ref fz_bytes_t held[int]);
     fz_frame sync = ptp_frame(MSG_SYNC, DOMAIN_TC, seq_number, ENC_IPV4);
     fz_frame resp = ptp_frame(MSG_PDELAY_RESP, DOMAIN_PLAIN, seq_number + 1, ENC_L2);
     fz_xgmii_frame sync_word = new();
@@ -662,7 +604,8 @@ module `REVIEW_TOP;
     env.tx_gen[resp_port].push(resp_word);
   endfunction
 
-  function automatic int check_held(int port, fz_bytes_t original, int first, bit drain_all, string phase);
+  function automatic int check_held(int port, fz_bytes_t original, int first, bit drain_all,
+                                    string phase);
     int found = 0;
     for (int i = first; i < env.pcs_tx_mon[port].frames.size(); i++) begin
       fz_xgmii_frame seen = env.pcs_tx_mon[port].frames[i];
@@ -684,9 +627,11 @@ module `REVIEW_TOP;
                            seen.start_cycle
                        )
                        ));
-      env.checks.check(seen.data == tx.out, $sformatf("%s: port %0d frame equals the model", phase, port));
+      env.checks.check(seen.data == tx.out, $sformatf(
+                       "%s: port %0d frame equals the model", phase, port));
       if (drain_all) begin
-        env.checks.check(env.cycle_of(seen.start_cycle) < POST_RESET_DRAIN, "left inside the post-reset window");
+        env.checks.check(env.cycle_of(seen.start_cycle) < POST_RESET_DRAIN,
+                         "left inside the post-reset window");
         env.mark_bad_xgmii(seen.tag, "fcs spoiled in the post-reset drain window");
       end
     end
@@ -709,10 +654,10 @@ module `REVIEW_TOP;
     held_frames(SYNC_PORT, RESP_PORT, 100, env.edge_count + 100, held);
     run_until_idle(20_000);
     run_edges(500);
-    env.checks.check(check_held(SYNC_PORT, held[SYNC_PORT], first[SYNC_PORT], 0, "before reset") == 1,
-                     "transparent Sync left once before reset");
-    env.checks.check(check_held(RESP_PORT, held[RESP_PORT], first[RESP_PORT], 0, "before reset") == 1,
-                     "one-step Pdelay_Resp left once before reset");
+    env.checks.check(check_held(SYNC_PORT, held[SYNC_PORT], first[SYNC_PORT], 0, "before reset"
+                     ) == 1, "transparent Sync left once before reset");
+    env.checks.check(check_held(RESP_PORT, held[RESP_PORT], first[RESP_PORT], 0, "before reset"
+                     ) == 1, "one-step Pdelay_Resp left once before reset");
 
     // held in the switch while the block is reset, then released inside the post-reset window
     foreach (first[p]) first[p] = env.pcs_tx_mon[p].frames.size();
@@ -723,15 +668,17 @@ module `REVIEW_TOP;
     writer.all(cfg, NUM_PORTS);
     run_until_idle(200_000);
     run_edges(2_000);
-    env.checks.check(check_held(SYNC_PORT, held[SYNC_PORT], first[SYNC_PORT], 1, "after reset") == 1,
-                     "transparent Sync left once after reset");
-    env.checks.check(check_held(RESP_PORT, held[RESP_PORT], first[RESP_PORT], 1, "after reset") == 1,
-                     "one-step Pdelay_Resp left once after reset");
+    env.checks.check(check_held(SYNC_PORT, held[SYNC_PORT], first[SYNC_PORT], 1, "after reset"
+                     ) == 1, "transparent Sync left once after reset");
+    env.checks.check(check_held(RESP_PORT, held[RESP_PORT], first[RESP_PORT], 1, "after reset"
+                     ) == 1, "one-step Pdelay_Resp left once after reset");
     read_all_counters();
-    env.checks.check(counter_value(SYNC_PORT, CNT_TX_DRAINED) == 1, $sformatf(
-                     "port %0d TX_DRAINED reads %0d", SYNC_PORT, counter_value(SYNC_PORT, CNT_TX_DRAINED)));
-    env.checks.check(counter_value(RESP_PORT, CNT_TX_DRAINED) == 1, $sformatf(
-                     "port %0d TX_DRAINED reads %0d", RESP_PORT, counter_value(RESP_PORT, CNT_TX_DRAINED)));
+    env.checks.check(
+        counter_value(SYNC_PORT, CNT_TX_DRAINED) == 1, $sformatf(
+        "port %0d TX_DRAINED reads %0d", SYNC_PORT, counter_value(SYNC_PORT, CNT_TX_DRAINED)));
+    env.checks.check(
+        counter_value(RESP_PORT, CNT_TX_DRAINED) == 1, $sformatf(
+        "port %0d TX_DRAINED reads %0d", RESP_PORT, counter_value(RESP_PORT, CNT_TX_DRAINED)));
   endtask
 
   task automatic run_test();

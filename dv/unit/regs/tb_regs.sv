@@ -1144,6 +1144,22 @@ module tb_regs;
     read_expect(A_SWQ_STATUS, 0, OKAY);
   endtask
 
+  // the record at the head of its queue: words in random order, some twice, the last word last
+  task automatic read_record(input bit input_record, input int reads);
+    int base = input_record ? A_INPUT_TS : A_SW_TS;
+    int last_word = input_record ? 12 : 8;
+    repeat (reads) begin
+      int word = $urandom_range(0, last_word - 1);
+      read_expect(base + 4 * word, record_word(input_record, word), OKAY);
+    end
+    read_expect(base + 4 * last_word, record_word(input_record, last_word), OKAY);
+  endtask
+
+  function automatic logic [31:0] record_word(input bit input_record, input int word);
+    return input_record ? input_ts_word(input_ts_loaded[0], word) :
+        sw_ts_word(sw_ts_loaded[0], word);
+  endfunction
+
   task automatic phase_records();
     for (int trial = 0; trial < 6; trial++) begin
       sw_ts_source.push_back(random_sw_ts());
@@ -1151,21 +1167,12 @@ module tb_regs;
     end
     while (sw_ts_source.size() != 0 || sw_ts_loaded.size() != 0) begin
       repeat (3) @(posedge clk);
-      // words in random order, some twice, the last word last
-      repeat (12) begin
-        int word = $urandom_range(0, 7);
-        read_expect(A_SW_TS + 4 * word, sw_ts_word(sw_ts_loaded[0], word), OKAY);
-      end
-      read_expect(A_SW_TS + 32, sw_ts_word(sw_ts_loaded[0], 8), OKAY);
+      read_record(0, 12);
       void'(sw_ts_loaded.pop_front());
     end
     while (input_ts_source.size() != 0 || input_ts_loaded.size() != 0) begin
       repeat (3) @(posedge clk);
-      repeat (16) begin
-        int word = $urandom_range(0, 11);
-        read_expect(A_INPUT_TS + 4 * word, input_ts_word(input_ts_loaded[0], word), OKAY);
-      end
-      read_expect(A_INPUT_TS + 48, input_ts_word(input_ts_loaded[0], 12), OKAY);
+      read_record(1, 16);
       void'(input_ts_loaded.pop_front());
     end
     // nothing held
