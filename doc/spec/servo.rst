@@ -215,7 +215,7 @@ With these defaults the slew bound of the time unit (``tb[i].slew_bound``) shoul
 1PPS source
 ~~~~~~~~~~~
 
-With ``source_pps`` set, the servo takes one measurement per accepted 1PPS edge, one every 312,500,000 cycles. L = 28 is the nearest setting, and the gains then act 1.16 times as strongly as for an exact interval. Each reading is the time error at the edge less the quantization of the synchronizer: the edge falls anywhere within a cycle, and the timestamp removes the full two cycles (see Pulse per second), so a reading lies between 0 and 3.2 ns below the time error. Because a = 2θ and b = −2θ, the window minima are the lowest and the highest reading, and the estimate is their midpoint. The loop drives that midpoint to zero, which leaves the time error at the edges between 0 and 3.2 ns, the time base ahead of the edge. The filter's response to the spread of the readings adds up to 0.5 ns on each side with the settings below. The bound for a time base steered from the 1PPS input is therefore −0.5 ns to +3.7 ns at every edge once the loop has settled, for an edge source without jitter, a constant oscillator frequency and a ``pps_in_delay`` equal to the board's delay. Jitter of the source adds the midpoint error of its readings over the window.
+With ``source_pps`` set, the servo takes one measurement per accepted 1PPS edge, one every 312,500,000 cycles. L = 28 is the nearest setting, and the gains then act 1.16 times as strongly as for an exact interval. Each reading is the time error at the edge less the quantization of the synchronizer: the edge falls anywhere within a cycle, and the timestamp removes the full two cycles (see Pulse per second), so a reading lies between 0 and 3.2 ns below the time error. Because a = 2θ and b = −2θ, the window minima are the lowest and the highest reading, and the estimate is their midpoint. The loop drives that midpoint to zero, which leaves the time error at the edges between 0 and 3.2 ns, the time base ahead of the edge. When the oscillator error moves the edge slowly through the cycle, a reading jumps by 3.2 ns each time the edge crosses a clock edge, and the filter's response to that jump adds up to 0.6 ns on each side with the settings below (the model sweep of ``make pps-servo-model`` reaches −0.53 ns and +3.73 ns near ±0.1 ppb). The bound for a time base steered from the 1PPS input is therefore −0.6 ns to +3.8 ns at every edge once the loop has settled, for an edge source without jitter, a constant oscillator frequency and a ``pps_in_delay`` equal to the board's delay. Jitter of the source adds the midpoint error of its readings over the window.
 
 The defaults are set for exchanges every 4,096 cycles and do not suit this source. With them an oscillator error of about 1 ppm already carries the time base past the step threshold within one sub-window, so every decision steps and the integrator never learns the frequency, and the holdover timeout of 65,536 cycles expires between edges. A 1PPS source needs these settings:
 
@@ -242,14 +242,16 @@ The defaults are set for exchanges every 4,096 cycles and do not suit this sourc
      - 0
      - the expected-second window of the 1PPS unit already removes outlying edges
    * - ``step_threshold``
-     - 0, or above \|y\| x 10^9 ns
+     - 0, or above the slew threshold
      - for an oscillator error y, so that the drift of one second is never stepped
    * - ``slew_threshold``
-     - above \|y\| x 10^9 ns, not 0
+     - 2.5 x \|y\| x 10^9 ns or more, not 0
      - only the first decision after a clear slews
    * - ``holdover_timeout``
      - 10^9 or more
      - at least three seconds without an edge
+
+The slew guard of the first slew after a clear lasts about 2^29 cycles (see Slew guard), so the edge after that slew is dropped and the first PI decision sees two seconds of drift. A slew threshold below 2 x \|y\| x 10^9 ns therefore makes every second edge slew again, which clears the window each time, and the integrator never runs. The factor 2.5 leaves room for the filter's transient. With a large oscillator error the transient can still cross the threshold a few times, and each crossing is a slew that clears the window and restarts the lock count (in the model, 2 to 98 slews and settling between 1,440 and 1,860 s at 40 ppm, for slew thresholds from 100 µs to 4 ms).
 
 ki cannot exceed about 2^-8 per exchange, so the integrator learns a frequency error with a time constant of about kp' / ki' = 128 exchanges (see Loop dynamics). The time base takes of the order of 1,000 s to settle from an error of 1 ppm, and 2,000 s from 40 ppm.
 
