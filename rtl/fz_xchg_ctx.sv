@@ -107,8 +107,10 @@ module fz_xchg_ctx
 
   // every event that may write a queue holds a place in it from issue on
   assign meas_room = meas_pending_r < PENDING_W'(MEAS_DEPTH);
-  assign desc_room = (i_sync_count <= DESC_W'(DESC_DEPTH - 3))
-      && (i_delay_req_count <= DESC_W'(DESC_DEPTH - 3));
+
+  // visits are a slot apart, so the one in flight has pushed before the next is issued
+  assign desc_room = (i_sync_count < DESC_W'(DESC_DEPTH))
+      && (i_delay_req_count < DESC_W'(DESC_DEPTH));
 
   assign t3_go = i_rst_n && i_t3_valid && !t3_busy && meas_room;
   assign msg_go = i_rst_n && !t3_go && i_msg_valid && !msg_busy && meas_room;

@@ -18,7 +18,7 @@ A Delay_Req for a master context goes to the responder, and the TX timestamp of 
 
 Events pass a read-modify-write pipeline of three stages: issue and RAM read, read data and comparisons, update and RAM write. An event whose context is in the second or third stage waits at issue, so each event sees the row as the previous event of that context left it. When several sources have an event ready, a store result is issued first, then a message, then a scheduler visit, and a waiting event never blocks an event of another context from a lower source. Events of one source are issued in their arrival order.
 
-The pipeline issues an event only when every queue that the event may write has a free entry reserved for it, so the pipeline never stalls after issue. The queues are the Sync and Delay_Req descriptor queues (four entries each) and the measurement queue towards the servo (16 entries). A full queue holds back only the events that may write to it.
+The pipeline issues an event only when every queue that the event may write has a free entry reserved for it, so the pipeline never stalls after issue. The queues are the Sync and Delay_Req descriptor queues (four entries each) and the measurement queue towards the servo (16 entries). A full queue holds back only the events that may write to it. A scheduler visit may launch into either descriptor queue, so it waits while either is full. Visits are at least a slot apart and the pipeline has three stages, so the previous visit's launch is already in its queue when a visit is issued, and one free entry is enough.
 
 Configuration
 ~~~~~~~~~~~~~
@@ -65,7 +65,7 @@ The port's ``asymmetry`` is a signed 32-bit value in units of 2^-16 ns, and ``fo
 Schedule
 ~~~~~~~~
 
-A 32-bit cycle counter runs from reset. The scheduler visits the contexts in turn, row 0 first, one visit per slot of ``SLOT_CYCLES`` (8) cycles, and moves to the next row only when the visit has been issued. Every context is therefore visited at least once every 256 cycles (``8 x 4 x NUM_PORTS``), and no two visits share a slot. A visit compares the context's due times with the cycle counter in its second stage. A due time has been reached when the counter less the due time, taken as a signed 32-bit number, is zero or positive. Intervals must lie between 256 and 2^31 - 1 cycles. A due time that has been reached acts once per visit and is then advanced by one interval, so a context that was held back catches up one interval per visit.
+A 32-bit cycle counter runs from reset. The scheduler visits the contexts in turn, row 0 first, one visit per slot of ``SLOT_CYCLES`` (8) cycles, and moves to the next row only when the visit has been issued. While no visit waits at issue, every context is therefore visited once every 256 cycles (``8 x 4 x NUM_PORTS``), and no two visits share a slot. A visit compares the context's due times with the cycle counter in its second stage. A due time has been reached when the counter less the due time, taken as a signed 32-bit number, is zero or positive. Intervals must lie between 256 and 2^31 - 1 cycles. A due time that has been reached acts once per visit and is then advanced by one interval, so a context that was held back catches up one interval per visit.
 
 .. list-table:: Context timers
    :header-rows: 1
