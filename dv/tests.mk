@@ -10,7 +10,7 @@ MUTANT_TIMEOUT ?= 300
 MUTANT_TABLE ?= dv/mutants/mutants.tsv
 MUTANT_UNIT ?=
 # units whose mutant rows CI runs: every row killed by a test that passes, or waived
-CI_MUTANT_UNITS ?= fz_phc,fz_fifo,fz_edit,fz_ts_store,fz_msg_gen,fz_msg_rx,fz_tx_shim,fz_regs,fz_pps,fz_xchg
+CI_MUTANT_UNITS ?= fz_phc,fz_fifo,fz_edit,fz_ts_store,fz_msg_gen,fz_msg_rx,fz_tx_shim,fz_regs,fz_pps,fz_xchg,fz_p2p
 # a shared build of the whole block takes minutes on an idle host and far longer on a loaded one
 BUILD_TIMEOUT ?= 2700
 ALL_SIMS ?=

@@ -243,3 +243,19 @@ Reset
 ~~~~~
 
 Reset clears every request, record, queue, timer and sequenceId counter, and the link delays and their valid bits. While ``i_rst_n`` is low ``o_peer_msg_ready``, ``o_note_ready`` and every output valid are low.
+
+Testbenches
+~~~~~~~~~~~
+
+The unit has two testbenches of its own, run by ``make test`` in both simulators. Both drive the store interface as the Timestamp store chapter allows it, with notification data zero while its valid is low.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - testbench
+     - stimulus and checks
+   * - ``tb_p2p``
+     - One port against a store that answers every lookup in the next cycle. One-step and two-step exchanges with the link delay from the formula of Link delay, its saturation at ±1 ms, the discard rules of Matching with their counters, the body discards, and the responder descriptors of a one-step and two-step answer, with carries in the follow-up correction.
+   * - ``tb_p2p_store``
+     - Four ports against a store model that keeps entries by port and key, removes an entry on a hit and returns results in order four to six cycles after acceptance, with a lookup ready that is low at random. It checks the rules of Store traffic in every cycle: a lookup is raised only for the TX Pdelay_Req or Pdelay_Resp notification at the head, with its port and key, and is accepted exactly when that notification is taken. Notifications of other kinds (Sync, Delay_Req, and RX keys) are taken without a lookup. No lookup is raised while four are outstanding unless a result is presented in that cycle, and no Pdelay_Resp lookup is raised while four follow-up places are held unless a follow-up is taken in that cycle. Every responder descriptor and follow-up is compared in order with the Responder table. Directed cases hold four lookups whose results wait two cycles behind two more notifications, and hold the follow-ups back while five two-step answers wait for their lookups, with a Pdelay_Req notification between the fourth and fifth that must pass. A random phase of 30,000 cycles then mixes notifications of every kind, one-step and two-step peer requests, and varying ready levels of the store, the responder queue and the follow-ups.

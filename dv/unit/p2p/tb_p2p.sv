@@ -163,6 +163,7 @@ module tb_p2p;
     @(posedge clk);
     while (!note_ready) @(posedge clk);
     note_valid = 1'b0;
+    note = '0;
     repeat (3) @(posedge clk);
   endtask
 
@@ -236,6 +237,7 @@ module tb_p2p;
       @(posedge clk);
       while (!note_ready) @(posedge clk);
       note_valid = 1'b0;
+      note = '0;
       repeat (10) @(posedge clk);
       expected_fu = '0;
       expected_fu.kind = GEN_PDELAY_RESP_FU;
