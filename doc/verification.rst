@@ -340,7 +340,7 @@ Every port counter and every global counter is read over AXI4-Lite and compared 
 Peer delay tests
 ================
 
-Five top-level tests check the peer-delay unit against ``fz_peer`` link partners on all eight ports. They share ``dv/top/tb_p2p.sv``, which takes its case from ``P2P_CASE`` and its module name from ``P2P_TOP``, with one file list ``dv/top/tb_p2p_<n>.f`` per case. The tests read the link delay where the specification lets a testbench see it: through the port's link delay registers, whose result count shows every result written, in the measurements that a slave context on a peer-delay port hands to the servo (delay = 2L), and in the correctionField of transit Syncs of a P2P time base.
+Six top-level tests check the peer-delay unit against ``fz_peer`` link partners on all eight ports. The first five share ``dv/top/tb_p2p.sv``, which takes its case from ``P2P_CASE`` and its module name from ``P2P_TOP``, with one file list ``dv/top/tb_p2p_<n>.f`` per case. ``tb_p2p_6`` has a source of its own. The tests read the link delay where the specification lets a testbench see it: through the port's link delay registers, whose result count shows every result written, in the measurements that a slave context on a peer-delay port hands to the servo (delay = 2L), and in the correctionField of transit Syncs of a P2P time base.
 
 .. list-table::
    :header-rows: 1
@@ -361,10 +361,13 @@ Five top-level tests check the peer-delay unit against ``fz_peer`` link partners
    * - ``tb_p2p_5``
      - Case 1 with drifting peer clocks: the one-step peer on port 0 and the two-step peer on port 4 drift by 20 ppm per ms, and the two-step peer on port 5, with zero bodies, starts at −25 ppm and drifts by −20 ppm per ms. All checks of case 1 hold, and the drifting ports are left out of the true-delay check as the +40 ppm port is.
      - as ``tb_p2p_1``
+   * - ``tb_p2p_6``
+     - Links of about 1 ms each way, 312,500 cycles, on all eight ports: one-step peers on ports 0 to 3 and two-step peers with t2 and t3 in the bodies on 4 to 7, over the same four links (999,990 ns both ways, 1,000,000 and 999,999.9 ns, 1,000,400 ns both ways, which is past the range, and 999,200 and 1,000,700 ns). The requesters are enabled during the post-reset drain window with an interval of 700,000 cycles, so the first Pdelay_Req of every port leaves after the window and each port completes one exchange before its second launch. PORT_PEER_STATUS and PORT_LINK_DELAY must show the model's valid bit, saturated bit, result count and link delay before the exchange, after it and after ``peer_enable`` is cleared. The model's link delay must lie within 0.01 ns of the links' mean, limited to 1 ms, and the 1,000,400 ns links must saturate while the 999,990 ns links do not. A one-step or two-step Sync of a P2P transparent time base then enters each port in turn, and each of its seven copies must equal the receive and transmit models, with the correctionField gain of ``tb_p2p_4``, which here includes link delays above 2^32 units. Counters 19 to 26 must read the model's counts, zero on every port.
+     - Peer delay (Launch, Link delay, Use of the link delay), Registers (port registers, port counters)
 
 ``tb_follow_up_peer`` is ``tb_follow_up`` built with ``FOLLOW_UP_PEERS``: the same 32 two-step master contexts and software frames, with two-step peer-delay responders on all eight ports in the load. A peer on every port sends a Pdelay_Req in each Sync interval, within 400 cycles of the Sync burst. Besides every check of ``tb_follow_up``, each Pdelay_Resp on the link must have its Pdelay_Resp_Follow_Up on the generated stream, equal to the model, with its last beat within 312 cycles of the Pdelay_Resp's start character on ``o_pcs_tx``.
 
-The links in these tests are at most a few microseconds long, so both ends of the ±1 ms range are reached through the peer's turnaround and not through a link of that length. The servo is disabled in them, so its decisions are not checked here.
+The links of ``tb_p2p_1`` to ``tb_p2p_5`` are at most a few microseconds long, and there both ends of the ±1 ms range are reached through the peer's turnaround. Only ``tb_p2p_6`` runs links of about 1 ms, and only at the positive end, since a link cannot have a negative delay. The servo is disabled in them, so its decisions are not checked here.
 
 Master role with many slaves
 ============================
