@@ -226,12 +226,14 @@ module tb_p2p_store;
       if (lookup_fire) begin
         check(note_fire, "lookup issued while its notification stays");
       end
-      if (note_valid && !note_ready) begin
+      // a wait counts only while the store is ready and lookups and places are free
+      if (note_valid && !note_ready && lookup_ready && outstanding < LOOKUP_LIMIT
+          && (note.key.event_type != EV_PDELAY_RESP || places < PLACE_LIMIT)) begin
         note_wait++;
         if (note_wait == NOTE_PATIENCE) begin
           check(1'b0, $sformatf("notification %p waits %0d cycles", note, NOTE_PATIENCE));
         end
-      end else begin
+      end else if (!note_valid || note_ready) begin
         note_wait = 0;
       end
 
