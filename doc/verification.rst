@@ -340,7 +340,7 @@ Every port counter and every global counter is read over AXI4-Lite and compared 
 Peer delay tests
 ================
 
-Five top-level tests check the peer-delay unit against ``fz_peer`` link partners on all eight ports. They share ``dv/top/tb_p2p.sv``, which takes its case from ``P2P_CASE`` and its module name from ``P2P_TOP``, with one file list ``dv/top/tb_p2p_<n>.f`` per case. The tests read the link delay where the specification lets a testbench see it: through the port's link delay registers, whose result count shows every result written, in the measurements that a slave context on a peer-delay port hands to the servo (delay = 2L), and in the correctionField of transit Syncs of a P2P time base.
+Six top-level tests check the peer-delay unit against ``fz_peer`` link partners on all eight ports. The first five share ``dv/top/tb_p2p.sv``, which takes its case from ``P2P_CASE`` and its module name from ``P2P_TOP``, with one file list ``dv/top/tb_p2p_<n>.f`` per case. ``tb_p2p_6`` has a source of its own. The tests read the link delay where the specification lets a testbench see it: through the port's link delay registers, whose result count shows every result written, in the measurements that a slave context on a peer-delay port hands to the servo (delay = 2L), and in the correctionField of transit Syncs of a P2P time base.
 
 .. list-table::
    :header-rows: 1
@@ -361,10 +361,13 @@ Five top-level tests check the peer-delay unit against ``fz_peer`` link partners
    * - ``tb_p2p_5``
      - Case 1 with drifting peer clocks: the one-step peer on port 0 and the two-step peer on port 4 drift by 20 ppm per ms, and the two-step peer on port 5, with zero bodies, starts at −25 ppm and drifts by −20 ppm per ms. All checks of case 1 hold, and the drifting ports are left out of the true-delay check as the +40 ppm port is.
      - as ``tb_p2p_1``
+   * - ``tb_p2p_6``
+     - Links of about 1 ms each way, 312,500 cycles, on all eight ports: one-step peers on ports 0 to 3 and two-step peers with t2 and t3 in the bodies on 4 to 7, over the same four links (999,990 ns both ways, 1,000,000 and 999,999.9 ns, 1,000,400 ns both ways, which is past the range, and 999,200 and 1,000,700 ns). The requesters are enabled during the post-reset drain window with an interval of 700,000 cycles, so the first Pdelay_Req of every port leaves after the window and each port completes one exchange before its second launch. PORT_PEER_STATUS and PORT_LINK_DELAY must show the model's valid bit, saturated bit, result count and link delay before the exchange, after it and after ``peer_enable`` is cleared. The model's link delay must lie within 0.01 ns of the links' mean, limited to 1 ms, and the 1,000,400 ns links must saturate while the 999,990 ns links do not. A one-step or two-step Sync of a P2P transparent time base then enters each port in turn, and each of its seven copies must equal the receive and transmit models, with the correctionField gain of ``tb_p2p_4``, which here includes link delays above 2^32 units. Counters 19 to 26 must read the model's counts, zero on every port.
+     - Peer delay (Launch, Link delay, Use of the link delay), Registers (port registers, port counters)
 
 ``tb_follow_up_peer`` is ``tb_follow_up`` built with ``FOLLOW_UP_PEERS``: the same 32 two-step master contexts and software frames, with two-step peer-delay responders on all eight ports in the load. A peer on every port sends a Pdelay_Req in each Sync interval, within 400 cycles of the Sync burst. Besides every check of ``tb_follow_up``, each Pdelay_Resp on the link must have its Pdelay_Resp_Follow_Up on the generated stream, equal to the model, with its last beat within 312 cycles of the Pdelay_Resp's start character on ``o_pcs_tx``.
 
-The links in these tests are at most a few microseconds long, so both ends of the ±1 ms range are reached through the peer's turnaround and not through a link of that length. The servo is disabled in them, so its decisions are not checked here.
+The links of ``tb_p2p_1`` to ``tb_p2p_5`` are at most a few microseconds long, and there both ends of the ±1 ms range are reached through the peer's turnaround. Only ``tb_p2p_6`` runs links of about 1 ms, and only at the positive end, since a link cannot have a negative delay. The servo is disabled in them, so its decisions are not checked here.
 
 Master role with many slaves
 ============================
@@ -452,7 +455,7 @@ Mutants
 
 ``dv/mutants/mutants.tsv`` holds deliberate test bugs: one-line faults from a fixed list of operators, drawn by ``scripts/mutants.py draw`` with shuf and a fixed seed, half in control logic and half in data paths. Each row names the test meant to catch it. ``make mutants`` applies each row to a copy of ``rtl/`` (never to the product), starts the design from random state as ``make test`` does, and runs the row's test in the simulator. An error, a failed assertion or the testbench's cycle watchdog kills the mutant. A build error or a wall-clock time-out is no kill. A row that survives needs a test that kills it or a proof that it is equivalent, and ``scripts/mutants.py equiv --id N`` tries the proof with Yosys (``equiv_simple`` and ``equiv_induct`` on the faulty module against the original). ``make ci`` runs the rows of the units in ``CI_MUTANT_UNITS`` (``dv/tests.mk``), which are the units whose rows are all killed or waived.
 
-Rows 11 to 30 were drawn across the exchange, servo, frame generator, trapped-frame path, RX and TX shims, peer delay, 1PPS and register units (the servo drew no row). Earlier runs of ``make mutants`` found rows 11 and 27 killed by ``tb_peer``, row 26 by ``tb_pps_in``, row 29 by ``tb_master`` and row 19 by ``tb_wrap`` (its two-step Sync whose body is out of range). Row 22 is proved equivalent and waived for that reason. Row 20 (the peer-delay unit's store lookups) survived every test tried, including ``tb_peer`` with every port answering two-step at once, and no proof was found, so it is not waived and the peer-delay unit's rows (11 and 20) are not run by CI. Those earlier runs are not part of the Results below.
+Rows 11 to 30 were drawn across the exchange, servo, frame generator, trapped-frame path, RX and TX shims, peer delay, 1PPS and register units (the servo drew no row). Earlier runs of ``make mutants`` found rows 11 and 27 killed by ``tb_peer``, row 26 by ``tb_pps_in``, row 29 by ``tb_master`` and row 19 by ``tb_wrap`` (its two-step Sync whose body is out of range). Row 22 is proved equivalent and waived for that reason. Row 20 (the peer-delay unit's store lookups) survived every top-level test tried, including ``tb_peer`` with every port answering two-step at once. It raises a lookup for a notification of another kind, while four lookups are outstanding, for a Pdelay_Resp with no follow-up place, and from the notification data while valid is low. Legal top-level traffic gives no notification of another kind, since the TX shim names ``CONS_P2P`` only for own Pdelay_Req and two-step Pdelay_Resp, and the store drives zero notification data while valid is low. The other two conditions need five peer-delay egress timestamps within a lookup's latency, or four follow-ups held by the generator, and no top-level test is known to reach them. The row now names the unit bench ``tb_p2p_store``, whose directed cases reach the first three conditions, and ``make mutants MUTANT_UNIT=fz_p2p`` killed rows 11 and 20, so the peer-delay unit is in ``CI_MUTANT_UNITS``. Those earlier runs are not part of the Results below.
 
 Results
 =======
