@@ -69,7 +69,7 @@ The environment is split into packages so that other testbenches (the servo targ
 
 The testbench module includes ``fz_tb_harness.svh``, which declares the signals, instantiates the block, runs the cycle loop and gives the tasks ``run_edges`` and ``run_until_idle``, both under a cycle watchdog that ends the run with ``$fatal``. Cycles are counted as the specification counts them: cycle 0 follows the last edge that samples reset low, and the value of a signal in cycle n is the one the block samples, or the testbench reads, at the edge that ends that cycle.
 
-The master test writes its slave link partner (Delay_Req only) inline. A host that services the software queue is written in ``tb_swq_host.svh``, which ``tb_swq`` and the other tests that read the queue include. The servo's NumPy model is run by the servo testbench and is described under Targets and the servo model.
+The master test writes its slave link partner (Delay_Req only) inline. A host that services the software queue, and finds the record that holds a given frame, is written in ``tb_swq_host.svh``, which ``tb_swq`` and the other tests that read the queue include. Set-up, frame and register helpers used by several tests are in ``fz_tb_tasks.svh`` (start of the block, common configuration, FCS handling, expected residence time, the generator's Follow_Up descriptor and register reads). Tests that run slave exchanges against a partner master also include ``fz_tb_exchange.svh``, in which the master answers each Delay_Req and the exchange for the model is built from the master's messages and the predicted timestamps. The peer-delay tests include ``fz_tb_peer.svh``, which stops the requesters, reads the counters and checks each port's peer-delay discard counters against its requester model. These files use the configuration, models and writer that the test declares ahead of the include. The servo's NumPy model is run by the servo testbench and is described under Targets and the servo model.
 
 Reference model
 ===============

@@ -141,3 +141,11 @@
     writer.read_counters(NUM_PORTS);
     run_until_idle(limit);
   endtask
+
+  // one register read, waited for
+  task automatic read_register(logic [15:0] address, output logic [31:0] value);
+    int first = env.host.done.size();
+    env.host.read(address, 7000);
+    run_until_idle(5_000);
+    value = env.host.done[first].rdata;
+  endtask

@@ -24,9 +24,13 @@ module tb_e2e;
 
 `ifndef FZ_NO_SERVO_PROBE
   always @(posedge clk) begin
-    if (env_running && dut.u_servo.i_meas_valid && dut.u_servo.o_meas_ready) seen_meas.push_back(dut.u_servo.i_meas);
+    if (env_running && dut.u_servo.i_meas_valid && dut.u_servo.o_meas_ready)
+      seen_meas.push_back(dut.u_servo.i_meas);
   end
 `endif
+
+  `include "fz_tb_tasks.svh"
+  `include "fz_tb_exchange.svh"
 
   function automatic void setup_config();
     cfg = reset_config();
@@ -64,14 +68,6 @@ module tb_e2e;
     return gen_frame(cfg, desc);
   endfunction
 
-  function automatic fz_ts_t body_time(fz_ptp_msg msg);
-    fz_ts_t value;
-    value.sec  = msg.ts_sec;
-    value.ns   = 30'(msg.ts_ns);
-    value.frac = 0;
-    return value;
-  endfunction
-
   // one phase: the slave context restarts, the master runs EXCHANGES exchanges
   task automatic run_phase(fz_enc_e enc, int vlans, bit two_step, int phase);
     int requests = 0;
@@ -82,6 +78,7 @@ module tb_e2e;
     fz_xgmii_frame follow_ups_rx[$];
     fz_xgmii_frame requests_tx[$];
     fz_xgmii_frame responses_rx[$];
+    fz_xgmii_frame answered[$];
     longint unsigned deadline;
 
     master.enc = enc;
@@ -112,14 +109,13 @@ module tb_e2e;
     while (requests < EXCHANGES) begin
       run_edges(1);
       if (env.edge_count > deadline) break;
-      while (tx_seen < env.pcs_tx_mon[PORT].frames.size()) begin
-        fz_xgmii_frame request = env.pcs_tx_mon[PORT].frames[tx_seen];
-        tx_seen++;
-        if (master.answer(env.rx_gen[PORT], request.data, request.start_cycle)) begin
-          requests_tx.push_back(request);
-          requests++;
-          if (requests < EXCHANGES) master.send_sync(env.rx_gen[PORT], request.start_cycle + 1_500);
-        end
+      answered.delete();
+      answer_requests(PORT, tx_seen, answered);
+      foreach (answered[i]) begin
+        requests_tx.push_back(answered[i]);
+        requests++;
+        if (requests < EXCHANGES)
+          master.send_sync(env.rx_gen[PORT], answered[i].start_cycle + 1_500);
       end
     end
     env.checks.check(requests == EXCHANGES, $sformatf(
@@ -131,10 +127,7 @@ module tb_e2e;
 
     // the frames the master sent, as they entered the block
     for (int i = rx_first; i < env.rx_in_mon[PORT].frames.size(); i++) begin
-      fz_bytes_t body = env.rx_in_mon[PORT].frames[i].data;
-      fz_parsed  parsed;
-      repeat (4) void'(body.pop_back());
-      parsed = parse_frame(body);
+      fz_parsed parsed = parse_with_fcs(env.rx_in_mon[PORT].frames[i].data);
       if (!parsed.is_ptp) continue;
       case (parsed.ptp.msg_type)
         4'h0: syncs_rx.push_back(env.rx_in_mon[PORT].frames[i]);
@@ -147,38 +140,19 @@ module tb_e2e;
     // Delay_Req frames on the generated stream and on the link
     for (int k = 0; k < requests_tx.size(); k++) begin
       fz_bytes_t expected = expected_delay_req(k);
-      fz_bytes_t seen_tx = requests_tx[k].data;
-      repeat (4) void'(seen_tx.pop_back());
-      env.checks.check(seen_tx == expected, $sformatf("phase %0d: Delay_Req %0d on the link equals the model", phase, k
-                       ));
+      fz_bytes_t seen_tx = strip_fcs(requests_tx[k].data);
+      env.checks.check(seen_tx == expected, $sformatf(
+                       "phase %0d: Delay_Req %0d on the link equals the model", phase, k));
       if (cpu_seen + k < env.cpu_out.frames.size())
-        env.checks.check(env.cpu_out.frames[cpu_seen+k].data == expected && env.cpu_out.frames[cpu_seen+k].port == PORT,
-                         $sformatf("phase %0d: Delay_Req %0d on the generated stream equals the model", phase, k));
+        env.checks.check(
+            env.cpu_out.frames[cpu_seen+k].data == expected && env.cpu_out.frames[cpu_seen+k].port == PORT,
+            $sformatf("phase %0d: Delay_Req %0d on the generated stream equals the model", phase, k
+            ));
     end
 
-    // exchange k pairs the k-th Sync with the k-th Delay_Req and its response
-    for (int k = 0; k < requests_tx.size() && k < responses_rx.size() && k < syncs_rx.size(); k++) begin
-      fz_exchange  exchange = new();
-      fz_bytes_t   sync_data = syncs_rx[k].data;
-      fz_bytes_t   request_data = requests_tx[k].data;
-      fz_drain_t   drain = '0;
-      fz_rx_result sync_rx = rx_model.predict(PORT, sync_data, 0, cfg, syncs_rx[k].capture, 0);
-      fz_tx_result request_tx = tx_model.predict(PORT, request_data, 0, cfg, requests_tx[k].capture, drain);
-      fz_ptp_msg   precise = two_step ? master.sent_follow_ups[k].ptp : master.sent_syncs[k].ptp;
-      fz_ptp_msg   response = master.sent_delay_resps[k].ptp;
-      env.checks.check(sync_rx.insert && request_tx.insert, $sformatf("phase %0d: t2 and t3 inserted", phase));
-      exchange.t1 = body_time(precise);
-      exchange.t2 = sync_rx.entry.ts;
-      exchange.t3 = request_tx.entry.ts;
-      exchange.t4 = body_time(response);
-      exchange.c_sync = master.sent_syncs[k].ptp.correction;
-      exchange.c_follow_up = two_step ? master.sent_follow_ups[k].ptp.correction : 0;
-      exchange.c_delay_resp = response.correction;
-      exchange.asymmetry = cfg.port[PORT].asymmetry;
-      exchange.epoch = sync_rx.entry.epoch;
-      exchange.tb = TB;
-      expected_meas.push_back(exchange.e2e());
-    end
+    void'(expect_exchanges(
+        PORT, TB, syncs_rx, requests_tx, responses_rx, $sformatf("phase %0d", phase)
+    ));
   endtask
 
   task automatic run_test();
@@ -207,7 +181,8 @@ module tb_e2e;
       for (int enc = 0; enc < 3; enc++) begin
         // a build without IPv6 does not time UDP/IPv6 frames
         if (!USE_IPV6 && fz_enc_e'(enc) == ENC_IPV6) continue;
-        for (int vlans = 0; vlans < 3; vlans++) run_phase(fz_enc_e'(enc), vlans, two_step[0], phase++);
+        for (int vlans = 0; vlans < 3; vlans++)
+        run_phase(fz_enc_e'(enc), vlans, two_step[0], phase++);
       end
     run_edges(2_000);
 
@@ -222,7 +197,9 @@ module tb_e2e;
       int negative_delay = 0;
       int negative_correction = 0;
       foreach (expected_meas[i]) if (expected_meas[i].delay < 0) negative_delay++;
-      env.checks.note($sformatf("%0d exchanges, %0d with a negative path delay", expected_meas.size(), negative_delay));
+      env.checks.note(
+          $sformatf(
+          "%0d exchanges, %0d with a negative path delay", expected_meas.size(), negative_delay));
       env.checks.check(negative_delay > 0, "negative path delay covered");
     end
     env.close(outdir);

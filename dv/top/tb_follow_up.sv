@@ -18,12 +18,14 @@ module `FOLLOW_UP_TOP;
   localparam int SOFTWARE_EVERY = 1500;
 
   fz_cfg_t cfg;
+  fz_rx_model rx_model;
   fz_tx_model tx_model;
   fz_config_writer writer;
 `ifdef FOLLOW_UP_PEERS
-  fz_rx_model rx_model;
   fz_peer peers[NUM_PORTS];
 `endif
+
+  `include "fz_tb_tasks.svh"
 
   function automatic void setup_config();
     cfg = reset_config();
@@ -74,7 +76,8 @@ module `FOLLOW_UP_TOP;
   endfunction
 
   function automatic int map_tb(logic [7:0] domain);
-    for (int t = 0; t < NUM_DOMAINS; t++) if (cfg.tb[t].map_valid && cfg.tb[t].domain == domain) return t;
+    for (int t = 0; t < NUM_DOMAINS; t++)
+    if (cfg.tb[t].map_valid && cfg.tb[t].domain == domain) return t;
     return -1;
   endfunction
 
@@ -104,7 +107,8 @@ module `FOLLOW_UP_TOP;
     run_edges(12);
     writer.all(cfg, NUM_PORTS);
     for (int k = 0; k < SOFTWARE_LEN / 4; k++)
-      env.host.write(16'(16'h8000 + 4 * k), {buffer[4*k+3], buffer[4*k+2], buffer[4*k+1], buffer[4*k]});
+      env.host.write(16'(16'h8000 + 4 * k), {
+                     buffer[4*k+3], buffer[4*k+2], buffer[4*k+1], buffer[4*k]});
     run_until_idle(40_000);
 
     // Sync leaves with a spoiled FCS until the post-reset drain window ends
@@ -126,13 +130,15 @@ module `FOLLOW_UP_TOP;
       peers[p].domain = cfg.tb[0].domain;
       peers[p].clock_id = 64'h0050_C2FF_FE99_0000 | p;
       for (int k = 0; k < ROUNDS; k++)
-      peers[p].request(env.rx_gen[p], env.edge_count + 64'(k) * SYNC_INTERVAL + 64'($urandom_range(0, 400)));
+      peers[p].request(env.rx_gen[p], env.edge_count + 64'(k) * SYNC_INTERVAL + 64'($urandom_range(
+                       0, 400)));
     end
 `endif
     while (env.edge_count < end_edge) begin
       run_edges(1);
       if (env.edge_count >= next_software) begin
-        env.host.write(16'h0100, {13'd0, 3'(software_sent % NUM_PORTS), 3'd0, 1'b0, 2'd0, 10'(SOFTWARE_LEN)});
+        env.host.write(16'h0100, {
+                       13'd0, 3'(software_sent % NUM_PORTS), 3'd0, 1'b0, 2'd0, 10'(SOFTWARE_LEN)});
         software_sent++;
         next_software += SOFTWARE_EVERY;
       end
@@ -157,24 +163,25 @@ module `FOLLOW_UP_TOP;
         syncs++;
         tb = map_tb(predicted.parsed.ptp.domain);
         env.checks.check(
-            tb >= 0 && predicted.insert && predicted.parsed.ptp.two_step() && sync.has_capture, $sformatf(
-            "port %0d Sync %0d: own two-step Sync timestamped for its Follow_Up", p, predicted.parsed.ptp.sequence_id));
+            tb >= 0 && predicted.insert && predicted.parsed.ptp.two_step() && sync.has_capture,
+            $sformatf(
+            "port %0d Sync %0d: own two-step Sync timestamped for its Follow_Up",
+            p,
+            predicted.parsed.ptp.sequence_id
+            ));
         if (tb < 0) continue;
-        desc.kind = GEN_FOLLOW_UP;
-        desc.port = fz_port_t'(p);
-        desc.tb = fz_tb_t'(tb);
-        desc.sequence_id = predicted.parsed.ptp.sequence_id;
-        desc.log_interval = cfg.ctx[p][tb].log_sync_interval;
-        desc.correction = predicted.parsed.ptp.correction;
-        desc.timestamp = predicted.egress;
+        desc = follow_up_desc(p, tb, predicted);
         expected = gen_frame(cfg, desc);
         foreach (env.cpu_out.frames[j])
-        if (!used.exists(j) && env.cpu_out.frames[j].port == p && env.cpu_out.frames[j].data == expected) begin
+        if (!used.exists(
+                j
+            ) && env.cpu_out.frames[j].port == p && env.cpu_out.frames[j].data == expected) begin
           found = j;
           break;
         end
-        env.checks.check(found >= 0, $sformatf(
-                         "port %0d tb %0d Sync %0d: Follow_Up equal to the model", p, tb, desc.sequence_id));
+        env.checks.check(
+            found >= 0, $sformatf(
+            "port %0d tb %0d Sync %0d: Follow_Up equal to the model", p, tb, desc.sequence_id));
         if (found >= 0) begin
           longint unsigned latency = env.cpu_out.frames[found].last_cycle - sync.start_cycle;
           fz_bytes_t body = env.cpu_out.frames[found].data;
@@ -192,17 +199,26 @@ module `FOLLOW_UP_TOP;
       fz_parsed  parsed = parse_frame(body);
       if (parsed.is_ptp && parsed.ptp.msg_type == 4'h8) follow_ups++;
     end
+    env.checks.check(syncs >= NUM_PORTS * NUM_DOMAINS * (ROUNDS - 2), $sformatf(
+                     "%0d two-step Syncs left the ports, at least %0d expected",
+                     syncs,
+                     NUM_PORTS * NUM_DOMAINS * (ROUNDS - 2)
+                     ));
+    env.checks.check(matched == syncs && follow_ups == syncs, $sformatf(
+                     "%0d of %0d Syncs have their Follow_Up, %0d Follow_Ups on the generated stream",
+                     matched,
+                     syncs,
+                     follow_ups
+                     ));
+    env.checks.check(sums_ok == matched, $sformatf(
+                     "preciseOriginTimestamp plus correctionField equals the egress time in %0d of %0d",
+                     sums_ok,
+                     matched
+                     ));
     env.checks.check(
-        syncs >= NUM_PORTS * NUM_DOMAINS * (ROUNDS - 2), $sformatf(
-        "%0d two-step Syncs left the ports, at least %0d expected", syncs, NUM_PORTS * NUM_DOMAINS * (ROUNDS - 2)));
-    env.checks.check(
-        matched == syncs && follow_ups == syncs, $sformatf(
-        "%0d of %0d Syncs have their Follow_Up, %0d Follow_Ups on the generated stream", matched, syncs, follow_ups));
-    env.checks.check(
-        sums_ok == matched, $sformatf(
-        "preciseOriginTimestamp plus correctionField equals the egress time in %0d of %0d", sums_ok, matched));
-    env.checks.check(late == 0, $sformatf(
-                     "%0d Follow_Ups later than %0d cycles after their Sync's egress start", late, LATENCY_LIMIT));
+        late == 0, $sformatf(
+        "%0d Follow_Ups later than %0d cycles after their Sync's egress start", late, LATENCY_LIMIT
+        ));
     env.checks.note($sformatf(
                     "worst Sync egress start to last Follow_Up beat: %0d cycles, limit %0d, %0d software requests written",
                     worst,
@@ -229,7 +245,8 @@ module `FOLLOW_UP_TOP;
       foreach (env.rx_in_mon[p].frames[i]) begin
         fz_bytes_t   data = env.rx_in_mon[p].frames[i].data;
         fz_rx_result rx = rx_model.predict(p, data, 0, cfg, env.rx_in_mon[p].frames[i].capture, 0);
-        if (rx.is_ptp && rx.ptp.msg_type == MSG_PDELAY_REQ && rx.insert) requests[rx.ptp.sequence_id] = rx;
+        if (rx.is_ptp && rx.ptp.msg_type == MSG_PDELAY_REQ && rx.insert)
+          requests[rx.ptp.sequence_id] = rx;
       end
       foreach (env.pcs_tx_mon[p].frames[i]) begin
         fz_xgmii_frame response = env.pcs_tx_mon[p].frames[i];
@@ -241,8 +258,10 @@ module `FOLLOW_UP_TOP;
         if (!predicted.parsed.is_ptp || predicted.parsed.ptp.msg_type != MSG_PDELAY_RESP) continue;
         responses++;
         seq_number = predicted.parsed.ptp.sequence_id;
-        env.checks.check(requests.exists(seq_number) && predicted.insert && predicted.consumer == CONS_P2P, $sformatf(
-                         "port %0d Pdelay_Resp %0d answers a request and is timestamped", p, seq_number));
+        env.checks.check(
+            requests.exists(seq_number) && predicted.insert && predicted.consumer == CONS_P2P,
+            $sformatf("port %0d Pdelay_Resp %0d answers a request and is timestamped", p, seq_number
+            ));
         if (!requests.exists(seq_number)) continue;
         desc.kind = GEN_PDELAY_RESP_FU;
         desc.port = fz_port_t'(p);
@@ -254,12 +273,14 @@ module `FOLLOW_UP_TOP;
         desc.requesting = {requests[seq_number].ptp.clock_id, requests[seq_number].ptp.port_num};
         expected = gen_frame(cfg, desc);
         foreach (env.cpu_out.frames[j])
-        if (!used.exists(j) && env.cpu_out.frames[j].port == p && env.cpu_out.frames[j].data == expected) begin
+        if (!used.exists(
+                j
+            ) && env.cpu_out.frames[j].port == p && env.cpu_out.frames[j].data == expected) begin
           found = j;
           break;
         end
-        env.checks.check(found >= 0, $sformatf("port %0d Pdelay_Resp %0d: follow-up equal to the model", p, seq_number
-                         ));
+        env.checks.check(found >= 0, $sformatf(
+                         "port %0d Pdelay_Resp %0d: follow-up equal to the model", p, seq_number));
         if (found >= 0) begin
           longint unsigned latency = env.cpu_out.frames[found].last_cycle - response.start_cycle;
           used[found] = 1;
@@ -272,10 +293,14 @@ module `FOLLOW_UP_TOP;
     env.checks.check(responses >= NUM_PORTS * (ROUNDS - 1) && matched == responses, $sformatf(
                      "%0d of %0d two-step Pdelay_Resp have their follow-up", matched, responses));
     env.checks.check(late == 0, $sformatf(
-                     "%0d follow-ups later than %0d cycles after their Pdelay_Resp's egress start", late, LATENCY_LIMIT
+                     "%0d follow-ups later than %0d cycles after their Pdelay_Resp's egress start",
+                     late,
+                     LATENCY_LIMIT
                      ));
-    env.checks.note($sformatf(
-                    "worst Pdelay_Resp egress start to last follow-up beat: %0d cycles over %0d", worst, matched));
+    env.checks.note(
+        $sformatf(
+        "worst Pdelay_Resp egress start to last follow-up beat: %0d cycles over %0d", worst, matched
+        ));
   endfunction
 `endif
 

@@ -29,13 +29,6 @@ module `LEAN_TOP;
 
   `include "fz_tb_tasks.svh"
 
-  task automatic read_register(logic [15:0] address, output logic [31:0] value);
-    int first = env.host.done.size();
-    env.host.read(address, 7000);
-    run_until_idle(5_000);
-    value = env.host.done[first].rdata;
-  endtask
-
   function automatic fz_frame ptp_frame(logic [3:0] msg_type, int seq_number, fz_enc_e enc,
                                         int vlans = 0);
     fz_frame frame = new();
@@ -104,13 +97,7 @@ module `LEAN_TOP;
   // the first record not yet taken that holds the frame, its words against the model
   function automatic int match_record(const ref fz_bytes_t body, const ref logic [31:0] meta[6],
                                       ref bit taken[int], input string what);
-    int found = -1;
-    foreach (records[r])
-    if (!taken.exists(r) && records[r].data == body) begin
-      found = r;
-      taken[r] = 1;
-      break;
-    end
+    int found = find_record(body, taken);
     env.checks.check(found >= 0, $sformatf("%s reached software untouched", what));
     if (found >= 0)
       foreach (meta[w])

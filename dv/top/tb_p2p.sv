@@ -41,6 +41,7 @@ module `P2P_TOP;
 `endif
 
   `include "fz_tb_tasks.svh"
+  `include "fz_tb_peer.svh"
 
   function automatic void base_config();
     common_config();
@@ -350,39 +351,13 @@ module `P2P_TOP;
     env.checks.check(status_port.size() >= NUM_PORTS * (LAUNCHES - 2), $sformatf(
                      "%0d link delay register reads checked", status_port.size()));
 
-    for (int p = 0; p < NUM_PORTS; p++) begin
-      cfg.port[p].peer_enable = 0;
-      writer.port(p, cfg.port[p]);
-      requesters[p].disable_port();
-    end
-    run_until_idle(20_000);
-    read_all_counters(100_000);
+    stop_requesters_and_read_counters();
 
     // discard counters of every port against the model
     for (int p = 0; p < NUM_PORTS; p++) begin
-      int model_counts[8] = '{
-          requesters[p].resp_lost,
-          requesters[p].resp_late,
-          requesters[p].resp_duplicate,
-          requesters[p].fu_lost,
-          requesters[p].fu_late,
-          requesters[p].fu_duplicate,
-          requesters[p].foreign,
-          requesters[p].body_discards
-      };
-      for (int k = 0; k < 8; k++) begin
-        env.checks.check(counter_value(p, CNT_PDELAY_RESP_LOST + k) == 32'(model_counts[k]),
-                         $sformatf(
-                         "port %0d counter %0d reads %0d, model %0d",
-                         p,
-                         CNT_PDELAY_RESP_LOST + k,
-                         counter_value(
-                             p, CNT_PDELAY_RESP_LOST + k
-                         ),
-                         model_counts[k]
-                         ));
-        exercised[k] += model_counts[k];
-      end
+      int model_counts[8];
+      check_peer_discards(p, model_counts);
+      for (int k = 0; k < 8; k++) exercised[k] += model_counts[k];
     end
     for (int k = 0; k < 8; k++)
       env.checks.check(

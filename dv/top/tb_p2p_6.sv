@@ -39,29 +39,8 @@ module tb_p2p_6;
   real delay_in_ns[4] = '{999_990.0, 1_000_000.0, 1_000_400.0, 999_200.0};
   real delay_out_ns[4] = '{999_990.0, 999_999.9, 1_000_400.0, 1_000_700.0};
 
-  function automatic logic [31:0] read_value(int tag);
-    logic [31:0] value = '1;
-    foreach (env.host.done[i])
-    if (!env.host.done[i].op.write && env.host.done[i].op.tag == tag)
-      value = env.host.done[i].rdata;
-    return value;
-  endfunction
-
-  function automatic logic [31:0] counter_value(int port, int index);
-    return read_value(1000 + 100 * port + index);
-  endfunction
-
-  function automatic fz_bytes_t strip_fcs(fz_bytes_t data);
-    fz_bytes_t body = data;
-    repeat (4) void'(body.pop_back());
-    return body;
-  endfunction
-
-  function automatic fz_bytes_t with_fcs(fz_bytes_t data);
-    fz_bytes_t framed = data;
-    append_fcs(framed);
-    return framed;
-  endfunction
+  `include "fz_tb_tasks.svh"
+  `include "fz_tb_peer.svh"
 
   // true mean link delay in 2^-16 ns, limited as the requester limits it
   function automatic real true_units(int port);
@@ -81,8 +60,8 @@ module tb_p2p_6;
     run_until_idle(20_000);
     run_edges(100);
     for (int p = 0; p < NUM_PORTS; p++) begin
-      logic [31:0] status = read_value(tag[p]);
-      logic [31:0] low = read_value(tag[p] + 1);
+      logic [31:0] status = read_result(tag[p]);
+      logic [31:0] low = read_result(tag[p] + 1);
       fz_link_delay_t seen = {status[31:24], low};
       env.checks.check(
           status[0] == requesters[p].link_valid && status[1] == requesters[p].link_saturated
@@ -134,8 +113,7 @@ module tb_p2p_6;
       while (tx_seen[p] < env.pcs_tx_mon[p].frames.size()) begin
         fz_xgmii_frame left = env.pcs_tx_mon[p].frames[tx_seen[p]];
         fz_bytes_t data = left.data;
-        fz_bytes_t body = strip_fcs(data);
-        fz_parsed parsed = parse_frame(body);
+        fz_parsed parsed = parse_with_fcs(data);
         tx_seen[p]++;
         if (!parsed.is_ptp) continue;
         if (parsed.ptp.msg_type == MSG_PDELAY_REQ) begin
@@ -162,8 +140,6 @@ module tb_p2p_6;
           int ingress = sequence_id;
           fz_rx_result rx;
           fz_tx_result tx;
-          u128_t ingress_count;
-          u128_t egress_count;
           fz_corr_t expected;
           fz_bytes_t entered;
           if (!sync_rx.exists(sequence_id)) begin
@@ -175,12 +151,9 @@ module tb_p2p_6;
           tx = tx_model.predict(p, rx.out, 0, cfg, left.capture, '0);
           env.checks.check(data == tx.out, $sformatf(
                            "port %0d transit Sync from port %0d equals the model", p, ingress));
-          ingress_count = free_total(env.cycle_of(sync_edge[sequence_id] - 1));
-          egress_count = free_total(env.cycle_of(left.start_cycle - 1));
           entered = sync_in[sequence_id];
           expected = fz_corr_t'(get64(entered, rx.ptp_off + 8)) +
-              fz_corr_t'((egress_count >> 16) - (ingress_count >> 16)) +
-              {32'd0, cfg.port[p].tx_latency} + {32'd0, cfg.port[ingress].rx_latency} + fz_corr_t
+              expected_residence(ingress, sync_edge[sequence_id], p, left.start_cycle) + fz_corr_t
               '(signed'(cfg.port[ingress].asymmetry)) + fz_corr_t'(requesters[ingress].link_delay);
           env.checks.check(fz_corr_t'(parsed.ptp.correction) == expected, $sformatf(
                            "port %0d transit Sync from port %0d: correctionField %0d, expected %0d",
@@ -204,20 +177,14 @@ module tb_p2p_6;
     longint unsigned stop_edge;
     longint unsigned done_edge = 0;
 
-    harness_setup("tb_p2p_6");
+    start_block("tb_p2p_6");
     watchdog_edges = POST_RESET_DRAIN + 3 * INTERVAL;
-    rx_model = new();
-    tx_model = new();
-    writer = new(env.host);
-    env.use_switch = 1;
 
     cfg = reset_config();
     cfg.global_cfg.clock_id = 64'h00AA_BBFF_FECC_DD00;
     cfg.global_cfg.drain_cycles = 0;
-    cfg.tb[TB_PEER].map_valid = 1;
-    cfg.tb[TB_PEER].domain = DOMAIN_PEER;
-    cfg.tb[TB_TRANSIT].map_valid = 1;
-    cfg.tb[TB_TRANSIT].domain = DOMAIN_TRANSIT;
+    map_time_base(TB_PEER, DOMAIN_PEER);
+    map_time_base(TB_TRANSIT, DOMAIN_TRANSIT);
     cfg.tb[TB_TRANSIT].tc_mode = TC_P2P;
     for (int p = 0; p < NUM_PORTS; p++) begin
       cfg.port[p].enable = 1;
@@ -329,37 +296,10 @@ module tb_p2p_6;
         "the links past 1 ms saturate, those below do not");
 
     // no discard on any port
+    stop_requesters_and_read_counters();
     for (int p = 0; p < NUM_PORTS; p++) begin
-      cfg.port[p].peer_enable = 0;
-      writer.port(p, cfg.port[p]);
-      requesters[p].disable_port();
-    end
-    run_until_idle(20_000);
-    writer.read_counters(NUM_PORTS);
-    run_until_idle(100_000);
-    for (int p = 0; p < NUM_PORTS; p++) begin
-      int model_counts[8] = '{
-          requesters[p].resp_lost,
-          requesters[p].resp_late,
-          requesters[p].resp_duplicate,
-          requesters[p].fu_lost,
-          requesters[p].fu_late,
-          requesters[p].fu_duplicate,
-          requesters[p].foreign,
-          requesters[p].body_discards
-      };
-      for (int k = 0; k < 8; k++) begin
-        env.checks.check(counter_value(p, CNT_PDELAY_RESP_LOST + k) == 32'(model_counts[k]),
-                         $sformatf(
-                         "port %0d counter %0d reads %0d, model %0d",
-                         p,
-                         CNT_PDELAY_RESP_LOST + k,
-                         counter_value(
-                             p, CNT_PDELAY_RESP_LOST + k
-                         ),
-                         model_counts[k]
-                         ));
-      end
+      int model_counts[8];
+      check_peer_discards(p, model_counts);
     end
     check_registers("after peer_enable is cleared");
 

@@ -56,6 +56,7 @@ module `REVIEW_TOP;
 `endif
 
   `include "fz_tb_tasks.svh"
+  `include "fz_tb_exchange.svh"
 
   // configuration shared by the cases
   function automatic void base_config();
@@ -111,8 +112,10 @@ module `REVIEW_TOP;
     fz_xgmii_frame syncs_rx[$];
     fz_xgmii_frame responses_rx[$];
     fz_xgmii_frame requests_tx[$];
+    fz_xgmii_frame answered[$];
     longint unsigned deadline;
     int burst_seq = 0;
+    int formed;
 
     cfg.ctx[slave_port][tb].role = ROLE_SLAVE;
     env.host.write(ctx_reg(slave_port, tb, 16'h00), ROLE_SLAVE);
@@ -124,16 +127,14 @@ module `REVIEW_TOP;
     while (requests < exchanges) begin
       run_edges(1);
       if (env.edge_count > deadline) break;
-      while (tx_seen < env.pcs_tx_mon[slave_port].frames.size()) begin
-        fz_xgmii_frame request = env.pcs_tx_mon[slave_port].frames[tx_seen];
-        tx_seen++;
-        if (master.answer(env.rx_gen[slave_port], request.data, request.start_cycle)) begin
-          requests_tx.push_back(request);
-          requests++;
-          if (requests < exchanges) begin
-            master.send_sync(env.rx_gen[slave_port], request.start_cycle + 1_500);
-            if (burst_domain >= 0) burst_seq = queue_burst(8'(burst_domain), burst_seq);
-          end
+      answered.delete();
+      answer_requests(slave_port, tx_seen, answered);
+      foreach (answered[i]) begin
+        requests_tx.push_back(answered[i]);
+        requests++;
+        if (requests < exchanges) begin
+          master.send_sync(env.rx_gen[slave_port], answered[i].start_cycle + 1_500);
+          if (burst_domain >= 0) burst_seq = queue_burst(8'(burst_domain), burst_seq);
         end
       end
     end
@@ -151,38 +152,13 @@ module `REVIEW_TOP;
       if (parsed.ptp.msg_type == 4'h9) responses_rx.push_back(env.rx_in_mon[slave_port].frames[i]);
     end
 
-    for (
-        int k = 0; k < requests_tx.size() && k < responses_rx.size() && k < syncs_rx.size(); k++
-    ) begin
-      fz_exchange exchange = new();
-      fz_bytes_t sync_data = syncs_rx[k].data;
-      fz_bytes_t request_data = requests_tx[k].data;
-      fz_drain_t drain = '0;
-      fz_rx_result sync_rx = rx_model.predict(
-          slave_port, sync_data, 0, cfg, syncs_rx[k].capture, 0
-      );
-      fz_tx_result request_tx = tx_model.predict(
-          slave_port, request_data, 0, cfg, requests_tx[k].capture, drain
-      );
-      fz_ptp_msg   precise = master.two_step ? master.sent_follow_ups[k].ptp : master.sent_syncs[k].ptp;
-      fz_ptp_msg response = master.sent_delay_resps[k].ptp;
+    formed = expect_exchanges(slave_port, tb, syncs_rx, requests_tx, responses_rx,
+                              $sformatf("time base %0d", tb));
+
+    // slave minus master at the two start characters
+    for (int k = 0; k < formed; k++) begin
       s128_t sync_error;
       s128_t request_error;
-      env.checks.check(sync_rx.insert && request_tx.insert, $sformatf(
-                       "exchange %0d: t2 and t3 inserted", k));
-      exchange.t1 = body_time(precise);
-      exchange.t2 = sync_rx.entry.ts;
-      exchange.t3 = request_tx.entry.ts;
-      exchange.t4 = body_time(response);
-      exchange.c_sync = master.sent_syncs[k].ptp.correction;
-      exchange.c_follow_up = master.two_step ? master.sent_follow_ups[k].ptp.correction : 0;
-      exchange.c_delay_resp = response.correction;
-      exchange.asymmetry = cfg.port[slave_port].asymmetry;
-      exchange.epoch = sync_rx.entry.epoch;
-      exchange.tb = fz_tb_t'(tb);
-      expected_meas.push_back(exchange.e2e());
-
-      // slave minus master at the two start characters
       sync_error = time_units(syncs_rx[k].capture.dom[tb]) -
           s128_t'(master.clock.amount_at(real'(syncs_rx[k].start_cycle) * 3.2));
       request_error = time_units(requests_tx[k].capture.dom[tb]) -

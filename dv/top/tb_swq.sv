@@ -42,17 +42,10 @@ module tb_swq;
   int expected_sw_ts_overflow;
   int expected_delay_req_no_ts;
 
-  function automatic int find_record(const ref fz_bytes_t data, input int port, ref bit taken[int]);
-    foreach (records[i])
-    if (!taken.exists(i) && records[i].data == data && records[i].meta[0][18:16] == 3'(port)) begin
-      taken[i] = 1;
-      return i;
-    end
-    return -1;
-  endfunction
+  `include "fz_tb_tasks.svh"
 
-  function automatic fz_frame ptp_frame(logic [3:0] msg_type, logic [7:0] domain, int seq_number, int port,
-                                        fz_enc_e enc = ENC_L2);
+  function automatic fz_frame ptp_frame(logic [3:0] msg_type, logic [7:0] domain, int seq_number,
+                                        int port, fz_enc_e enc = ENC_L2);
     fz_frame frame = new();
     frame.enc = enc;
     frame.vlans = seq_number % 3;
@@ -86,22 +79,9 @@ module tb_swq;
     env.cpu_in.push(frame);
   endfunction
 
-  function automatic logic [31:0] read_result(int tag);
-    logic [31:0] value = 'x;
-    foreach (env.host.done[i])
-    if (!env.host.done[i].op.write && env.host.done[i].op.tag == tag) value = env.host.done[i].rdata;
-    return value;
-  endfunction
-
-  task automatic read_register(logic [15:0] address, output logic [31:0] value);
-    int first = env.host.done.size();
-    env.host.read(address, 7000);
-    run_until_idle(5_000);
-    value = env.host.done[first].rdata;
-  endtask
-
   // records of every frame that entered the given ports since first_edge, against the models
-  function automatic int check_trapped(int port, longint unsigned first_edge, ref bit taken[int], input string what);
+  function automatic int check_trapped(int port, longint unsigned first_edge, ref bit taken[int],
+                                       input string what);
     int checked = 0;
     bit used[fz_ts_key_t];
     foreach (env.rx_in_mon[port].frames[i]) begin
@@ -114,15 +94,15 @@ module tb_swq;
       int found;
       if (arrived.start_cycle < first_edge) continue;
       rx   = rx_model.predict(port, data, 0, cfg, arrived.capture, 0);
-      body = data;
-      repeat (4) void'(body.pop_back());
+      body = strip_fcs(data);
       // a duplicate key finds the first copy's entry gone or refused, so only the first copy hits
-      hit = rx.insert && !used.exists(rx.key);
+      hit  = rx.insert && !used.exists(rx.key);
       if (rx.insert) used[rx.key] = 1;
-      swq_meta(body, port, rx.is_ptp, rx.tb, rx.is_ptp ? rx.ptp.msg_type : 4'd0, hit, rx.entry, meta);
-      found = find_record(body, port, taken);
-      env.checks.check(found >= 0, $sformatf("%s: frame %0d of port %0d reached software byte for byte", what, i, port
-                       ));
+      swq_meta(body, port, rx.is_ptp, rx.tb, rx.is_ptp ? rx.ptp.msg_type : 4'd0, hit, rx.entry,
+               meta);
+      found = find_record(body, taken, port);
+      env.checks.check(found >= 0, $sformatf(
+                       "%s: frame %0d of port %0d reached software byte for byte", what, i, port));
       if (found < 0) continue;
       checked++;
       foreach (meta[w])
@@ -230,18 +210,22 @@ module tb_swq;
         taken[i] = 1;
         trapped_checked++;
         foreach (meta[w])
-        env.checks.check(records[i].meta[w] == meta[w], $sformatf(
-                         "non-PTP frame record word %0d reads %08h, model %08h", w, records[i].meta[w], meta[w]));
+        env.checks.check(
+            records[i].meta[w] == meta[w], $sformatf(
+            "non-PTP frame record word %0d reads %08h, model %08h", w, records[i].meta[w], meta[w]
+            ));
       end
     end
     trapped_checked += check_trapped(TS_PORT, first_edge, taken, "trapped");
     trapped_checked += check_trapped(PLAIN_PORT, first_edge, taken, "trapped");
-    env.checks.check(trapped_checked == records.size() && trapped_checked == 11, $sformatf(
-                     "%0d records read, %0d matched to their frames", records.size(), trapped_checked));
+    env.checks.check(
+        trapped_checked == records.size() && trapped_checked == 11, $sformatf(
+        "%0d records read, %0d matched to their frames", records.size(), trapped_checked));
     begin
       int stamped = 0;
       foreach (records[i]) if (records[i].meta[0][24]) stamped++;
-      env.checks.check(stamped == 2, $sformatf("%0d records carry a receive timestamp, 2 expected", stamped));
+      env.checks.check(stamped == 2, $sformatf(
+                       "%0d records carry a receive timestamp, 2 expected", stamped));
     end
 
     // the responder answered the first Delay_Req only, with the model's frame
@@ -267,7 +251,8 @@ module tb_swq;
         desc.requesting = {rx.ptp.clock_id, rx.ptp.port_num};
         expected = gen_frame(cfg, desc);
         foreach (env.cpu_out.frames[j])
-        if (env.cpu_out.frames[j].data == expected && env.cpu_out.frames[j].port == TX_PORT) matched++;
+        if (env.cpu_out.frames[j].data == expected && env.cpu_out.frames[j].port == TX_PORT)
+          matched++;
         break;
       end
       foreach (env.cpu_out.frames[j]) begin
@@ -275,9 +260,11 @@ module tb_swq;
         fz_parsed  parsed = parse_frame(body);
         if (parsed.is_ptp && parsed.ptp.msg_type == MSG_DELAY_RESP) answers++;
       end
-      env.checks.check(
-          answers == 1 && matched == 1, $sformatf(
-          "%0d Delay_Resp for a Delay_Req sent twice, %0d equal to the model's answer to the first", answers, matched));
+      env.checks.check(answers == 1 && matched == 1, $sformatf(
+                       "%0d Delay_Resp for a Delay_Req sent twice, %0d equal to the model's answer to the first",
+                       answers,
+                       matched
+                       ));
     end
 
     // malformed frames, beats without a start, and a frame cut by the next start
@@ -309,7 +296,8 @@ module tb_swq;
       run_until_idle(20_000);
       run_edges(500);
       service_queue();
-      env.checks.check(records.size() == records_before + 1 && records[$].data == after_cut, $sformatf(
+      env.checks.check(records.size() == records_before + 1 && records[$].data == after_cut,
+                       $sformatf(
                        "after malformed, stray and cut frames only the frame after the cut reached software (%0d)",
                        records.size() - records_before
                        ));
@@ -328,11 +316,14 @@ module tb_swq;
       int model_passed;
       int seen_index = 0;
       foreach (env.cpu_in.sent[i])
-      if (env.cpu_in.sent[i].port == RATE_PORT) decide.push_back(env.cycle_of(env.cpu_in.sent[i].last_cycle - 1) + 4);
+      if (env.cpu_in.sent[i].port == RATE_PORT)
+        decide.push_back(env.cycle_of(env.cpu_in.sent[i].last_cycle - 1) + 4);
       model_passed = bucket_admits(decide, RATE_BURST, RATE_PERIOD, admitted);
       foreach (records[i]) if (records[i].meta[0][18:16] == 3'(RATE_PORT)) rate_passed++;
-      env.checks.note($sformatf("%0d of %0d frames passed the bucket, model %0d", rate_passed, RATE_FRAMES, model_passed
-                      ));
+      env.checks.note(
+          $sformatf(
+          "%0d of %0d frames passed the bucket, model %0d", rate_passed, RATE_FRAMES, model_passed
+          ));
       env.checks.check(decide.size() == RATE_FRAMES && rate_passed == model_passed, $sformatf(
                        "%0d of %0d frames passed a bucket of %0d per %0d cycles, model %0d",
                        rate_passed,
@@ -347,7 +338,9 @@ module tb_swq;
           fz_bytes_t body = records[seen_index].data;
           fz_parsed  parsed = parse_frame(body);
           env.checks.check(parsed.is_ptp && parsed.ptp.sequence_id == 16'(100 + k), $sformatf(
-                           "bucket admitted frame %0d as the model does (record holds %0d)", k, parsed.ptp.sequence_id
+                           "bucket admitted frame %0d as the model does (record holds %0d)",
+                           k,
+                           parsed.ptp.sequence_id
                            ));
         end
         seen_index++;
@@ -356,26 +349,30 @@ module tb_swq;
 
     // a full queue: 64 records held, the rest dropped for room
     records.delete();
-    for (int k = 0; k < FULL_FRAMES; k++) send_rx(FULL_PORT, ptp_frame(MSG_ANNOUNCE, DOMAIN, 200 + k, FULL_PORT), 4);
+    for (int k = 0; k < FULL_FRAMES; k++)
+      send_rx(FULL_PORT, ptp_frame(MSG_ANNOUNCE, DOMAIN, 200 + k, FULL_PORT), 4);
     run_until_idle(50_000);
     run_edges(1_000);
     irq_cycle(5, 0, "SW_QUEUE_DROP");
     irq_cycle(0, 1, "SWQ with words offered");
     service_queue();
-    env.checks.check(records.size() == QUEUE_RECORDS, $sformatf(
-                     "%0d records held by the full queue, %0d expected", records.size(), QUEUE_RECORDS));
+    env.checks.check(
+        records.size() == QUEUE_RECORDS, $sformatf(
+        "%0d records held by the full queue, %0d expected", records.size(), QUEUE_RECORDS));
     foreach (records[k]) begin
       fz_bytes_t body = records[k].data;
       fz_parsed  parsed = parse_frame(body);
       if (!(parsed.is_ptp && parsed.ptp.sequence_id == 16'(200 + k))) begin
-        env.checks.check(0, $sformatf("full queue record %0d holds sequenceId %0d", k, parsed.ptp.sequence_id));
+        env.checks.check(0, $sformatf(
+                         "full queue record %0d holds sequenceId %0d", k, parsed.ptp.sequence_id));
         break;
       end
     end
     env.host.write(REG_IRQ_STATUS, 32'h0000_0001);
     run_until_idle(2_000);
     read_register(REG_IRQ_STATUS, value);
-    env.checks.check(value[0] === 1'b0, $sformatf("SWQ cleared once the queue is empty (0x%08h)", value));
+    env.checks.check(value[0] === 1'b0, $sformatf(
+                     "SWQ cleared once the queue is empty (0x%08h)", value));
 
     // a one-step IPv6 Sync of the port's own identity, sent by software without compensation octets
     begin
@@ -397,7 +394,8 @@ module tb_swq;
       expected_no_trailer[TX_PORT]++;
       run_until_idle(5_000);
       run_edges(2_000);
-      env.checks.check(env.pcs_tx_mon[TX_PORT].frames.size() == tx_first + 1, "software Sync left its port once");
+      env.checks.check(env.pcs_tx_mon[TX_PORT].frames.size() == tx_first + 1,
+                       "software Sync left its port once");
       if (env.pcs_tx_mon[TX_PORT].frames.size() > tx_first) begin
         fz_xgmii_frame seen = env.pcs_tx_mon[TX_PORT].frames[tx_first];
         fz_bytes_t sent = data;
@@ -434,7 +432,8 @@ module tb_swq;
         if (parsed.is_ptp && parsed.ptp.msg_type == MSG_DELAY_REQ && parsed.ptp.sequence_id >= 400)
           sent.push_back(env.pcs_tx_mon[TS_PORT].frames[i]);
       end
-      env.checks.check(sent.size() == SW_TS_FRAMES, $sformatf("%0d frames left port %0d", sent.size(), TS_PORT));
+      env.checks.check(sent.size() == SW_TS_FRAMES, $sformatf(
+                       "%0d frames left port %0d", sent.size(), TS_PORT));
       irq_cycle(1, 1, "SW_TS with a record held");
       irq_cycle(8, 0, "SW_TS_OVERFLOW");
       for (int r = 0; r < SW_TS_HELD + 1; r++) begin
@@ -448,8 +447,8 @@ module tb_swq;
           fz_tx_result tx = tx_model.predict(TS_PORT, data, 0, cfg, sent[r].capture, drain);
           logic [31:0] words[9];
           sw_ts_record(TS_PORT, tx, words);
-          env.checks.check(tx.insert && tx.consumer == CONS_SW, $sformatf("model timestamps frame %0d for software", r
-                           ));
+          env.checks.check(tx.insert && tx.consumer == CONS_SW, $sformatf(
+                           "model timestamps frame %0d for software", r));
           for (int w = 0; w < 9; w++)
           env.checks.check(env.host.done[first+w].rdata == words[w], $sformatf(
                            "software timestamp record %0d word %0d reads %08h, model %08h",
@@ -459,8 +458,9 @@ module tb_swq;
                            words[w]
                            ));
         end else begin
-          env.checks.check(env.host.done[first].rdata == 0, $sformatf(
-                           "no record after %0d, word 0 reads %08h", SW_TS_HELD, env.host.done[first].rdata));
+          env.checks.check(
+              env.host.done[first].rdata == 0, $sformatf(
+              "no record after %0d, word 0 reads %08h", SW_TS_HELD, env.host.done[first].rdata));
         end
       end
       expected_sw_ts_overflow = SW_TS_FRAMES - SW_TS_HELD;
@@ -486,14 +486,21 @@ module tb_swq;
       run_until_idle(50_000);
       for (int p = 0; p < NUM_PORTS; p++)
       for (int k = 0; k < PORT_COUNTERS; k++)
-      env.checks.check(
-          read_result(1000 + 100 * p + k) === 32'(expected_counts[p][k]), $sformatf(
-          "port %0d counter %0d reads %0d, model %0d", p, k, read_result(1000 + 100 * p + k), expected_counts[p][k]));
+      env.checks.check(read_result(1000 + 100 * p + k) === 32'(expected_counts[p][k]), $sformatf(
+                       "port %0d counter %0d reads %0d, model %0d",
+                       p,
+                       k,
+                       read_result(
+                           1000 + 100 * p + k
+                       ),
+                       expected_counts[p][k]
+                       ));
       for (int k = 0; k < GLOBAL_COUNTERS; k++) begin
         int model = k == GCNT_SW_TS_OVERFLOW ? expected_sw_ts_overflow :
             (k == GCNT_DELAY_REQ_NO_TS ? expected_delay_req_no_ts : 0);
         env.checks.check(read_result(2000 + k) === 32'(model), $sformatf(
-                         "global counter %0d reads %0d, model %0d", k, read_result(2000 + k), model));
+                         "global counter %0d reads %0d, model %0d", k, read_result(2000 + k), model
+                         ));
       end
     end
     env.close(outdir);

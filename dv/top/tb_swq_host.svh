@@ -43,3 +43,15 @@
       records.push_back(record);
     end
   endtask
+
+  // the first record not yet taken that holds the frame, from the given port unless it is negative
+  function automatic int find_record(const ref fz_bytes_t data, ref bit taken[int],
+                                     input int port = -1);
+    foreach (records[i])
+    if (!taken.exists(i) && records[i].data == data &&
+        (port < 0 || records[i].meta[0][18:16] == 3'(port))) begin
+      taken[i] = 1;
+      return i;
+    end
+    return -1;
+  endfunction

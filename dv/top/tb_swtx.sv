@@ -19,6 +19,7 @@ module `SWTX_TOP;
   localparam logic [15:0] REG_SWTX_STATUS = 16'h0104;
 
   fz_cfg_t cfg;
+  fz_rx_model rx_model;
   fz_tx_model tx_model;
   fz_config_writer writer;
 
@@ -30,12 +31,7 @@ module `SWTX_TOP;
 
   software_t requests[$];
 
-  task automatic read_register(logic [15:0] address, output logic [31:0] value);
-    int first = env.host.done.size();
-    env.host.read(address, 7000);
-    run_until_idle(5_000);
-    value = env.host.done[first].rdata;
-  endtask
+  `include "fz_tb_tasks.svh"
 
   function automatic fz_bytes_t software_frame(int index, int length);
     fz_bytes_t data;
@@ -213,13 +209,7 @@ module `SWTX_TOP;
         fz_bytes_t expected;
         bit found = 0;
         if (!predicted.parsed.is_ptp || predicted.parsed.ptp.msg_type != 4'h0) continue;
-        desc.kind = GEN_FOLLOW_UP;
-        desc.port = fz_port_t'(p);
-        desc.tb = fz_tb_t'(TB);
-        desc.sequence_id = predicted.parsed.ptp.sequence_id;
-        desc.log_interval = cfg.ctx[p][TB].log_sync_interval;
-        desc.correction = predicted.parsed.ptp.correction;
-        desc.timestamp = predicted.egress;
+        desc = follow_up_desc(p, TB, predicted);
         expected = gen_frame(cfg, desc);
         foreach (env.cpu_out.frames[j])
         if (!used.exists(
