@@ -36,10 +36,10 @@ VERILATOR_BUILD = $(VERILATOR) --binary --timing --assert -Wno-fatal -Wno-lint -
   -f {flist} --top-module {top} -Mdir {dir}/obj
 VERILATOR_RUN_ARGS = +seed={seed} +verilator+seed+{seed} +verilator+rand+reset+2 \
   +verilator+coverage+file+{out}/coverage_{seed}.dat
-VERILATOR_SIM = verilator@@$(VERILATOR_BUILD) -j $(VERILATOR_JOBS)@@{dir}/obj/V{top} $(VERILATOR_RUN_ARGS)@@
+VERILATOR_SIM = verilator@@$(VERILATOR_BUILD) -j {jobs}@@{dir}/obj/V{top} $(VERILATOR_RUN_ARGS)@@
 
 # the top-level tests share one build per block file list and parameter set
-VERILATOR_SHARED = verilator@@$(VERILATOR_BUILD) -j $(VERILATOR_JOBS)@@{dir}/obj/Vtb_shared +test={top} \
+VERILATOR_SHARED = verilator@@$(VERILATOR_BUILD) -j {jobs}@@{dir}/obj/Vtb_shared +test={top} \
   $(VERILATOR_RUN_ARGS)
 
 # line coverage, which holds the branches of every if and case
@@ -104,7 +104,7 @@ lint-unit:
 
 test:
 	@$(PYTHON) scripts/run_tests.py --build $(BUILD)/test --seeds "$(SEEDS)" --tests "$(TESTS)" \
-	  --sims "$(SIMS)" --jobs $(TEST_JOBS) --timeout $(TEST_TIMEOUT) --known $(KNOWN_ISSUES) \
+	  --sims "$(SIMS)" --jobs $(TEST_JOBS) --build-jobs $(VERILATOR_JOBS) --timeout $(TEST_TIMEOUT) --known $(KNOWN_ISSUES) \
 	  --build-timeout $(BUILD_TIMEOUT) $(if $(ALL_SIMS),--all-sims) $(if $(LONG),--long) \
 	  --sim '$(VERILATOR_SIM)' --sim '$(SIMULATOR_RUN)' --shared '$(VERILATOR_SHARED)'
 

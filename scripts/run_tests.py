@@ -7,7 +7,8 @@ line '// dut: MODULE', else fz_<name> or fz_<unit> where such a file exists, els
 benches. A line '// sims: NAME[,NAME]' limits the default run to those simulators, and a line
 '// long:' keeps a bench out of the default run unless it is named or --long is given. A line
 '// timeout: SECONDS' raises the run time limit for that bench. Simulator commands are templates with the fields {flist} {top} {dut} {dir} {out} {seed} {random},
-where {out} is the bench's own folder and {dir} the build's.
+where {out} is the bench's own folder and {dir} the build's, and a build's template also takes {jobs},
+the cores it is given.
 """
 import argparse
 import concurrent.futures
@@ -20,6 +21,7 @@ import shlex
 import signal
 import subprocess
 import sys
+import threading
 import time
 
 
@@ -118,20 +120,27 @@ def known_issues(path):
 
 
 def run(command, log, timeout):
-    # each command gets its own process group, so a time-out ends the compiler under the shell too
+    """Runs a command in a process group of its own; returns its exit code (None on a time-out), its
+    wall seconds and the cpu seconds of the command and every process that it waited for."""
     start = time.time()
     process = subprocess.Popen(command, shell=True, stdout=log, stderr=subprocess.STDOUT,
                                start_new_session=True)
-    try:
-        return process.wait(timeout=timeout), time.time() - start
-    except subprocess.TimeoutExpired:
-        os.killpg(process.pid, signal.SIGKILL)
-        process.wait()
-        return None, time.time() - start
+    timed_out = False
+    while True:
+        pid, status, usage = os.wait4(process.pid, os.WNOHANG)
+        if pid:
+            break
+        if timeout and time.time() - start > timeout:
+            # the whole group goes, so a time-out also ends the compiler under the shell
+            os.killpg(process.pid, signal.SIGKILL)
+            _, status, usage = os.wait4(process.pid, 0)
+            timed_out = True
+            break
+        time.sleep(0.2)
+    process.returncode = os.waitstatus_to_exitcode(status)
+    cpu = usage.ru_utime + usage.ru_stime
+    return (None if timed_out else process.returncode), time.time() - start, cpu
 
-
-BENCH_BUILDS_AT_ONCE = 4
-SHARED_BUILDS_AT_ONCE = 3
 
 ERROR_LINE = re.compile(r'^(\[\d+\] )?%(Error|Fatal)|^(ERROR|FATAL):', re.M)
 
@@ -227,42 +236,56 @@ def write_group(folder, key, benches):
     return flist, digest.hexdigest()
 
 
-def build_shared(benches, sim, args):
-    """Builds each shared group once, a few groups at a time; returns the group folder per bench
-    name and the failures per bench name."""
-    build_template = sim['shared'][0]
-    groups = {}
-    for bench in benches:
-        if bench['shared']:
-            groups.setdefault(bench['shared']['key'], []).append(bench)
-    folders = {}
-    failures = {}
+def build_group(sim, key, members, jobs, args):
+    """Builds one shared group unless its stamp holds the digest of its inputs; notes the folder or
+    the failure of each member."""
+    folder = os.path.join(args.build, sim['name'], '_shared_' + group_name(key))
+    flist, digest = write_group(folder, key, members)
+    stamp = os.path.join(folder, 'built')
+    log_path = os.path.join(folder, 'build.log')
+    if not (os.path.exists(stamp) and open(stamp).read() == digest):
+        if os.path.exists(stamp):
+            os.remove(stamp)
+        with open(log_path, 'w') as log:
+            rc, seconds, cpu = run(sim['shared'][0].format(flist=flist, top='tb_shared', dir=folder, jobs=jobs), log,
+                                   args.build_timeout)
+        note_time(args, 'build', group_name(key), sim['name'], '', seconds, cpu, 'ok' if rc == 0 else 'failed')
+        if rc != 0:
+            for bench in members:
+                sim['failures'][bench['name']] = ('build failed' if rc is not None else 'build timed out', log_path)
+            return
+        print(f"built {group_name(key)} for {sim['name']} ({len(members)} tests) in {seconds:.0f} s, "
+              f"{cpu:.0f} s of cpu on {jobs} jobs", flush=True)
+        with open(stamp, 'w') as out:
+            out.write(digest)
+    for bench in members:
+        sim['folders'][bench['name']] = folder
 
-    def build_group(key, members):
-        folder = os.path.join(args.build, sim['name'], '_shared_' + group_name(key))
-        flist, digest = write_group(folder, key, members)
-        stamp = os.path.join(folder, 'built')
-        log_path = os.path.join(folder, 'build.log')
-        if not (os.path.exists(stamp) and open(stamp).read() == digest):
-            if os.path.exists(stamp):
-                os.remove(stamp)
-            with open(log_path, 'w') as log:
-                rc, seconds = run(build_template.format(flist=flist, top='tb_shared', dir=folder), log,
-                                  args.build_timeout)
-            if rc != 0:
-                for bench in members:
-                    failures[bench['name']] = ('build failed' if rc is not None else 'build timed out', log_path)
-                return
-            print(f"built {group_name(key)} for {sim['name']} ({len(members)} tests) in {seconds:.0f} s", flush=True)
-            with open(stamp, 'w') as out:
-                out.write(digest)
-        for bench in members:
-            folders[bench['name']] = folder
 
-    # verilating a group runs on one core, so a few groups are built at once
-    with concurrent.futures.ThreadPoolExecutor(max_workers=SHARED_BUILDS_AT_ONCE) as pool:
-        list(pool.map(lambda item: build_group(*item), groups.items()))
-    return folders, failures
+def build_bench(sim, bench, jobs, seed, args):
+    folder = os.path.join(args.build, sim['name'], bench['name'])
+    os.makedirs(folder, exist_ok=True)
+    stamp = os.path.join(folder, 'built')
+    if os.path.exists(stamp):
+        os.remove(stamp)
+    fields = dict(flist=bench['flist'], top=bench['top'], dut=bench['dut'] or '', dir=folder, out=folder,
+                  seed=seed, random='', jobs=jobs)
+    with open(os.path.join(folder, 'build.log'), 'w') as log:
+        rc, seconds, cpu = run(sim['templates'][0].format(**fields), log, args.build_timeout)
+    note_time(args, 'build', bench['name'], sim['name'], '', seconds, cpu, 'ok' if rc == 0 else 'failed')
+    if rc == 0:
+        open(stamp, 'w').close()
+        print(f"built {bench['name']} for {sim['name']} in {seconds:.0f} s, {cpu:.0f} s of cpu", flush=True)
+
+
+TIMES_LOCK = threading.Lock()
+
+
+def note_time(args, kind, name, sim_name, seed, wall, cpu, outcome):
+    """One line of the runner's time table: wall and cpu seconds of every build and run."""
+    with TIMES_LOCK:
+        with open(os.path.join(args.build, 'times.tsv'), 'a') as out:
+            out.write(f'{kind}\t{name}\t{sim_name}\t{seed}\t{wall:.1f}\t{cpu:.1f}\t{outcome}\n')
 
 
 def one(bench, sim, seed, args):
@@ -278,7 +301,7 @@ def one(bench, sim, seed, args):
         if failure:
             return tag, False, failure[0], failure[1]
         fields['out'] = folder
-        fields['dir'] = sim['folders'][bench['name']]
+        fields['dir'] = sim['folders'].get(bench['name'], '')
         build_template, run_template = '', sim['shared'][1]
     with open(log_path, 'w') as log:
         if build_template:
@@ -286,7 +309,13 @@ def one(bench, sim, seed, args):
             if not os.path.exists(stamp):
                 return tag, False, 'build failed', os.path.join(folder, 'build.log')
         limit = max(args.timeout, bench['timeout'] or 0)
-        rc, seconds = run(run_template.format(**fields), log, limit)
+        rc, seconds, cpu = run(run_template.format(**fields), log, limit)
+    tag, ok, detail, log_path = judge(bench, tag, log_path, rc, seconds, limit)
+    note_time(args, 'run', bench['name'], sim['name'], seed, seconds, cpu, 'pass' if ok else 'fail')
+    return tag, ok, detail, log_path
+
+
+def judge(bench, tag, log_path, rc, seconds, limit):
     text = open(log_path, errors='replace').read()
     if rc is None:
         return tag, False, f'timed out after {limit} s', log_path
@@ -313,7 +342,8 @@ def main():
     parser.add_argument('--sims', default='')
     parser.add_argument('--known', default='dv/known_issues.txt')
     parser.add_argument('--build', default='build/test')
-    parser.add_argument('--jobs', type=int, default=2)
+    parser.add_argument('--jobs', type=int, default=2, help='cores that the builds and runs share')
+    parser.add_argument('--build-jobs', type=int, default=os.cpu_count(), help='most cores given to one build')
     parser.add_argument('--timeout', type=int, default=300)
     parser.add_argument('--build-timeout', type=int, default=600)
     parser.add_argument('--all-sims', action='store_true',
@@ -346,49 +376,79 @@ def main():
 
     issues = known_issues(args.known)
     seeds = args.seeds.replace(',', ' ').split()
+    os.makedirs(args.build, exist_ok=True)
+    open(os.path.join(args.build, 'times.tsv'), 'w').write('kind\tname\tsimulator\tseed\twall\tcpu\toutcome\n')
+    tasks = []
     # shared builds take the whole group, also when only some of its tests were named
     every = discover()
+    group_task = {}
     for sim in sims:
+        sim['folders'], sim['failures'] = {}, {}
         if sim.get('shared'):
             wanted = {b['shared']['key'] for b in benches if b['shared']}
-            group_members = [b for b in every if b['shared'] and b['shared']['key'] in wanted]
-            sim['folders'], sim['failures'] = build_shared(group_members, sim, args)
-    jobs = []
-    # the builds of single benches are small, so a few run at once, and every build ends before the
-    # runs start
-    selected = []
-    builds = []
+            groups = {}
+            for bench in every:
+                if bench['shared'] and bench['shared']['key'] in wanted:
+                    groups.setdefault(bench['shared']['key'], []).append(bench)
+            for key, members in groups.items():
+                task = {'kind': 'build', 'weight': 0, 'after': None,
+                        'work': lambda jobs, s=sim, k=key, m=members: build_group(s, k, m, jobs, args)}
+                tasks.append(task)
+                for bench in members:
+                    group_task[(bench['name'], sim['name'])] = task
     for bench in benches:
         for sim in sims:
             if bench['sims'] and not args.all_sims and sim['name'] not in bench['sims']:
                 continue
-            selected.append((bench, sim))
-            if sim['templates'][0] and not (bench['shared'] and sim.get('shared')):
-                builds.append((bench, sim))
+            after = group_task.get((bench['name'], sim['name'])) if bench['shared'] and sim.get('shared') else None
+            if sim['templates'][0] and after is None:
+                after = {'kind': 'build', 'weight': 0, 'after': None,
+                         'work': lambda jobs, s=sim, b=bench: build_bench(s, b, jobs, seeds[0], args)}
+                tasks.append(after)
+            for seed in seeds:
+                weight = max(args.timeout, bench['timeout'] or 0)
+                tasks.append({'kind': 'run', 'weight': weight, 'after': after,
+                              'work': lambda jobs, b=bench, s=sim, n=seed: one(b, s, n, args)})
+                if after is not None:
+                    after['weight'] = max(after['weight'], weight)
 
-    def build_one(bench, sim):
-        folder = os.path.join(args.build, sim['name'], bench['name'])
-        os.makedirs(folder, exist_ok=True)
-        stamp = os.path.join(folder, 'built')
-        if os.path.exists(stamp):
-            os.remove(stamp)
-        fields = dict(flist=bench['flist'], top=bench['top'], dut=bench['dut'] or '', dir=folder, out=folder,
-                      seed=seeds[0], random='')
-        with open(os.path.join(folder, 'build.log'), 'w') as log:
-            rc, seconds = run(sim['templates'][0].format(**fields), log, args.build_timeout)
-        if rc == 0:
-            open(stamp, 'w').close()
-            print(f"built {bench['name']} for {sim['name']} in {seconds:.0f} s", flush=True)
+    # Every build and run holds cores from a budget of --jobs: a run one, a build as many as it is
+    # given (-j). The task that leads to the longest run goes first, so the build of the group with
+    # the longest run gets every core and its long run starts as soon as that build is done, while the
+    # other builds and runs share the cores that are left.
+    order = {id(task): index for index, task in enumerate(tasks)}
+    waiting = sorted(tasks, key=lambda task: (-task['weight'], task['kind'] != 'build', order[id(task)]))
+    done = set()
+    running = {}
+    free = args.jobs
+    results = []
+    with concurrent.futures.ThreadPoolExecutor(max_workers=len(tasks) or 1) as pool:
+        while waiting or running:
+            for task in list(waiting):
+                if free == 0:
+                    break
+                if task['after'] is not None and id(task['after']) not in done:
+                    continue
+                cores = 1 if task['kind'] == 'run' else min(free, args.build_jobs)
+                waiting.remove(task)
+                free -= cores
+                running[pool.submit(task['work'], cores)] = (task, cores)
+            finished, _ = concurrent.futures.wait(running, return_when=concurrent.futures.FIRST_COMPLETED)
+            for future in finished:
+                task, cores = running.pop(future)
+                free += cores
+                done.add(id(task))
+                if task['kind'] == 'run':
+                    results.append(future.result())
+                else:
+                    future.result()
 
-    with concurrent.futures.ThreadPoolExecutor(max_workers=BENCH_BUILDS_AT_ONCE) as pool:
-        list(pool.map(lambda pair: build_one(*pair), builds))
-
-    # the longest runs start first, so that they do not trail the rest
-    selected.sort(key=lambda pair: -(pair[0]['timeout'] or 0))
-    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        for bench, sim in selected:
-            jobs.append(pool.submit(lambda b=bench, s=sim: [one(b, s, seed, args) for seed in seeds]))
-        results = [r for job in jobs for r in job.result()]
+    cpu = {}
+    for line in open(os.path.join(args.build, 'times.tsv')).readlines()[1:]:
+        kind, _, sim_name, _, _, seconds, _ = line.rstrip('\n').split('\t')
+        cpu[(kind, sim_name)] = cpu.get((kind, sim_name), 0.0) + float(seconds)
+    for (kind, sim_name), seconds in sorted(cpu.items()):
+        print(f'{kind}s in {sim_name}: {seconds:.0f} s of cpu')
 
     passed = failed = known = 0
     for tag, ok, detail, log_path in sorted(results):
