@@ -23,12 +23,17 @@ SLANG_WAIVERS := rtl/lint_waivers_slang.f
 VERILATOR_LINT = $(VERILATOR) --lint-only -Wall $(VERILATOR_WAIVERS)
 SLANG_LINT = $(SLANG) -q --error-limit 50 -f $(SLANG_WAIVERS)
 
-# every build is made alone with every core
+# most cores that one build takes; builds and runs share TEST_JOBS cores
 VERILATOR_JOBS ?= $(shell nproc)
+
+# every build compiles the same runtime library, which a compiler cache in the build folder
+# then compiles only once
+OBJCACHE := $(if $(shell command -v ccache 2> /dev/null),ccache)
+export CCACHE_DIR := $(CURDIR)/$(BUILD)/ccache
 
 # simulation: random initial state, assertions on
 # light C++ optimisation, since compiling the whole design costs more than running a bench
-VERILATOR_CFLAGS ?= -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1"
+VERILATOR_CFLAGS ?= -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1 OBJCACHE=$(OBJCACHE)"
 # the block's sequential logic is split into many functions, which the C++ compiler takes in parallel
 # and far faster than one function of several megabytes
 VERILATOR_BUILD = $(VERILATOR) --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \

@@ -113,7 +113,7 @@ Each top-level test writes ``<test>_xgmii.pcap`` (frames on ``o_mac_rx`` and ``o
 Running
 =======
 
-Every ``dv/top/tb_NAME.f`` and every ``dv/unit/<unit>/tb_NAME.f`` is a test of ``make test`` (``make test TESTS=tb_NAME SEEDS="1 2"`` runs one), and every test runs in both simulators. The simulator named in ``tools/`` compiles each test on its own, and so does Verilator for the unit tests and ``tb_env``. Verilator builds the other top-level tests together: the tests that include the harness and take the block from the same file list and build options share one binary, which holds a single instance of the block under a generated wrapper (``tb_shared``) and every test module beside it. ``+test=NAME`` picks the module that runs, and the others keep their clocks still. Each shared build is made once, before any test runs, with every core (``VERILATOR_JOBS``) and up to three groups at once, because verilating a group runs on one core. It is made again only when a file under ``rtl/`` or ``dv/`` has changed. Up to four single-bench builds run at once, and the runs start with the longest time limit first. A test that defines ``FZ_NUM_PORTS``, ``FZ_USE_TC``, ``FZ_USE_P2P`` or ``FZ_USE_IPV6`` before it includes the harness, or whose file list carries ``-G`` lines (``-f rtl/fz_lean.f`` for the lean build), gets a shared build of its own. A test module that Verilator cannot compile stops the whole shared build it belongs to. The build splits the block's logic into many C++ functions and is stopped after 2,700 s (``BUILD_TIMEOUT``).
+Every ``dv/top/tb_NAME.f`` and every ``dv/unit/<unit>/tb_NAME.f`` is a test of ``make test`` (``make test TESTS=tb_NAME SEEDS="1 2"`` runs one), and every test runs in both simulators. The simulator named in ``tools/`` compiles each test on its own, and so does Verilator for the unit tests and ``tb_env``. Verilator builds the other top-level tests together: the tests that include the harness and take the block from the same file list and build options share one binary, which holds a single instance of the block under a generated wrapper (``tb_shared``) and every test module beside it. ``+test=NAME`` picks the module that runs, and the others keep their clocks still. Each shared build is made once and again only when a file under ``rtl/`` or ``dv/`` has changed. Builds and runs share a budget of ``TEST_JOBS`` cores, in which a run holds one core and a build holds the cores it compiles on (at most ``VERILATOR_JOBS``). The work that leads to the longest time limit goes first, so the shared build that holds ``tb_servo_target`` is made with every core, its long run starts as soon as that build is done, and the other builds and runs follow on the cores that are left, longest time limit first. The simulator's runs need no separate build and start as soon as a core is free. Every build compiles the same Verilator runtime library, which ``ccache`` (when installed) keeps in ``build/ccache`` and compiles once. The runner writes the wall and processor seconds of every build and run to ``build/test/times.tsv`` and prints the processor seconds of each simulator's builds and runs, which stay meaningful on a loaded host. A test that defines ``FZ_NUM_PORTS``, ``FZ_USE_TC``, ``FZ_USE_P2P`` or ``FZ_USE_IPV6`` before it includes the harness, or whose file list carries ``-G`` lines (``-f rtl/fz_lean.f`` for the lean build), gets a shared build of its own. A test module that Verilator cannot compile stops the whole shared build it belongs to. The build splits the block's logic into many C++ functions and is stopped after 2,700 s (``BUILD_TIMEOUT``).
 
 A test passes only when the simulation exits normally, reports no error and prints ``tb_NAME: N checks passed`` with N above zero, within its run time limit of 600 s of wall-clock time (``TEST_TIMEOUT``), which leaves room for the Verilator runs of the whole block (up to about 220 s of one core each). The servo-mode tests raise their limit to 1,200 s in their file lists, and ``tb_servo_target``, which runs 6.7 million cycles, to an hour (``// timeout: 3600``). ``make servo-target`` runs ``tb_servo_target`` alone in the simulator. The testbench runs the pcap check itself before it prints its result, so a bad report fails the test. Packet captures go to ``build/top/<simulator>/tb_NAME.seedN`` unless ``+outdir=DIR`` is given. A failing test that ``dv/known_issues.txt`` lists, for one simulator or for both, is reported as a known issue with the reason written there and is not counted as a failure. Any other failure fails ``make test``.
 
