@@ -228,6 +228,17 @@ def run_one(row, args, root):
     fields = dict(flist=flist, top=top, dut=dut or '', dir=folder, out=folder, seed=1, random='')
     if dut and random_template:
         fields['random'] = random_template.format(**fields)
+    # a baseline that make test ran with the same command on the same sources and that passed there
+    # is judged from that run's log
+    if row is None and args.reuse and not build_template:
+        previous = os.path.join(args.reuse, args.sim.split('@@')[0], test, 'seed1')
+        command = run_template.format(**fields)
+        if os.path.exists(previous + '.digest') and open(previous + '.digest').read() == run_tests.source_digest(command):
+            shutil.copyfile(previous + '.log', os.path.join(folder, 'run.log'))
+            text = open(os.path.join(folder, 'run.log'), errors='replace').read()
+            passed = re.search(r'^' + re.escape(top) + r': [1-9]\d* checks passed', text, re.M)
+            if passed and not re.search(r'%(Error|Fatal)|^(ERROR|FATAL):', text, re.M):
+                return row, 'survived', 'test passed in make test'
     with open(os.path.join(folder, 'run.log'), 'w') as log:
         if build_template:
             rc = run_command(build_template.format(**fields), folder, log, args.timeout)
@@ -261,6 +272,8 @@ def run(args):
             if outcome != 'survived':
                 print(f'baseline {test}: {outcome} ({reason}), its mutants cannot be judged')
                 status = 1
+            elif reason != 'test passed':
+                print(f'baseline {test}: {reason}')
         results = list(pool.map(lambda row: run_one(row, args, None), rows))
     killed = survived = other = 0
     for row, outcome, reason in results:
@@ -348,6 +361,7 @@ def main():
     run_parser.add_argument('--unit', default='')
     run_parser.add_argument('--timeout', type=int, default=300)
     run_parser.add_argument('--jobs', type=int, default=2)
+    run_parser.add_argument('--reuse', default='', help='build folder of make test, whose passing runs serve as baselines')
     equiv_parser = sub.add_parser('equiv')
     equiv_parser.add_argument('--id', required=True)
     equiv_parser.add_argument('--table', default='dv/mutants/mutants.tsv')

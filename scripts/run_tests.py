@@ -309,10 +309,30 @@ def one(bench, sim, seed, args):
             if not os.path.exists(stamp):
                 return tag, False, 'build failed', os.path.join(folder, 'build.log')
         limit = max(args.timeout, bench['timeout'] or 0)
-        rc, seconds, cpu = run(run_template.format(**fields), log, limit)
+        command = run_template.format(**fields)
+        digest = source_digest(command)
+        rc, seconds, cpu = run(command, log, limit)
     tag, ok, detail, log_path = judge(bench, tag, log_path, rc, seconds, limit)
+    # the mutant runs take a passing run of the same command on the same sources as their baseline
+    digest_path = os.path.join(folder, f'seed{seed}.digest')
+    if ok and not build_template:
+        with open(digest_path, 'w') as out:
+            out.write(digest)
+    elif os.path.exists(digest_path):
+        os.remove(digest_path)
     note_time(args, 'run', bench['name'], sim['name'], seed, seconds, cpu, 'pass' if ok else 'fail')
     return tag, ok, detail, log_path
+
+
+def source_digest(command):
+    """Digest of a run command and every file that a run without a build of its own reads."""
+    digest = hashlib.sha256(command.encode())
+    for path in sorted(glob.glob('rtl/**', recursive=True) + glob.glob('dv/**', recursive=True) +
+                       glob.glob('scripts/**', recursive=True)):
+        if os.path.isfile(path) and '__pycache__' not in path:
+            digest.update(path.encode())
+            digest.update(open(path, 'rb').read())
+    return digest.hexdigest()
 
 
 def judge(bench, tag, log_path, rc, seconds, limit):
