@@ -58,6 +58,7 @@ address         block                                       size
                 (4 x *p* + *t*)
 0x1000          port counters at 0x1000 + 0x80 x *p*         ``NUM_PORTS`` x 0x80
 0x1400          global counters                             0x40
+0x1480          store status, port *p* at 0x1480 + 4 x *p*  ``NUM_PORTS`` x 4
 0x8000          software transmit buffer                    0x400
 ==============  ==========================================  =============================
 
@@ -343,6 +344,24 @@ Global counter *k* is at 0x1400 + 4 x *k*:
 9    SYNC_NO_TS          Sync for a slave context discarded without an RX timestamp
 10   DELAY_REQ_NO_TS     Delay_Req for a master context dropped without an RX timestamp
 ===  ==================  =====================================================================
+
+Store status
+------------
+
+The store status block shows how full each bank of the timestamp store is. Port *p* has one
+register at 0x1480 + 4 x *p*:
+
+===========================  ===============  ======  ======  ==========================================
+address                      name             access  reset   fields
+===========================  ===============  ======  ======  ==========================================
+0x1480 + 4 x *p*             STORE_OCCUPANCY  RO      0       7:0 occupancy of bank *p*, 0 to
+                                                              ``TS_DEPTH`` (64)
+===========================  ===============  ======  ======  ==========================================
+
+STORE_OCCUPANCY returns ``o_occupancy[p]`` of the timestamp store as the store presents it in the
+cycle in which the read executes. The timestamp store chapter (Occupancy) defines the count and
+the cycle in which each insert, lookup, tick and port disable reaches it. Writes are ignored, and
+the registers of ports at or above ``NUM_PORTS`` are unmapped.
 
 Interrupts
 ----------

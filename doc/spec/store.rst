@@ -54,6 +54,9 @@ Ports
    * - ``o_sw_overflow``
      - out
      - one pulse per software timestamp lost because its queue was full
+   * - ``o_occupancy[p]``
+     - out
+     - occupancy of bank p (``fz_ts_occupancy_t``), see Occupancy
 
 The client index c is ``LOOKUP_MSG_RX`` (0), ``LOOKUP_XCHG`` (1) or ``LOOKUP_P2P`` (2). Every data output is zero while its valid is low. A client must hold ``i_lookup_valid`` and ``i_lookup`` stable until ``o_lookup_ready`` is high, and must accept every result in the cycle it is presented. All ready signals are low while ``i_rst_n`` is low.
 
@@ -167,6 +170,30 @@ Port disable
 
 In every cycle in which ``port[p].enable`` is low, bank p frees every stored entry without counting it, every lookup to port p that is compared in that cycle misses, and every insert of port p decided in that cycle is discarded. A lookup that took its entry before the port was disabled completes with its hit. Notifications already queued are not withdrawn, and their lookups miss.
 
+Occupancy
+~~~~~~~~~
+
+The occupancy of a bank is the number of its entries that are not free. It counts the stored entries and the entries that a lookup has taken and not yet read, so it rises by one for each entry written and falls by one when a lookup frees its entry, by the number of entries that a tick expires, and to the number of taken entries in a cycle in which the port is disabled. It lies between 0 and ``TS_DEPTH``.
+
+``o_occupancy[p]`` in cycle t is the occupancy of bank p after the changes made in cycle t − 2. The changes are made in these cycles:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - change
+     - cycle in which it is made
+   * - entry written
+     - the cycle in which the insert is decided
+   * - entry freed by a lookup
+     - the cycle before the lookup's result is presented (its compare moves the entry from stored to taken, which leaves the occupancy unchanged)
+   * - entries expired
+     - the cycle in which the tick is applied
+   * - stored entries freed by port disable
+     - every cycle in which ``port[p].enable`` is low
+
+For example, an insert presented in cycle t without waiting is decided in cycle t+2 and raises ``o_occupancy[p]`` from cycle t+4, and a hit whose result is presented in cycle c lowers it from cycle c+1. The count is a registered population count of the entry states rather than a counter of events, because a tick can free every entry of a bank in one cycle. Reset clears it, and ``o_occupancy[p]`` is zero in the first two cycles after reset.
+
 Queues
 ~~~~~~
 
@@ -205,9 +232,9 @@ Requests that meet
 Reset
 ~~~~~
 
-Reset empties every bank, every queue and the lookup pipeline, clears the tick counter and every age, and holds all ready and valid outputs low.
+Reset empties every bank, every queue and the lookup pipeline, clears the tick counter, every age and every occupancy, and holds all ready and valid outputs low.
 
 Testbench
 ~~~~~~~~~
 
-The store has its own testbench, ``tb_ts_store``, run by ``make test`` in both simulators. A reference inside the testbench applies the rules of this chapter cycle by cycle, with the stored set of each bank held in an associative array keyed by the full key. It predicts every ready, every result with its entry, and every duplicate and overflow pulse in its cycle, and checks each notification and software timestamp against its port's expected queue in order. Queue losses are counted against ``o_note_overflow`` and ``o_sw_overflow``, and aged entries against ``o_aged``. The random phases insert from the RX and TX shims of all ports (RX and TX together included), look up from the three clients with waiting requests, hold the queues back, age entries, disable ports and reset the block in mid-traffic with requests waiting for the first cycle after reset. Directed cases cover the counterexamples of the store model (an RX and a TX insert one cycle apart into a bank with free entries, a lookup in the cycle of the tick that expires its entry), a lookup whose compare waits two cycles behind an RX and a TX insert of its bank, a lookup of a stored key that waits while a duplicate insert of that key is compared, a full bank, and Delay_Req keys with one sequenceId from 32 sources on one port, two of which collide in CRC-16/CCITT. The run fails if a directed case does not meet its collision. The same testbench also runs with ``NUM_PORTS`` of 1 and 4 (``tb_ts_store_ports1`` and ``tb_ts_store_ports4``). There the directed cases fold their ports into the smaller build, and one lookup in twenty of the random phases names an absent port, which must miss without waiting.
+The store has its own testbench, ``tb_ts_store``, run by ``make test`` in both simulators. A reference inside the testbench applies the rules of this chapter cycle by cycle, with the stored set of each bank held in an associative array keyed by the full key. It predicts every ready, every result with its entry, and every duplicate and overflow pulse in its cycle, and checks each notification and software timestamp against its port's expected queue in order. It checks ``o_occupancy`` of every bank in every cycle against the model's count of stored and taken entries two cycles earlier. Queue losses are counted against ``o_note_overflow`` and ``o_sw_overflow``, and aged entries against ``o_aged``. The random phases insert from the RX and TX shims of all ports (RX and TX together included), look up from the three clients with waiting requests, hold the queues back, age entries, disable ports and reset the block in mid-traffic with requests waiting for the first cycle after reset. Directed cases cover the counterexamples of the store model (an RX and a TX insert one cycle apart into a bank with free entries, a lookup in the cycle of the tick that expires its entry), a lookup whose compare waits two cycles behind an RX and a TX insert of its bank, a lookup of a stored key that waits while a duplicate insert of that key is compared, a full bank, and Delay_Req keys with one sequenceId from 32 sources on one port, two of which collide in CRC-16/CCITT. The run fails if a directed case does not meet its collision. The same testbench also runs with ``NUM_PORTS`` of 1 and 4 (``tb_ts_store_ports1`` and ``tb_ts_store_ports4``). There the directed cases fold their ports into the smaller build, and one lookup in twenty of the random phases names an absent port, which must miss without waiting.
