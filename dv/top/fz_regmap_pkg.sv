@@ -80,6 +80,11 @@ package fz_regmap_pkg;
     return 16'(16'h1400 + 4 * index);
   endfunction
 
+  // STORE_OCCUPANCY of bank p, bits 7:0
+  function automatic logic [15:0] store_occupancy(int port);
+    return 16'(16'h1480 + 4 * port);
+  endfunction
+
   // writes the configuration that the tests use through the register map
   class fz_config_writer;
     fz_axil_host host;

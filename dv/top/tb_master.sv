@@ -4,6 +4,8 @@ module tb_master;
   import fz_model_pkg::*;
   import fz_regmap_pkg::*;
 
+  `include "fz_tb_state.svh"
+
   localparam int TB = 0;
   localparam logic [7:0] DOMAIN = 8'd0;
   localparam int MASTER_PORTS = 4;
@@ -208,6 +210,11 @@ module tb_master;
     run_edges(5_000);
 
     for (int p = 0; p < MASTER_PORTS; p++) check_port(p);
+    // every Delay_Req and two-step Sync entry has been fetched, and nothing else was stored
+    begin
+      int none[] = new[NUM_PORTS];
+      check_occupancy(none, "traffic ended");
+    end
     env.checks.check(invariant_checked > 0 && one_step_checked > 0, "two-step and one-step Syncs checked");
     env.checks.note($sformatf(
                     "%0d Follow_Up, %0d one-step Sync, %0d Delay_Resp checked",

@@ -1,5 +1,6 @@
 +define+FZ_DUT=fz_standin_top
 +define+FZ_NO_TIME_BUS
++define+FZ_NO_SERVO_PROBE
 rtl/fz_pkg.sv
 dv/top/selfcheck/fz_standin_top.sv
 +incdir+dv/top
