@@ -141,7 +141,7 @@ Test plan
      - requirement targets (shim latency, gaps), Receive shim and Transmit shim chapters (Delay line)
      - minimum gap, terminate lanes 0 to 3, tagged frames
    * - ``tb_drops``
-     - every drop reason on every port (XGMII error inside and in place of the terminate, FCS, bit errors, versionPTP, short header, messageLength against type and frame, domain, IPv4 options and fragment, UDP length, IP packet past the frame, IPv6 extension headers), plus good, general and non-PTP frames. Output unchanged word for word, every port and global counter read over AXI4-Lite against the model, no duplicate insert from a good frame that follows a bad one with the same key
+     - every drop reason on every port (XGMII error inside and in place of the terminate, FCS, bit errors, versionPTP, short header, messageLength against type and frame, domain, IPv4 options and fragment, UDP length, IP packet past the frame, IPv6 extension headers), plus good, general and non-PTP frames. Output unchanged word for word, every port and global counter read over AXI4-Lite against the model, no duplicate insert from a good frame that follows a bad one with the same key. Each malformed frame is sent alone, and every port counter, every global counter, the status registers and STORE_OCCUPANCY of every bank must read as before it except its own drop counter, which gains one. Every one of these reads must be answered OKAY, and no measurement may reach the servo while the frame passes
      - Receive parsing chapter, invariant on malformed frames
      - each drop reason on each port, all encapsulations
    * - ``tb_tc``
@@ -157,8 +157,8 @@ Test plan
      - requirement corner case on negative correctionField and negative path delay, Exchange protocol chapter (Measurements), CPU path chapter (Message contents)
      - negative Sync and Follow_Up correctionField, a Delay_Resp correction that makes the path delay negative, an asymmetry that makes master to slave negative
    * - ``tb_master``
-     - four master contexts (two-step on ports 0 and 2, one-step on 1 and 3) over Ethernet, UDP/IPv4 and UDP/IPv6 with zero to two tags, each answering a slave link partner's Delay_Req. Every generated Sync, Follow_Up and Delay_Resp equals the frame the model builds from the descriptor rules and the template, every frame on the link equals the transmit model's output, and the Follow_Up and one-step Sync timestamps satisfy the Follow_Up invariant
-     - Follow_Up invariant, CPU path chapter (Message contents), Transmit shim chapter (Edits), the master's Delay_Resp steps
+     - four master contexts (two-step on ports 0 and 2, one-step on 1 and 3) over Ethernet, UDP/IPv4 and UDP/IPv6 with zero to two tags, each answering a slave link partner's Delay_Req. Every generated Sync, Follow_Up and Delay_Resp equals the frame the model builds from the descriptor rules and the template, every frame on the link equals the transmit model's output, and the Follow_Up and one-step Sync timestamps satisfy the Follow_Up invariant. Once the traffic has ended and every Delay_Req and two-step Sync entry has been fetched, STORE_OCCUPANCY of every bank must read zero
+     - Follow_Up invariant, Timestamp store chapter (Occupancy), CPU path chapter (Message contents), Transmit shim chapter (Edits), the master's Delay_Resp steps
      - one-step and two-step, negative Delay_Req correctionField, all encapsulations
    * - ``tb_wrap``
      - a two-step master whose sequenceId wraps: Sync 65534 with its Follow_Up lost, a late Follow_Up 65534 after Sync 65535, a held Follow_Up that completes a waiting Sync, a Follow_Up from a foreign clock, a duplicate one-step Sync, and a held Follow_Up released after the pending age has cleared the context. The slave context model (``fz_slave_model``) is fed the frames in wire order and must give exactly the measurements the servo takes and the identity discard count
@@ -335,7 +335,30 @@ Four top-level tests cover the environment's faulty links, resets in mid-traffic
 
 The frames that the token bucket admits are predicted exactly from their decision cycles and the period counter's phase since reset, as the CPU path chapter gives them. Port counter 0 counts good PTP frames, as the Receive parsing and Registers chapters give.
 
-Every port counter and every global counter is read over AXI4-Lite and compared with the model in at least one top-level test. SERVO_CMD_DROPPED is provoked and compared in ``tb_pps_edges_4`` and EVENT_REJECTED in ``tb_pps_edges_3``. NOTE_OVERFLOW is compared only at zero at the top level. The Timestamp store chapter (Queues) lets a port's notification queue fill only while its destination leaves the output queue full, and no legal top-level traffic is known to hold the exchange or the peer-delay unit back, so the loss rule is checked in ``tb_ts_store``, which holds the destination's ready low. The interrupt bits SERVO_CMD_DROPPED, EVENT_REJECTED and STEPPED (time base 2) are raised, masked and cleared by those two tests. NOTE_OVERFLOW is not. The LOCKED, LOCK_LOST and HOLDOVER bits are checked for time base 0 in ``tb_corner_negative`` and for time bases 1 to 3 in ``tb_corner_negative_tb1`` to ``tb_corner_negative_tb3``.
+Every port counter and every global counter is read over AXI4-Lite and compared with the model in at least one top-level test. SERVO_CMD_DROPPED is provoked and compared in ``tb_pps_edges_4`` and EVENT_REJECTED in ``tb_pps_edges_3``. NOTE_OVERFLOW is compared with a lost count in ``tb_note_overflow`` and at zero under load in ``tb_note_load`` (see Store notifications and occupancy). The interrupt bits SERVO_CMD_DROPPED, EVENT_REJECTED and STEPPED (time base 2) are raised, masked and cleared by those two tests, and NOTE_OVERFLOW by ``tb_note_overflow``. The LOCKED, LOCK_LOST and HOLDOVER bits are checked for time base 0 in ``tb_corner_negative`` and for time bases 1 to 3 in ``tb_corner_negative_tb1`` to ``tb_corner_negative_tb3``.
+
+Store notifications and occupancy
+=================================
+
+Only an own event message that leaves a transmit shim makes a store notification: a two-step Sync or a Delay_Req for fz_xchg, and a Pdelay_Req or a two-step Pdelay_Resp for fz_p2p (Transmit shim, Timestamp insertion). Every receive timestamp is stored for the receive unit, which looks it up itself, so a Delay_Req received for a master context makes none. Own frames are built by the frame generator, one frame of at least eight beats at a time on one stream for all ports, and the switch holds each for at most 385 cycles. All ports together therefore see at most one own event message per eight cycles on average, in bursts that the switch's delay allows. The chapters give no intake rate of the two destinations from which a loss could be predicted for such traffic, only that each takes a notification while fewer than four of its lookups are outstanding. ``tb_note_load`` measures how close legal traffic comes to the queue depths, and ``tb_note_overflow`` holds fz_xchg back so that the loss rule is met at the top level.
+
+The tests watch the notification handshakes between the store and its destinations inside ``fz_top`` (``note_xchg_valid``, ``note_xchg_ready`` and ``note_xchg``, and the same for ``note_p2p``). Every expected notification comes from the transmit model's insert and consumer for each frame on the link.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 54 30
+
+   * - test
+     - stimulus and checks
+     - rule
+   * - ``tb_note_load``
+     - All 32 contexts are busy at the shortest interval (256 cycles): on every port time bases 0 and 1 are two-step masters and 2 and 3 are slaves. Ports 4 to 7 run peer delay with two-step answers, an own Pdelay_Req every 1,024 cycles and a peer's Pdelay_Req about every 300 cycles. The templates give the shortest frames (untagged Ethernet). The switch holds one generated frame in four for a random time of up to 385 cycles, so frames leave in bursts, and takes no generated frame for 1,200 of every 4,000 cycles. After 12,000 cycles NOTE_OVERFLOW must read zero with its interrupt bit clear, every notification queued before the traffic stopped must have been taken by its destination, every two-step Sync must have its Follow_Up, and no Follow_Up credit may time out. The test reports the most notifications of one port, and of all ports, that waited in the store's queues at once, counted from the cycle in which the chapter decides each insert to the cycle in which the destination takes the notification.
+     - Timestamp store (Queues), Exchange protocol (Follow_Up path), Peer delay (Store traffic)
+   * - ``tb_note_overflow``
+     - A two-step master context on port 5 launches nothing of its own. The test forces ``note_xchg_ready`` (as the store sees it) and ``note_xchg_valid`` (as fz_xchg sees it) low, so neither side sees a transfer, and sends 13 own two-step Syncs on the port's transmit input. The port queue and the output queue hold four each, so NOTE_OVERFLOW must read 5 while held and after the release, no notification may be taken while held and exactly eight after. The eight held Syncs must get Follow_Ups equal to the model after the release and the five others none. STORE_OCCUPANCY must read 13 for the port while held, 5 once the held notifications have been taken and zero once aging (limit 1, tick 1,000) has removed the entries of the lost ones, which must count 5 in TS_AGED. The NOTE_OVERFLOW interrupt is raised, masked and cleared. Then the context launches Syncs every 3,000 cycles and a partner's Delay_Reqs arrive, and every generated Sync, Follow_Up and Delay_Resp must equal the model, NOTE_OVERFLOW must stay at 5 and every bank must end empty.
+     - Timestamp store (Queues, Occupancy), Registers (Global counters, Interrupts, Store status)
+
+Both tests run in Verilator and in the simulator. The force and release of the two internal nets are made on a falling clock edge, and both simulators must give the same counts.
 
 Peer delay tests
 ================
