@@ -286,6 +286,10 @@ package fz_pkg;
     fz_ts_entry_t entry;
   } fz_ts_sw_t;
 
+  // entries in use in one store bank
+  localparam int TS_OCCUPANCY_W = 8;
+  typedef logic [TS_OCCUPANCY_W-1:0] fz_ts_occupancy_t;
+
   localparam int LOOKUP_MSG_RX = 0;
   localparam int LOOKUP_XCHG = 1;
   localparam int LOOKUP_P2P = 2;

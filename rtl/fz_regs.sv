@@ -42,6 +42,7 @@ module fz_regs
     input  fz_link_delay_t    [  NUM_PORTS-1:0] i_link_delay,
     input  fz_result_count_t  [  NUM_PORTS-1:0] i_link_count,
     input  fz_global_events_t                   i_global_events,
+    input  fz_ts_occupancy_t  [  NUM_PORTS-1:0] i_store_occupancy,
     input  logic                                i_swq_valid,
     output logic                                o_swq_ready,
     input  logic              [           31:0] i_swq_data,
@@ -285,6 +286,11 @@ module fz_regs
 
   assign peer_port = PORT_INDEX_W'(exec_addr[9:7]);
 
+  // port of a store status read
+  logic [PORT_INDEX_W-1:0] store_port;
+
+  assign store_port = PORT_INDEX_W'(exec_addr[4:2]);
+
   // local read image
   always_comb begin
     local_hit  = 1'b1;
@@ -355,6 +361,10 @@ module fz_regs
             && ({exec_addr[6:2], 2'b00} == PORT_LINK_DELAY)) begin
           local_hit = 1'b1;
           if (USE_P2P) local_data = i_link_delay[peer_port][31:0];
+        end
+        if ((exec_addr[15:5] == STORE_STATUS_BASE[15:5]) && (int'(exec_addr[4:2]) < NUM_PORTS)) begin
+          local_hit  = 1'b1;
+          local_data = 32'(i_store_occupancy[store_port]);
         end
       end
     endcase

@@ -46,6 +46,7 @@ package fz_regs_pkg;
   localparam fz_reg_addr_t PORT_COUNTER_BASE = 16'h1000;
   localparam int PORT_COUNTER_STRIDE = 'h80;
   localparam fz_reg_addr_t GLOBAL_COUNTER_BASE = 16'h1400;
+  localparam fz_reg_addr_t STORE_STATUS_BASE = 16'h1480;
   localparam fz_reg_addr_t SWTX_BASE = 16'h8000;
 
   // time base offsets

@@ -108,6 +108,7 @@ module fz_top
   logic              [  NUM_PORTS-1:0]               ts_duplicate;
   logic              [  NUM_PORTS-1:0]               ts_overflow;
   logic              [  NUM_PORTS-1:0]               ts_aged;
+  fz_ts_occupancy_t  [  NUM_PORTS-1:0]               store_occupancy;
 
   // messages from the cpu stream
   logic                                              slave_msg_valid;
@@ -288,7 +289,8 @@ module fz_top
       .o_overflow       (ts_overflow),
       .o_aged           (ts_aged),
       .o_note_overflow  (note_overflow),
-      .o_sw_overflow    (sw_ts_overflow)
+      .o_sw_overflow    (sw_ts_overflow),
+      .o_occupancy      (store_occupancy)
   );
 
   // cpu path
@@ -583,6 +585,7 @@ module fz_top
       .i_link_delay      (link_delay),
       .i_link_count      (link_delay_count),
       .i_global_events   (global_events),
+      .i_store_occupancy (store_occupancy),
       .i_swq_valid       (swq_valid),
       .o_swq_ready       (swq_ready),
       .i_swq_data        (swq_data),

@@ -41,7 +41,10 @@ module fz_ts_bank
     output logic o_overflow,
     output logic o_aged,
     output logic o_note_overflow,
-    output logic o_sw_overflow
+    output logic o_sw_overflow,
+
+    // entries in use, two cycles behind the entry states
+    output fz_ts_occupancy_t o_occupancy
 );
 
   localparam int AGE_W = 4;
@@ -65,6 +68,20 @@ module fz_ts_bank
       prefix = prefix | (prefix << span);
     end
     return bits & ~(prefix << 1);
+  endfunction
+
+  // population count as a balanced tree of adders
+  function automatic fz_ts_occupancy_t count_ones(input logic [TS_DEPTH-1:0] bits);
+    fz_ts_occupancy_t [TS_DEPTH-1:0] sum;
+    for (int i = 0; i < TS_DEPTH; i++) begin
+      sum[i] = fz_ts_occupancy_t'(bits[i]);
+    end
+    for (int span = 1; span < TS_DEPTH; span = span * 2) begin
+      for (int i = 0; i + span < TS_DEPTH; i = i + 2 * span) begin
+        sum[i] = sum[i] + sum[i+span];
+      end
+    end
+    return sum[0];
   endfunction
 
   function automatic logic [INDEX_W-1:0] index_of(input logic [TS_DEPTH-1:0] onehot);
@@ -148,6 +165,19 @@ module fz_ts_bank
       free_vec[i]  = state_r[i] == ENTRY_FREE;
     end
   end
+
+  // occupancy from the entry states, since one tick can free every entry in a cycle
+  fz_ts_occupancy_t occupancy_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      occupancy_r <= '0;
+    end else begin
+      occupancy_r <= count_ones(~free_vec);
+    end
+  end
+
+  assign o_occupancy = occupancy_r;
 
   // insert select, rx first and tx one cycle later
   always_comb begin
@@ -457,6 +487,17 @@ module fz_ts_bank
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_read |-> o_hit && !ins2_store && (state_r[match_index] == ENTRY_READING))
   else $error("fz_ts_bank: read of an entry not taken by the lookup");
+
+  a_occupancy :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    1'b1 |=> occupancy_r == TS_OCCUPANCY_W'($past(
+      $countones(~free_vec)
+  )))
+  else $error("fz_ts_bank: occupancy differs from the entries in use");
+
+  a_occupancy_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(occupancy_r) <= TS_DEPTH)
+  else $error("fz_ts_bank: occupancy above the depth");
 
   a_consume_once :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -40,7 +40,10 @@ module fz_ts_store
     output logic [NUM_PORTS-1:0] o_overflow,
     output logic [NUM_PORTS-1:0] o_aged,
     output logic                 o_note_overflow,
-    output logic                 o_sw_overflow
+    output logic                 o_sw_overflow,
+
+    // entries in use per bank
+    output fz_ts_occupancy_t [NUM_PORTS-1:0] o_occupancy
 );
 
   localparam int CLIENT_W = $clog2(NUM_LOOKUPS);
@@ -318,7 +321,8 @@ module fz_ts_store
         .o_overflow       (o_overflow[port]),
         .o_aged           (o_aged[port]),
         .o_note_overflow  (note_overflow[port]),
-        .o_sw_overflow    (sw_overflow[port])
+        .o_sw_overflow    (sw_overflow[port]),
+        .o_occupancy      (o_occupancy[port])
     );
 
     assign note_xchg_bits[port] = note_xchg[port];
@@ -408,6 +412,10 @@ module fz_ts_store
     ))
     else $error("fz_ts_store: lookup request of client %0d changed before it was taken", client);
   end
+
+  a_depth_fits :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) TS_DEPTH < 2 ** TS_OCCUPANCY_W)
+  else $error("fz_ts_store: depth of %0d does not fit the occupancy field", TS_DEPTH);
 
   a_one_grant :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(o_lookup_ready))
