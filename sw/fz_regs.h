@@ -252,6 +252,10 @@
 #define FZ_PORT_COUNTER(p, k) (0x1000u + 0x80u * (p) + 4u * (k))
 #define FZ_GLOBAL_COUNTER(k) (0x1400u + 4u * (k))
 
+/* store status, read only: entries in use in the timestamp store bank of port p */
+#define FZ_STORE_OCCUPANCY(p) (0x1480u + 4u * (p))
+#define FZ_STORE_OCCUPANCY_MASK 0x000000FFu
+
 enum fz_port_counter {
   FZ_CNT_DROP_NONE = 0,
   FZ_CNT_DROP_XGMII = 1,
