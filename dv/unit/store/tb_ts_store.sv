@@ -36,6 +36,7 @@ module tb_ts_store;
   logic [NUM_PORTS-1:0] aged;
   logic note_overflow;
   logic sw_overflow;
+  fz_ts_occupancy_t [NUM_PORTS-1:0] occupancy;
 
   fz_ts_store #(
       .NUM_PORTS(NUM_PORTS),
@@ -66,7 +67,8 @@ module tb_ts_store;
       .o_overflow       (overflow),
       .o_aged           (aged),
       .o_note_overflow  (note_overflow),
-      .o_sw_overflow    (sw_overflow)
+      .o_sw_overflow    (sw_overflow),
+      .o_occupancy      (occupancy)
   );
 
   always #5 clk = ~clk;
@@ -120,6 +122,13 @@ module tb_ts_store;
   bit exp_ovf_pulse[NUM_PORTS];
   int lost_notes;
   int lost_sw;
+
+  // occupancy the block shows in the next cycle, and what it has shown
+  int exp_occupancy[NUM_PORTS];
+  int seen_occupancy[NUM_PORTS];
+  int full_seen;
+  int multi_free_seen;
+  int flush_seen;
   int seen_note_overflow;
   int seen_sw_overflow;
 
@@ -219,6 +228,7 @@ module tb_ts_store;
     for (int p = 0; p < NUM_PORTS; p++) begin
       start[p] = stored[p];
       start_count[p] = count_at_start(p);
+      exp_occupancy[p] = start_count[p];
       write[p] = 1'b0;
       consumed_port[p] = 1'b0;
       free_next[p] = 0;
@@ -428,6 +438,8 @@ module tb_ts_store;
       exp_dup[p] = seen_dup[p];
       exp_ovf[p] = seen_ovf[p];
       exp_aged[p] = seen_aged[p];
+      exp_occupancy[p] = 0;
+      seen_occupancy[p] = 0;
     end
     cmp_stage.valid = 1'b0;
     read_stage.valid = 1'b0;
@@ -461,6 +473,18 @@ module tb_ts_store;
       seen_ovf[p] += int'(overflow[p] === 1'b1);
       seen_aged[p] += int'(aged[p] === 1'b1);
       check(seen_aged[p] <= exp_aged[p], $sformatf("aged pulse ahead of the model on port %0d", p));
+      check(occupancy[p] === fz_ts_occupancy_t'(exp_occupancy[p]), $sformatf(
+            "occupancy of port %0d: %0d against %0d", p, occupancy[p], exp_occupancy[p]));
+      if (exp_occupancy[p] == TS_DEPTH) begin
+        full_seen++;
+      end
+      if (exp_occupancy[p] + 1 < seen_occupancy[p]) begin
+        multi_free_seen++;
+        if (!cfg.port[p].enable) begin
+          flush_seen++;
+        end
+      end
+      seen_occupancy[p] = exp_occupancy[p];
     end
     seen_note_overflow += int'(note_overflow === 1'b1);
     seen_sw_overflow += int'(sw_overflow === 1'b1);
@@ -1003,9 +1027,14 @@ module tb_ts_store;
     check(lost_notes > 0 && lost_sw > 0, "queue overflow never exercised");
     check(hits > 1000 && misses > 100, "too few lookups");
     check(resets == 4, "mid-traffic resets not applied");
+    check(full_seen > 0, "no bank was shown full");
+    check(multi_free_seen > flush_seen && flush_seen > 0,
+          "occupancy never fell by more than one in a cycle for a tick and a flush");
 
     $display("tb_ts_store: hits %0d misses %0d compare waits %0d lost notes %0d lost sw %0d", hits,
              misses, compare_waits, lost_notes, lost_sw);
+    $display("tb_ts_store: occupancy full %0d, falls of several %0d, in a flush %0d", full_seen,
+             multi_free_seen, flush_seen);
     $display("tb_ts_store: %0d checks passed", checks);
     $finish;
   end
