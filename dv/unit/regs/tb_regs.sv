@@ -36,6 +36,7 @@ module tb_regs;
   localparam int A_CTX = 'h0C00;
   localparam int A_PORT_COUNTER = 'h1000;
   localparam int A_GLOBAL_COUNTER = 'h1400;
+  localparam int A_STORE_STATUS = 'h1480;
   localparam int A_SWTX = 'h8000;
 
   logic clk;
@@ -78,6 +79,7 @@ module tb_regs;
   fz_link_delay_t [NUM_PORTS-1:0] link_delay;
   fz_result_count_t [NUM_PORTS-1:0] link_count;
   fz_global_events_t global_events;
+  fz_ts_occupancy_t [NUM_PORTS-1:0] store_occupancy;
   logic swq_valid;
   logic swq_ready;
   logic [31:0] swq_data;
@@ -138,6 +140,7 @@ module tb_regs;
       .i_link_delay      (link_delay),
       .i_link_count      (link_count),
       .i_global_events   (global_events),
+      .i_store_occupancy (store_occupancy),
       .i_swq_valid       (swq_valid),
       .o_swq_ready       (swq_ready),
       .i_swq_data        (swq_data),
@@ -885,6 +888,32 @@ module tb_regs;
     link_count = '0;
   endtask
 
+  // store occupancy per port, read-only, unmapped past the last port
+  task automatic phase_store_status();
+    logic [1:0] response;
+    for (int round = 0; round < 4; round++) begin
+      for (int port = 0; port < NUM_PORTS; port++) begin
+        store_occupancy[port] = (round == 0) ? 8'd64 : 8'($urandom_range(64, 0));
+      end
+      for (int port = 0; port < NUM_PORTS; port++) begin
+        read_expect(A_STORE_STATUS + 4 * port, 32'(store_occupancy[port]), OKAY);
+      end
+    end
+    axi_write(A_STORE_STATUS, 32'hFFFF_FFFF, 4'hF, response);
+    checks++;
+    if (response !== OKAY) fail($sformatf("write to STORE_OCCUPANCY: response %b", response));
+    read_expect(A_STORE_STATUS, 32'(store_occupancy[0]), OKAY);
+    for (
+        int address = A_STORE_STATUS + 4 * NUM_PORTS; address <= A_STORE_STATUS + 'h3C; address += 4
+    ) begin
+      read_expect(address, 0, SLVERR);
+      axi_write(address, $urandom(), 4'hF, response);
+      checks++;
+      if (response !== SLVERR) fail($sformatf("write %h: response %b", address, response));
+    end
+    store_occupancy = '0;
+  endtask
+
   task automatic phase_random_access(input int count);
     int addresses[$];
     foreach (model[address]) addresses.push_back(address);
@@ -1258,6 +1287,7 @@ module tb_regs;
     link_delay = '0;
     link_count = '0;
     global_events = '0;
+    store_occupancy = '0;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
     awvalid = 1'b0;
@@ -1284,6 +1314,7 @@ module tb_regs;
     phase_reset_values();
     phase_unmapped();
     phase_peer_status();
+    phase_store_status();
     phase_random_access(1500);
     phase_commands();
     phase_snapshot();
