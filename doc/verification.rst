@@ -360,6 +360,8 @@ The tests watch the notification handshakes between the store and its destinatio
 
 Both tests run in Verilator and in the simulator. The force and release of the two internal nets are made on a falling clock edge, and both simulators must give the same counts.
 
+In the simulator with seeds 1, 2 and 3 (``make test TESTS=tb_note_load SIMS=simulator SEEDS="1 2 3"``), NOTE_OVERFLOW stayed at zero. At most 4, 3 and 2 notifications of one port and 8, 7 and 3 of all ports waited at once for fz_xchg, and 1 of one port and 2 of all ports for fz_p2p. Four is the depth of a port queue, so with seed 1 a port had no room left in its own queue for a moment while the output queue held the other four. The waits come from the held stream: a Follow_Up result of fz_xchg cannot leave while the generator is stopped, its four lookups stay outstanding, and Syncs and Delay_Reqs that the switch still holds keep arriving. The chapters do not say whether legal traffic may lose a notification in this way, so the test checks only the traffic it runs.
+
 Peer delay tests
 ================
 
