@@ -29,14 +29,19 @@ module tb_note_load;
 
   // notifications taken by each destination, with their port
   longint unsigned take_edges[2][NUM_PORTS][$];
+  fz_ts_key_t take_keys[2][NUM_PORTS][$];
   bit counting_notes;
 
   always @(posedge clk) begin
     if (counting_notes) begin
-      if (dut.note_xchg_valid === 1'b1 && dut.note_xchg_ready === 1'b1)
+      if (dut.note_xchg_valid === 1'b1 && dut.note_xchg_ready === 1'b1) begin
         take_edges[XCHG][int'(dut.note_xchg.port)].push_back(env.edge_count);
-      if (dut.note_p2p_valid === 1'b1 && dut.note_p2p_ready === 1'b1)
+        take_keys[XCHG][int'(dut.note_xchg.port)].push_back(dut.note_xchg.key);
+      end
+      if (dut.note_p2p_valid === 1'b1 && dut.note_p2p_ready === 1'b1) begin
         take_edges[P2P][int'(dut.note_p2p.port)].push_back(env.edge_count);
+        take_keys[P2P][int'(dut.note_p2p.port)].push_back(dut.note_p2p.key);
+      end
     end
   end
 
@@ -89,8 +94,9 @@ module tb_note_load;
   // notifications that the store queues: one per stored egress timestamp with a hardware consumer,
   // decided two cycles after the insert, which is three cycles after the terminate on i_mac
   function automatic void queued_edges(int destination, int port, longint unsigned stop_edge,
-                                       ref longint unsigned edges[$]);
+                                       ref longint unsigned edges[$], ref fz_ts_key_t keys[$]);
     edges.delete();
+    keys.delete();
     foreach (env.pcs_tx_mon[port].frames[i]) begin
       fz_xgmii_frame sent = env.tx_in_mon[port].frames[i];
       fz_xgmii_frame seen = env.pcs_tx_mon[port].frames[i];
@@ -98,7 +104,10 @@ module tb_note_load;
       if (sent.start_cycle >= stop_edge) break;
       predicted = tx_model.predict(port, sent.data, 0, cfg, seen.capture, '0);
       if (!predicted.insert) continue;
-      if (predicted.consumer == (destination == XCHG ? CONS_XCHG : CONS_P2P)) edges.push_back(sent.term_cycle + 5);
+      if (predicted.consumer == (destination == XCHG ? CONS_XCHG : CONS_P2P)) begin
+        edges.push_back(sent.term_cycle + 5);
+        keys.push_back(predicted.key);
+      end
     end
   endfunction
 
@@ -107,6 +116,7 @@ module tb_note_load;
     longint unsigned stop_edge;
     logic [31:0] status;
     int most_pending[2];
+    int lost_all[2];
     int most_total[2];
     int queued_all[2];
     int syncs = 0;
@@ -160,9 +170,6 @@ module tb_note_load;
     env.host.read(REG_IRQ_STATUS, 3000);
     run_until_idle(50_000);
     status = read_result(3000);
-    env.checks.check(read_result(2000 + GCNT_NOTE_OVERFLOW) === 32'd0, $sformatf(
-                     "NOTE_OVERFLOW reads %0d under load", read_result(2000 + GCNT_NOTE_OVERFLOW)));
-    env.checks.check(status[7] === 1'b0, $sformatf("IRQ_STATUS 0x%08h has NOTE_OVERFLOW clear", status));
     env.checks.check(read_result(2000 + GCNT_FOLLOW_UP_TIMEOUT) === 32'd0, "no Follow_Up credit timed out");
 
     // notifications of each port in the store's queues, from the model's inserts and the takes seen
@@ -172,20 +179,31 @@ module tb_note_load;
       most_pending[d] = 0;
       most_total[d]   = 0;
       queued_all[d]   = 0;
+      lost_all[d]     = 0;
       for (int p = 0; p < NUM_PORTS; p++) begin
         longint unsigned queued[$];
+        fz_ts_key_t keys[$];
+        bit taken[$];
         int pending = 0;
+        int port_most = 0;
+        int lost = 0;
         int q = 0;
         int k = 0;
-        queued_edges(d, p, stop_edge, queued);
+        queued_edges(d, p, stop_edge, queued, keys);
         queued_all[d] += queued.size();
-        env.checks.check(take_edges[d][p].size() >= queued.size(), $sformatf(
-                         "%s port %0d: %0d notifications taken, %0d queued before the traffic stopped",
-                         d == XCHG ? "fz_xchg" : "fz_p2p",
-                         p,
-                         take_edges[d][p].size(),
-                         queued.size()
-                         ));
+        // a notification is lost when no take carries its key
+        foreach (take_keys[d][p][i]) taken.push_back(0);
+        foreach (keys[j]) begin
+          int found = -1;
+          foreach (take_keys[d][p][i])
+          if (!taken[i] && take_keys[d][p][i] == keys[j]) begin
+            found = i;
+            break;
+          end
+          if (found >= 0) taken[found] = 1;
+          else lost++;
+        end
+        lost_all[d] += lost;
         // running count over both lists in edge order, a take in the cycle of its queueing first
         while (q < queued.size() || k < take_edges[d][p].size()) begin
           if (k < take_edges[d][p].size() && (q >= queued.size() || take_edges[d][p][k] <= queued[q])) begin
@@ -197,8 +215,20 @@ module tb_note_load;
             pending++;
             q++;
           end
-          if (pending > most_pending[d]) most_pending[d] = pending;
+          if (pending > port_most) port_most = pending;
         end
+        if (port_most > most_pending[d]) most_pending[d] = port_most;
+        // a notification is lost only when the port's own queue is full, so with the lost one at
+        // least one more than the port queue waited
+        if (lost > 0)
+          env.checks.check(port_most >= PORT_QUEUE + 1, $sformatf(
+                           "%s port %0d: %0d lost while at most %0d waited, the port queue holds %0d",
+                           d == XCHG ? "fz_xchg" : "fz_p2p",
+                           p,
+                           lost,
+                           port_most,
+                           PORT_QUEUE
+                           ));
       end
       events.sort();
       foreach (events[i]) begin
@@ -208,13 +238,16 @@ module tb_note_load;
     end
     env.checks.check(queued_all[XCHG] > 0 && queued_all[P2P] > 0, $sformatf(
                      "notifications queued: %0d for fz_xchg, %0d for fz_p2p", queued_all[XCHG], queued_all[P2P]));
-    for (int d = 0; d < 2; d++)
-      env.checks.check(most_pending[d] <= PORT_QUEUE + OUTPUT_QUEUE, $sformatf(
-                       "%s: at most %0d notifications of one port waiting, the queues hold %0d",
-                       d == XCHG ? "fz_xchg" : "fz_p2p",
-                       most_pending[d],
-                       PORT_QUEUE + OUTPUT_QUEUE
-                       ));
+    // every notification is taken or lost, and every loss is counted
+    env.checks.check(read_result(2000 + GCNT_NOTE_OVERFLOW) === 32'(lost_all[XCHG] + lost_all[P2P]), $sformatf(
+                     "NOTE_OVERFLOW reads %0d, %0d notifications were never taken",
+                     read_result(
+                         2000 + GCNT_NOTE_OVERFLOW
+                     ),
+                     lost_all[XCHG] + lost_all[P2P]
+                     ));
+    env.checks.check(status[7] === (lost_all[XCHG] + lost_all[P2P] > 0), $sformatf(
+                     "IRQ_STATUS 0x%08h: NOTE_OVERFLOW set exactly when a notification was lost", status));
 
     // every own two-step Sync on the link before the stop has its Follow_Up
     for (int p = 0; p < NUM_PORTS; p++)
@@ -230,13 +263,19 @@ module tb_note_load;
       fz_parsed  parsed = parse_frame(data);
       if (parsed.is_ptp && parsed.ptp.msg_type == MSG_FOLLOW_UP) follow_ups++;
     end
-    env.checks.check(syncs > 0 && follow_ups >= syncs, $sformatf(
-                     "%0d Follow_Ups generated for %0d two-step Syncs sent before the stop", follow_ups, syncs));
+    env.checks.check(syncs > 0 && follow_ups >= syncs - lost_all[XCHG], $sformatf(
+                     "%0d Follow_Ups generated for %0d two-step Syncs sent before the stop, %0d notifications lost",
+                     follow_ups,
+                     syncs,
+                     lost_all[XCHG]
+                     ));
     env.checks.note($sformatf(
-                    "notifications queued: %0d for fz_xchg, %0d for fz_p2p over %0d cycles",
+                    "notifications queued: %0d for fz_xchg, %0d for fz_p2p over %0d cycles, lost %0d and %0d",
                     queued_all[XCHG],
                     queued_all[P2P],
-                    stop_edge - start_edge
+                    stop_edge - start_edge,
+                    lost_all[XCHG],
+                    lost_all[P2P]
                     ));
     env.checks.note($sformatf(
                     "most waiting of one port: %0d for fz_xchg, %0d for fz_p2p; of all ports: %0d and %0d; port queue %0d, output queue %0d",
