@@ -607,6 +607,63 @@ package fz_model_pkg;
     return frame.build();
   endfunction
 
+  // frame generator arbitration
+  // the model keeps the descriptors offered on each input and picks the next one to take. It leaves
+  // out the rule for a software request that waited behind 64 frames, so a test that uses it must
+  // keep fewer than 64 frames of other classes behind a request.
+  localparam int GEN_INPUTS = 8;
+  localparam int GEN_SOFTWARE = 7;
+
+  class fz_gen_order_model;
+    string waiting[GEN_INPUTS][$];
+    int last_served[5] = '{default: -1};
+
+    static function int class_of(int kind);
+      case (kind)
+        GEN_FOLLOW_UP: return 1;
+        GEN_PDELAY_RESP_FU, GEN_DELAY_RESP, GEN_PDELAY_RESP: return 2;
+        GEN_SYNC, GEN_DELAY_REQ, GEN_PDELAY_REQ: return 3;
+        default: return 4;
+      endcase
+    endfunction
+
+    // round-robin order of the kinds inside the second and third classes
+    static function int rank(int kind, int position);
+      int second[3] = '{GEN_PDELAY_RESP_FU, GEN_DELAY_RESP, GEN_PDELAY_RESP};
+      int third [3] = '{GEN_SYNC, GEN_DELAY_REQ, GEN_PDELAY_REQ};
+      return class_of(kind) == 2 ? second[position] : third[position];
+    endfunction
+
+    function void offer(int kind, string name);
+      waiting[kind].push_back(name);
+    endfunction
+
+    // a take the model did not pick itself, such as one before it started
+    function void served(int kind);
+      last_served[class_of(kind)] = kind;
+    endfunction
+
+    // the next kind taken and the name of its descriptor, -1 when nothing is offered
+    function int pick(output string name);
+      int kind = -1;
+      name = "";
+      if (waiting[GEN_FOLLOW_UP].size() != 0) kind = GEN_FOLLOW_UP;
+      for (int level = 2; level <= 3 && kind < 0; level++) begin
+        int any = level == 2 ? GEN_DELAY_RESP : GEN_SYNC;
+        int start = 0;
+        for (int position = 0; position < 3; position++)
+        if (rank(any, position) == last_served[level]) start = (position + 1) % 3;
+        for (int step = 0; step < 3 && kind < 0; step++)
+        if (waiting[rank(any, (start+step)%3)].size() != 0) kind = rank(any, (start + step) % 3);
+      end
+      if (kind < 0 && waiting[GEN_SOFTWARE].size() != 0) kind = GEN_SOFTWARE;
+      if (kind < 0) return -1;
+      name = waiting[kind].pop_front();
+      served(kind);
+      return kind;
+    endfunction
+  endclass
+
   // slave context of the exchange unit: Sync and Follow_Up matching, the Delay_Req half and
   // exchange formation, fed with messages in the order they reach the context
 

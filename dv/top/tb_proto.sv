@@ -1,0 +1,914 @@
+`ifndef PROTO_TOP
+`define PROTO_TOP tb_proto
+`endif
+
+module `PROTO_TOP;
+
+  `include "fz_tb_harness.svh"
+  import fz_model_pkg::*;
+  import fz_regmap_pkg::*;
+
+`ifndef PROTO_CASE
+  `define PROTO_CASE 1
+`endif
+
+  localparam int CASE = `PROTO_CASE;
+  localparam logic [7:0] DOMAIN_BASE = 8'd50;
+  localparam logic [15:0] REG_SWTX_SEND = 16'h0100;
+  localparam logic [15:0] REG_SW_TS = 16'h0090;
+  // the switch sends a frame from the CPU port at most one maximum-size frame late
+  localparam int SWITCH_HOLD = 385;
+  localparam int BANK_DEPTH = 64;
+
+  fz_cfg_t cfg;
+  fz_rx_model rx_model;
+  fz_tx_model tx_model;
+  fz_config_writer writer;
+
+  `include "tb_irq.svh"
+  `include "tb_swq_host.svh"
+
+  // common set-up
+
+  function automatic void base_config();
+    cfg = reset_config();
+    cfg.global_cfg.clock_id = 64'h00AA_BBFF_FECC_DD00;
+    cfg.global_cfg.drain_cycles = 0;
+    for (int t = 0; t < NUM_DOMAINS; t++) begin
+      cfg.tb[t].map_valid = 1;
+      cfg.tb[t].domain = DOMAIN_BASE + 8'(t);
+    end
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      cfg.port[p].enable = 1;
+      cfg.port[p].template_hdr.src_mac = 48'h0200_00AA_BB00 | 48'(p);
+      for (int t = 0; t < NUM_DOMAINS; t++) cfg.ctx[p][t].sync_phase = 32'h7FFF_FFFF;
+    end
+  endfunction
+
+  task automatic start(string name);
+    harness_setup(name);
+    watchdog_edges = POST_RESET_DRAIN + 1_000_000;
+    rx_model = new();
+    tx_model = new();
+    writer = new(env.host);
+    env.use_switch = 1;
+  endtask
+
+  task automatic configure_and_wait_drain();
+    run_edges(12);
+    writer.all(cfg, NUM_PORTS);
+    run_until_idle(40_000);
+    run_edges(POST_RESET_DRAIN + 1_000 - env.cycle_of(env.edge_count));
+  endtask
+
+  function automatic logic [31:0] read_result(int tag);
+    logic [31:0] value = 'x;
+    foreach (env.host.done[i])
+    if (!env.host.done[i].op.write && env.host.done[i].op.tag == tag)
+      value = env.host.done[i].rdata;
+    return value;
+  endfunction
+
+  task automatic read_register(logic [15:0] address, output logic [31:0] value);
+    int first = env.host.done.size();
+    env.host.read(address, 7000);
+    run_until_idle(5_000);
+    value = env.host.done[first].rdata;
+  endtask
+
+  task automatic read_counters();
+    writer.read_counters(NUM_PORTS);
+    run_until_idle(50_000);
+  endtask
+
+  function automatic logic [31:0] port_count(int port, int index);
+    return read_result(1000 + 100 * port + index);
+  endfunction
+
+  function automatic logic [31:0] global_count(int index);
+    return read_result(2000 + index);
+  endfunction
+
+  function automatic fz_bytes_t strip_fcs(fz_bytes_t data);
+    fz_bytes_t body = data;
+    repeat (4) void'(body.pop_back());
+    return body;
+  endfunction
+
+  function automatic fz_frame ptp_frame(logic [3:0] msg_type, logic [7:0] domain, int seq_number,
+                                        logic [63:0] clock_id);
+    fz_frame frame = new();
+    frame.enc = ENC_L2;
+    frame.src_mac = 48'h0200_0000_0F00 | 48'(clock_id[7:0]);
+    frame.dst_mac = msg_type inside {4'h2, 4'h3, 4'hA} ? 48'h0180_C200_000E : 48'h011B_1900_0000;
+    frame.ptp = new(msg_type);
+    frame.ptp.domain = domain;
+    frame.ptp.clock_id = clock_id;
+    frame.ptp.port_num = 16'd1;
+    frame.ptp.sequence_id = 16'(seq_number);
+    frame.ptp.log_interval = 8'h7F;
+    frame.ptp.correction = 64'($urandom_range(0, 1 << 20));
+    return frame;
+  endfunction
+
+  function automatic string message_name(logic [3:0] msg_type);
+    case (msg_type)
+      4'h0: return "Sync";
+      4'h1: return "Delay_Req";
+      4'h2: return "Pdelay_Req";
+      4'h3: return "Pdelay_Resp";
+      4'h8: return "Follow_Up";
+      4'h9: return "Delay_Resp";
+      4'hA: return "Pdelay_Resp_Follow_Up";
+      default: return $sformatf("type %0h", msg_type);
+    endcase
+  endfunction
+
+  function automatic string ptp_name(logic [3:0] msg_type, int port, logic [7:0] domain,
+                                     int seq_number);
+    return $sformatf("%s port %0d domain %0d seq %0d", message_name(msg_type), port, domain,
+                     seq_number);
+  endfunction
+
+  function automatic int kind_of(logic [3:0] msg_type);
+    case (msg_type)
+      4'h0: return GEN_SYNC;
+      4'h1: return GEN_DELAY_REQ;
+      4'h2: return GEN_PDELAY_REQ;
+      4'h3: return GEN_PDELAY_RESP;
+      4'h8: return GEN_FOLLOW_UP;
+      4'h9: return GEN_DELAY_RESP;
+      4'hA: return GEN_PDELAY_RESP_FU;
+      default: return -1;
+    endcase
+  endfunction
+
+  // Follow_Ups of the Syncs that left a port, against the frames on the generated stream; returns the
+  // number matched and counts those with a body other than the model's
+  function automatic int match_follow_ups(int port, int tb, longint unsigned from_edge,
+                                          ref bit used[int], ref int wrong, ref int missing,
+                                          input longint unsigned until_edge);
+    int matched = 0;
+    foreach (env.pcs_tx_mon[port].frames[i]) begin
+      fz_xgmii_frame sync = env.pcs_tx_mon[port].frames[i];
+      fz_drain_t drain = '0;
+      fz_tx_result predicted;
+      fz_gen_desc_t desc = '0;
+      fz_bytes_t expected;
+      bit found = 0;
+      if (sync.start_cycle < from_edge || sync.start_cycle > until_edge) continue;
+      predicted = tx_model.predict(port, sync.data, 0, cfg, sync.capture, drain);
+      if (!predicted.parsed.is_ptp || predicted.parsed.ptp.msg_type != 4'h0 || predicted.parsed.tb != tb)
+        continue;
+      desc.kind = GEN_FOLLOW_UP;
+      desc.port = fz_port_t'(port);
+      desc.tb = fz_tb_t'(tb);
+      desc.sequence_id = predicted.parsed.ptp.sequence_id;
+      desc.log_interval = cfg.ctx[port][tb].log_sync_interval;
+      desc.correction = predicted.parsed.ptp.correction;
+      desc.timestamp = predicted.egress;
+      expected = gen_frame(cfg, desc);
+      foreach (env.cpu_out.frames[j]) begin
+        fz_bytes_t body = env.cpu_out.frames[j].data;
+        fz_parsed  parsed = parse_frame(body);
+        if (used.exists(
+                j
+            ) || env.cpu_out.frames[j].port != port || !parsed.is_ptp ||
+                parsed.ptp.msg_type != 4'h8 || parsed.ptp.sequence_id != desc.sequence_id ||
+                parsed.ptp.domain != cfg.tb[tb].domain)
+          continue;
+        used[j] = 1;
+        found   = 1;
+        if (env.cpu_out.frames[j].data != expected) wrong++;
+        break;
+      end
+      if (found) matched++;
+      else missing++;
+    end
+    return matched;
+  endfunction
+
+  // class order of the frame generator on one port
+
+  localparam int ORDER_PORT = 0;
+  localparam int REQUEST_PORT = 1;
+  localparam logic [63:0] PEER_CLOCK = 64'h0050_C2FF_FE99_0001;
+  localparam logic [63:0] SLAVE_CLOCK = 64'h0050_C2FF_FE55_0002;
+
+  fz_bytes_t software_data[2];
+
+  function automatic string frame_name(fz_stream_frame frame);
+    fz_bytes_t body = frame.data;
+    fz_parsed  parsed = parse_frame(body);
+    if (!parsed.is_ptp) begin
+      foreach (software_data[k])
+      if (frame.data == software_data[k]) return $sformatf("software %0d", k);
+      return "unknown frame";
+    end
+    return ptp_name(parsed.ptp.msg_type, frame.port, parsed.ptp.domain, parsed.ptp.sequence_id);
+  endfunction
+
+  function automatic int frame_kind(fz_stream_frame frame);
+    fz_bytes_t body = frame.data;
+    fz_parsed  parsed = parse_frame(body);
+    if (!parsed.is_ptp) return GEN_SOFTWARE;
+    return kind_of(parsed.ptp.msg_type);
+  endfunction
+
+  task automatic wait_for_frame(string name, longint unsigned limit);
+    longint unsigned deadline = env.edge_count + limit;
+    bit seen = 0;
+    while (!seen && env.edge_count < deadline) begin
+      run_edges(1);
+      foreach (env.cpu_out.frames[j]) if (frame_name(env.cpu_out.frames[j]) == name) seen = 1;
+    end
+    env.checks.check(seen, $sformatf("%s left within %0d cycles", name, limit));
+  endtask
+
+  task automatic case_order();
+    localparam int SYNC_PHASE = 1_500;
+    localparam int SYNC_INTERVAL = 2_500;
+    localparam int DELAY_REQ_PHASE = 2_400;
+    localparam int PDELAY_INTERVAL = 4_500;
+    localparam int SOFTWARE_AT = 3_300;
+    localparam int RELEASE_AT = 3_600;
+    localparam int SOFTWARE_LENGTH = 60;
+    localparam int OTHER_CLASS_LIMIT = 64;
+    localparam int PEER_SEQ = 700;
+    localparam int DELAY_REQ_SEQ = 900;
+    logic [7:0] domain[NUM_DOMAINS];
+    fz_gen_order_model model = new();
+    string expected[$];
+    string seen[$];
+    string name;
+    longint unsigned roles_edge;
+    longint unsigned hold_edge;
+    longint unsigned release_edge;
+    int frames_at_hold;
+    int mismatches = 0;
+    int syncs = 0;
+    int follow_ups = 0;
+    int wrong = 0;
+    int missing = 0;
+    int unknown = 0;
+    bit used[int];
+    logic [31:0] value;
+
+    base_config();
+    foreach (domain[t]) domain[t] = cfg.tb[t].domain;
+    cfg.port[ORDER_PORT].peer_two_step   = 1;
+    cfg.port[ORDER_PORT].pdelay_interval = PDELAY_INTERVAL;
+    for (int t = 0; t < 2; t++) begin
+      cfg.ctx[ORDER_PORT][t].two_step = 1;
+      cfg.ctx[ORDER_PORT][t].sync_interval = SYNC_INTERVAL;
+      cfg.ctx[ORDER_PORT][t].sync_phase = SYNC_PHASE;
+    end
+    for (int t = 2; t < 4; t++) begin
+      cfg.ctx[REQUEST_PORT][t].sync_interval = 1_000_000;
+      cfg.ctx[REQUEST_PORT][t].sync_phase = DELAY_REQ_PHASE;
+      cfg.ctx[REQUEST_PORT][t].delay_req_interval = 1_000_000;
+    end
+    configure_and_wait_drain();
+    env.switch_model.generated_delay = SWITCH_HOLD;
+
+    // two software frames in the transmit buffers, sent later
+    foreach (software_data[k]) begin
+      push_be(software_data[k], 48'h0200_0000_00EE, 6);
+      push_be(software_data[k], 48'(48'h0200_0000_3300 + k), 6);
+      push_be(software_data[k], 16'h88B5, 2);
+      while (software_data[k].size() < SOFTWARE_LENGTH) software_data[k].push_back(8'($urandom));
+      for (int w = 0; w < SOFTWARE_LENGTH / 4; w++) begin
+        logic [31:0] word = 0;
+        for (int b = 0; b < 4; b++) word[8*b+:8] = software_data[k][4*w+b];
+        env.host.write(16'(16'h8000 + 16'h200 * k + 4 * w), word);
+      end
+    end
+
+    // peer delay on the port, masters of time bases 0 and 1 on it, slaves of 2 and 3 on the next port
+    cfg.port[ORDER_PORT].peer_enable = 1;
+    env.host.write(port_reg(ORDER_PORT, 16'h00), {28'd0, 1'b1, 1'b1, 1'b0, 1'b1});
+    for (int t = 0; t < 2; t++) begin
+      cfg.ctx[ORDER_PORT][t].role = ROLE_MASTER;
+      env.host.write(ctx_reg(ORDER_PORT, t, 16'h00), ROLE_MASTER);
+    end
+    for (int t = 2; t < 4; t++) begin
+      cfg.ctx[REQUEST_PORT][t].role = ROLE_SLAVE;
+      env.host.write(ctx_reg(REQUEST_PORT, t, 16'h00), ROLE_SLAVE);
+    end
+    run_until_idle(5_000);
+    roles_edge = env.edge_count;
+
+    // the first Syncs leave, then a two-step Pdelay_Resp; the switch holds each for SWITCH_HOLD cycles
+    wait_for_frame(ptp_name(4'h0, ORDER_PORT, domain[1], 0), SYNC_PHASE + 1_000);
+    begin
+      fz_frame request = ptp_frame(4'h2, domain[0], PEER_SEQ, PEER_CLOCK);
+      env.queue_rx(ORDER_PORT, request.build_with_fcs(), 0, 0, env.edge_count + 1);
+    end
+    wait_for_frame(ptp_name(4'h3, ORDER_PORT, domain[0], PEER_SEQ), 1_000);
+
+    // the stream is held while every class gets a descriptor waiting. Later Pdelay_Reqs are answered
+    // one-step, because two-step records of the port would push out the waiting one.
+    env.cpu_out.ready_percent = 0;
+    hold_edge = env.edge_count;
+    cfg.port[ORDER_PORT].peer_two_step = 0;
+    env.host.write(port_reg(ORDER_PORT, 16'h00), {28'd0, 1'b0, 1'b1, 1'b0, 1'b1});
+    run_edges(2);
+    frames_at_hold = env.cpu_out.frames.size();
+    foreach (env.cpu_out.frames[j])
+      if (frame_kind(env.cpu_out.frames[j]) >= 0) model.served(frame_kind(env.cpu_out.frames[j]));
+    for (int k = 0; k < 2; k++) begin
+      fz_frame request = ptp_frame(4'h2, domain[0], PEER_SEQ + 1 + k, PEER_CLOCK);
+      env.queue_rx(ORDER_PORT, request.build_with_fcs(), 0, 0, hold_edge + 1 + 40 * k);
+    end
+    for (int t = 0; t < 2; t++) begin
+      fz_frame request = ptp_frame(4'h1, domain[t], DELAY_REQ_SEQ + t, SLAVE_CLOCK);
+      env.queue_rx(ORDER_PORT, request.build_with_fcs(), 0, 0, hold_edge + 81 + 40 * t);
+    end
+    run_edges(SOFTWARE_AT);
+    for (int k = 0; k < 2; k++) begin
+      int first = env.host.done.size();
+      env.host.write(REG_SWTX_SEND, {13'd0, 3'(ORDER_PORT), 3'd0, 1'(k), 2'd0, 10'(SOFTWARE_LENGTH)
+                     });
+      run_until_idle(5_000);
+      env.checks.check(env.host.done[first].resp == 2'b00, $sformatf(
+                       "software request %0d accepted", k));
+      do begin
+        read_register(REG_SWTX_SEND, value);
+        if (value[31]) run_edges(10);
+      end while (value[31] && env.edge_count < hold_edge + RELEASE_AT - 50);
+      env.checks.check(!value[31], $sformatf("software request %0d taken by the generator", k));
+    end
+    run_edges(hold_edge + RELEASE_AT - env.edge_count);
+    env.checks.check(
+        env.cpu_out.frames.size() == frames_at_hold, $sformatf(
+        "%0d frames left while the stream was held", env.cpu_out.frames.size() - frames_at_hold));
+
+    // what the model expects: three taken while the stream is held, in arrival order, then the rest
+    // by class once it is released
+    model.offer(GEN_PDELAY_RESP, ptp_name(4'h3, ORDER_PORT, domain[0], PEER_SEQ + 1));
+    void'(model.pick(name));
+    expected.push_back(name);
+    model.offer(GEN_PDELAY_RESP, ptp_name(4'h3, ORDER_PORT, domain[0], PEER_SEQ + 2));
+    void'(model.pick(name));
+    expected.push_back(name);
+    model.offer(GEN_DELAY_RESP, ptp_name(4'h9, ORDER_PORT, domain[0], DELAY_REQ_SEQ));
+    void'(model.pick(name));
+    expected.push_back(name);
+    model.offer(GEN_DELAY_RESP, ptp_name(4'h9, ORDER_PORT, domain[1], DELAY_REQ_SEQ + 1));
+    for (int t = 0; t < 2; t++)
+      model.offer(GEN_FOLLOW_UP, ptp_name(4'h8, ORDER_PORT, domain[t], 0));
+    model.offer(GEN_PDELAY_RESP_FU, ptp_name(4'hA, ORDER_PORT, domain[0], PEER_SEQ));
+    for (int t = 2; t < 4; t++)
+      model.offer(GEN_DELAY_REQ, ptp_name(4'h1, REQUEST_PORT, domain[t], 0));
+    for (int t = 0; t < 2; t++) model.offer(GEN_SYNC, ptp_name(4'h0, ORDER_PORT, domain[t], 1));
+    model.offer(GEN_PDELAY_REQ, ptp_name(4'h2, ORDER_PORT, domain[0], 0));
+    for (int k = 0; k < 2; k++) model.offer(GEN_SOFTWARE, $sformatf("software %0d", k));
+    while (model.pick(name) >= 0) expected.push_back(name);
+    env.checks.check(expected.size() < OTHER_CLASS_LIMIT,
+                     "fewer than 64 frames pass the software requests");
+
+    env.cpu_out.ready_percent = 100;
+    release_edge = env.edge_count;
+    env.checks.note(
+        $sformatf(
+        "stream held from cycle %0d to %0d", env.cycle_of(hold_edge), env.cycle_of(release_edge)));
+    run_edges(3_000);
+    for (int p = 0; p < NUM_PORTS; p++)
+      for (int t = 0; t < NUM_DOMAINS; t++)
+        if (cfg.ctx[p][t].role != ROLE_DISABLED) begin
+          cfg.ctx[p][t].role = ROLE_DISABLED;
+          env.host.write(ctx_reg(p, t, 16'h00), ROLE_DISABLED);
+        end
+    run_until_idle(5_000);
+    run_edges(2_000);
+
+    foreach (env.cpu_out.frames[j])
+      if (env.cpu_out.frames[j].first_cycle > roles_edge)
+        env.checks.note($sformatf(
+                        "%s: first beat in cycle %0d, %0d after the roles were written",
+                        frame_name(
+                            env.cpu_out.frames[j]
+                        ),
+                        env.cycle_of(
+                            env.cpu_out.frames[j].first_cycle
+                        ),
+                        env.cpu_out.frames[j].first_cycle - roles_edge
+                        ));
+
+    // order of the frames that left after the hold began
+    for (
+        int j = frames_at_hold; j < env.cpu_out.frames.size() && seen.size() < expected.size(); j++
+    ) begin
+      seen.push_back(frame_name(env.cpu_out.frames[j]));
+      env.checks.note($sformatf(
+                      "after the hold: %s, first beat %0d cycles after the release",
+                      seen[$],
+                      longint'(env.cpu_out.frames[j].first_cycle) - longint'(release_edge)
+                      ));
+    end
+    env.checks.check(seen.size() == expected.size(), $sformatf(
+                     "%0d frames left after the release, %0d expected", seen.size(), expected.size()
+                     ));
+    foreach (expected[i]) begin
+      string got = i < seen.size() ? seen[i] : "nothing";
+      if (got != expected[i]) mismatches++;
+      env.checks.check(got == expected[i], $sformatf(
+                       "frame %0d after the hold: %s, model %s", i, got, expected[i]));
+    end
+    env.checks.check(mismatches == 0, $sformatf("%0d frames out of the model's order", mismatches));
+
+    // contents: Syncs from the descriptor rules, Follow_Ups from the egress times, software as written
+    foreach (env.cpu_out.frames[j]) begin
+      fz_stream_frame frame = env.cpu_out.frames[j];
+      fz_bytes_t body = frame.data;
+      fz_parsed parsed = parse_frame(body);
+      if (!parsed.is_ptp) begin
+        string label = frame_name(frame);
+        if (label == "unknown frame") unknown++;
+        else
+          env.checks.check(frame.port == ORDER_PORT, $sformatf(
+                           "%s leaves to port %0d", label, frame.port));
+      end else if (parsed.ptp.msg_type == 4'h0) begin
+        fz_gen_desc_t desc = '0;
+        desc.kind = GEN_SYNC;
+        desc.port = fz_port_t'(frame.port);
+        desc.tb = fz_tb_t'(parsed.ptp.domain - DOMAIN_BASE);
+        desc.sequence_id = parsed.ptp.sequence_id;
+        desc.two_step = 1;
+        desc.log_interval = cfg.ctx[frame.port][desc.tb].log_sync_interval;
+        syncs++;
+        env.checks.check(frame.data == gen_frame(cfg, desc), $sformatf(
+                         "%s equals the model", frame_name(frame)));
+      end else if (parsed.ptp.msg_type == 4'h8) begin
+        follow_ups++;
+      end
+    end
+    for (int t = 0; t < 2; t++) begin
+      int matched = match_follow_ups(
+          ORDER_PORT, t, hold_edge - 2_000, used, wrong, missing, release_edge + 2_500
+      );
+      env.checks.check(matched >= 2, $sformatf(
+                       "time base %0d: %0d Follow_Ups matched to their Syncs", t, matched));
+    end
+    env.checks.check(wrong == 0 && missing == 0 && unknown == 0, $sformatf(
+                     "%0d Follow_Ups with a wrong body, %0d Syncs without one, %0d unknown frames",
+                     wrong,
+                     missing,
+                     unknown
+                     ));
+    env.checks.note($sformatf(
+                    "%0d frames checked in order after the hold, %0d Syncs and %0d Follow_Ups in the run",
+                    expected.size(),
+                    syncs,
+                    follow_ups
+                    ));
+  endtask
+
+  // eight Syncs that reach their transmit shims in one cycle, into full banks
+
+  localparam int OVERFLOW_TB = 0;
+  localparam int FILL_TB = 1;
+
+  task automatic fill_banks(logic [NUM_PORTS-1:0] ports, int first_seq);
+    for (int p = 0; p < NUM_PORTS; p++)
+      if (ports[p])
+        for (int k = 0; k < BANK_DEPTH; k++) begin
+          fz_frame frame = ptp_frame(
+              4'h1, cfg.tb[FILL_TB].domain, first_seq + k, 64'h0050_C2FF_FE00_0100 | 64'(p)
+          );
+          env.queue_rx(p, frame.build_with_fcs());
+        end
+    run_until_idle(50_000);
+    run_edges(500);
+  endtask
+
+  task automatic age_out();
+    env.host.write(REG_AGE, {12'd0, 4'd1, 16'd1_000});
+    run_until_idle(2_000);
+    run_edges(2_500);
+    env.host.write(REG_AGE, 32'd0);
+    run_until_idle(2_000);
+  endtask
+
+  // waits for the eight Syncs of a round on the generated stream and lets the switch send them all
+  // in one cycle, no later than SWITCH_HOLD cycles after the first one left
+  task automatic send_together(int round, longint unsigned deadline,
+                               output longint unsigned start_edge);
+    int first = env.cpu_out.frames.size();
+    longint unsigned earliest = 0;
+    int count = 0;
+    int moved = 0;
+    int together = 0;
+    while (count < NUM_PORTS && env.edge_count < deadline) begin
+      run_edges(1);
+      count = 0;
+      for (int j = first; j < env.cpu_out.frames.size(); j++) begin
+        fz_bytes_t body = env.cpu_out.frames[j].data;
+        fz_parsed  parsed = parse_frame(body);
+        if (parsed.is_ptp && parsed.ptp.msg_type == 4'h0 && parsed.ptp.domain == cfg.tb[OVERFLOW_TB].domain) begin
+          if (count == 0) earliest = env.cpu_out.frames[j].last_cycle;
+          count++;
+        end
+      end
+    end
+    start_edge = env.edge_count + 4;
+    env.checks.check(
+        count == NUM_PORTS && start_edge <= earliest + SWITCH_HOLD, $sformatf(
+        "round %0d: %0d Syncs generated within %0d cycles", round, count, start_edge - earliest));
+    for (int p = 0; p < NUM_PORTS; p++)
+      foreach (env.tx_gen[p].queue[i]) begin
+        fz_bytes_t body = strip_fcs(env.tx_gen[p].queue[i].data);
+        fz_parsed  parsed = parse_frame(body);
+        if (parsed.is_ptp && parsed.ptp.msg_type == 4'h0) begin
+          env.tx_gen[p].queue[i].not_before = start_edge;
+          moved++;
+        end
+      end
+    run_edges(100);
+    for (int p = 0; p < NUM_PORTS; p++)
+      foreach (env.tx_in_mon[p].frames[i])
+        if (env.tx_in_mon[p].frames[i].start_cycle == start_edge) together++;
+    env.checks.check(moved == NUM_PORTS && together == NUM_PORTS, $sformatf(
+                     "round %0d: %0d Syncs held in the switch, %0d entered their ports in cycle %0d",
+                     round,
+                     moved,
+                     together,
+                     env.cycle_of(
+                         start_edge
+                     )
+                     ));
+  endtask
+
+  task automatic case_same_cycle();
+    localparam int SYNC_INTERVAL = 30_000;
+    localparam int FIRST_SYNC = 6_000;
+    localparam int TIMEOUT = 3_000;
+    localparam int ROUNDS = 4;
+    // banks full at each round: all, none, even ports, none
+    logic [NUM_PORTS-1:0] full[ROUNDS];
+    longint unsigned round_edge[ROUNDS];
+    int overflow[NUM_PORTS];
+    int aged[NUM_PORTS];
+    int timeouts = 0;
+    int wrong = 0;
+    int follow_ups = 0;
+    int matched_total = 0;
+    bit used[int];
+    longint unsigned roles_edge;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      full[0][p] = 1;
+      full[1][p] = 0;
+      full[2][p] = p % 2 == 0;
+      full[3][p] = 0;
+    end
+    base_config();
+    cfg.global_cfg.age_tick = 0;
+    cfg.global_cfg.age_limit = 0;
+    cfg.global_cfg.follow_up_timeout = TIMEOUT;
+    // software timestamps make the bank keep the fill, since no context consumes it
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      cfg.port[p].sw_timestamps = 1;
+      cfg.port[p].tx_latency = 32'($urandom_range(0, 1 << 20));
+      cfg.ctx[p][OVERFLOW_TB].two_step = 1;
+      cfg.ctx[p][OVERFLOW_TB].sync_interval = SYNC_INTERVAL;
+      cfg.ctx[p][OVERFLOW_TB].sync_phase = FIRST_SYNC;
+    end
+    configure_and_wait_drain();
+    env.switch_model.flood_domain[cfg.tb[FILL_TB].domain] = 1;
+    env.switch_model.flood_mask = '0;
+    env.switch_model.generated_delay = SWITCH_HOLD;
+
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      cfg.ctx[p][OVERFLOW_TB].role = ROLE_MASTER;
+      env.host.write(ctx_reg(p, OVERFLOW_TB, 16'h00), ROLE_MASTER);
+    end
+    run_until_idle(2_000);
+    roles_edge = env.edge_count;
+
+    for (int r = 0; r < ROUNDS; r++) begin
+      fill_banks(full[r], 1000 * r);
+      read_counters();
+      for (int p = 0; p < NUM_PORTS; p++)
+      env.checks.check(port_count(p, CNT_TS_OVERFLOW) == overflow[p], $sformatf(
+                       "round %0d: port %0d bank filled, TS_OVERFLOW reads %0d, %0d expected",
+                       r,
+                       p,
+                       port_count(
+                           p, CNT_TS_OVERFLOW
+                       ),
+                       overflow[p]
+                       ));
+      env.checks.check(env.edge_count < roles_edge + FIRST_SYNC + r * SYNC_INTERVAL - 500,
+                       $sformatf("round %0d: banks ready before the Syncs are due", r));
+      send_together(r, roles_edge + FIRST_SYNC + r * SYNC_INTERVAL + 2_000, round_edge[r]);
+      run_edges(SWITCH_HOLD + TIMEOUT + 2_000);
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        overflow[p] += full[r][p];
+        timeouts += full[r][p];
+      end
+      read_counters();
+      for (int p = 0; p < NUM_PORTS; p++)
+      env.checks.check(port_count(p, CNT_TS_OVERFLOW) == overflow[p], $sformatf(
+                       "round %0d: port %0d TS_OVERFLOW reads %0d, %0d expected",
+                       r,
+                       p,
+                       port_count(
+                           p, CNT_TS_OVERFLOW
+                       ),
+                       overflow[p]
+                       ));
+      env.checks.check(global_count(GCNT_FOLLOW_UP_TIMEOUT) == timeouts, $sformatf(
+                       "round %0d: FOLLOW_UP_TIMEOUT reads %0d, %0d credits of refused Syncs",
+                       r,
+                       global_count(
+                           GCNT_FOLLOW_UP_TIMEOUT
+                       ),
+                       timeouts
+                       ));
+      if (r == 0) irq_cycle(4, 0, "TS_OVERFLOW");
+      if (full[r] != 0) begin
+        age_out();
+        read_counters();
+        for (int p = 0; p < NUM_PORTS; p++) begin
+          aged[p] += full[r][p] ? BANK_DEPTH : 0;
+          env.checks.check(port_count(p, CNT_TS_AGED) == aged[p], $sformatf(
+                           "round %0d: port %0d TS_AGED reads %0d, %0d filled",
+                           r,
+                           p,
+                           port_count(
+                               p, CNT_TS_AGED
+                           ),
+                           aged[p]
+                           ));
+        end
+      end
+    end
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      cfg.ctx[p][OVERFLOW_TB].role = ROLE_DISABLED;
+      env.host.write(ctx_reg(p, OVERFLOW_TB, 16'h00), ROLE_DISABLED);
+    end
+    run_until_idle(20_000);
+    run_edges(TIMEOUT + 2_000);
+
+    foreach (round_edge[r])
+      env.checks.note($sformatf(
+                      "round %0d sent in cycle %0d, %0d after the roles were written",
+                      r,
+                      env.cycle_of(
+                          round_edge[r]
+                      ),
+                      round_edge[r] - roles_edge
+                      ));
+    foreach (env.cpu_out.frames[j]) begin
+      fz_bytes_t body = env.cpu_out.frames[j].data;
+      fz_parsed  parsed = parse_frame(body);
+      if (parsed.is_ptp && parsed.ptp.msg_type inside {4'h0, 4'h8})
+        env.checks.note($sformatf(
+                        "%s: first beat %0d cycles after the roles were written",
+                        ptp_name(
+                            parsed.ptp.msg_type,
+                            env.cpu_out.frames[j].port,
+                            parsed.ptp.domain,
+                            parsed.ptp.sequence_id
+                        ),
+                        env.cpu_out.frames[j].first_cycle - roles_edge
+                        ));
+    end
+
+    // a Sync that met a full bank has no Follow_Up, every other one has its own
+    for (int r = 0; r < ROUNDS; r++)
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        int missing = 0;
+        int matched = match_follow_ups(
+            p, OVERFLOW_TB, round_edge[r], used, wrong, missing, round_edge[r] + 100
+        );
+        matched_total += matched;
+        env.checks.check(matched + missing == 1 && matched == !full[r][p], $sformatf(
+                         "round %0d: port %0d Sync into a %s bank has %0d Follow_Up",
+                         r,
+                         p,
+                         full[r][p] ? "full" : "free",
+                         matched
+                         ));
+      end
+    foreach (env.cpu_out.frames[j]) begin
+      fz_bytes_t body = env.cpu_out.frames[j].data;
+      fz_parsed  parsed = parse_frame(body);
+      if (parsed.is_ptp && parsed.ptp.msg_type == 4'h8) follow_ups++;
+    end
+    env.checks.check(wrong == 0 && follow_ups == matched_total, $sformatf(
+                     "%0d Follow_Ups on the generated stream, %0d matched to their Sync, %0d with a wrong body",
+                     follow_ups,
+                     matched_total,
+                     wrong
+                     ));
+  endtask
+
+  // the low two bits of the step epoch in software's records
+
+  localparam int EPOCH_TB = 0;
+  localparam int RX_PORT = 2;
+  localparam int TS_PORT = 3;
+
+  typedef enum int {
+    COMMAND_STEP,
+    COMMAND_SLEW,
+    COMMAND_RATE,
+    COMMAND_BAD_STEP
+  } command_e;
+
+  task automatic case_epoch_bits();
+    localparam int STAGES = 10;
+    command_e commands[STAGES] = '{
+        COMMAND_STEP,
+        COMMAND_STEP,
+        COMMAND_RATE,
+        COMMAND_SLEW,
+        COMMAND_STEP,
+        COMMAND_BAD_STEP,
+        COMMAND_STEP,
+        COMMAND_STEP,
+        COMMAND_SLEW,
+        COMMAND_STEP
+    };
+    int epoch = 0;
+    int epoch_at[STAGES];
+    logic [31:0] sw_words[STAGES][9];
+    fz_xgmii_frame sw_frames[$];
+    fz_xgmii_frame rx_frames[$];
+    logic [31:0] status;
+    int looks_current = 0;
+    int looks_current_model = 0;
+    int ages_right = 0;
+    int ages_checked = 0;
+    bit taken[int];
+    base_config();
+    cfg.port[RX_PORT].sw_timestamps = 1;
+    cfg.port[TS_PORT].sw_timestamps = 1;
+    configure_and_wait_drain();
+    env.time_checker.domains_follow_free = 0;
+
+    for (int k = 0; k < STAGES; k++) begin
+      fz_frame sync = ptp_frame(4'h0, cfg.tb[EPOCH_TB].domain, k, 64'h0050_C2FF_FE00_0700);
+      fz_frame request = ptp_frame(4'h1, cfg.tb[EPOCH_TB].domain, k, 64'h0050_C2FF_FE00_0701);
+      int rx_before = env.rx_in_mon[RX_PORT].frames.size();
+      int tx_before = env.pcs_tx_mon[TS_PORT].frames.size();
+      epoch_at[k] = epoch;
+      env.queue_rx(RX_PORT, sync.build_with_fcs());
+      env.queue_tx(TS_PORT, request.build_with_fcs());
+      run_until_idle(5_000);
+      run_edges(500);
+      env.checks.check(
+          env.rx_in_mon[RX_PORT].frames.size() == rx_before + 1 &&
+                       env.pcs_tx_mon[TS_PORT].frames.size() == tx_before + 1,
+          $sformatf("stage %0d: one Sync in and one Delay_Req out", k));
+      if (env.rx_in_mon[RX_PORT].frames.size() > rx_before)
+        rx_frames.push_back(env.rx_in_mon[RX_PORT].frames[rx_before]);
+      if (env.pcs_tx_mon[TS_PORT].frames.size() > tx_before)
+        sw_frames.push_back(env.pcs_tx_mon[TS_PORT].frames[tx_before]);
+
+      // the software timestamp record, read now so that none is lost for room
+      begin
+        int first = env.host.done.size();
+        for (int w = 0; w < 9; w++) env.host.read(16'(REG_SW_TS + 4 * w), 6000 + w);
+        run_until_idle(5_000);
+        for (int w = 0; w < 9; w++) sw_words[k][w] = env.host.done[first+w].rdata;
+      end
+      read_register(REG_TB_STATUS, status);
+      env.checks.check(
+          status[9+2*EPOCH_TB-:2] == 2'(epoch), $sformatf(
+          "stage %0d: TB_STATUS epoch bits %0d, model %0d", k, status[9+2*EPOCH_TB-:2], epoch % 4));
+
+      // one command: a step of zero, a slew, a rate word or a step whose nanoseconds are out of range
+      case (commands[k])
+        COMMAND_STEP: begin
+          env.host.write(tb_reg(EPOCH_TB, 16'h50), {($urandom_range(1) == 1), 31'd0});
+          env.host.write(tb_reg(EPOCH_TB, 16'h54), 32'd0);
+          env.host.write(tb_reg(EPOCH_TB, 16'h58), 32'd0);
+          env.host.write(tb_reg(EPOCH_TB, 16'h5C), 32'd0);
+          env.host.write(REG_TB_COMMAND, 32'(1 << (4 + EPOCH_TB)));
+          epoch++;
+        end
+        COMMAND_SLEW: begin
+          env.host.write(tb_reg(EPOCH_TB, 16'h64), 32'd0);
+          env.host.write(tb_reg(EPOCH_TB, 16'h68), 32'd400 << 16);
+          env.host.write(REG_TB_COMMAND, 32'(1 << (12 + EPOCH_TB)));
+          epoch++;
+        end
+        COMMAND_RATE: begin
+          env.host.write(tb_reg(EPOCH_TB, 16'h60), 32'd1_000);
+          env.host.write(REG_TB_COMMAND, 32'(1 << (8 + EPOCH_TB)));
+        end
+        default: begin
+          env.host.write(tb_reg(EPOCH_TB, 16'h50), 32'd0);
+          env.host.write(tb_reg(EPOCH_TB, 16'h54), 32'd0);
+          env.host.write(tb_reg(EPOCH_TB, 16'h58), 32'd1_000_000_000);
+          env.host.write(tb_reg(EPOCH_TB, 16'h5C), 32'd0);
+          env.host.write(REG_TB_COMMAND, 32'(1 << (4 + EPOCH_TB)));
+        end
+      endcase
+      run_until_idle(5_000);
+      run_edges(200);
+    end
+    read_register(REG_TB_STATUS, status);
+    env.checks.check(status[9+2*EPOCH_TB-:2] == 2'(epoch), $sformatf(
+                     "after %0d phase changes: TB_STATUS epoch bits %0d, model %0d",
+                     epoch,
+                     status[9+2*EPOCH_TB-:2],
+                     epoch % 4
+                     ));
+    service_queue();
+
+    // each record against the models, then software's judgement of its age from the two bits
+    for (int k = 0; k < STAGES; k++) begin
+      logic [31:0] meta[6];
+      logic [1:0] rx_bits = 'x;
+      logic [1:0] tx_bits = 'x;
+      int age = epoch - epoch_at[k];
+      if (k < rx_frames.size()) begin
+        fz_bytes_t data = rx_frames[k].data;
+        fz_bytes_t body = strip_fcs(data);
+        fz_rx_result rx = rx_model.predict(RX_PORT, data, 0, cfg, rx_frames[k].capture, 0);
+        int found = -1;
+        swq_meta(body, RX_PORT, rx.is_ptp, rx.tb, rx.ptp.msg_type, rx.insert, rx.entry, meta);
+        foreach (records[i])
+        if (!taken.exists(i) && records[i].data == body) begin
+          taken[i] = 1;
+          found = i;
+          break;
+        end
+        env.checks.check(
+            found >= 0 && rx.insert && records[found].meta == meta && rx.entry.epoch == 64'(epoch_at[k]),
+            $sformatf("stage %0d: receive record equals the model, entry epoch %0d", k, epoch_at[k]
+            ));
+        if (found >= 0) rx_bits = records[found].meta[0][27:26];
+        if (found >= 0 && records[found].meta != meta)
+          env.checks.note($sformatf("stage %0d: record %p, model %p", k, records[found].meta, meta
+                          ));
+      end
+      if (k < sw_frames.size()) begin
+        logic [31:0] words[9];
+        fz_drain_t drain = '0;
+        fz_tx_result tx = tx_model.predict(
+            TS_PORT, sw_frames[k].data, 0, cfg, sw_frames[k].capture, drain
+        );
+        sw_ts_record(TS_PORT, tx, words);
+        env.checks.check(
+            sw_words[k] == words && tx.entry.epoch == 64'(epoch_at[k]), $sformatf(
+            "stage %0d: software timestamp record equals the model, entry epoch %0d", k, epoch_at[k]
+            ));
+        tx_bits = sw_words[k][0][22:21];
+      end
+      env.checks.check(rx_bits === 2'(epoch_at[k]) && tx_bits === 2'(epoch_at[k]), $sformatf(
+                       "stage %0d: record epoch bits %0d and %0d, model %0d",
+                       k,
+                       rx_bits,
+                       tx_bits,
+                       epoch_at[k] % 4
+                       ));
+      // software takes the age as the difference of the bits, which is right below four phase changes
+      if (age < 4) begin
+        ages_checked++;
+        if (2'(status[9+2*EPOCH_TB-:2] - rx_bits) == 2'(age)) ages_right++;
+      end
+      if (rx_bits === status[9+2*EPOCH_TB-:2] && age != 0) looks_current++;
+      if (age != 0 && age % 4 == 0) looks_current_model++;
+    end
+    env.checks.check(ages_checked > 0 && ages_right == ages_checked, $sformatf(
+                     "%0d of %0d records fewer than four phase changes old show their age",
+                     ages_right,
+                     ages_checked
+                     ));
+    env.checks.check(looks_current == looks_current_model && looks_current_model > 0, $sformatf(
+                     "%0d records four or eight phase changes old look current, model %0d",
+                     looks_current,
+                     looks_current_model
+                     ));
+    env.checks.note(
+        $sformatf(
+        "%0d phase changes, %0d records that look current and are not", epoch, looks_current));
+  endtask
+
+  task automatic run_test();
+    case (CASE)
+      1: begin
+        start("tb_gen_order");
+        case_order();
+      end
+      2: begin
+        start("tb_overflow_same_cycle");
+        case_same_cycle();
+      end
+      3: begin
+        start("tb_epoch_bits");
+        case_epoch_bits();
+      end
+      default: $fatal(1, "tb_proto: no case %0d", CASE);
+    endcase
+    env.close(outdir);
+    env.checks.finish();
+  endtask
+
+  initial run_test();
+
+endmodule
