@@ -330,12 +330,34 @@ Four top-level tests cover the environment's faulty links, resets in mid-traffic
      - Two-step master contexts on all eight ports (three encapsulations, zero to two tags) send a Sync every 300 cycles, which keeps the generator busy, while software sends 14 frames of 60 to 512 octets through both transmit buffers to random ports, with the stream ready 60 % of the cycles. Every generated frame must be a Sync equal to the model's, a Follow_Up equal to the frame built from its Sync's egress time, or the next software frame exactly as written and to its port, in request order. No beat may have a sparse ``tkeep``, and no software request may wait behind more than 64 frames of the second and third classes (plus the three taken ahead of it). Syncs that leave within 100 cycles of the contexts being disabled need no Follow_Up, because a Sync is the port's own only while its context has a role.
      - CPU path (Software frames, Arbitration and output)
    * - ``tb_swtx_order``
-     - The same test (macro ``SWTX_ORDER``) with one more software request, written once the stream has been held for 900 cycles, so three frames are taken and Syncs of the eight masters wait. The stream is released 900 cycles later. A software request is taken only when no frame is taken and unsent, and strict priority serves a waiting Sync first, so the held software frame must leave after the three frames taken while the stream was held and after at least one Sync. The order between Follow_Ups and the second and third classes is not checked, because the cycle in which a Follow_Up descriptor is offered is not seen outside the block.
+     - The same test (macro ``SWTX_ORDER``) with one more software request, written once the stream has been held for 900 cycles, so three frames are taken and Syncs of the eight masters wait. The stream is released 900 cycles later. A software request is taken only when no frame is taken and unsent, and strict priority serves a waiting Sync first, so the held software frame must leave after the three frames taken while the stream was held and after at least one Sync. The order between Follow_Ups and the second and third classes is not checked here, because the cycle in which a Follow_Up descriptor is offered is not seen outside the block. ``tb_gen_order`` checks it with every descriptor offered long before the release.
      - CPU path (Arbitration and output)
 
 The frames that the token bucket admits are predicted exactly from their decision cycles and the period counter's phase since reset, as the CPU path chapter gives them. Port counter 0 counts good PTP frames, as the Receive parsing and Registers chapters give.
 
 Every port counter and every global counter is read over AXI4-Lite and compared with the model in at least one top-level test. SERVO_CMD_DROPPED is provoked and compared in ``tb_pps_edges_4`` and EVENT_REJECTED in ``tb_pps_edges_3``. NOTE_OVERFLOW is compared only at zero at the top level. The Timestamp store chapter (Queues) lets a port's notification queue fill only while its destination leaves the output queue full, and no legal top-level traffic is known to hold the exchange or the peer-delay unit back, so the loss rule is checked in ``tb_ts_store``, which holds the destination's ready low. The interrupt bits SERVO_CMD_DROPPED, EVENT_REJECTED and STEPPED (time base 2) are raised, masked and cleared by those two tests. NOTE_OVERFLOW is not. The LOCKED, LOCK_LOST and HOLDOVER bits are checked for time base 0 in ``tb_corner_negative`` and for time bases 1 to 3 in ``tb_corner_negative_tb1`` to ``tb_corner_negative_tb3``.
+
+Generator order, simultaneous inserts and epoch bits
+===================================================
+
+Three top-level tests share ``dv/top/tb_proto.sv``, which takes its case from ``PROTO_CASE`` and its module name from ``PROTO_TOP``. The switch model holds each frame from the CPU port for 385 cycles, the most that the interface allows for PTP frames, so the egress of a generated frame, and every descriptor that follows from it, comes well after the frames around it have left the stream.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 50 30
+
+   * - test
+     - stimulus and checks
+     - rule
+   * - ``tb_gen_order``
+     - Port 0 carries two-step masters of time bases 0 and 1 and peer delay, and port 1 slaves of time bases 2 and 3, whose Delay_Reqs need a port with peer delay off. Two Syncs and a two-step Pdelay_Resp leave, then the stream is held for 3,600 cycles. While it is held, two Pdelay_Reqs (answered one-step) and two Delay_Reqs arrive 40 cycles apart, the Follow_Ups and the Pdelay_Resp_Follow_Up of the frames that left become due, the next Syncs, both Delay_Reqs and the port's own Pdelay_Req are launched, and software sends two frames. The 14 frames that leave after the release must come in the order of ``fz_gen_order_model``: the three taken first in arrival order, then Follow_Ups in arrival order, the second class, the third class, each round robin from the kind served last, and the software frames in request order. Syncs must equal the model's frames and every Follow_Up must carry its Sync's egress time.
+     - CPU path (Arbitration and output), Exchange protocol (Schedule, Follow_Up path), Peer delay (Responder)
+   * - ``tb_overflow_same_cycle``
+     - The exchange chapter (Schedule) keeps launches of different contexts at least 8 cycles apart, and the generator sends one frame at a time, so eight Syncs never leave the block in one cycle. The switch can still send them into their ports in one cycle, and this test does so. Eight two-step masters of time base 0 with one phase launch a Sync each in four rounds 30,000 cycles apart, and the switch holds the eight Syncs of a round until the last has left the stream and sends them all in one cycle, at most 385 cycles after the first left (checked on every port's transmit input). Before round 0 every bank is filled with 64 ingress timestamps of another time base, before round 2 the banks of the even ports, and each fill is aged out after its round. Each refused insert must count once in its port's TS_OVERFLOW, FOLLOW_UP_TIMEOUT must gain one per refused Sync, the TS_OVERFLOW interrupt is raised, masked and cleared, TS_AGED must count every fill, and every Sync into a free bank must have a Follow_Up equal to the frame built from the model's egress time, with none for a refused Sync. Eight Syncs in every round show that the credits came back.
+     - Timestamp store (Insert), Exchange protocol (Schedule, Follow_Up path)
+   * - ``tb_epoch_bits``
+     - Ten stages on time base 0. In each one a Sync enters port 2 (software timestamps on, no slave context) and reaches software with its receive timestamp, and a Delay_Req from the switch leaves port 3 (software timestamps on) and gives a software transmit timestamp record. Then software writes one command: a step of zero with either sign, a slew, a rate word, or a step whose nanoseconds are 10^9, in an order that makes eight phase changes. TB_STATUS must show the low two bits of the model's epoch after every stage, and each record must equal the model, with the entry's epoch equal to the number of phase changes before it. Software then takes a record's age as TB_STATUS bits less record bits modulo 4. That must be right for every record fewer than four phase changes old, and exactly the records four or eight phase changes old must look current.
+     - Time bases (Step epoch), Registers (TB_STATUS, Timestamp records), CPU path (Software receive queue)
 
 Peer delay tests
 ================
