@@ -20,3 +20,10 @@ LONG ?=
 .PHONY: servo-target
 servo-target:
 	$(MAKE) test TESTS=tb_servo_target SIMS=simulator TEST_TIMEOUT=3600
+
+# the 1PPS loop of the time unit, the 1PPS unit and the servo over eight simulated seconds in the
+# simulator and three in Verilator, which is built at full optimisation without coverage
+.PHONY: pps-servo
+pps-servo:
+	$(MAKE) test TESTS=tb_pps_loop TEST_TIMEOUT=5400 VERILATOR_COVERAGE= \
+	  VERILATOR_CFLAGS='-O3 -MAKEFLAGS "OPT_FAST=-O3 OPT_SLOW=-O1 OPT_GLOBAL=-O2"'

@@ -3,12 +3,14 @@
 
 usage: servo_model.py compare LOG
        servo_model.py closed-loop [--seeds N] [--exchanges N] [--settle N] [--integer-rate]
+       servo_model.py pps-loop [--ppb PPB ...] [--slew-threshold NS] [--seconds N] [--judged N]
 """
 
 import argparse
 import copy
 import math
 import sys
+from fractions import Fraction
 
 import numpy as np
 
@@ -18,6 +20,8 @@ STEP_LIMIT = (10 ** 9 - 1) * 2 ** 17
 S32_MIN, S32_MAX = -(2 ** 31), 2 ** 31 - 1
 S64_MIN, S64_MAX = -(2.0 ** 63), 2.0 ** 63 - 1
 MEAS_PPS = 2
+# two cycles of the synchronizer, 6.4 ns in units of 2^-16 ns rounded down
+PPS_SYNC_DELAY = 419_430
 
 # last cycle after the hand-over in which a phase change still cancels a measurement in the datapath,
 # by the decision it reached, and the first cycle after the hand-over at which it had been accepted
@@ -197,6 +201,17 @@ class Servo:
         return Action('rate', None, float(-self.integrator / 2.0 ** 32))
 
 
+def pps_measurement(epoch, sec, ns, frac, delay):
+    """Epoch, saturated flag and the two one-way terms (2^-17 ns) of the servo measurement of a 1PPS edge
+    from the time base in the cycle that first shows the synchronized level, Pulse per second chapter."""
+    modulus = 2 ** 48 * 10 ** 9 * 2 ** 16
+    stamp = ((sec * 10 ** 9 + ns) * 2 ** 16 + (frac >> 16) - PPS_SYNC_DELAY - delay) % modulus
+    stamp_ns = (stamp >> 16) % 10 ** 9
+    stamp_frac = stamp & 0xFFFF
+    theta = stamp_ns * 2 ** 16 + stamp_frac if stamp_ns < 5 * 10 ** 8 else (stamp_ns - 10 ** 9) * 2 ** 16 + stamp_frac
+    return epoch, 0, 2 * theta, -2 * theta
+
+
 def rate_ok(real, word, updates):
     """Rate word against the model's real value, the Servo chapter's bound."""
     if real >= S32_MAX + 1:
@@ -236,6 +251,10 @@ def parse_log(path):
                     if len(values) != 3:
                         raise ValueError('field count')
                     events.append((values[0], 4, 'answer', values[1], values[2]))
+                elif kind == 'pps':
+                    if len(values) != 7:
+                        raise ValueError('field count')
+                    events.append((values[0], 1, 'pps', values[1], values[2:]))
                 elif kind == 'phase':
                     if len(values) != 2:
                         raise ValueError('field count')
@@ -281,13 +300,17 @@ def compare(path):
     expected = {}
     phases = {}
     faults = []
-    counts = dict(measurements=0, rejected=0, discarded=0, cancelled=0, guarded=0, steps=0, slews=0, rates=0,
+    counts = dict(measurements=0, pps_checked=0, rejected=0, discarded=0, cancelled=0, guarded=0, steps=0, slews=0,
+                  rates=0,
                   holdovers=0, dropped=0)
     last_kind = {}
     worst = 0.0
+    edges = {}
     for cycle, _, kind, tb, payload in events:
         if kind == 'phase':
             phases.setdefault(tb, []).append(cycle)
+        elif kind == 'pps':
+            edges.setdefault(tb, [])
     for cycle, _, kind, tb, payload in events:
         servo = servos.get(tb)
 
@@ -311,9 +334,20 @@ def compare(path):
         elif kind == 'phase':
             if servo is not None:
                 servo.clear_window()
+        elif kind == 'pps':
+            edges[tb].append((cycle, pps_measurement(*payload)))
         elif kind == 'meas':
             meas_kind, epoch, bus_epoch, saturated, a, b = payload
             counts['measurements'] += 1
+            if meas_kind == MEAS_PPS and tb in edges:
+                if not edges[tb]:
+                    faults.append(f'cycle {cycle}: tb {tb} 1PPS measurement without an edge')
+                else:
+                    since, wanted = edges[tb].pop(0)
+                    counts['pps_checked'] += 1
+                    if (epoch, saturated, a, b) != wanted:
+                        faults.append(f'cycle {cycle}: tb {tb} 1PPS measurement epoch {epoch} saturated {saturated} '
+                                      f'a {a} b {b}, model {wanted} from the edge synchronized in cycle {since}')
             if servo is None:
                 faults.append(f'cycle {cycle}: measurement for tb {tb} before its configuration')
                 continue
@@ -382,6 +416,9 @@ def compare(path):
             elif servo is not None and last_kind.get(tb) == 'slew':
                 servo.load_guard(cycle)
             last_kind[tb] = None
+    for tb, waiting in edges.items():
+        for since, wanted in waiting:
+            faults.append(f'tb {tb}: no measurement for the edge synchronized in cycle {since}')
     for tb, owed in expected.items():
         for action, since in owed:
             faults.append(f'tb {tb}: no command for the model\'s {action} from cycle {since}')
@@ -497,6 +534,76 @@ def closed_loop(arguments):
     return 0 if passed == len(results) else 1
 
 
+# one time base steered from the 1PPS input
+
+PPS_CONFIG = dict(window=4, interval_log2=28, kp=32768, ki=65535, gate=0, step_threshold=0, lock_threshold=50,
+                  holdover_timeout=10 ** 9, source_pps=1, slew_bound=2 ** 28)
+PPS_BOUND = (-0.5, 3.7)
+
+
+def pps_loop_run(ppb, seconds, phase_ns, slew_threshold, lead_ns=20_000):
+    """Time error (ns) at every edge of an ideal 1PPS source, with the oscillator ppb fast (slow when negative)."""
+    oscillator = Fraction(ppb) / 10 ** 9
+    servo = Servo(Config(slew_threshold=slew_threshold, **PPS_CONFIG))
+    plant = Plant(phase_ns, 0.0, PPS_CONFIG['slew_bound'])
+    plant.drift = float(Fraction(16, 5) * oscillator / (1 + oscillator))
+    errors = []
+    actions = dict(step=0, slew=0, rate=0, guarded=0)
+    for j in range(seconds):
+        position = (lead_ns + j * 10 ** 9) * (1 + oscillator) * Fraction(5, 16)
+        rise = math.floor(position)
+        part = float(position - rise)
+        plant.advance(rise)
+        per_cycle = plant.drift + plant.rate * 2.0 ** -32
+        errors.append(plant.error + part * per_cycle)
+
+        # the reading is the time base two cycles after the cycle holding the edge, less 6.4 ns
+        reading = plant.error - part * 3.2 / float(1 + oscillator) + 2 * plant.rate * 2.0 ** -32
+        theta = math.floor(reading * 65536.0)
+        handed = rise + 12
+        plant.advance(handed)
+        if servo.guard_active(handed + 1):
+            actions['guarded'] += 1
+            continue
+        action = servo.take(2 * theta, -2 * theta, handed)
+        if action.kind == 'step':
+            neg, _, ns, frac = action.value
+            plant.advance(handed + 23)
+            plant.error += (-1.0 if neg else 1.0) * (ns + frac * 2.0 ** -32)
+        elif action.kind == 'slew':
+            plant.advance(handed + 22)
+            plant.pending = action.value * 2.0 ** -32
+            servo.load_guard(handed + 13)
+        elif action.kind == 'rate':
+            plant.advance(handed + 30)
+            plant.rate = clamp(math.floor(action.real), S32_MIN, S32_MAX)
+        if action.kind in actions:
+            actions[action.kind] += 1
+    return errors, actions
+
+
+def pps_loop(arguments):
+    status = 0
+    low, high = PPS_BOUND
+    judged_from = arguments.seconds - arguments.judged
+    for ppb in arguments.ppb:
+        for phase_ns in (700.3, -1501.7):
+            errors, actions = pps_loop_run(ppb, arguments.seconds, phase_ns, arguments.slew_threshold)
+            outside = [j for j, e in enumerate(errors) if not low <= e <= high]
+            settled = outside[-1] + 1 if outside else 0
+            tail = errors[judged_from:]
+            ok = bool(tail) and all(low <= e <= high for e in tail)
+            status |= 0 if ok else 1
+            after = errors[settled:] or [math.nan]
+            print(f'oscillator {ppb:+g} ppb, phase {phase_ns:+.1f} ns, slew threshold {arguments.slew_threshold} ns: '
+                  f'{actions["step"]} steps, {actions["slew"]} slews, '
+                  f'{actions["rate"]} rate commands; every edge from second {settled} on within {low} to {high} ns '
+                  f'({min(after):.3f} to {max(after):.3f} ns), edges {judged_from} to {arguments.seconds - 1} '
+                  f'{"within" if ok else "NOT within"} the bound')
+    print(f'1PPS loop, model only: {"PASS" if status == 0 else "FAIL"}')
+    return status
+
+
 def main():
     parser = argparse.ArgumentParser()
     commands = parser.add_subparsers(dest='command', required=True)
@@ -507,9 +614,16 @@ def main():
     loop.add_argument('--exchanges', type=int, default=1512)
     loop.add_argument('--settle', type=int, default=512)
     loop.add_argument('--integer-rate', action='store_true')
+    pps = commands.add_parser('pps-loop')
+    pps.add_argument('--ppb', type=float, nargs='+', default=[1000.0, -1000.0])
+    pps.add_argument('--slew-threshold', type=int, default=2500)
+    pps.add_argument('--seconds', type=int, default=2000)
+    pps.add_argument('--judged', type=int, default=500)
     arguments = parser.parse_args()
     if arguments.command == 'compare':
         return compare(arguments.log)
+    if arguments.command == 'pps-loop':
+        return pps_loop(arguments)
     return closed_loop(arguments)
 
 

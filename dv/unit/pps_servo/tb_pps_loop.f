@@ -1,0 +1,12 @@
+// dut: fz_servo
+// long:
+// timeout: 5400
+-y rtl
++libext+.sv
+rtl/fz_pkg.sv
+rtl/fz_util_pkg.sv
+rtl/fz_sync.sv
+rtl/fz_phc.sv
+rtl/fz_pps.sv
+rtl/fz_servo.sv
+dv/unit/pps_servo/tb_pps_loop.sv
