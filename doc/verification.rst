@@ -176,6 +176,14 @@ Test plan
      - every time base takes its time from the 1PPS input (window off, glitch filter 3, random board delay), two set just before a second boundary and two just after. Six edges on ``i_pps``, and each measurement that the 1PPS unit hands to the servo (``i_pps_meas`` of ``u_servo``) equals the chapter's measurement from the bus time of the cycle in which the synchronized level first shows, less 419,430 and the board delay. That cycle is searched one to four cycles after the pin, and every edge must match at the same one
      - Pulse per second chapter (Inputs, Timestamps, Reports)
      - offsets on both sides of the second, board delay
+   * - ``tb_pps_servo``
+     - time bases 0 and 1 take their time from the 1PPS input with the settings of the Servo chapter's table, written through the registers, and are set 200 µs before a second boundary, 700 ns ahead of true time and 3,000 ns behind it. One edge at the true second. Each measurement and command equals the servo model's, the slew and the step appear on the time bus exactly as the Time bases chapter gives, and TB_STATUS, IRQ_STATUS and EPOCH_DISCARD read as specified (see A time base steered from the 1PPS input)
+     - Servo chapter (Measurements, Offset estimate and decision, 1PPS source), Pulse per second chapter (Reports), Time bases chapter (Slew, Step, Step epoch), Registers chapter (TB_STATUS, STEPPED)
+     - fresh slew of a time base ahead, step of a time base behind, one edge for two time bases
+   * - ``tb_pps_loop``
+     - unit slice of the time unit, the 1PPS unit and the servo over several simulated seconds (``make pps-servo``, not in the default run). Every measurement and command against the servo model, and the time error at every edge once the first slew has ended within the Servo chapter's bound
+     - Servo chapter (1PPS source, Slew guard, PI filter, Double-precision model), Pulse per second chapter (Inputs, Timestamps, Expected-second window)
+     - slew guard dropping the next edge, PI updates at L = 28, oscillator error of ±10^-10
    * - ``tb_drain``
      - inside the post-reset drain window, three rounds of nine frames on the transmit path of every port in random order: Sync of a mapped domain, Sync, Delay_Req over UDP/IPv4, Pdelay_Req over UDP/IPv6 and a tagged Pdelay_Resp of an unmapped domain, a Follow_Up, a Sync sent to UDP port 320, a Sync with versionPTP 1, and a frame that is not PTP. Every frame on the link equals the transmit model's output, its FCS is spoiled exactly when the model spoils it, DRAIN_STATUS shows the windows, and TX_DRAINED of every port equals the model's count
      - Transmit shim chapter (Drain), Registers chapter (Drain windows)
@@ -194,6 +202,8 @@ Servo model
 ``dv/model/servo_model.py`` follows the Servo chapter step by step in NumPy double precision: epoch check, gate, four sub-window minima per direction, the offset estimate, the step, slew and PI decisions, lock and holdover. It keeps the integrator as a double and rounds nothing that the chapter does not round. It is used in two ways.
 
 ``servo_model.py compare LOG`` reads a log that a top-level testbench writes at the servo's boundaries: every measurement that the servo takes (``u_servo.i_meas`` when valid and ready, with the time base's epoch on the time bus in that cycle), every command that reaches the time unit (``u_phc.i_servo_cmd``), the time unit's answers, and every ``o_phase_change`` pulse. The configuration comes from the testbench's own register writes. The model is run on the logged measurements, and every command must agree with it: the decisions, step values and slew amounts bit for bit, and each rate word w within the chapter's bound −k x 2^-21 ≤ r − w < 1 + k x 2^-21 against the model's unrounded value r after k PI updates. A command that the model does not predict, a predicted command that never comes, an unparsed line or a log without its end record fails the comparison. The model applies the Servo chapter's epoch check exactly: a measurement is discarded when its epoch differs from the logged bus epoch or a phase change falls 11 cycles before to 1 cycle after its hand-over, and a phase change while it is still in the datapath (to 4, 10 or 18 cycles after, by the decision it reached) cancels it, after its window update when the phase change comes 6 or more cycles after the hand-over. Holdover is requested when the chapter's holdover count reaches the timeout, counted from 6 cycles after the last accepted measurement, from the first rate command, from the cycle the servo was enabled and from the end of a slew guard, and every measurement handed over from then on finds the time base in holdover. A time base is fresh after every window clear, so its first decision that is not a step slews, and the done answer to the servo's own slew loads the slew guard, during which measurements are dropped without a count. The config record carries ``slew_bound``, which the guard needs.
+
+A log may also carry a ``pps`` record for each 1PPS edge and time base, with the time base and its epoch in the cycle in which the synchronized input first shows the edge. The model then forms the Pulse per second chapter's measurement from it in integers (truncation to 2^-16 ns, less 419,430 and ``pps_in_delay``, distance to the nearest second), and the next 1PPS measurement that the servo takes for that time base must equal it in epoch and both one-way terms. An edge without its measurement, or a measurement without its edge, fails the comparison.
 
 ``servo_model.py closed-loop`` runs the model against a simulated master and link under the servo test conditions of the requirements: a Sync and a Delay_Req every 4,096 cycles, the master at +40 ppm and 200 µs away (ahead on odd seeds, behind on even ones), a 5 µs link, exponential delay variation of mean 100 ns per direction and 5 % outliers of 50 µs, timestamps in units of 2^-16 ns. It reports, per seed, the share of exchanges 513 to 1,512 whose time error lies within ±16 ns.
 
@@ -411,7 +421,60 @@ Pulse per second
    * - ``tb_pps_edges_4``
      - Time base 2 follows the 1PPS input (16 edges 20,000 cycles apart, window 0) with its servo enabled, while software writes rate commands for time base 2 back to back in the first half of every period. The servo's commands are seen at the time unit's boundary (``i_servo_cmd``, ``o_servo_cmd_done`` and ``o_servo_cmd_dropped`` of ``u_phc``). A TB_COMMAND write executes in the cycle before its write response rises, and a servo command presented in that cycle must be answered by a drop in the next cycle, every other one by a done. At least one must meet a software command. SERVO_CMD_DROPPED must read the model's count, and the interrupts SERVO_CMD_DROPPED (bit 6) and STEPPED of time base 2 (bit 26, from a servo step that was taken) are raised, masked and cleared as in ``tb_pps_edges_3``.
 
-Not done for the 1PPS unit: a time base steered to a 1PPS source over many seconds, which needs about 3 x 10^8 cycles a second of simulated time, and the servo's commands in ``tb_pps_edges_2`` are not compared with the double model. The expected-flag clearing after 10^9 + w ns is not reached in these runs.
+Not done for the 1PPS unit: the servo's commands in ``tb_pps_edges_2`` are not compared with the double model. The expected-flag clearing after 10^9 + w ns is not reached in these runs.
+
+A time base steered from the 1PPS input
+---------------------------------------
+
+One second of the 1PPS source is 312,500,000 cycles. The whole block runs a few thousand cycles a second in either simulator, so it is tested only up to the servo's first decision (``tb_pps_servo``). A slice of the three units on this path runs for several seconds (``tb_pps_loop``), and the servo model runs the loop for 2,000 s on its own.
+
+``tb_pps_servo`` is a top-level test in ``make test``. After the configuration the block idles for 20,000 cycles, and the test reports the simulator's rate for them. Time bases 0 and 1 then take the settings of the Servo chapter's table for a 1PPS source through TB_SERVO_CTRL and the servo registers: ``source_pps`` set, window 4, ``interval_log2`` 28, kp 32,768, ki 65,535, gate 0, slew threshold 1,000 ns, lock threshold 50 ns and a holdover timeout of 10^9 cycles. Time base 0 has no step threshold and time base 1 one of 2,000 ns. PPS_IN_CTRL enables the input with the reset window and filter. A set-time places time base 0 700 ns ahead of true time and time base 1 3,000 ns behind it, 200 µs before a second boundary, and the pin rises at the true second about 62,500 cycles later. The test requires:
+
+* one measurement per time base, equal to the model's from the time bus two cycles after the pin (see Servo model),
+* the model's commands, a slew of time base 0 and then a step of time base 1, and a phase change of each in the cycle after its command,
+* from the command's step cycle on, the offset of each time base from the free-running time moves by exactly the slew bound in every cycle until the slew amount is used up (the last increment the remainder), by the step amount in the step cycle, and by nothing in any other cycle,
+* TB_STATUS 0x00000500 after the set-time and 0x00000A00 after the edge (epoch 1 and then 2 for both, no lock, no holdover), IRQ_STATUS with STEPPED set for time base 1 alone, and EPOCH_DISCARD zero.
+
+``tb_pps_loop`` (``dv/unit/pps_servo``) holds the time unit, the 1PPS unit and the servo, wired as the interface and the Time bases chapter give: the time bus to the other two units, the 1PPS unit's measurement to the servo's 1PPS input, the servo's command to the time unit, and its done, dropped and phase-change outputs back to the servo. The exchange input is idle and the report output always ready. All four time bases take their time from the input with the table's settings, a step threshold of 0 (10,000 ns for time base 3), a PPS_WINDOW of 100,000 ns and a filter of 4. The testbench keeps true time: a cycle lasts 3.2 ns / (1 + y), with the oscillator error y = +10^-10 on odd seeds and −10^-10 on even ones. A set-time places the time bases 20 µs before a second boundary, +700 ns, −1,500 ns, 0 ns and −25,000 ns from true time plus a random fraction of a cycle, and the pin rises in the cycle that holds each true second. The test requires:
+
+* every measurement and every command equal to the servo model's, the measurements from the time bus two cycles after the cycle that holds the edge,
+* one measurement per edge and time base, no epoch discard and no rejected edge,
+* a time error within −0.5 ns to +3.7 ns at every edge after the end of the servo's first slew of the time base, where the time error is the bus value in the cycle that holds the edge, plus the part of that cycle's increment before the edge, less the true second. A time base with no such edge fails the test.
+
+With y = ±10^-10 the slew leaves the time base settled, and the edge moves through a whole cycle in 32 s. A larger error needs hundreds of seconds to settle (see below), far beyond the simulated seconds. The first edge gives a step for time base 3 and a slew for the others, the edge after a slew is dropped by the slew guard, and every later edge gives a PI update. The simulator runs 5 s and Verilator 3 s (``SECONDS`` in the testbench, ``+seconds=N`` to change it), each up to an hour on a loaded host. ``make pps-servo`` runs both, Verilator built with ``-O3`` and without coverage.
+
+``servo_model.py pps-loop`` runs the same loop in the model alone: the plant advances in closed form between edges, each reading is the time base two cycles after the cycle that holds the edge less 6.4 ns, and rate words are rounded down as the servo rounds them. By default it runs 2,000 s at +1 ppm and −1 ppm with a slew threshold of 2,500 ns and requires every edge of the last 500 s within the bound. No RTL runs these seconds.
+
+Two results of the model question the Servo chapter's 1PPS source section and are open:
+
+* The table asks for a slew threshold above \|y\| x 10^9 ns. The first PI decision after the fresh slew comes two edges later, because the slew guard drops the edge after the slew, so it sees two seconds of drift. At +1 ppm with a threshold of 2,000 ns every second accepted edge slews again, the window is cleared each time and the integrator never runs, so the time error alternates between about 1,000 and 2,000 ns for all 2,000 s. With 2,500 ns the same run settles.
+* At y = ±10^-10 the time error reaches −0.531 ns and +3.731 ns at edges long after the loop has settled, just outside the bound. A reading stays the same while the edge drifts through a cycle, and its jump of 3.2 ns when the edge crosses a clock edge moves the time base by slightly more than the 0.5 ns that the chapter allows for the filter. At ±3 x 10^-10 the range is −0.34 ns to +3.47 ns.
+
+Speed
+~~~~~
+
+The figures below were measured while the host ran other simulations and builds, at a load average of 37 to 50 on eight cores, so an idle host runs faster.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 18 18 30
+
+   * - run
+     - simulator
+     - cycles a second
+     - make target
+   * - whole block, configured and idle (first part of ``tb_pps_servo``)
+     - the simulator
+     - 3,042
+     - ``make test TESTS=tb_pps_servo``
+   * - the three-unit slice (``tb_pps_loop``)
+     - the simulator
+     - about 1,500,000
+     - ``make pps-servo``
+   * - the three-unit slice (``tb_pps_loop``), ``-O3``
+     - Verilator
+     - about 300,000
+     - ``make pps-servo``
 
 Builds without options and with fewer ports
 ===========================================

@@ -15,11 +15,11 @@ module tb_pps_loop;
   // the first edge comes this long after the set-time, in true time
   localparam longint unsigned LEAD_NS = 20_000;
   localparam longint unsigned FIRST_SECOND = 1000;
-  // simulated seconds (+seconds=N), what each simulator runs in about half an hour on a loaded host
+  // simulated seconds (+seconds=N), what each simulator runs in under an hour on a loaded host
 `ifdef VERILATOR
   localparam int SECONDS = 3;
 `else
-  localparam int SECONDS = 8;
+  localparam int SECONDS = 5;
 `endif
   // oscillator error, 10^-12, the time bases run fast for a positive value
   localparam int OSCILLATOR_PPT = 100;
