@@ -21,7 +21,7 @@ LONG ?=
 servo-target:
 	$(MAKE) test TESTS=tb_servo_target SIMS=simulator TEST_TIMEOUT=3600
 
-# the 1PPS loop of the time unit, the 1PPS unit and the servo over five simulated seconds in the
+# the 1PPS loop of the time unit, the 1PPS unit and the servo over four simulated seconds in the
 # simulator and three in Verilator, which is built at full optimisation without coverage
 .PHONY: pps-servo
 pps-servo:

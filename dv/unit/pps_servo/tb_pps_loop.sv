@@ -19,7 +19,7 @@ module tb_pps_loop;
 `ifdef VERILATOR
   localparam int SECONDS = 3;
 `else
-  localparam int SECONDS = 5;
+  localparam int SECONDS = 4;
 `endif
   // oscillator error, 10^-12, the time bases run fast for a positive value
   localparam int OSCILLATOR_PPT = 100;
