@@ -453,7 +453,7 @@ Two results of the model question the Servo chapter's 1PPS source section and ar
 Speed
 ~~~~~
 
-The figures below were measured while the host ran other simulations and builds, at a load average of 37 to 50 on eight cores, so an idle host runs faster.
+The figures below were measured while the host ran other simulations and builds, at a load average of 37 to 75 on eight cores, so each is a range over the run and an idle host runs faster. The whole block in Verilator was not measured this way. The Results section gives its rate in ``tb_servo_target``.
 
 .. list-table::
    :header-rows: 1
@@ -463,17 +463,17 @@ The figures below were measured while the host ran other simulations and builds,
      - simulator
      - cycles a second
      - make target
-   * - whole block, configured and idle (first part of ``tb_pps_servo``)
+   * - whole block, configured and idle (first 20,000 cycles of ``tb_pps_servo``)
      - the simulator
-     - 3,042
+     - 2,735 to 3,042
      - ``make test TESTS=tb_pps_servo``
    * - the three-unit slice (``tb_pps_loop``)
      - the simulator
-     - about 1,500,000
+     - 300,000 to 1,600,000
      - ``make pps-servo``
    * - the three-unit slice (``tb_pps_loop``), ``-O3``
      - Verilator
-     - about 300,000
+     - 160,000 to 335,000
      - ``make pps-servo``
 
 Builds without options and with fewer ports
