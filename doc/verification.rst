@@ -445,6 +445,11 @@ With y = ±10^-10 the slew leaves the time base settled, and the edge moves thro
 
 ``servo_model.py pps-loop`` runs the same loop in the model alone: the plant advances in closed form between edges, each reading is the time base two cycles after the cycle that holds the edge less 6.4 ns, and rate words are rounded down as the servo rounds them. By default it runs 2,000 s at +1 ppm and −1 ppm with a slew threshold of 2,500 ns and requires every edge of the last 500 s within the bound. No RTL runs these seconds.
 
+Results of the 1PPS runs
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+``tb_pps_servo``, seed 1, passed with 21 checks in the simulator and in Verilator, the latter built alone with the flags of the shared build. ``make pps-servo`` ran ``tb_pps_loop`` in Verilator with seed 1 (y = +10^-10) for 3 simulated seconds, 625,008,283 cycles in about 3,300 s. All 12 measurements and all commands (1 step, 4 slews and 3 rate commands) agreed with the servo model, 4 edges after a slew were dropped by the slew guard, and the time error was 0.100 ns at the second edge and 0.200 ns at the third for every time base, against the chapter's −0.5 ns to +3.7 ns. The run failed one check: the slew of time base 3 at the second edge had an amount of zero, which the testbench did not take as the end of a slew, so no edge of time base 3 was judged, although its logged error was 0.200 ns at the third edge. The testbench now counts every slew, and it has not been run to completion since. The run in the simulator was stopped before its second edge because the host left it less than a tenth of a core. Seeds other than 1 were not run. ``servo_model.py pps-loop`` (model only) gave, at +1 ppm and −1 ppm with a slew threshold of 2,500 ns, every edge from second 811 on within the bound, with 0.781 ns to 3.657 ns (fast) and −0.478 ns to 2.419 ns (slow) after it.
+
 Two results of the model question the Servo chapter's 1PPS source section and are open:
 
 * The table asks for a slew threshold above \|y\| x 10^9 ns. The first PI decision after the fresh slew comes two edges later, because the slew guard drops the edge after the slew, so it sees two seconds of drift. At +1 ppm with a threshold of 2,000 ns every second accepted edge slews again, the window is cleared each time and the integrator never runs, so the time error alternates between about 1,000 and 2,000 ns for all 2,000 s. With 2,500 ns the same run settles.
@@ -453,7 +458,7 @@ Two results of the model question the Servo chapter's 1PPS source section and ar
 Speed
 ~~~~~
 
-The figures below were measured while the host ran other simulations and builds, at a load average of 37 to 75 on eight cores, so each is a range over the run and an idle host runs faster. The whole block in Verilator was not measured this way. The Results section gives its rate in ``tb_servo_target``.
+The figures below were measured while the host ran other simulations and builds, at a load average of 37 to 75 on eight cores, so each is a range over the run and an idle host runs faster.
 
 .. list-table::
    :header-rows: 1
@@ -467,6 +472,10 @@ The figures below were measured while the host ran other simulations and builds,
      - the simulator
      - 2,735 to 3,042
      - ``make test TESTS=tb_pps_servo``
+   * - the same, built alone with the flags of the shared build
+     - Verilator
+     - 6,572
+     - ``make test TESTS=tb_pps_servo`` prints it, measured here on the test built alone
    * - the three-unit slice (``tb_pps_loop``)
      - the simulator
      - 300,000 to 1,600,000

@@ -153,6 +153,7 @@ module tb_pps_loop;
   longint unsigned stop_cycle;
   fz_tb_t last_tb;
   longint last_slew;
+  bit last_was_slew;
   real started;
 
   function automatic u128_t total(fz_time_t value);
@@ -311,12 +312,14 @@ module tb_pps_loop;
                 servo_cmd.step_value.neg, servo_cmd.step_value.sec, servo_cmd.step_value.ns,
                 servo_cmd.step_value.frac, servo_cmd.rate_word, servo_cmd.slew_value);
         if (servo_cmd.rate) rate_commands[servo_cmd.tb]++;
-        last_slew = !servo_cmd.slew ? 0 : servo_cmd.slew_value < 0 ? -servo_cmd.slew_value : servo_cmd.slew_value;
+        last_slew = servo_cmd.slew_value < 0 ? -servo_cmd.slew_value : servo_cmd.slew_value;
+        last_was_slew = servo_cmd.slew;
         last_tb = servo_cmd.tb;
       end
       if (cmd_done) begin
         $fwrite(servo_log, "answer %0d %0d 0\n", cycle, last_tb);
-        if (last_slew != 0 && slew_end[last_tb] == 0)
+        // a slew of zero also ends the initial phase
+        if (last_was_slew && slew_end[last_tb] == 0)
           slew_end[last_tb] = cycle + 11 + 64'(last_slew / longint'(SLEW_BOUND));
       end
       if (cmd_dropped) $fwrite(servo_log, "answer %0d %0d 1\n", cycle, last_tb);
