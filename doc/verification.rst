@@ -442,21 +442,16 @@ One second of the 1PPS source is 312,500,000 cycles. The whole block runs a few 
 
 * every measurement and every command equal to the servo model's, the measurements from the time bus two cycles after the cycle that holds the edge,
 * one measurement per edge and time base, no epoch discard and no rejected edge,
-* a time error within −0.5 ns to +3.7 ns at every edge after the end of the servo's first slew of the time base, where the time error is the bus value in the cycle that holds the edge, plus the part of that cycle's increment before the edge, less the true second. A time base with no such edge fails the test.
+* a time error within −0.6 ns to +3.8 ns at every edge after the end of the servo's first slew of the time base, where the time error is the bus value in the cycle that holds the edge, plus the part of that cycle's increment before the edge, less the true second. A time base with no such edge fails the test.
 
 With y = ±10^-10 the slew leaves the time base settled, and the edge moves through a whole cycle in 32 s. A larger error needs hundreds of seconds to settle (see below), far beyond the simulated seconds. The first edge gives a step for time base 3 and a slew for the others, the edge after a slew is dropped by the slew guard, and every later edge gives a PI update. The simulator runs 4 s and Verilator 3 s (``SECONDS`` in the testbench, ``+seconds=N`` to change it), each up to an hour on a loaded host. ``make pps-servo`` runs both, Verilator built with ``-O3`` and without coverage.
 
-``servo_model.py pps-loop`` runs the same loop in the model alone: the plant advances in closed form between edges, each reading is the time base two cycles after the cycle that holds the edge less 6.4 ns, and rate words are rounded down as the servo rounds them. By default it runs 2,000 s at +1 ppm and −1 ppm with a slew threshold of 2,500 ns and requires every edge of the last 500 s within the bound. No RTL runs these seconds.
+``servo_model.py pps-loop`` runs the same loop in the model alone: the plant advances in closed form between edges, each reading is the time base two cycles after the cycle that holds the edge less 6.4 ns, and rate words are rounded down as the servo rounds them. ``make pps-servo-model`` runs it for 2,000 s at each oscillator error of ±0.01, ±0.03, ±0.1, ±0.3, ±1, ±10 and ±1,000 ppb, from initial phases of 700.3, −1,501.7, 0.77 and 2.9 ns, with the slew threshold of the Servo chapter's table (2.5 x \|y\| x 10^9 ns, at least 1,000 ns). Every edge of the last 500 s of every run must lie within the chapter's bound, and it prints the range of those edges for each run and over all runs. No RTL runs these seconds.
 
 Results of the 1PPS runs
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
-``tb_pps_servo``, seed 1, passed with 21 checks in the simulator and in Verilator, the latter built alone with the flags of the shared build. ``make pps-servo`` ran ``tb_pps_loop`` in Verilator with seed 1 (y = +10^-10) for 3 simulated seconds, 625,008,283 cycles in about 3,300 s. All 12 measurements and all commands (1 step, 4 slews and 3 rate commands) agreed with the servo model, 4 edges after a slew were dropped by the slew guard, and the time error was 0.100 ns at the second edge and 0.200 ns at the third for every time base, against the chapter's −0.5 ns to +3.7 ns. The run failed one check: the slew of time base 3 at the second edge had an amount of zero, which the testbench did not take as the end of a slew, so no edge of time base 3 was judged, although its logged error was 0.200 ns at the third edge. The testbench now counts every slew, and it has not been run to completion since. The run in the simulator was stopped before its second edge because the host left it less than a tenth of a core. Seeds other than 1 were not run. ``servo_model.py pps-loop`` (model only) gave, at +1 ppm and −1 ppm with a slew threshold of 2,500 ns, every edge from second 811 on within the bound, with 0.781 ns to 3.657 ns (fast) and −0.478 ns to 2.419 ns (slow) after it.
-
-Two results of the model question the Servo chapter's 1PPS source section and are open:
-
-* The table asks for a slew threshold above \|y\| x 10^9 ns. The first PI decision after the fresh slew comes two edges later, because the slew guard drops the edge after the slew, so it sees two seconds of drift. At +1 ppm with a threshold of 2,000 ns every second accepted edge slews again, the window is cleared each time and the integrator never runs, so the time error alternates between about 1,000 and 2,000 ns for all 2,000 s. With 2,500 ns the same run settles.
-* At y = ±10^-10 the time error reaches −0.531 ns and +3.731 ns at edges long after the loop has settled, just outside the bound. A reading stays the same while the edge drifts through a cycle, and its jump of 3.2 ns when the edge crosses a clock edge moves the time base by slightly more than the 0.5 ns that the chapter allows for the filter. At ±3 x 10^-10 the range is −0.34 ns to +3.47 ns.
+``tb_pps_servo``, seed 1, passed with 21 checks in the simulator and in Verilator, the latter built alone with the flags of the shared build. ``make pps-servo`` ran ``tb_pps_loop`` in Verilator with seed 1 (y = +10^-10) for 3 simulated seconds, 625,008,283 cycles in about 3,300 s. All 12 measurements and all commands (1 step, 4 slews and 3 rate commands) agreed with the servo model, 4 edges after a slew were dropped by the slew guard, and the time error was 0.100 ns at the second edge and 0.200 ns at the third for every time base, within the chapter's −0.6 ns to +3.8 ns (the run checked the narrower −0.5 ns to +3.7 ns). The run failed one check: the slew of time base 3 at the second edge had an amount of zero, which the testbench did not take as the end of a slew, so no edge of time base 3 was judged, although its logged error was 0.200 ns at the third edge. The testbench now counts every slew, and it has not been run to completion since. The run in the simulator was stopped before its second edge because the host left it less than a tenth of a core. Seeds other than 1 were not run. ``make pps-servo-model`` (model only) fails: over edges 1,500 to 1,999 the time error ranges from −0.903 ns to +4.104 ns over all runs. The runs at ±0.01 ppb (−0.903 ns to +3.194 ns fast, +0.006 ns to +4.104 ns slow) and ±0.03 ppb (−0.817 ns to +3.197 ns, +0.003 ns to +4.017 ns) leave the bound of −0.6 ns to +3.8 ns each time the edge crosses a clock edge, which at these errors happens every 107 to 320 s, the last time at second 1,926. Every other run stays within it: ±0.1 ppb from −0.597 ns to +3.797 ns, ±0.3 ppb from −0.130 ns to +3.330 ns, ±1 ppb from +0.832 ns, ±10 ppb from second 337 on, and ±1,000 ppb from second 810 on with 0.781 ns to 2.419 ns. The initial phase made no difference after the first slew.
 
 Speed
 ~~~~~

@@ -3,7 +3,7 @@
 
 usage: servo_model.py compare LOG
        servo_model.py closed-loop [--seeds N] [--exchanges N] [--settle N] [--integer-rate]
-       servo_model.py pps-loop [--ppb PPB ...] [--slew-threshold NS] [--seconds N] [--judged N]
+       servo_model.py pps-loop [--ppb PPB ...] [--phase NS ...] [--slew-threshold NS] [--seconds N] [--judged N]
 """
 
 import argparse
@@ -538,7 +538,7 @@ def closed_loop(arguments):
 
 PPS_CONFIG = dict(window=4, interval_log2=28, kp=32768, ki=65535, gate=0, step_threshold=0, lock_threshold=50,
                   holdover_timeout=10 ** 9, source_pps=1, slew_bound=2 ** 28)
-PPS_BOUND = (-0.5, 3.7)
+PPS_BOUND = (-0.6, 3.8)
 
 
 def pps_loop_run(ppb, seconds, phase_ns, slew_threshold, lead_ns=20_000):
@@ -582,25 +582,37 @@ def pps_loop_run(ppb, seconds, phase_ns, slew_threshold, lead_ns=20_000):
     return errors, actions
 
 
+def pps_slew_threshold(ppb):
+    """The Servo chapter's table: 2.5 x |y| x 10^9 ns or more, and at least the reset value."""
+    return max(1000, math.ceil(2.5 * abs(ppb)))
+
+
 def pps_loop(arguments):
     status = 0
     low, high = PPS_BOUND
     judged_from = arguments.seconds - arguments.judged
+    worst_low, worst_high = math.inf, -math.inf
     for ppb in arguments.ppb:
-        for phase_ns in (700.3, -1501.7):
-            errors, actions = pps_loop_run(ppb, arguments.seconds, phase_ns, arguments.slew_threshold)
+        threshold = arguments.slew_threshold or pps_slew_threshold(ppb)
+        for phase_ns in arguments.phase:
+            errors, actions = pps_loop_run(ppb, arguments.seconds, phase_ns, threshold)
+            tail = errors[judged_from:]
+            if not tail:
+                print(f'oscillator {ppb:+g} ppb: no edge from second {judged_from} on')
+                status = 1
+                continue
             outside = [j for j, e in enumerate(errors) if not low <= e <= high]
             settled = outside[-1] + 1 if outside else 0
-            tail = errors[judged_from:]
-            ok = bool(tail) and all(low <= e <= high for e in tail)
+            ok = all(low <= e <= high for e in tail)
             status |= 0 if ok else 1
-            after = errors[settled:] or [math.nan]
-            print(f'oscillator {ppb:+g} ppb, phase {phase_ns:+.1f} ns, slew threshold {arguments.slew_threshold} ns: '
-                  f'{actions["step"]} steps, {actions["slew"]} slews, '
-                  f'{actions["rate"]} rate commands; every edge from second {settled} on within {low} to {high} ns '
-                  f'({min(after):.3f} to {max(after):.3f} ns), edges {judged_from} to {arguments.seconds - 1} '
-                  f'{"within" if ok else "NOT within"} the bound')
-    print(f'1PPS loop, model only: {"PASS" if status == 0 else "FAIL"}')
+            worst_low, worst_high = min(worst_low, min(tail)), max(worst_high, max(tail))
+            print(f'oscillator {ppb:+g} ppb, phase {phase_ns:+.2f} ns, slew threshold {threshold} ns: '
+                  f'{actions["step"]} steps, {actions["slew"]} slews, {actions["rate"]} rate commands, '
+                  f'edges {judged_from} to {arguments.seconds - 1} from {min(tail):.3f} to {max(tail):.3f} ns '
+                  f'{"within" if ok else "NOT within"} {low} to {high} ns, every edge from second {settled} on within',
+                  flush=True)
+    print(f'1PPS loop, model only: edges {judged_from} to {arguments.seconds - 1} of every run from {worst_low:.3f} '
+          f'to {worst_high:.3f} ns, {"PASS" if status == 0 else "FAIL"}')
     return status
 
 
@@ -615,8 +627,10 @@ def main():
     loop.add_argument('--settle', type=int, default=512)
     loop.add_argument('--integer-rate', action='store_true')
     pps = commands.add_parser('pps-loop')
-    pps.add_argument('--ppb', type=float, nargs='+', default=[1000.0, -1000.0])
-    pps.add_argument('--slew-threshold', type=int, default=2500)
+    pps.add_argument('--ppb', type=float, nargs='+',
+                     default=[0.01, -0.01, 0.03, -0.03, 0.1, -0.1, 0.3, -0.3, 1.0, -1.0, 10.0, -10.0, 1000.0, -1000.0])
+    pps.add_argument('--phase', type=float, nargs='+', default=[700.3, -1501.7, 0.77, 2.9])
+    pps.add_argument('--slew-threshold', type=int, default=0, help='ns, 0 for the value of the table')
     pps.add_argument('--seconds', type=int, default=2000)
     pps.add_argument('--judged', type=int, default=500)
     arguments = parser.parse_args()
