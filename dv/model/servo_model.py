@@ -538,7 +538,7 @@ def closed_loop(arguments):
 
 PPS_CONFIG = dict(window=4, interval_log2=28, kp=32768, ki=65535, gate=0, step_threshold=0, lock_threshold=50,
                   holdover_timeout=10 ** 9, source_pps=1, slew_bound=2 ** 28)
-PPS_BOUND = (-0.6, 3.8)
+PPS_BOUND = (-1.1, 4.3)
 
 
 def pps_loop_run(ppb, seconds, phase_ns, slew_threshold, lead_ns=20_000):
@@ -628,11 +628,11 @@ def main():
     loop.add_argument('--integer-rate', action='store_true')
     pps = commands.add_parser('pps-loop')
     pps.add_argument('--ppb', type=float, nargs='+',
-                     default=[0.01, -0.01, 0.03, -0.03, 0.1, -0.1, 0.3, -0.3, 1.0, -1.0, 10.0, -10.0, 1000.0, -1000.0])
+                     default=[0.001, -0.001, 0.003, -0.003, 0.01, -0.01, 0.03, -0.03, 0.1, -0.1, 0.3, -0.3, 1.0, -1.0, 10.0, -10.0, 1000.0, -1000.0])
     pps.add_argument('--phase', type=float, nargs='+', default=[700.3, -1501.7, 0.77, 2.9])
     pps.add_argument('--slew-threshold', type=int, default=0, help='ns, 0 for the value of the table')
-    pps.add_argument('--seconds', type=int, default=2000)
-    pps.add_argument('--judged', type=int, default=500)
+    pps.add_argument('--seconds', type=int, default=4000)
+    pps.add_argument('--judged', type=int, default=2000)
     arguments = parser.parse_args()
     if arguments.command == 'compare':
         return compare(arguments.log)

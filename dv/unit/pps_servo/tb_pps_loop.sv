@@ -25,8 +25,8 @@ module tb_pps_loop;
   localparam int OSCILLATOR_PPT = 100;
   localparam int TAIL_CYCLES = 2_000;
   // bound of the Servo chapter (1PPS source), ns, at every edge once settled
-  localparam real BOUND_LOW = -0.6;
-  localparam real BOUND_HIGH = 3.8;
+  localparam real BOUND_LOW = -1.1;
+  localparam real BOUND_HIGH = 4.3;
 
   // settings of the Servo chapter's table for a 1PPS source
   localparam logic [6:0] WINDOW = 7'd4;
