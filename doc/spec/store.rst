@@ -237,4 +237,4 @@ Reset empties every bank, every queue and the lookup pipeline, clears the tick c
 Testbench
 ~~~~~~~~~
 
-The store has its own testbench, ``tb_ts_store``, run by ``make test`` in both simulators. A reference inside the testbench applies the rules of this chapter cycle by cycle, with the stored set of each bank held in an associative array keyed by the full key. It predicts every ready, every result with its entry, and every duplicate and overflow pulse in its cycle, and checks each notification and software timestamp against its port's expected queue in order. It checks ``o_occupancy`` of every bank in every cycle against the model's count of stored and taken entries two cycles earlier. Queue losses are counted against ``o_note_overflow`` and ``o_sw_overflow``, and aged entries against ``o_aged``. The random phases insert from the RX and TX shims of all ports (RX and TX together included), look up from the three clients with waiting requests, hold the queues back, age entries, disable ports and reset the block in mid-traffic with requests waiting for the first cycle after reset. Directed cases cover the counterexamples of the store model (an RX and a TX insert one cycle apart into a bank with free entries, a lookup in the cycle of the tick that expires its entry), a lookup whose compare waits two cycles behind an RX and a TX insert of its bank, a lookup of a stored key that waits while a duplicate insert of that key is compared, a full bank, and Delay_Req keys with one sequenceId from 32 sources on one port, two of which collide in CRC-16/CCITT. The run fails if a directed case does not meet its collision. The same testbench also runs with ``NUM_PORTS`` of 1 and 4 (``tb_ts_store_ports1`` and ``tb_ts_store_ports4``). There the directed cases fold their ports into the smaller build, and one lookup in twenty of the random phases names an absent port, which must miss without waiting.
+The store has its own testbench, ``tb_ts_store``, run by ``make test`` in both simulators. A reference inside the testbench applies the rules of this chapter cycle by cycle, with the stored set of each bank held in an associative array keyed by the full key. It predicts every ready, every result with its entry, and every duplicate and overflow pulse in its cycle, and checks each notification and software timestamp against its port's expected queue in order. It checks ``o_occupancy`` of every bank in every cycle against the model's count of stored and taken entries two cycles earlier, and fails unless some bank was shown full and the count was shown to fall by more than one in a cycle both at a tick and in a flush. Queue losses are counted against ``o_note_overflow`` and ``o_sw_overflow``, and aged entries against ``o_aged``. The random phases insert from the RX and TX shims of all ports (RX and TX together included), look up from the three clients with waiting requests, hold the queues back, age entries, disable ports and reset the block in mid-traffic with requests waiting for the first cycle after reset. Directed cases cover the counterexamples of the store model (an RX and a TX insert one cycle apart into a bank with free entries, a lookup in the cycle of the tick that expires its entry), a lookup whose compare waits two cycles behind an RX and a TX insert of its bank, a lookup of a stored key that waits while a duplicate insert of that key is compared, a full bank, and Delay_Req keys with one sequenceId from 32 sources on one port, two of which collide in CRC-16/CCITT. The run fails if a directed case does not meet its collision. The same testbench also runs with ``NUM_PORTS`` of 1 and 4 (``tb_ts_store_ports1`` and ``tb_ts_store_ports4``). There the directed cases fold their ports into the smaller build, and one lookup in twenty of the random phases names an absent port, which must miss without waiting.
