@@ -197,7 +197,7 @@ For example, an insert presented in cycle t without waiting is decided in cycle 
 Queues
 ~~~~~~
 
-Each port has its own notification queue for fz_xchg and one for fz_p2p (four notifications each) and its own software queue (two entries). A round-robin merge moves one item per cycle from the port queues into an output queue of four per destination. With each shim inserting once per frame, and frames at least 21 cycles apart, the merge keeps up with all ports together, so a port's notification queue can fill only while its destination leaves the output queue full. How fast a destination takes notifications is given in its own chapter. When a port's notification queue is full, the notification is lost, ``o_note_overflow`` pulses and the entry stays stored until a lookup or aging removes it. When a port's software queue is full, the software timestamp is lost and ``o_sw_overflow`` pulses. Losses in several ports in one cycle give one pulse each over the following cycles.
+Each port has its own notification queue for fz_xchg and one for fz_p2p (four notifications each) and its own software queue (two entries). A round-robin merge moves one item per cycle from the port queues into an output queue of four per destination. With each shim inserting once per frame, and frames at least 21 cycles apart, the merge keeps up with all ports together, so a port's notification queue can fill only while its destination leaves the output queue full. How fast a destination takes notifications is given in its own chapter. The exchange unit holds a notification back while four of its lookups are outstanding, and its Follow_Up descriptors cannot leave while the switch holds the generated stream (``i_cpu_out_tready`` low). A long hold can therefore fill a port's queue with the notifications of the port's own two-step Syncs and Delay_Reqs that are still leaving, and notifications are then lost. This is allowed and counted, and the entries age out. When a port's notification queue is full, the notification is lost, ``o_note_overflow`` pulses and the entry stays stored until a lookup or aging removes it. When a port's software queue is full, the software timestamp is lost and ``o_sw_overflow`` pulses. Losses in several ports in one cycle give one pulse each over the following cycles.
 
 Requests that meet
 ~~~~~~~~~~~~~~~~~~
