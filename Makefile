@@ -23,12 +23,17 @@ SLANG_WAIVERS := rtl/lint_waivers_slang.f
 VERILATOR_LINT = $(VERILATOR) --lint-only -Wall $(VERILATOR_WAIVERS)
 SLANG_LINT = $(SLANG) -q --error-limit 50 -f $(SLANG_WAIVERS)
 
-# every build is made alone with every core
+# most cores that one build takes; builds and runs share TEST_JOBS cores
 VERILATOR_JOBS ?= $(shell nproc)
+
+# every build compiles the same runtime library, which a compiler cache in the build folder
+# then compiles only once
+OBJCACHE := $(if $(shell command -v ccache 2> /dev/null),ccache)
+export CCACHE_DIR := $(CURDIR)/$(BUILD)/ccache
 
 # simulation: random initial state, assertions on
 # light C++ optimisation, since compiling the whole design costs more than running a bench
-VERILATOR_CFLAGS ?= -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1"
+VERILATOR_CFLAGS ?= -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1 OBJCACHE=$(OBJCACHE)"
 # the block's sequential logic is split into many functions, which the C++ compiler takes in parallel
 # and far faster than one function of several megabytes
 VERILATOR_BUILD = $(VERILATOR) --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
@@ -36,10 +41,10 @@ VERILATOR_BUILD = $(VERILATOR) --binary --timing --assert -Wno-fatal -Wno-lint -
   -f {flist} --top-module {top} -Mdir {dir}/obj
 VERILATOR_RUN_ARGS = +seed={seed} +verilator+seed+{seed} +verilator+rand+reset+2 \
   +verilator+coverage+file+{out}/coverage_{seed}.dat
-VERILATOR_SIM = verilator@@$(VERILATOR_BUILD) -j $(VERILATOR_JOBS)@@{dir}/obj/V{top} $(VERILATOR_RUN_ARGS)@@
+VERILATOR_SIM = verilator@@$(VERILATOR_BUILD) -j {jobs}@@{dir}/obj/V{top} $(VERILATOR_RUN_ARGS)@@
 
 # the top-level tests share one build per block file list and parameter set
-VERILATOR_SHARED = verilator@@$(VERILATOR_BUILD) -j $(VERILATOR_JOBS)@@{dir}/obj/Vtb_shared +test={top} \
+VERILATOR_SHARED = verilator@@$(VERILATOR_BUILD) -j {jobs}@@{dir}/obj/Vtb_shared +test={top} \
   $(VERILATOR_RUN_ARGS)
 
 # line coverage, which holds the branches of every if and case
@@ -104,7 +109,7 @@ lint-unit:
 
 test:
 	@$(PYTHON) scripts/run_tests.py --build $(BUILD)/test --seeds "$(SEEDS)" --tests "$(TESTS)" \
-	  --sims "$(SIMS)" --jobs $(TEST_JOBS) --timeout $(TEST_TIMEOUT) --known $(KNOWN_ISSUES) \
+	  --sims "$(SIMS)" --jobs $(TEST_JOBS) --build-jobs $(VERILATOR_JOBS) --timeout $(TEST_TIMEOUT) --known $(KNOWN_ISSUES) \
 	  --build-timeout $(BUILD_TIMEOUT) $(if $(ALL_SIMS),--all-sims) $(if $(LONG),--long) \
 	  --sim '$(VERILATOR_SIM)' --sim '$(SIMULATOR_RUN)' --shared '$(VERILATOR_SHARED)'
 
@@ -176,7 +181,8 @@ model:
 
 mutants:
 	@$(PYTHON) scripts/mutants.py run --table $(MUTANT_TABLE) --build $(BUILD)/mutants \
-	  --timeout $(MUTANT_TIMEOUT) $(if $(MUTANT_UNIT),--unit $(MUTANT_UNIT)) --sim '$(SIMULATOR_RUN)'
+	  --timeout $(MUTANT_TIMEOUT) $(if $(MUTANT_UNIT),--unit $(MUTANT_UNIT)) --sim '$(SIMULATOR_RUN)' \
+	  --reuse $(BUILD)/test
 
 # the rows of the units that CI judges
 mutants-ci:

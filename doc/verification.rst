@@ -103,7 +103,7 @@ Invariants
    * - Every transparent-clock frame gains exactly its residence time, with length and all other bytes unchanged.
      - the environment, at the end of every top-level test, pairs each frame on ``o_mac_rx`` and ``o_pcs_tx`` with the input frame 12 cycles earlier, and for every frame that the model edits as transparent it requires the output to equal the model's frame byte for byte (correctionField less the ingress count on receive, plus the egress count on transmit, the UDP checksum and the FCS as the Edit engine chapter gives). On transmit an FCS that is exactly inverted is also accepted while a drain window may be open. A Sync of a P2P time base is left out on receive, because the link delay it loses is not observed at the boundary. ``check_residence`` in the transparent clock test also compares each copy with the frame that entered, with correctionField gaining the egress count less the ingress count computed from the time formula (not from the bus), plus both latencies and the asymmetry.
    * - No malformed frame alters any state but its drop counter.
-     - the drop test reads every counter, checks that the shim passes the frame unchanged, and sends after a malformed event message a good one with the same store key, which must not be refused as a duplicate. It then sends each malformed kind once more, alone, through ``check_malformed`` of ``fz_tb_state.svh``, which reads every port and global counter and DRAIN_STATUS, IRQ_STATUS, TB_STATUS and SWQ_STATUS before and after the frame and requires every register but the model's drop counter to keep its value and that counter to gain one. The store's occupancy is not shown by any register and is not compared.
+     - the drop test reads every counter, checks that the shim passes the frame unchanged, and sends after a malformed event message a good one with the same store key, which must not be refused as a duplicate. It then sends each malformed kind once more, alone, through ``check_malformed`` of ``fz_tb_state.svh``, which reads every port and global counter and DRAIN_STATUS, IRQ_STATUS, TB_STATUS and SWQ_STATUS before and after the frame and requires every register but the model's drop counter to keep its value and that counter to gain one. The registers read include STORE_OCCUPANCY of every bank, so the store's occupancy is compared as well.
 
 Packet captures
 ===============
@@ -113,7 +113,7 @@ Each top-level test writes ``<test>_xgmii.pcap`` (frames on ``o_mac_rx`` and ``o
 Running
 =======
 
-Every ``dv/top/tb_NAME.f`` and every ``dv/unit/<unit>/tb_NAME.f`` is a test of ``make test`` (``make test TESTS=tb_NAME SEEDS="1 2"`` runs one), and every test runs in both simulators. The simulator named in ``tools/`` compiles each test on its own, and so does Verilator for the unit tests and ``tb_env``. Verilator builds the other top-level tests together: the tests that include the harness and take the block from the same file list and build options share one binary, which holds a single instance of the block under a generated wrapper (``tb_shared``) and every test module beside it. ``+test=NAME`` picks the module that runs, and the others keep their clocks still. Each shared build is made once, before any test runs, with every core (``VERILATOR_JOBS``) and up to three groups at once, because verilating a group runs on one core. It is made again only when a file under ``rtl/`` or ``dv/`` has changed. Up to four single-bench builds run at once, and the runs start with the longest time limit first. A test that defines ``FZ_NUM_PORTS``, ``FZ_USE_TC``, ``FZ_USE_P2P`` or ``FZ_USE_IPV6`` before it includes the harness, or whose file list carries ``-G`` lines (``-f rtl/fz_lean.f`` for the lean build), gets a shared build of its own. A test module that Verilator cannot compile stops the whole shared build it belongs to. The build splits the block's logic into many C++ functions and is stopped after 2,700 s (``BUILD_TIMEOUT``).
+Every ``dv/top/tb_NAME.f`` and every ``dv/unit/<unit>/tb_NAME.f`` is a test of ``make test`` (``make test TESTS=tb_NAME SEEDS="1 2"`` runs one), and every test runs in both simulators. The simulator named in ``tools/`` compiles each test on its own, and so does Verilator for the unit tests and ``tb_env``. Verilator builds the other top-level tests together: the tests that include the harness and take the block from the same file list and build options share one binary, which holds a single instance of the block under a generated wrapper (``tb_shared``) and every test module beside it. ``+test=NAME`` picks the module that runs, and the others keep their clocks still. Each shared build is made once and again only when a file under ``rtl/`` or ``dv/`` has changed. Builds and runs share a budget of ``TEST_JOBS`` cores, in which a run holds one core and a build holds the cores it compiles on (at most ``VERILATOR_JOBS``). The work that leads to the longest time limit goes first, so the shared build that holds ``tb_servo_target`` is made with every core, its long run starts as soon as that build is done, and the other builds and runs follow on the cores that are left, longest time limit first. The simulator's runs need no separate build and start as soon as a core is free. Every build compiles the same Verilator runtime library, which ``ccache`` (when installed) keeps in ``build/ccache`` and compiles once. The runner writes the wall and processor seconds of every build and run to ``build/test/times.tsv`` and prints the processor seconds of each simulator's builds and runs, which stay meaningful on a loaded host. A test that defines ``FZ_NUM_PORTS``, ``FZ_USE_TC``, ``FZ_USE_P2P`` or ``FZ_USE_IPV6`` before it includes the harness, or whose file list carries ``-G`` lines (``-f rtl/fz_lean.f`` for the lean build), gets a shared build of its own. A test module that Verilator cannot compile stops the whole shared build it belongs to. The build splits the block's logic into many C++ functions and is stopped after 2,700 s (``BUILD_TIMEOUT``).
 
 A test passes only when the simulation exits normally, reports no error and prints ``tb_NAME: N checks passed`` with N above zero, within its run time limit of 600 s of wall-clock time (``TEST_TIMEOUT``), which leaves room for the Verilator runs of the whole block (up to about 220 s of one core each). The servo-mode tests raise their limit to 1,200 s in their file lists, and ``tb_servo_target``, which runs 6.7 million cycles, to an hour (``// timeout: 3600``). ``make servo-target`` runs ``tb_servo_target`` alone in the simulator. The testbench runs the pcap check itself before it prints its result, so a bad report fails the test. Packet captures go to ``build/top/<simulator>/tb_NAME.seedN`` unless ``+outdir=DIR`` is given. A failing test that ``dv/known_issues.txt`` lists, for one simulator or for both, is reported as a known issue with the reason written there and is not counted as a failure. Any other failure fails ``make test``.
 
@@ -141,7 +141,7 @@ Test plan
      - requirement targets (shim latency, gaps), Receive shim and Transmit shim chapters (Delay line)
      - minimum gap, terminate lanes 0 to 3, tagged frames
    * - ``tb_drops``
-     - every drop reason on every port (XGMII error inside and in place of the terminate, FCS, bit errors, versionPTP, short header, messageLength against type and frame, domain, IPv4 options and fragment, UDP length, IP packet past the frame, IPv6 extension headers), plus good, general and non-PTP frames. Output unchanged word for word, every port and global counter read over AXI4-Lite against the model, no duplicate insert from a good frame that follows a bad one with the same key
+     - every drop reason on every port (XGMII error inside and in place of the terminate, FCS, bit errors, versionPTP, short header, messageLength against type and frame, domain, IPv4 options and fragment, UDP length, IP packet past the frame, IPv6 extension headers), plus good, general and non-PTP frames. Output unchanged word for word, every port and global counter read over AXI4-Lite against the model, no duplicate insert from a good frame that follows a bad one with the same key. Each malformed frame is sent alone, and every port counter, every global counter, the status registers and STORE_OCCUPANCY of every bank must read as before it except its own drop counter, which gains one. Every one of these reads must be answered OKAY, and no measurement may reach the servo while the frame passes
      - Receive parsing chapter, invariant on malformed frames
      - each drop reason on each port, all encapsulations
    * - ``tb_tc``
@@ -157,8 +157,8 @@ Test plan
      - requirement corner case on negative correctionField and negative path delay, Exchange protocol chapter (Measurements), CPU path chapter (Message contents)
      - negative Sync and Follow_Up correctionField, a Delay_Resp correction that makes the path delay negative, an asymmetry that makes master to slave negative
    * - ``tb_master``
-     - four master contexts (two-step on ports 0 and 2, one-step on 1 and 3) over Ethernet, UDP/IPv4 and UDP/IPv6 with zero to two tags, each answering a slave link partner's Delay_Req. Every generated Sync, Follow_Up and Delay_Resp equals the frame the model builds from the descriptor rules and the template, every frame on the link equals the transmit model's output, and the Follow_Up and one-step Sync timestamps satisfy the Follow_Up invariant
-     - Follow_Up invariant, CPU path chapter (Message contents), Transmit shim chapter (Edits), the master's Delay_Resp steps
+     - four master contexts (two-step on ports 0 and 2, one-step on 1 and 3) over Ethernet, UDP/IPv4 and UDP/IPv6 with zero to two tags, each answering a slave link partner's Delay_Req. Every generated Sync, Follow_Up and Delay_Resp equals the frame the model builds from the descriptor rules and the template, every frame on the link equals the transmit model's output, and the Follow_Up and one-step Sync timestamps satisfy the Follow_Up invariant. Once the traffic has ended and every Delay_Req and two-step Sync entry has been fetched, STORE_OCCUPANCY of every bank must read zero
+     - Follow_Up invariant, Timestamp store chapter (Occupancy), CPU path chapter (Message contents), Transmit shim chapter (Edits), the master's Delay_Resp steps
      - one-step and two-step, negative Delay_Req correctionField, all encapsulations
    * - ``tb_wrap``
      - a two-step master whose sequenceId wraps: Sync 65534 with its Follow_Up lost, a late Follow_Up 65534 after Sync 65535, a held Follow_Up that completes a waiting Sync, a Follow_Up from a foreign clock, a duplicate one-step Sync, and a held Follow_Up released after the pending age has cleared the context. The slave context model (``fz_slave_model``) is fed the frames in wire order and must give exactly the measurements the servo takes and the identity discard count
@@ -176,6 +176,14 @@ Test plan
      - every time base takes its time from the 1PPS input (window off, glitch filter 3, random board delay), two set just before a second boundary and two just after. Six edges on ``i_pps``, and each measurement that the 1PPS unit hands to the servo (``i_pps_meas`` of ``u_servo``) equals the chapter's measurement from the bus time of the cycle in which the synchronized level first shows, less 419,430 and the board delay. That cycle is searched one to four cycles after the pin, and every edge must match at the same one
      - Pulse per second chapter (Inputs, Timestamps, Reports)
      - offsets on both sides of the second, board delay
+   * - ``tb_pps_servo``
+     - time bases 0 and 1 take their time from the 1PPS input with the settings of the Servo chapter's table, written through the registers, and are set 200 µs before a second boundary, 700 ns ahead of true time and 3,000 ns behind it. One edge at the true second. Each measurement and command equals the servo model's, the slew and the step appear on the time bus exactly as the Time bases chapter gives, and TB_STATUS, IRQ_STATUS and EPOCH_DISCARD read as specified (see A time base steered from the 1PPS input)
+     - Servo chapter (Measurements, Offset estimate and decision, 1PPS source), Pulse per second chapter (Reports), Time bases chapter (Slew, Step, Step epoch), Registers chapter (TB_STATUS, STEPPED)
+     - fresh slew of a time base ahead, step of a time base behind, one edge for two time bases
+   * - ``tb_pps_loop``
+     - unit slice of the time unit, the 1PPS unit and the servo over several simulated seconds (``make pps-servo``, not in the default run). Every measurement and command against the servo model, and the time error at every edge once the first slew has ended within the Servo chapter's bound
+     - Servo chapter (1PPS source, Slew guard, PI filter, Double-precision model), Pulse per second chapter (Inputs, Timestamps, Expected-second window)
+     - slew guard dropping the next edge, PI updates at L = 28, oscillator error of ±10^-10
    * - ``tb_drain``
      - inside the post-reset drain window, three rounds of nine frames on the transmit path of every port in random order: Sync of a mapped domain, Sync, Delay_Req over UDP/IPv4, Pdelay_Req over UDP/IPv6 and a tagged Pdelay_Resp of an unmapped domain, a Follow_Up, a Sync sent to UDP port 320, a Sync with versionPTP 1, and a frame that is not PTP. Every frame on the link equals the transmit model's output, its FCS is spoiled exactly when the model spoils it, DRAIN_STATUS shows the windows, and TX_DRAINED of every port equals the model's count
      - Transmit shim chapter (Drain), Registers chapter (Drain windows)
@@ -194,6 +202,8 @@ Servo model
 ``dv/model/servo_model.py`` follows the Servo chapter step by step in NumPy double precision: epoch check, gate, four sub-window minima per direction, the offset estimate, the step, slew and PI decisions, lock and holdover. It keeps the integrator as a double and rounds nothing that the chapter does not round. It is used in two ways.
 
 ``servo_model.py compare LOG`` reads a log that a top-level testbench writes at the servo's boundaries: every measurement that the servo takes (``u_servo.i_meas`` when valid and ready, with the time base's epoch on the time bus in that cycle), every command that reaches the time unit (``u_phc.i_servo_cmd``), the time unit's answers, and every ``o_phase_change`` pulse. The configuration comes from the testbench's own register writes. The model is run on the logged measurements, and every command must agree with it: the decisions, step values and slew amounts bit for bit, and each rate word w within the chapter's bound −k x 2^-21 ≤ r − w < 1 + k x 2^-21 against the model's unrounded value r after k PI updates. A command that the model does not predict, a predicted command that never comes, an unparsed line or a log without its end record fails the comparison. The model applies the Servo chapter's epoch check exactly: a measurement is discarded when its epoch differs from the logged bus epoch or a phase change falls 11 cycles before to 1 cycle after its hand-over, and a phase change while it is still in the datapath (to 4, 10 or 18 cycles after, by the decision it reached) cancels it, after its window update when the phase change comes 6 or more cycles after the hand-over. Holdover is requested when the chapter's holdover count reaches the timeout, counted from 6 cycles after the last accepted measurement, from the first rate command, from the cycle the servo was enabled and from the end of a slew guard, and every measurement handed over from then on finds the time base in holdover. A time base is fresh after every window clear, so its first decision that is not a step slews, and the done answer to the servo's own slew loads the slew guard, during which measurements are dropped without a count. The config record carries ``slew_bound``, which the guard needs.
+
+A log may also carry a ``pps`` record for each 1PPS edge and time base, with the time base and its epoch in the cycle in which the synchronized input first shows the edge. The model then forms the Pulse per second chapter's measurement from it in integers (truncation to 2^-16 ns, less 419,430 and ``pps_in_delay``, distance to the nearest second), and the next 1PPS measurement that the servo takes for that time base must equal it in epoch and both one-way terms. An edge without its measurement, or a measurement without its edge, fails the comparison.
 
 ``servo_model.py closed-loop`` runs the model against a simulated master and link under the servo test conditions of the requirements: a Sync and a Delay_Req every 4,096 cycles, the master at +40 ppm and 200 µs away (ahead on odd seeds, behind on even ones), a 5 µs link, exponential delay variation of mean 100 ns per direction and 5 % outliers of 50 µs, timestamps in units of 2^-16 ns. It reports, per seed, the share of exchanges 513 to 1,512 whose time error lies within ±16 ns.
 
@@ -330,12 +340,59 @@ Four top-level tests cover the environment's faulty links, resets in mid-traffic
      - Two-step master contexts on all eight ports (three encapsulations, zero to two tags) send a Sync every 300 cycles, which keeps the generator busy, while software sends 14 frames of 60 to 512 octets through both transmit buffers to random ports, with the stream ready 60 % of the cycles. Every generated frame must be a Sync equal to the model's, a Follow_Up equal to the frame built from its Sync's egress time, or the next software frame exactly as written and to its port, in request order. No beat may have a sparse ``tkeep``, and no software request may wait behind more than 64 frames of the second and third classes (plus the three taken ahead of it). Syncs that leave within 100 cycles of the contexts being disabled need no Follow_Up, because a Sync is the port's own only while its context has a role.
      - CPU path (Software frames, Arbitration and output)
    * - ``tb_swtx_order``
-     - The same test (macro ``SWTX_ORDER``) with one more software request, written once the stream has been held for 900 cycles, so three frames are taken and Syncs of the eight masters wait. The stream is released 900 cycles later. A software request is taken only when no frame is taken and unsent, and strict priority serves a waiting Sync first, so the held software frame must leave after the three frames taken while the stream was held and after at least one Sync. The order between Follow_Ups and the second and third classes is not checked, because the cycle in which a Follow_Up descriptor is offered is not seen outside the block.
+     - The same test (macro ``SWTX_ORDER``) with one more software request, written once the stream has been held for 900 cycles, so three frames are taken and Syncs of the eight masters wait. The stream is released 900 cycles later. A software request is taken only when no frame is taken and unsent, and strict priority serves a waiting Sync first, so the held software frame must leave after the three frames taken while the stream was held and after at least one Sync. The order between Follow_Ups and the second and third classes is not checked here, because the cycle in which a Follow_Up descriptor is offered is not seen outside the block. ``tb_gen_order`` checks it with every descriptor offered long before the release.
      - CPU path (Arbitration and output)
 
 The frames that the token bucket admits are predicted exactly from their decision cycles and the period counter's phase since reset, as the CPU path chapter gives them. Port counter 0 counts good PTP frames, as the Receive parsing and Registers chapters give.
 
-Every port counter and every global counter is read over AXI4-Lite and compared with the model in at least one top-level test. SERVO_CMD_DROPPED is provoked and compared in ``tb_pps_edges_4`` and EVENT_REJECTED in ``tb_pps_edges_3``. NOTE_OVERFLOW is compared only at zero at the top level. The Timestamp store chapter (Queues) lets a port's notification queue fill only while its destination leaves the output queue full, and no legal top-level traffic is known to hold the exchange or the peer-delay unit back, so the loss rule is checked in ``tb_ts_store``, which holds the destination's ready low. The interrupt bits SERVO_CMD_DROPPED, EVENT_REJECTED and STEPPED (time base 2) are raised, masked and cleared by those two tests. NOTE_OVERFLOW is not. The LOCKED, LOCK_LOST and HOLDOVER bits are checked for time base 0 in ``tb_corner_negative`` and for time bases 1 to 3 in ``tb_corner_negative_tb1`` to ``tb_corner_negative_tb3``.
+Every port counter and every global counter is read over AXI4-Lite and compared with the model in at least one top-level test. SERVO_CMD_DROPPED is provoked and compared in ``tb_pps_edges_4`` and EVENT_REJECTED in ``tb_pps_edges_3``. NOTE_OVERFLOW is compared with a lost count in ``tb_note_overflow`` and with the notifications never taken under load in ``tb_note_load`` (see Store notifications and occupancy). The interrupt bits SERVO_CMD_DROPPED, EVENT_REJECTED and STEPPED (time base 2) are raised, masked and cleared by those two tests, and NOTE_OVERFLOW by ``tb_note_overflow``. The LOCKED, LOCK_LOST and HOLDOVER bits are checked for time base 0 in ``tb_corner_negative`` and for time bases 1 to 3 in ``tb_corner_negative_tb1`` to ``tb_corner_negative_tb3``.
+
+Store notifications and occupancy
+=================================
+
+Only an own event message that leaves a transmit shim makes a store notification: a two-step Sync or a Delay_Req for fz_xchg, and a Pdelay_Req or a two-step Pdelay_Resp for fz_p2p (Transmit shim, Timestamp insertion). Every receive timestamp is stored for the receive unit, which looks it up itself, so a Delay_Req received for a master context makes none. Own frames are built by the frame generator, one frame of at least eight beats at a time on one stream for all ports, and the switch holds each for at most 385 cycles. All ports together therefore see at most one own event message per eight cycles on average, in bursts that the switch's delay allows. The chapters give no intake rate of the two destinations from which a loss could be predicted for such traffic, only that each takes a notification while fewer than four of its lookups are outstanding. ``tb_note_load`` measures how close legal traffic comes to the queue depths and counts what it loses, and ``tb_note_overflow`` holds fz_xchg back so that the loss rule is met at the top level.
+
+The tests watch the notification handshakes between the store and its destinations inside ``fz_top`` (``note_xchg_valid``, ``note_xchg_ready`` and ``note_xchg``, and the same for ``note_p2p``). Every expected notification comes from the transmit model's insert and consumer for each frame on the link.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 54 30
+
+   * - test
+     - stimulus and checks
+     - rule
+   * - ``tb_note_load``
+     - All 32 contexts are busy at the shortest interval (256 cycles): on every port time bases 0 and 1 are two-step masters and 2 and 3 are slaves. Ports 4 to 7 run peer delay with two-step answers, an own Pdelay_Req every 1,024 cycles and a peer's Pdelay_Req about every 300 cycles. The templates give the shortest frames (untagged Ethernet). The switch holds one generated frame in four for a random time of up to 385 cycles, so frames leave in bursts, and takes no generated frame for 1,200 of every 4,000 cycles. After 12,000 cycles every notification queued before the traffic stopped must have been taken by its destination or lost. A notification counts as taken when a transfer on the handshake carries its port and key. NOTE_OVERFLOW must equal the number lost, its interrupt bit must be set exactly when that number is not zero, and a port may lose one only once more than four of its notifications (its own queue's depth) waited. Every two-step Sync must have its Follow_Up unless a notification for fz_xchg was lost, and no Follow_Up credit may time out. The test reports the most notifications of one port, and of all ports, that waited in the store's queues at once, counted from the cycle in which the chapter decides each insert to the cycle in which the destination takes the notification.
+     - Timestamp store (Queues), Exchange protocol (Follow_Up path), Peer delay (Store traffic)
+   * - ``tb_note_overflow``
+     - A two-step master context on port 5 launches nothing of its own. The test forces ``note_xchg_ready`` (as the store sees it) and ``note_xchg_valid`` (as fz_xchg sees it) low, so neither side sees a transfer, and sends 13 own two-step Syncs on the port's transmit input. The port queue and the output queue hold four each, so NOTE_OVERFLOW must read 5 while held and after the release, no notification may be taken while held and exactly eight after. The eight held Syncs must get Follow_Ups equal to the model after the release and the five others none. STORE_OCCUPANCY must read 13 for the port while held, 5 once the held notifications have been taken and zero once aging (limit 1, tick 1,000) has removed the entries of the lost ones, which must count 5 in TS_AGED. The NOTE_OVERFLOW interrupt is raised, masked and cleared. Then the context launches Syncs every 3,000 cycles and a partner's Delay_Reqs arrive, and every generated Sync, Follow_Up and Delay_Resp must equal the model, NOTE_OVERFLOW must stay at 5 and every bank must end empty.
+     - Timestamp store (Queues, Occupancy), Registers (Global counters, Interrupts, Store status)
+
+Both tests run in Verilator and in the simulator. The force and release of the two internal nets are made on a falling clock edge, and both simulators must give the same counts.
+
+In the simulator with seeds 1, 2 and 3 (``make test TESTS=tb_note_load SIMS=simulator SEEDS="1 2 3"``), seed 2 lost one notification for fz_xchg (port 0), which NOTE_OVERFLOW counted, and seeds 1 and 3 lost none. At most 3, 6 and 5 notifications of one port and 7, 11 and 8 of all ports waited at once for fz_xchg, and 1 of one port and 2 of all ports for fz_p2p. The waits come from the held stream: a Follow_Up result of fz_xchg cannot leave while the generator is stopped, its four lookups stay outstanding, and Syncs and Delay_Reqs that the switch still holds keep arriving. The chapters allow such a loss and count it, and they give no rule that legal traffic never loses a notification.
+
+Generator order, simultaneous inserts and epoch bits
+===================================================
+
+Three top-level tests share ``dv/top/tb_proto.sv``, which takes its case from ``PROTO_CASE`` and its module name from ``PROTO_TOP``. The switch model holds each frame from the CPU port for 385 cycles, the most that the interface allows for PTP frames, so the egress of a generated frame, and every descriptor that follows from it, comes well after the frames around it have left the stream.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 50 30
+
+   * - test
+     - stimulus and checks
+     - rule
+   * - ``tb_gen_order``
+     - Port 0 carries two-step masters of time bases 0 and 1 and peer delay, and port 1 slaves of time bases 2 and 3, whose Delay_Reqs need a port with peer delay off. Two Syncs and a two-step Pdelay_Resp leave, then the stream is held for 3,600 cycles. While it is held, two Pdelay_Reqs (answered one-step) and two Delay_Reqs arrive 40 cycles apart, the Follow_Ups and the Pdelay_Resp_Follow_Up of the frames that left become due, the next Syncs, both Delay_Reqs and the port's own Pdelay_Req are launched, and software sends two frames. The 14 frames that leave after the release must come in the order of ``fz_gen_order_model``: the three taken first in arrival order, then Follow_Ups in arrival order, the second class, the third class, each round robin from the kind served last, and the software frames in request order. Syncs must equal the model's frames and every Follow_Up must carry its Sync's egress time.
+     - CPU path (Arbitration and output), Exchange protocol (Schedule, Follow_Up path), Peer delay (Responder)
+   * - ``tb_overflow_same_cycle``
+     - The exchange chapter (Schedule) keeps launches of different contexts at least 8 cycles apart, and the generator sends one frame at a time, so eight Syncs never leave the block in one cycle. The switch can still send them into their ports in one cycle, and this test does so. Eight two-step masters of time base 0 with one phase launch a Sync each in four rounds 30,000 cycles apart, and the switch holds the eight Syncs of a round until the last has left the stream and sends them all in one cycle, at most 385 cycles after the first left (checked on every port's transmit input). Before round 0 every bank is filled with 64 ingress timestamps of another time base, before round 2 the banks of the even ports, and each fill is aged out after its round. Each refused insert must count once in its port's TS_OVERFLOW, FOLLOW_UP_TIMEOUT must gain one per refused Sync, the TS_OVERFLOW interrupt is raised, masked and cleared, TS_AGED must count every fill, and every Sync into a free bank must have a Follow_Up equal to the frame built from the model's egress time, with none for a refused Sync. Eight Syncs in every round show that the credits came back.
+     - Timestamp store (Insert), Exchange protocol (Schedule, Follow_Up path)
+   * - ``tb_epoch_bits``
+     - Ten stages on time base 0. In each one a Sync enters port 2 (software timestamps on, no slave context) and reaches software with its receive timestamp, and a Delay_Req from the switch leaves port 3 (software timestamps on) and gives a software transmit timestamp record. Then software writes one command: a step of zero with either sign, a slew, a rate word, or a step whose nanoseconds are 10^9, in an order that makes eight phase changes. TB_STATUS must show the low two bits of the model's epoch after every stage, and each record must equal the model, with the entry's epoch equal to the number of phase changes before it. Software then takes a record's age as TB_STATUS bits less record bits modulo 4. That must be right for every record fewer than four phase changes old, and exactly the records four or eight phase changes old must look current.
+     - Time bases (Step epoch), Registers (TB_STATUS, Timestamp records), CPU path (Software receive queue)
 
 Peer delay tests
 ================
@@ -414,7 +471,64 @@ Pulse per second
    * - ``tb_pps_edges_4``
      - Time base 2 follows the 1PPS input (16 edges 20,000 cycles apart, window 0) with its servo enabled, while software writes rate commands for time base 2 back to back in the first half of every period. The servo's commands are seen at the time unit's boundary (``i_servo_cmd``, ``o_servo_cmd_done`` and ``o_servo_cmd_dropped`` of ``u_phc``). A TB_COMMAND write executes in the cycle before its write response rises, and a servo command presented in that cycle must be answered by a drop in the next cycle, every other one by a done. At least one must meet a software command. SERVO_CMD_DROPPED must read the model's count, and the interrupts SERVO_CMD_DROPPED (bit 6) and STEPPED of time base 2 (bit 26, from a servo step that was taken) are raised, masked and cleared as in ``tb_pps_edges_3``.
 
-Not done for the 1PPS unit: a time base steered to a 1PPS source over many seconds, which needs about 3 x 10^8 cycles a second of simulated time, and the servo's commands in ``tb_pps_edges_2`` are not compared with the double model. The expected-flag clearing after 10^9 + w ns is not reached in these runs.
+Not done for the 1PPS unit: the servo's commands in ``tb_pps_edges_2`` are not compared with the double model. The expected-flag clearing after 10^9 + w ns is not reached in these runs.
+
+A time base steered from the 1PPS input
+---------------------------------------
+
+One second of the 1PPS source is 312,500,000 cycles. The whole block runs a few thousand cycles a second in either simulator, so it is tested only up to the servo's first decision (``tb_pps_servo``). A slice of the three units on this path runs for several seconds (``tb_pps_loop``), and the servo model runs the loop for 2,000 s on its own.
+
+``tb_pps_servo`` is a top-level test in ``make test``. After the configuration the block idles for 20,000 cycles, and the test reports the simulator's rate for them. Time bases 0 and 1 then take the settings of the Servo chapter's table for a 1PPS source through TB_SERVO_CTRL and the servo registers: ``source_pps`` set, window 4, ``interval_log2`` 28, kp 32,768, ki 65,535, gate 0, slew threshold 1,000 ns, lock threshold 50 ns and a holdover timeout of 10^9 cycles. Time base 0 has no step threshold and time base 1 one of 2,000 ns. PPS_IN_CTRL enables the input with the reset window and filter. A set-time places time base 0 700 ns ahead of true time and time base 1 3,000 ns behind it, 200 µs before a second boundary, and the pin rises at the true second about 62,500 cycles later. The test requires:
+
+* one measurement per time base, equal to the model's from the time bus two cycles after the pin (see Servo model),
+* the model's commands, a slew of time base 0 and then a step of time base 1, and a phase change of each in the cycle after its command,
+* from the command's step cycle on, the offset of each time base from the free-running time moves by exactly the slew bound in every cycle until the slew amount is used up (the last increment the remainder), by the step amount in the step cycle, and by nothing in any other cycle,
+* TB_STATUS 0x00000500 after the set-time and 0x00000A00 after the edge (epoch 1 and then 2 for both, no lock, no holdover), IRQ_STATUS with STEPPED set for time base 1 alone, and EPOCH_DISCARD zero.
+
+``tb_pps_loop`` (``dv/unit/pps_servo``) holds the time unit, the 1PPS unit and the servo, wired as the interface and the Time bases chapter give: the time bus to the other two units, the 1PPS unit's measurement to the servo's 1PPS input, the servo's command to the time unit, and its done, dropped and phase-change outputs back to the servo. The exchange input is idle and the report output always ready. All four time bases take their time from the input with the table's settings, a step threshold of 0 (10,000 ns for time base 3), a PPS_WINDOW of 100,000 ns and a filter of 4. The testbench keeps true time: a cycle lasts 3.2 ns / (1 + y), with the oscillator error y = +10^-10 on odd seeds and −10^-10 on even ones. A set-time places the time bases 20 µs before a second boundary, +700 ns, −1,500 ns, 0 ns and −25,000 ns from true time plus a random fraction of a cycle, and the pin rises in the cycle that holds each true second. The test requires:
+
+* every measurement and every command equal to the servo model's, the measurements from the time bus two cycles after the cycle that holds the edge,
+* one measurement per edge and time base, no epoch discard and no rejected edge,
+* a time error within −1.1 ns to +4.3 ns at every edge after the end of the servo's first slew of the time base, where the time error is the bus value in the cycle that holds the edge, plus the part of that cycle's increment before the edge, less the true second. A time base with no such edge fails the test.
+
+With y = ±10^-10 the slew leaves the time base settled, and the edge moves through a whole cycle in 32 s. A larger error needs hundreds of seconds to settle (see below), far beyond the simulated seconds. The first edge gives a step for time base 3 and a slew for the others, the edge after a slew is dropped by the slew guard, and every later edge gives a PI update. The simulator runs 4 s and Verilator 3 s (``SECONDS`` in the testbench, ``+seconds=N`` to change it), each up to an hour on a loaded host. ``make pps-servo`` runs both, Verilator built with ``-O3`` and without coverage.
+
+``servo_model.py pps-loop`` runs the same loop in the model alone: the plant advances in closed form between edges, each reading is the time base two cycles after the cycle that holds the edge less 6.4 ns, and rate words are rounded down as the servo rounds them. ``make pps-servo-model`` runs it for 2,000 s at each oscillator error of ±0.01, ±0.03, ±0.1, ±0.3, ±1, ±10 and ±1,000 ppb, from initial phases of 700.3, −1,501.7, 0.77 and 2.9 ns, with the slew threshold of the Servo chapter's table (2.5 x \|y\| x 10^9 ns, at least 1,000 ns). Every edge of the last 500 s of every run must lie within the chapter's bound, and it prints the range of those edges for each run and over all runs. No RTL runs these seconds.
+
+Results of the 1PPS runs
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+``tb_pps_servo``, seed 1, passed with 21 checks in the simulator and in Verilator, the latter built alone with the flags of the shared build. ``make pps-servo`` ran ``tb_pps_loop`` in Verilator with seed 1 (y = +10^-10) for 3 simulated seconds, 625,008,283 cycles in about 3,300 s. All 12 measurements and all commands (1 step, 4 slews and 3 rate commands) agreed with the servo model, 4 edges after a slew were dropped by the slew guard, and the time error was 0.100 ns at the second edge and 0.200 ns at the third for every time base, within the chapter's −1.1 ns to +4.3 ns (the run checked the narrower −0.5 ns to +3.7 ns). The run failed one check: the slew of time base 3 at the second edge had an amount of zero, which the testbench did not take as the end of a slew, so no edge of time base 3 was judged, although its logged error was 0.200 ns at the third edge. With every slew counted, the testbench then passed in the simulator with seed 1 and ``+seconds=3`` (18 checks, 625,008,283 cycles in 526 s, 1,189,267 cycles a second), with the same measurements, commands and time errors, and 0.200 ns for time base 3 at the third edge. The default runs of ``make pps-servo`` (4 s in the simulator, 3 s in Verilator) were not repeated after that change. Seeds other than 1 were not run. ``make pps-servo-model`` (model only) passes against the chapter's bound of −1.1 ns to +4.3 ns: over edges 2,000 to 3,999 of runs at ±0.001, ±0.003, ±0.01, ±0.03, ±0.1, ±0.3, ±1, ±10 and ±1,000 ppb from four initial phases, the time error ranges from −1.015 ns to +4.112 ns. An earlier sweep against the bound the chapter gave before, −0.6 ns to +3.8 ns, failed at ±0.01 ppb (−0.903 ns to +3.194 ns fast, +0.006 ns to +4.104 ns slow) and ±0.03 ppb, which leave it each time the edge crosses a clock edge, so the chapter's bound was corrected from the sweep. ±0.1 ppb stays from −0.597 ns to +3.797 ns, ±0.3 ppb from −0.130 ns to +3.330 ns, ±1 ppb from +0.832 ns, ±10 ppb is settled from second 337 on, and ±1,000 ppb from second 810 on with 0.781 ns to 2.419 ns. The initial phase made no difference after the first slew.
+
+Speed
+~~~~~
+
+The figures below were measured while the host ran other simulations and builds, at a load average of 37 to 75 on eight cores, so each is a range over the run and an idle host runs faster.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 18 18 30
+
+   * - run
+     - simulator
+     - cycles a second
+     - make target
+   * - whole block, configured and idle (first 20,000 cycles of ``tb_pps_servo``)
+     - the simulator
+     - 2,735 to 3,042
+     - ``make test TESTS=tb_pps_servo``
+   * - the same, built alone with the flags of the shared build
+     - Verilator
+     - 6,572
+     - ``make test TESTS=tb_pps_servo`` prints it, measured here on the test built alone
+   * - the three-unit slice (``tb_pps_loop``)
+     - the simulator
+     - 300,000 to 1,600,000
+     - ``make pps-servo``
+   * - the three-unit slice (``tb_pps_loop``), ``-O3``
+     - Verilator
+     - 160,000 to 335,000
+     - ``make pps-servo``
 
 Builds without options and with fewer ports
 ===========================================
@@ -453,7 +567,7 @@ Three further tests (``dv/top/tb_lean.sv``, case from ``LEAN_CASE``) check what 
 Mutants
 =======
 
-``dv/mutants/mutants.tsv`` holds deliberate test bugs: one-line faults from a fixed list of operators, drawn by ``scripts/mutants.py draw`` with shuf and a fixed seed, half in control logic and half in data paths. Each row names the test meant to catch it. ``make mutants`` applies each row to a copy of ``rtl/`` (never to the product), starts the design from random state as ``make test`` does, and runs the row's test in the simulator. An error, a failed assertion or the testbench's cycle watchdog kills the mutant. A build error or a wall-clock time-out is no kill. A row that survives needs a test that kills it or a proof that it is equivalent, and ``scripts/mutants.py equiv --id N`` tries the proof with Yosys (``equiv_simple`` and ``equiv_induct`` on the faulty module against the original). ``make ci`` runs the rows of the units in ``CI_MUTANT_UNITS`` (``dv/tests.mk``), which are the units whose rows are all killed or waived.
+``dv/mutants/mutants.tsv`` holds deliberate test bugs: one-line faults from a fixed list of operators, drawn by ``scripts/mutants.py draw`` with shuf and a fixed seed, half in control logic and half in data paths. Each row names the test meant to catch it. ``make mutants`` applies each row to a copy of ``rtl/`` (never to the product), starts the design from random state as ``make test`` does, and runs the row's test in the simulator. An error, a failed assertion or the testbench's cycle watchdog kills the mutant. A build error or a wall-clock time-out is no kill. A row that survives needs a test that kills it or a proof that it is equivalent, and ``scripts/mutants.py equiv --id N`` tries the proof with Yosys (``equiv_simple`` and ``equiv_induct`` on the faulty module against the original). ``make ci`` runs the rows of the units in ``CI_MUTANT_UNITS`` (``dv/tests.mk``), which are the units whose rows are all killed or waived. Before the rows, each named test must pass on the unchanged design. A test that ``make test`` ran in the simulator with seed 1 and the same command, and that passed there while ``rtl/``, ``dv/`` and ``scripts/`` held exactly the same files (a digest in ``build/test/simulator/<test>/seed1.digest``), is judged from that run's log instead of being run again.
 
 Rows 11 to 30 were drawn across the exchange, servo, frame generator, trapped-frame path, RX and TX shims, peer delay, 1PPS and register units (the servo drew no row). Earlier runs of ``make mutants`` found rows 11 and 27 killed by ``tb_peer``, row 26 by ``tb_pps_in``, row 29 by ``tb_master`` and row 19 by ``tb_wrap`` (its two-step Sync whose body is out of range). Row 22 is proved equivalent and waived for that reason. Row 20 (the peer-delay unit's store lookups) survived every top-level test tried, including ``tb_peer`` with every port answering two-step at once. It raises a lookup for a notification of another kind, while four lookups are outstanding, for a Pdelay_Resp with no follow-up place, and from the notification data while valid is low. Legal top-level traffic gives no notification of another kind, since the TX shim names ``CONS_P2P`` only for own Pdelay_Req and two-step Pdelay_Resp, and the store drives zero notification data while valid is low. The other two conditions need five peer-delay egress timestamps within a lookup's latency, or four follow-ups held by the generator, and no top-level test is known to reach them. The row now names the unit bench ``tb_p2p_store``, whose directed cases reach the first three conditions, and ``make mutants MUTANT_UNIT=fz_p2p`` killed rows 11 and 20, so the peer-delay unit is in ``CI_MUTANT_UNITS``. Those earlier runs are not part of the Results below.
 
