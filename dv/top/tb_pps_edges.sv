@@ -23,6 +23,7 @@ module `PPS_TOP;
 
   fz_cfg_t cfg;
   fz_config_writer writer;
+  fz_meas_t seen_pps_meas[$];
 
   task automatic configure();
     harness_setup($sformatf("tb_pps_edges_%0d", CASE));
@@ -667,8 +668,6 @@ module `PPS_TOP;
                     writes
                     ));
   endtask
-
-  fz_meas_t seen_pps_meas[$];
 
 `ifndef FZ_NO_SERVO_PROBE
   always @(posedge clk) begin
