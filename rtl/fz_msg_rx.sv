@@ -58,6 +58,8 @@ module fz_msg_rx
   localparam int TOKEN_W = 8;
   localparam int PERIOD_W = 24;
   localparam int PORT_INDEX_W = (NUM_PORTS > 1) ? $clog2(NUM_PORTS) : 1;
+  // a one-port build masks the one-bit index of a one-entry array to zero, to keep its reads in range
+  localparam logic [PORT_INDEX_W-1:0] PORT_INDEX_MASK = (NUM_PORTS > 1) ? '1 : '0;
 
   // input beats
   logic                  accept;
@@ -267,7 +269,7 @@ module fz_msg_rx
 
   // a timed message with tlvs also goes to software as a copy, and losing the copy loses nothing else
   assign to_software = (dest == DEST_SW) || parsed.tlvs;
-  assign rate_ok = (i_cfg.port[dport].rate_period == '0) || (tokens_held[PORT_INDEX_W'(dport)] != '0);
+  assign rate_ok = (i_cfg.port[dport].rate_period == '0) || (tokens_held[PORT_INDEX_W'(dport)&PORT_INDEX_MASK] != '0);
   assign queue_ok = frame_fits && record_room;
   assign malformed = parsed_valid && parsed.malformed;
   assign rate_drop = parsed_valid && !parsed.malformed && to_software && !rate_ok;

@@ -26,6 +26,8 @@ module fz_p2p_req
 );
 
   localparam int PORT_INDEX_W = (NUM_PORTS > 1) ? $clog2(NUM_PORTS) : 1;
+  // a one-port build masks the one-bit index of a one-entry array to zero, to keep its reads in range
+  localparam logic [PORT_INDEX_W-1:0] PORT_INDEX_MASK = (NUM_PORTS > 1) ? '1 : '0;
 
   logic [NUM_PORTS-1:0] enable;
   logic [NUM_PORTS-1:0][31:0] reload;
@@ -129,7 +131,7 @@ module fz_p2p_req
       desc_r.kind <= GEN_PDELAY_REQ;
       desc_r.port <= fz_port_t'(launch_port);
       desc_r.tb <= PEER_TB;
-      desc_r.sequence_id <= counter_r[launch_port];
+      desc_r.sequence_id <= counter_r[launch_port&PORT_INDEX_MASK];
       desc_r.log_interval <= LOG_INTERVAL_PEER;
     end
   end
@@ -161,13 +163,13 @@ module fz_p2p_req
   always_comb begin
     o_exchange = '0;
     o_exchange.port = fz_port_t'(complete_port);
-    o_exchange.two_step = request_r[complete_port].two_step;
-    o_exchange.t1 = request_r[complete_port].t1;
-    o_exchange.t4 = request_r[complete_port].t4;
-    o_exchange.resp_correction = request_r[complete_port].resp_correction;
-    o_exchange.follow_up_correction = request_r[complete_port].follow_up_correction;
-    o_exchange.t2 = request_r[complete_port].t2;
-    o_exchange.t3 = request_r[complete_port].t3;
+    o_exchange.two_step = request_r[complete_port&PORT_INDEX_MASK].two_step;
+    o_exchange.t1 = request_r[complete_port&PORT_INDEX_MASK].t1;
+    o_exchange.t4 = request_r[complete_port&PORT_INDEX_MASK].t4;
+    o_exchange.resp_correction = request_r[complete_port&PORT_INDEX_MASK].resp_correction;
+    o_exchange.follow_up_correction = request_r[complete_port&PORT_INDEX_MASK].follow_up_correction;
+    o_exchange.t2 = request_r[complete_port&PORT_INDEX_MASK].t2;
+    o_exchange.t3 = request_r[complete_port&PORT_INDEX_MASK].t3;
   end
 
   assign o_exchange_valid = complete_any;

@@ -33,6 +33,8 @@ module fz_p2p_resp
   localparam int RESERVE_W = $clog2(FOLLOW_UP_DEPTH + 1);
   localparam int RESP_COUNT_W = $clog2(RESP_DEPTH + 1);
   localparam int PORT_INDEX_W = (NUM_PORTS > 1) ? $clog2(NUM_PORTS) : 1;
+  // a one-port build masks the one-bit index of a one-entry array to zero, to keep its reads in range
+  localparam logic [PORT_INDEX_W-1:0] PORT_INDEX_MASK = (NUM_PORTS > 1) ? '1 : '0;
 
   logic answer;
   logic two_step;
@@ -122,12 +124,12 @@ module fz_p2p_resp
   // record placement: same request, then a free entry, then the older one
   always_comb begin
     for (int index = 0; index < RECORDS; index++) begin
-      write_match[index] = record_r[msg_port][index].valid
-          && (record_r[msg_port][index].tb == i_msg.tb)
-          && (record_r[msg_port][index].sequence_id == i_msg.sequence_id);
-      write_free[index] = !record_r[msg_port][index].valid;
+      write_match[index] = record_r[msg_port&PORT_INDEX_MASK][index].valid
+          && (record_r[msg_port&PORT_INDEX_MASK][index].tb == i_msg.tb)
+          && (record_r[msg_port&PORT_INDEX_MASK][index].sequence_id == i_msg.sequence_id);
+      write_free[index] = !record_r[msg_port&PORT_INDEX_MASK][index].valid;
     end
-    write_index = victim_r[msg_port];
+    write_index = victim_r[msg_port&PORT_INDEX_MASK];
     for (int index = RECORDS - 1; index >= 0; index--) begin
       if (write_free[index]) begin
         write_index = RECORD_W'(index);
@@ -143,9 +145,9 @@ module fz_p2p_resp
   // record lookup on a result
   always_comb begin
     for (int index = 0; index < RECORDS; index++) begin
-      result_match[index] = record_r[result_port][index].valid
-          && (record_r[result_port][index].tb == i_result_tag.tb)
-          && (record_r[result_port][index].sequence_id == i_result_tag.sequence_id);
+      result_match[index] = record_r[result_port&PORT_INDEX_MASK][index].valid
+          && (record_r[result_port&PORT_INDEX_MASK][index].tb == i_result_tag.tb)
+          && (record_r[result_port&PORT_INDEX_MASK][index].sequence_id == i_result_tag.sequence_id);
     end
     result_found = |result_match;
     result_index = '0;
@@ -154,7 +156,7 @@ module fz_p2p_resp
         result_index = RECORD_W'(index);
       end
     end
-    result_record = record_r[result_port][result_index];
+    result_record = record_r[result_port&PORT_INDEX_MASK][result_index];
   end
 
   assign release_result = i_result_valid && !(result_found && i_result_hit);

@@ -67,6 +67,8 @@ module fz_regs
   localparam fz_reg_addr_t SW_TS_LAST = REG_SW_TS + 16'(4 * (SW_TS_WORDS - 1));
   localparam fz_reg_addr_t INPUT_TS_LAST = REG_INPUT_TS + 16'(4 * (INPUT_TS_WORDS - 1));
   localparam int PORT_INDEX_W = (NUM_PORTS > 1) ? $clog2(NUM_PORTS) : 1;
+  // a one-port build masks the one-bit index of a one-entry array to zero, to keep its reads in range
+  localparam logic [PORT_INDEX_W-1:0] PORT_INDEX_MASK = (NUM_PORTS > 1) ? '1 : '0;
 
   // write address and data, taken in either order
   logic aw_held_r;
@@ -342,19 +344,19 @@ module fz_regs
           local_hit = 1'b1;
           if (USE_P2P) begin
             local_data = {
-              i_link_delay[peer_port][39:32],
+              i_link_delay[peer_port&PORT_INDEX_MASK][39:32],
               8'h0,
-              i_link_count[peer_port],
+              i_link_count[peer_port&PORT_INDEX_MASK],
               6'h0,
-              i_link_saturated[peer_port],
-              i_link_delay_valid[peer_port]
+              i_link_saturated[peer_port&PORT_INDEX_MASK],
+              i_link_delay_valid[peer_port&PORT_INDEX_MASK]
             };
           end
         end
         if ((exec_addr[15:10] == PORT_BASE[15:10]) && (int'(exec_addr[9:7]) < NUM_PORTS)
             && ({exec_addr[6:2], 2'b00} == PORT_LINK_DELAY)) begin
           local_hit = 1'b1;
-          if (USE_P2P) local_data = i_link_delay[peer_port][31:0];
+          if (USE_P2P) local_data = i_link_delay[peer_port&PORT_INDEX_MASK][31:0];
         end
       end
     endcase

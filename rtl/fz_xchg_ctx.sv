@@ -44,6 +44,8 @@ module fz_xchg_ctx
 
   localparam int ROW_W = $bits(fz_xchg_ctx_t);
   localparam int PORT_INDEX_W = (NUM_PORTS > 1) ? $clog2(NUM_PORTS) : 1;
+  // a one-port build masks the one-bit index of a one-entry array to zero, to keep its reads in range
+  localparam logic [PORT_INDEX_W-1:0] PORT_INDEX_MASK = (NUM_PORTS > 1) ? '1 : '0;
   localparam int PENDING_W = $clog2(MEAS_DEPTH + 1);
   localparam logic [31:0] NS_LIMIT = 32'd1_000_000_000;
 
@@ -453,7 +455,7 @@ module fz_xchg_ctx
         row_nxt.resp_valid = 1'b0;
       end
     end else if (p2_valid_r && p2_slave && p2_peer && sync_done
-        && i_link_delay_valid[PORT_INDEX_W'(p2_port)]) begin
+        && i_link_delay_valid[PORT_INDEX_W'(p2_port)&PORT_INDEX_MASK]) begin
       pair = 1'b1;
       row_nxt.sync_half = HALF_EMPTY;
     end
@@ -512,7 +514,7 @@ module fz_xchg_ctx
         c2: '0,
         adjust: asymmetry
     };
-    o_job.link_delay <= i_link_delay[PORT_INDEX_W'(p2_port)];
+    o_job.link_delay <= i_link_delay[PORT_INDEX_W'(p2_port)&PORT_INDEX_MASK];
   end
 
   always_ff @(posedge i_clk) begin
