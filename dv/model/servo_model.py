@@ -1,7 +1,7 @@
 #!/usr/bin/env python3
 """Double-precision model of the servo loop of the Servo chapter.
 
-usage: servo_model.py compare LOG
+usage: servo_model.py compare LOG [--decisions FILE]
        servo_model.py closed-loop [--seeds N] [--exchanges N] [--settle N] [--integer-rate]
 """
 
@@ -151,6 +151,8 @@ class Servo:
             self.count = 0
         ma, mb = self.window_min()
         theta = np.floor((ma - mb) / 2.0)
+        self.theta = theta
+        self.fresh_at_decision = self.fresh
         self.accepted = min(self.accepted + 1, 127)
         if self.accepted < cfg.sub_window:
             return Action('none')
@@ -271,7 +273,7 @@ class Holdover:
         return max(starts) + cfg.holdover_timeout
 
 
-def compare(path):
+def compare(path, decisions_path=None):
     events = parse_log(path)
     if not any(e[2] == 'end' for e in events):
         print('servo compare: FAIL, the log has no end record')
@@ -285,6 +287,8 @@ def compare(path):
                   holdovers=0, dropped=0)
     last_kind = {}
     worst = 0.0
+    # estimate and freshness of every measurement that reached the decision, for tests that aim at a threshold
+    decisions = []
     for cycle, _, kind, tb, payload in events:
         if kind == 'phase':
             phases.setdefault(tb, []).append(cycle)
@@ -346,6 +350,8 @@ def compare(path):
                     servo.rejects = 0
                 continue
             servos[tb] = servo = trial
+            if action.kind != 'reject':
+                decisions.append(f'decision {cycle} {tb} {action.kind} {int(trial.theta)} {int(trial.fresh_at_decision)}')
             if action.kind == 'reject':
                 counts['rejected'] += 1
             elif action.kind != 'none':
@@ -385,6 +391,9 @@ def compare(path):
     for tb, owed in expected.items():
         for action, since in owed:
             faults.append(f'tb {tb}: no command for the model\'s {action} from cycle {since}')
+    if decisions_path:
+        with open(decisions_path, 'w') as out:
+            out.write(''.join(line + '\n' for line in decisions))
     summary = ', '.join(f'{value} {key}' for key, value in counts.items())
     print(f'servo compare: {summary}, largest |r - w - 1/2| {worst:.6f} rate-word steps')
     for fault in faults[:20]:
@@ -502,6 +511,7 @@ def main():
     commands = parser.add_subparsers(dest='command', required=True)
     one = commands.add_parser('compare')
     one.add_argument('log')
+    one.add_argument('--decisions', help='writes each decision with its estimate and freshness')
     loop = commands.add_parser('closed-loop')
     loop.add_argument('--seeds', type=int, default=20)
     loop.add_argument('--exchanges', type=int, default=1512)
@@ -509,7 +519,7 @@ def main():
     loop.add_argument('--integer-rate', action='store_true')
     arguments = parser.parse_args()
     if arguments.command == 'compare':
-        return compare(arguments.log)
+        return compare(arguments.log, arguments.decisions)
     return closed_loop(arguments)
 
 

@@ -252,12 +252,12 @@
   endtask
 
   // servo log closed and compared with the double-precision model
-  function automatic void servo_compare();
+  function automatic void servo_compare(string options = "");
     int status;
     $fwrite(servo_log, "end %0d\n", probe_cycle);
     $fclose(servo_log);
     servo_log = 0;
-    status = $system({"python3 dv/model/servo_model.py compare ", servo_log_path});
+    status = $system({"python3 dv/model/servo_model.py compare ", servo_log_path, options});
     env.checks.check(status == 0, {"servo commands agree with the double-precision model: ", servo_log_path});
   endfunction
 

@@ -308,6 +308,190 @@ module `SERVO_MODES_TOP;
                      ));
   endtask
 
+  // master time jumps on a locked time base. Each jump aims the first estimate after it at a target on
+  // one side of a threshold, and that decision is not the first after a window clear.
+  localparam int JUMPS = 5;
+  localparam int JUMP_TARGET_NS[JUMPS] = '{-1_500, 5_100, -4_900, 1_050, -950};
+  localparam int JUMP_SETTLE[JUMPS] = '{56, 48, 80, 48, 64};
+  localparam longint unsigned ONE_NS = 64'd1 << 17;
+  typedef enum int {
+    DECIDE_STEP,
+    DECIDE_SLEW,
+    DECIDE_RATE
+  } decide_e;
+  localparam decide_e JUMP_DECISION[JUMPS] = '{DECIDE_SLEW, DECIDE_STEP, DECIDE_SLEW, DECIDE_SLEW, DECIDE_RATE};
+  longint unsigned jump_cycles[$];
+  bit jump_locked[$];
+  longint unsigned read_cycles[$];
+  string decisions_path;
+
+  task automatic case_jumps();
+    logic [31:0] status;
+    cfg.tb[TB].servo.gate = 0;
+    env.host.write(tb_reg(TB, 16'h10), 32'd0);
+    $fwrite(servo_log, "config %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d\n", TB, probe_cycle,
+            cfg.tb[TB].servo.window, cfg.tb[TB].servo.interval_log2, cfg.tb[TB].servo.kp, cfg.tb[TB].servo.ki,
+            cfg.tb[TB].servo.gate, cfg.tb[TB].servo.step_threshold, cfg.tb[TB].servo.slew_threshold,
+            cfg.tb[TB].servo.lock_threshold, cfg.tb[TB].servo.holdover_timeout, cfg.tb[TB].servo_enable,
+            cfg.tb[TB].source_pps, cfg.tb[TB].slew_bound);
+    run_until_idle(5_000);
+    link_ms.mean_variation_ns = 0.0;
+    link_ms.outlier_prob = 0.0;
+    link_sm.mean_variation_ns = 0.0;
+    link_sm.outlier_prob = 0.0;
+    rate_check_on = 1;
+    run_exchanges(CONVERGE, watchdog_edges - 1_000);
+
+    for (int k = 0; k < JUMPS; k++) begin
+      real error_ns;
+      real jump_ns;
+      // lock read clear of any PI update
+      run_edges(100);
+      read_cycles.push_back(probe_cycle);
+      read_register(REG_TB_STATUS, 20 + k, status);
+      jump_locked.push_back(status[TB]);
+
+      // the first estimate after a jump J is the error before it less J / 2
+      run_exchanges(meas_seen.size() + 1, watchdog_edges - 1_000);
+      error_ns = time_error_ns(env.edge_count);
+      jump_ns  = 2.0 * (error_ns - real'(JUMP_TARGET_NS[k]));
+      master.clock.offset_ns += jump_ns;
+      jump_cycles.push_back(probe_cycle);
+      env.checks.note(
+          $sformatf(
+          "time error %0.1f ns, master jumps %0.1f ns for an estimate of %0d ns", error_ns, jump_ns, JUMP_TARGET_NS[k]
+          ));
+      run_exchanges(meas_seen.size() + JUMP_SETTLE[k], watchdog_edges - 1_000);
+    end
+  endtask
+
+  // the model's decision and the servo's command after each jump
+  task automatic check_jumps();
+    int file;
+    string line;
+    longint unsigned decision_cycle[$];
+    string decision_kind[$];
+    longint decision_theta[$];
+    int decision_fresh[$];
+    int unparsed = 0;
+    int slew_commands = 0;
+    file = $fopen(decisions_path, "r");
+    env.checks.check(file != 0, {"model decisions in ", decisions_path});
+    if (file == 0) return;
+    while ($fgets(
+        line, file
+    ) != 0) begin
+      longint unsigned cycle;
+      int tb;
+      string kind;
+      longint theta;
+      int fresh;
+      if ($sscanf(line, "decision %d %d %s %d %d", cycle, tb, kind, theta, fresh) != 5) unparsed++;
+      else if (tb == TB) begin
+        decision_cycle.push_back(cycle);
+        decision_kind.push_back(kind);
+        decision_theta.push_back(theta);
+        decision_fresh.push_back(fresh);
+      end
+    end
+    $fclose(file);
+    env.checks.check(unparsed == 0 && decision_cycle.size() != 0, $sformatf(
+                     "%0d model decisions read, %0d lines unparsed", decision_cycle.size(), unparsed));
+
+    foreach (jump_cycles[k]) begin
+      int first = -1;
+      int command = -1;
+      int locking = 0;
+      int last_read = -1;
+      longint lock_limit = longint'(cfg.tb[TB].servo.lock_threshold) * longint'(ONE_NS);
+      longint magnitude;
+      string want;
+      decide_e seen;
+      longint step_limit = longint'(cfg.tb[TB].servo.step_threshold) * longint'(ONE_NS);
+      longint slew_limit = longint'(cfg.tb[TB].servo.slew_threshold) * longint'(ONE_NS);
+      for (int i = 0; i < decision_cycle.size() && first < 0; i++) if (decision_cycle[i] > jump_cycles[k]) first = i;
+      for (int i = 0; i < commands_seen.size() && command < 0; i++)
+      if (commands_seen[i].tb == TB && first >= 0 && command_edges[i] > decision_cycle[first]) command = i;
+      if (first < 0 || command < 0) begin
+        env.checks.check(0, $sformatf("jump %0d: no decision or no command after cycle %0d", k, jump_cycles[k]));
+        continue;
+      end
+
+      // locked at the read exactly when the eight decisions before it were PI updates within the threshold
+      for (int i = 0; i < decision_cycle.size() && decision_cycle[i] < read_cycles[k]; i++) last_read = i;
+      for (int i = last_read; i >= 0 && i > last_read - 8; i--)
+      if (decision_kind[i] == "rate" && decision_theta[i] <= lock_limit && decision_theta[i] >= -lock_limit) locking++;
+      env.checks.check(jump_locked[k] == (locking == 8), $sformatf(
+                       "jump %0d: TB_STATUS locked %0d before it, %0d of the 8 decisions before the read PI within the lock threshold",
+                       k,
+                       jump_locked[k],
+                       locking
+                       ));
+
+      // the model's estimate on the intended side of the thresholds, with the time base not fresh
+      magnitude = decision_theta[first] < 0 ? -decision_theta[first] : decision_theta[first];
+      want = JUMP_DECISION[k] == DECIDE_STEP ? "step" : JUMP_DECISION[k] == DECIDE_SLEW ? "slew" : "rate";
+      env.checks.check(
+          decision_fresh[first] == 0 && decision_kind[first] == want &&
+          (decision_theta[first] < 0) == (JUMP_TARGET_NS[k] < 0),
+          $sformatf(
+          "jump %0d: model decides %s at cycle %0d on %0d (2^-17 ns), fresh %0d, %s on the target's side expected",
+          k,
+          decision_kind[first],
+          decision_cycle[first],
+          decision_theta[first],
+          decision_fresh[first],
+          want
+          ));
+      case (JUMP_DECISION[k])
+        DECIDE_STEP: env.checks.check(magnitude >= step_limit, $sformatf("jump %0d: |theta| at the step threshold", k));
+        DECIDE_SLEW:
+        env.checks.check(magnitude >= slew_limit && magnitude < step_limit, $sformatf(
+                         "jump %0d: |theta| between the slew and step thresholds", k));
+        default: env.checks.check(magnitude < slew_limit, $sformatf("jump %0d: |theta| below the slew threshold", k));
+      endcase
+
+      // the servo's command from that decision, its value from the chapter's formulas on the estimate
+      seen = commands_seen[command].step ? DECIDE_STEP : commands_seen[command].slew ? DECIDE_SLEW : DECIDE_RATE;
+      env.checks.check(
+          seen == JUMP_DECISION[k] && 32'(commands_seen[command].step) +
+                       32'(commands_seen[command].slew) + 32'(commands_seen[command].rate) == 1,
+          $sformatf(
+          "jump %0d: servo command step %0d slew %0d rate %0d at cycle %0d, %s alone expected",
+          k,
+          commands_seen[command].step,
+          commands_seen[command].slew,
+          commands_seen[command].rate,
+          command_edges[command],
+          want
+          ));
+      if (seen == DECIDE_STEP) begin
+        fz_stime_t value = commands_seen[command].step_value;
+        env.checks.check(
+            value.neg == (decision_theta[first] > 0) && value.sec == 0 &&
+                         64'(value.ns) == 64'(magnitude) / ONE_NS &&
+                         64'(value.frac) == (64'(magnitude) % ONE_NS) << 15,
+            $sformatf(
+            "jump %0d: step neg %0d ns %0d frac %0d for theta %0d",
+            k,
+            value.neg,
+            value.ns,
+            value.frac,
+            decision_theta[first]
+            ));
+      end
+      if (seen == DECIDE_SLEW)
+        env.checks.check(commands_seen[command].slew_value == -(decision_theta[first] <<< 15), $sformatf(
+                         "jump %0d: slew %0d for theta %0d", k, commands_seen[command].slew_value, decision_theta[first]
+                         ));
+    end
+
+    // every slew of the servo ended exactly within the bound
+    foreach (commands_seen[i]) if (commands_seen[i].tb == TB && commands_seen[i].slew) slew_commands++;
+    env.checks.check(slews_completed == slew_commands && !slew_pending, $sformatf(
+                     "%0d of %0d servo slews ended exactly on the time bus", slews_completed, slew_commands));
+  endtask
+
   task automatic run_test();
     servo_start($sformatf("tb_servo_modes_%0d", CASE));
     watchdog_edges = POST_RESET_DRAIN + 64'(CONVERGE + 6 * TIME_CONSTANT_EXCHANGES + 80) * INTERVAL;
@@ -317,6 +501,7 @@ module `SERVO_MODES_TOP;
       2: case_holdover(1);
       3: case_thresholds();
       4: case_recovery();
+      5: case_jumps();
       default: $fatal(1, "tb_servo_modes: no case %0d", CASE);
     endcase
     run_edges(1_000);
@@ -324,7 +509,13 @@ module `SERVO_MODES_TOP;
     check_sync_edges();
     env.checks.check(rate_check_on == 0 || rate_cycles_checked > 0, $sformatf(
                      "%0d cycles of the time base checked", rate_cycles_checked));
-    servo_compare();
+    if (CASE == 5) begin
+      decisions_path = {outdir, "/tb_servo_modes_5_decisions.txt"};
+      servo_compare({" --decisions ", decisions_path});
+      check_jumps();
+    end else begin
+      servo_compare();
+    end
     env.close(outdir);
     env.checks.finish();
   endtask
