@@ -350,7 +350,9 @@ def compare(path, decisions_path=None):
                     servo.rejects = 0
                 continue
             servos[tb] = servo = trial
-            if action.kind != 'reject':
+            if action.kind == 'reject':
+                decisions.append(f'decision {cycle} {tb} reject 0 {int(trial.fresh)}')
+            else:
                 decisions.append(f'decision {cycle} {tb} {action.kind} {int(trial.theta)} {int(trial.fresh_at_decision)}')
             if action.kind == 'reject':
                 counts['rejected'] += 1

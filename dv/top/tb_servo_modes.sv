@@ -308,61 +308,158 @@ module `SERVO_MODES_TOP;
                      ));
   endtask
 
-  // master time jumps on a locked time base. Each jump aims the first estimate after it at a target on
-  // one side of a threshold, and that decision is not the first after a window clear.
-  localparam int JUMPS = 5;
-  localparam int JUMP_TARGET_NS[JUMPS] = '{-1_500, 5_100, -4_900, 1_050, -950};
-  localparam int JUMP_SETTLE[JUMPS] = '{56, 48, 80, 48, 64};
-  localparam longint unsigned ONE_NS = 64'd1 << 17;
+  // master time jumps. For each, the first decision after it that is neither a reject nor short of a
+  // full sub-window is checked against what the jump was meant to reach
+  localparam longint ONE_NS = 64'sd1 << 17;
+  localparam longint ONE_WAY_LIMIT = (64'sd1 << 47) - 1;
+  localparam longint STEP_LIMIT = 64'sd999_999_999 * ONE_NS;
+  // the rate command of the measurement before a jump follows it
+  localparam int RATE_LATENCY = 24;
   typedef enum int {
     DECIDE_STEP,
     DECIDE_SLEW,
     DECIDE_RATE
   } decide_e;
-  localparam decide_e JUMP_DECISION[JUMPS] = '{DECIDE_SLEW, DECIDE_STEP, DECIDE_SLEW, DECIDE_SLEW, DECIDE_RATE};
   longint unsigned jump_cycles[$];
-  bit jump_locked[$];
   longint unsigned read_cycles[$];
+  bit jump_locked[$];
+  decide_e jump_kind[$];
+  bit jump_fresh[$];
+  bit jump_negative[$];
+  longint jump_low[$];
+  longint jump_high[$];
+  int jump_rejects[$];
   string decisions_path;
 
-  task automatic case_jumps();
-    logic [31:0] status;
-    cfg.tb[TB].servo.gate = 0;
-    env.host.write(tb_reg(TB, 16'h10), 32'd0);
+  function automatic void log_config();
     $fwrite(servo_log, "config %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d\n", TB, probe_cycle,
             cfg.tb[TB].servo.window, cfg.tb[TB].servo.interval_log2, cfg.tb[TB].servo.kp, cfg.tb[TB].servo.ki,
             cfg.tb[TB].servo.gate, cfg.tb[TB].servo.step_threshold, cfg.tb[TB].servo.slew_threshold,
             cfg.tb[TB].servo.lock_threshold, cfg.tb[TB].servo.holdover_timeout, cfg.tb[TB].servo_enable,
             cfg.tb[TB].source_pps, cfg.tb[TB].slew_bound);
-    run_until_idle(5_000);
+  endfunction
+
+  // the decision expected after the next jump, |theta| in [low, high)
+  function automatic void expect_jump(decide_e kind, bit fresh, bit negative, longint low, longint high, int rejects);
+    jump_kind.push_back(kind);
+    jump_fresh.push_back(fresh);
+    jump_negative.push_back(negative);
+    jump_low.push_back(low);
+    jump_high.push_back(high);
+    jump_rejects.push_back(rejects);
+  endfunction
+
+  // TB_STATUS read clear of any PI update, then the jump right after the next measurement
+  task automatic jump_master(real jump_ns, bit read_lock);
+    logic [31:0] status;
+    if (read_lock) begin
+      run_edges(100);
+      read_cycles.push_back(probe_cycle);
+      read_register(REG_TB_STATUS, 20 + jump_cycles.size(), status);
+      jump_locked.push_back(status[TB]);
+    end else begin
+      read_cycles.push_back(0);
+      jump_locked.push_back(0);
+    end
+    run_exchanges(meas_seen.size() + 1, watchdog_edges - 1_000);
+    master.clock.offset_ns += jump_ns;
+    jump_cycles.push_back(probe_cycle);
+  endtask
+
+  // a jump J moves one window minimum at once and leaves the other, so the first estimate after it is
+  // the time error before it less J / 2
+  task automatic jump_to(int target_ns);
+    real error_ns = time_error_ns(env.edge_count);
+    real jump_ns = 2.0 * (error_ns - real'(target_ns));
+    env.checks.note($sformatf(
+                    "time error %0.1f ns, master jumps %0.1f ns for an estimate of %0d ns", error_ns, jump_ns, target_ns
+                    ));
+    jump_master(jump_ns, 1);
+  endtask
+
+  task automatic quiet_links();
     link_ms.mean_variation_ns = 0.0;
     link_ms.outlier_prob = 0.0;
     link_sm.mean_variation_ns = 0.0;
     link_sm.outlier_prob = 0.0;
+  endtask
+
+  // jumps on a locked time base, each aimed at one side of a threshold on a decision that is not the
+  // first after a window clear
+  task automatic case_jumps();
+    localparam int JUMPS = 5;
+    localparam int TARGET_NS[JUMPS] = '{-1_500, 5_100, -4_900, 1_050, -950};
+    localparam int SETTLE[JUMPS] = '{56, 48, 80, 48, 64};
+    localparam decide_e KIND[JUMPS] = '{DECIDE_SLEW, DECIDE_STEP, DECIDE_SLEW, DECIDE_SLEW, DECIDE_RATE};
+    longint step_at = longint'(cfg.tb[TB].servo.step_threshold) * ONE_NS;
+    longint slew_at = longint'(cfg.tb[TB].servo.slew_threshold) * ONE_NS;
+    cfg.tb[TB].servo.gate = 0;
+    env.host.write(tb_reg(TB, 16'h10), 32'd0);
+    log_config();
+    run_until_idle(5_000);
+    quiet_links();
     rate_check_on = 1;
     run_exchanges(CONVERGE, watchdog_edges - 1_000);
-
     for (int k = 0; k < JUMPS; k++) begin
-      real error_ns;
-      real jump_ns;
-      // lock read clear of any PI update
-      run_edges(100);
-      read_cycles.push_back(probe_cycle);
-      read_register(REG_TB_STATUS, 20 + k, status);
-      jump_locked.push_back(status[TB]);
-
-      // the first estimate after a jump J is the error before it less J / 2
-      run_exchanges(meas_seen.size() + 1, watchdog_edges - 1_000);
-      error_ns = time_error_ns(env.edge_count);
-      jump_ns  = 2.0 * (error_ns - real'(JUMP_TARGET_NS[k]));
-      master.clock.offset_ns += jump_ns;
-      jump_cycles.push_back(probe_cycle);
-      env.checks.note(
-          $sformatf(
-          "time error %0.1f ns, master jumps %0.1f ns for an estimate of %0d ns", error_ns, jump_ns, JUMP_TARGET_NS[k]
-          ));
-      run_exchanges(meas_seen.size() + JUMP_SETTLE[k], watchdog_edges - 1_000);
+      case (KIND[k])
+        DECIDE_STEP: expect_jump(DECIDE_STEP, 0, TARGET_NS[k] < 0, step_at, ONE_WAY_LIMIT + 1, 0);
+        DECIDE_SLEW: expect_jump(DECIDE_SLEW, 0, TARGET_NS[k] < 0, slew_at, step_at, 0);
+        default: expect_jump(DECIDE_RATE, 0, TARGET_NS[k] < 0, 0, slew_at, 0);
+      endcase
+      jump_to(TARGET_NS[k]);
+      run_exchanges(meas_seen.size() + SETTLE[k], watchdog_edges - 1_000);
     end
+  endtask
+
+  // offsets beyond the one-way limit, a window cleared by rejects, and each threshold turned off
+  task automatic case_limits();
+    localparam real FAR_NS = 1.3e9;
+    longint step_at = longint'(cfg.tb[TB].servo.step_threshold) * ONE_NS;
+    longint slew_at = longint'(cfg.tb[TB].servo.slew_threshold) * ONE_NS;
+    rate_check_on = 1;
+
+    // master 1.3 s ahead after the first measurement: W rejects clear the window, since no rate command
+    // has armed holdover yet, then both one-way terms are limited and the step to 10^9 - 1 ns
+    expect_jump(DECIDE_STEP, 1, 1, ONE_WAY_LIMIT, ONE_WAY_LIMIT + 1, int'(cfg.tb[TB].servo.window));
+    jump_master(FAR_NS, 0);
+    run_exchanges(CONVERGE, watchdog_edges - 1_000);
+
+    // holdover off, master 1.3 s behind: W rejects by the gate clear the window, then the same steps
+    cfg.tb[TB].servo.holdover_timeout = 0;
+    env.host.write(tb_reg(TB, 16'h20), 32'd0);
+    log_config();
+    run_until_idle(5_000);
+    expect_jump(DECIDE_STEP, 1, 0, ONE_WAY_LIMIT, ONE_WAY_LIMIT + 1, int'(cfg.tb[TB].servo.window));
+    jump_master(-FAR_NS, 1);
+    run_exchanges(meas_seen.size() + 96, watchdog_edges - 1_000);
+
+    // gate off and quiet links, so that the next jumps are not rejected and aim exactly
+    cfg.tb[TB].servo.gate = 0;
+    env.host.write(tb_reg(TB, 16'h10), 32'd0);
+    log_config();
+    run_until_idle(5_000);
+    quiet_links();
+    run_exchanges(meas_seen.size() + 16, watchdog_edges - 1_000);
+
+    // step threshold off: an estimate above 5,000 ns slews
+    cfg.tb[TB].servo.step_threshold = 0;
+    env.host.write(tb_reg(TB, 16'h14), 32'd0);
+    log_config();
+    run_until_idle(5_000);
+    expect_jump(DECIDE_SLEW, 0, 0, step_at + 500 * ONE_NS, ONE_WAY_LIMIT + 1, 0);
+    jump_to(6_000);
+    run_exchanges(meas_seen.size() + 90, watchdog_edges - 1_000);
+
+    // slew threshold off with the step threshold back: an estimate above 1,000 ns goes to the PI filter
+    cfg.tb[TB].servo.step_threshold = 5000;
+    cfg.tb[TB].servo.slew_threshold = 0;
+    env.host.write(tb_reg(TB, 16'h14), 32'd5000);
+    env.host.write(tb_reg(TB, 16'h18), 32'd0);
+    log_config();
+    run_until_idle(5_000);
+    expect_jump(DECIDE_RATE, 0, 1, slew_at + 200 * ONE_NS, step_at, 0);
+    jump_to(-1_500);
+    run_exchanges(meas_seen.size() + 40, watchdog_edges - 1_000);
   endtask
 
   // the model's decision and the servo's command after each jump
@@ -403,58 +500,74 @@ module `SERVO_MODES_TOP;
       int command = -1;
       int locking = 0;
       int last_read = -1;
-      longint lock_limit = longint'(cfg.tb[TB].servo.lock_threshold) * longint'(ONE_NS);
+      int rejects = 0;
+      int between = 0;
       longint magnitude;
+      longint limited;
       string want;
       decide_e seen;
-      longint step_limit = longint'(cfg.tb[TB].servo.step_threshold) * longint'(ONE_NS);
-      longint slew_limit = longint'(cfg.tb[TB].servo.slew_threshold) * longint'(ONE_NS);
-      for (int i = 0; i < decision_cycle.size() && first < 0; i++) if (decision_cycle[i] > jump_cycles[k]) first = i;
+      longint lock_limit = longint'(cfg.tb[TB].servo.lock_threshold) * ONE_NS;
+      for (int i = 0; i < decision_cycle.size() && first < 0; i++)
+      if (decision_cycle[i] > jump_cycles[k]) begin
+        if (decision_kind[i] == "reject") rejects++;
+        else if (decision_kind[i] != "none") first = i;
+      end
       for (int i = 0; i < commands_seen.size() && command < 0; i++)
-      if (commands_seen[i].tb == TB && first >= 0 && command_edges[i] > decision_cycle[first]) command = i;
+      if (commands_seen[i].tb == TB && command_edges[i] > jump_cycles[k]) begin
+        if (first >= 0 && command_edges[i] > decision_cycle[first]) command = i;
+        else if (command_edges[i] > jump_cycles[k] + RATE_LATENCY) between++;
+      end
       if (first < 0 || command < 0) begin
         env.checks.check(0, $sformatf("jump %0d: no decision or no command after cycle %0d", k, jump_cycles[k]));
         continue;
       end
 
       // locked at the read exactly when the eight decisions before it were PI updates within the threshold
-      for (int i = 0; i < decision_cycle.size() && decision_cycle[i] < read_cycles[k]; i++) last_read = i;
-      for (int i = last_read; i >= 0 && i > last_read - 8; i--)
-      if (decision_kind[i] == "rate" && decision_theta[i] <= lock_limit && decision_theta[i] >= -lock_limit) locking++;
-      env.checks.check(jump_locked[k] == (locking == 8), $sformatf(
-                       "jump %0d: TB_STATUS locked %0d before it, %0d of the 8 decisions before the read PI within the lock threshold",
-                       k,
-                       jump_locked[k],
-                       locking
-                       ));
+      if (read_cycles[k] != 0) begin
+        for (int i = 0; i < decision_cycle.size() && decision_cycle[i] < read_cycles[k]; i++) last_read = i;
+        for (int i = last_read; i >= 0 && i > last_read - 8; i--)
+        if (decision_kind[i] == "rate" && decision_theta[i] <= lock_limit && decision_theta[i] >= -lock_limit)
+          locking++;
+        env.checks.check(jump_locked[k] == (locking == 8), $sformatf(
+                         "jump %0d: TB_STATUS locked %0d before it, %0d of the 8 decisions before the read PI %s",
+                         k,
+                         jump_locked[k],
+                         locking,
+                         "within the lock threshold"
+                         ));
+      end
 
-      // the model's estimate on the intended side of the thresholds, with the time base not fresh
+      // the model's estimate where the jump aimed it, and the rejects and commands before it
       magnitude = decision_theta[first] < 0 ? -decision_theta[first] : decision_theta[first];
-      want = JUMP_DECISION[k] == DECIDE_STEP ? "step" : JUMP_DECISION[k] == DECIDE_SLEW ? "slew" : "rate";
+      want = jump_kind[k] == DECIDE_STEP ? "step" : jump_kind[k] == DECIDE_SLEW ? "slew" : "rate";
       env.checks.check(
-          decision_fresh[first] == 0 && decision_kind[first] == want &&
-          (decision_theta[first] < 0) == (JUMP_TARGET_NS[k] < 0),
+          decision_kind[first] == want && decision_fresh[first] == int'(jump_fresh[k]) &&
+          (decision_theta[first] < 0) == jump_negative[k] && magnitude >= jump_low[k] && magnitude < jump_high[k],
           $sformatf(
-          "jump %0d: model decides %s at cycle %0d on %0d (2^-17 ns), fresh %0d, %s on the target's side expected",
+          "jump %0d: model decides %s at cycle %0d on %0d (2^-17 ns), fresh %0d, %s expected, fresh %0d, %s%0d to %0d",
           k,
           decision_kind[first],
           decision_cycle[first],
           decision_theta[first],
           decision_fresh[first],
-          want
+          want,
+          jump_fresh[k],
+          jump_negative[k] ? "-" : "",
+          jump_low[k],
+          jump_high[k]
           ));
-      case (JUMP_DECISION[k])
-        DECIDE_STEP: env.checks.check(magnitude >= step_limit, $sformatf("jump %0d: |theta| at the step threshold", k));
-        DECIDE_SLEW:
-        env.checks.check(magnitude >= slew_limit && magnitude < step_limit, $sformatf(
-                         "jump %0d: |theta| between the slew and step thresholds", k));
-        default: env.checks.check(magnitude < slew_limit, $sformatf("jump %0d: |theta| below the slew threshold", k));
-      endcase
+      env.checks.check(rejects == jump_rejects[k] && between == 0, $sformatf(
+                       "jump %0d: %0d rejects and %0d commands before the decision, %0d and none expected",
+                       k,
+                       rejects,
+                       between,
+                       jump_rejects[k]
+                       ));
 
       // the servo's command from that decision, its value from the chapter's formulas on the estimate
       seen = commands_seen[command].step ? DECIDE_STEP : commands_seen[command].slew ? DECIDE_SLEW : DECIDE_RATE;
       env.checks.check(
-          seen == JUMP_DECISION[k] && 32'(commands_seen[command].step) +
+          seen == jump_kind[k] && 32'(commands_seen[command].step) +
                        32'(commands_seen[command].slew) + 32'(commands_seen[command].rate) == 1,
           $sformatf(
           "jump %0d: servo command step %0d slew %0d rate %0d at cycle %0d, %s alone expected",
@@ -465,12 +578,12 @@ module `SERVO_MODES_TOP;
           command_edges[command],
           want
           ));
+      limited = magnitude < STEP_LIMIT ? magnitude : STEP_LIMIT;
       if (seen == DECIDE_STEP) begin
         fz_stime_t value = commands_seen[command].step_value;
         env.checks.check(
             value.neg == (decision_theta[first] > 0) && value.sec == 0 &&
-                         64'(value.ns) == 64'(magnitude) / ONE_NS &&
-                         64'(value.frac) == (64'(magnitude) % ONE_NS) << 15,
+                         64'(value.ns) == 64'(limited / ONE_NS) && 64'(value.frac) == 64'(limited % ONE_NS) << 15,
             $sformatf(
             "jump %0d: step neg %0d ns %0d frac %0d for theta %0d",
             k,
@@ -502,6 +615,7 @@ module `SERVO_MODES_TOP;
       3: case_thresholds();
       4: case_recovery();
       5: case_jumps();
+      6: case_limits();
       default: $fatal(1, "tb_servo_modes: no case %0d", CASE);
     endcase
     run_edges(1_000);
@@ -509,8 +623,8 @@ module `SERVO_MODES_TOP;
     check_sync_edges();
     env.checks.check(rate_check_on == 0 || rate_cycles_checked > 0, $sformatf(
                      "%0d cycles of the time base checked", rate_cycles_checked));
-    if (CASE == 5) begin
-      decisions_path = {outdir, "/tb_servo_modes_5_decisions.txt"};
+    if (CASE >= 5) begin
+      decisions_path = {outdir, $sformatf("/tb_servo_modes_%0d_decisions.txt", CASE)};
       servo_compare({" --decisions ", decisions_path});
       check_jumps();
     end else begin
