@@ -462,6 +462,47 @@ module `SERVO_MODES_TOP;
     run_exchanges(meas_seen.size() + 40, watchdog_edges - 1_000);
   endtask
 
+  // the PI filter at both ends of the interval range and with every term limited
+  task automatic case_filter_limits();
+    longint slew_at = longint'(cfg.tb[TB].servo.slew_threshold) * ONE_NS;
+    int limited = 0;
+    longint unsigned from_cycle;
+    cfg.tb[TB].servo.gate = 0;
+    env.host.write(tb_reg(TB, 16'h10), 32'd0);
+    log_config();
+    run_until_idle(5_000);
+    quiet_links();
+    rate_check_on = 1;
+    run_exchanges(CONVERGE, watchdog_edges - 1_000);
+
+    // L = 31, above 23, so the integral term is rounded down
+    cfg.tb[TB].servo.interval_log2 = 5'd31;
+    write_servo_config();
+    run_until_idle(5_000);
+    expect_jump(DECIDE_RATE, 0, 1, 100 * ONE_NS, slew_at, 0);
+    jump_to(-400);
+    run_exchanges(meas_seen.size() + 16, watchdog_edges - 1_000);
+
+    // interval_log2 5 is taken as 8, and the largest gains with both thresholds off drive e, P, I, y and
+    // the rate word to their limits
+    cfg.tb[TB].servo.interval_log2 = 5'd5;
+    cfg.tb[TB].servo.kp = 16'hFFFF;
+    cfg.tb[TB].servo.ki = 16'hFFFF;
+    cfg.tb[TB].servo.step_threshold = 0;
+    cfg.tb[TB].servo.slew_threshold = 0;
+    write_servo_config();
+    run_until_idle(5_000);
+    expect_jump(DECIDE_RATE, 0, 1, 64'sd1 << 31, ONE_WAY_LIMIT + 1, 0);
+    jump_to(-20_000);
+    from_cycle = probe_cycle;
+    run_exchanges(meas_seen.size() + 24, watchdog_edges - 1_000);
+    foreach (commands_seen[i])
+      if (commands_seen[i].tb == TB && command_edges[i] > from_cycle && commands_seen[i].rate &&
+        (commands_seen[i].rate_word == 32'sh7FFF_FFFF || commands_seen[i].rate_word == -32'sh8000_0000))
+        limited++;
+    env.checks.check(limited != 0, $sformatf("%0d rate commands at a limit of the rate word", limited));
+  endtask
+
   // the model's decision and the servo's command after each jump
   task automatic check_jumps();
     int file;
@@ -616,6 +657,7 @@ module `SERVO_MODES_TOP;
       4: case_recovery();
       5: case_jumps();
       6: case_limits();
+      7: case_filter_limits();
       default: $fatal(1, "tb_servo_modes: no case %0d", CASE);
     endcase
     run_edges(1_000);
