@@ -1,7 +1,7 @@
 #!/usr/bin/env python3
 """Double-precision model of the servo loop of the Servo chapter.
 
-usage: servo_model.py compare LOG
+usage: servo_model.py compare LOG [--decisions FILE]
        servo_model.py closed-loop [--seeds N] [--exchanges N] [--settle N] [--integer-rate]
        servo_model.py pps-loop [--ppb PPB ...] [--phase NS ...] [--slew-threshold NS] [--seconds N] [--judged N]
 """
@@ -155,6 +155,8 @@ class Servo:
             self.count = 0
         ma, mb = self.window_min()
         theta = np.floor((ma - mb) / 2.0)
+        self.theta = theta
+        self.fresh_at_decision = self.fresh
         self.accepted = min(self.accepted + 1, 127)
         if self.accepted < cfg.sub_window:
             return Action('none')
@@ -290,7 +292,7 @@ class Holdover:
         return max(starts) + cfg.holdover_timeout
 
 
-def compare(path):
+def compare(path, decisions_path=None):
     events = parse_log(path)
     if not any(e[2] == 'end' for e in events):
         print('servo compare: FAIL, the log has no end record')
@@ -306,6 +308,8 @@ def compare(path):
     last_kind = {}
     worst = 0.0
     edges = {}
+    # estimate and freshness of every measurement that reached the decision, for tests that aim at a threshold
+    decisions = []
     for cycle, _, kind, tb, payload in events:
         if kind == 'phase':
             phases.setdefault(tb, []).append(cycle)
@@ -381,6 +385,10 @@ def compare(path):
                 continue
             servos[tb] = servo = trial
             if action.kind == 'reject':
+                decisions.append(f'decision {cycle} {tb} reject 0 {int(trial.fresh)}')
+            else:
+                decisions.append(f'decision {cycle} {tb} {action.kind} {int(trial.theta)} {int(trial.fresh_at_decision)}')
+            if action.kind == 'reject':
                 counts['rejected'] += 1
             elif action.kind != 'none':
                 expected.setdefault(tb, []).append((action, cycle))
@@ -422,6 +430,9 @@ def compare(path):
     for tb, owed in expected.items():
         for action, since in owed:
             faults.append(f'tb {tb}: no command for the model\'s {action} from cycle {since}')
+    if decisions_path:
+        with open(decisions_path, 'w') as out:
+            out.write(''.join(line + '\n' for line in decisions))
     summary = ', '.join(f'{value} {key}' for key, value in counts.items())
     print(f'servo compare: {summary}, largest |r - w - 1/2| {worst:.6f} rate-word steps')
     for fault in faults[:20]:
@@ -621,6 +632,7 @@ def main():
     commands = parser.add_subparsers(dest='command', required=True)
     one = commands.add_parser('compare')
     one.add_argument('log')
+    one.add_argument('--decisions', help='writes each decision with its estimate and freshness')
     loop = commands.add_parser('closed-loop')
     loop.add_argument('--seeds', type=int, default=20)
     loop.add_argument('--exchanges', type=int, default=1512)
@@ -635,7 +647,7 @@ def main():
     pps.add_argument('--judged', type=int, default=2000)
     arguments = parser.parse_args()
     if arguments.command == 'compare':
-        return compare(arguments.log)
+        return compare(arguments.log, arguments.decisions)
     if arguments.command == 'pps-loop':
         return pps_loop(arguments)
     return closed_loop(arguments)
