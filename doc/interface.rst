@@ -92,7 +92,7 @@ Parameters
      - meaning
    * - ``NUM_PORTS``
      - 8
-     - number of ports, 1 to 8. Values below 8 exist for reduced-size layout only.
+     - number of ports, 1, 2, 4 or 8. Port-indexed arrays are read with indexes of full width, so other counts are refused at elaboration. Values below 8 exist for reduced-size layout only.
    * - ``TS_DEPTH``
      - 64
      - timestamp store entries per port

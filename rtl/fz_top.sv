@@ -62,6 +62,11 @@ module fz_top
     output logic [NUM_DOMAINS-1:0] o_pps
 );
 
+  // port-indexed arrays are read with indexes of full width, so only powers of two are built
+  if (!(NUM_PORTS inside {1, 2, 4, 8})) begin : g_port_count
+    $error("fz_top: NUM_PORTS must be 1, 2, 4 or 8");
+  end
+
   // configuration and status
   fz_cfg_t                                           cfg;
   fz_drain_t                                         drain;
