@@ -366,7 +366,7 @@ module fz_regs
         end
         if ((exec_addr[15:5] == STORE_STATUS_BASE[15:5]) && (int'(exec_addr[4:2]) < NUM_PORTS)) begin
           local_hit  = 1'b1;
-          local_data = 32'(i_store_occupancy[store_port]);
+          local_data = 32'(i_store_occupancy[store_port&PORT_INDEX_MASK]);
         end
       end
     endcase
