@@ -504,7 +504,7 @@ With y = ±10^-10 the slew leaves the time base settled, and the edge moves thro
 Results of the 1PPS runs
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
-``tb_pps_servo``, seed 1, passed with 21 checks in the simulator and in Verilator, the latter built alone with the flags of the shared build. ``make pps-servo`` ran ``tb_pps_loop`` in Verilator with seed 1 (y = +10^-10) for 3 simulated seconds, 625,008,283 cycles in about 3,300 s. All 12 measurements and all commands (1 step, 4 slews and 3 rate commands) agreed with the servo model, 4 edges after a slew were dropped by the slew guard, and the time error was 0.100 ns at the second edge and 0.200 ns at the third for every time base, within the chapter's −1.1 ns to +4.3 ns (the run checked the narrower −0.5 ns to +3.7 ns). The run failed one check: the slew of time base 3 at the second edge had an amount of zero, which the testbench did not take as the end of a slew, so no edge of time base 3 was judged, although its logged error was 0.200 ns at the third edge. With every slew counted, the testbench then passed in the simulator with seed 1 and ``+seconds=3`` (18 checks, 625,008,283 cycles in 526 s, 1,189,267 cycles a second), with the same measurements, commands and time errors, and 0.200 ns for time base 3 at the third edge. The default runs of ``make pps-servo`` (4 s in the simulator, 3 s in Verilator) were not repeated after that change. Seeds other than 1 were not run. ``make pps-servo-model`` (model only) passes against the chapter's bound of −1.1 ns to +4.3 ns: over edges 2,000 to 3,999 of runs at ±0.001, ±0.003, ±0.01, ±0.03, ±0.1, ±0.3, ±1, ±10 and ±1,000 ppb from four initial phases, the time error ranges from −1.015 ns to +4.112 ns. An earlier sweep against the bound the chapter gave before, −0.6 ns to +3.8 ns, failed at ±0.01 ppb (−0.903 ns to +3.194 ns fast, +0.006 ns to +4.104 ns slow) and ±0.03 ppb, which leave it each time the edge crosses a clock edge, so the chapter's bound was corrected from the sweep. ±0.1 ppb stays from −0.597 ns to +3.797 ns, ±0.3 ppb from −0.130 ns to +3.330 ns, ±1 ppb from +0.832 ns, ±10 ppb is settled from second 337 on, and ±1,000 ppb from second 810 on with 0.781 ns to 2.419 ns. The initial phase made no difference after the first slew.
+``tb_pps_servo``, seed 1, passed with 21 checks in the simulator and in Verilator, the latter built alone with the flags of the shared build. ``make pps-servo`` ran ``tb_pps_loop`` in Verilator with seed 1 (y = +10^-10) for 3 simulated seconds, 625,008,283 cycles in about 3,300 s. All 12 measurements and all commands (1 step, 4 slews and 3 rate commands) agreed with the servo model, 4 edges after a slew were dropped by the slew guard, and the time error was 0.100 ns at the second edge and 0.200 ns at the third for every time base, within the chapter's −1.1 ns to +4.3 ns (the run checked the narrower −0.5 ns to +3.7 ns). The run failed one check: the slew of time base 3 at the second edge had an amount of zero, which the testbench did not take as the end of a slew, so no edge of time base 3 was judged, although its logged error was 0.200 ns at the third edge. With every slew counted, the testbench then passed in the simulator with seed 1 and ``+seconds=3`` (18 checks, 625,008,283 cycles in 526 s, 1,189,267 cycles a second), with the same measurements, commands and time errors, and 0.200 ns for time base 3 at the third edge. After that change ``make pps-servo SIMS=simulator`` ran its default 4 simulated seconds with seed 1 and passed (22 checks, 937,508,283 cycles in 616 s, 1,523,151 cycles a second, every measurement and command equal to the servo model, time errors 0.1 ns to 0.3 ns at the settled edges of every time base). The Verilator run of 3 s was not repeated after that change. Seeds other than 1 were not run. ``make pps-servo-model`` (model only) passes against the chapter's bound of −1.1 ns to +4.3 ns: over edges 2,000 to 3,999 of runs at ±0.001, ±0.003, ±0.01, ±0.03, ±0.1, ±0.3, ±1, ±10 and ±1,000 ppb from four initial phases, the time error ranges from −1.015 ns to +4.112 ns. An earlier sweep against the bound the chapter gave before, −0.6 ns to +3.8 ns, failed at ±0.01 ppb (−0.903 ns to +3.194 ns fast, +0.006 ns to +4.104 ns slow) and ±0.03 ppb, which leave it each time the edge crosses a clock edge, so the chapter's bound was corrected from the sweep. ±0.1 ppb stays from −0.597 ns to +3.797 ns, ±0.3 ppb from −0.130 ns to +3.330 ns, ±1 ppb from +0.832 ns, ±10 ppb is settled from second 337 on, and ±1,000 ppb from second 810 on with 0.781 ns to 2.419 ns. The initial phase made no difference after the first slew.
 
 Speed
 ~~~~~
@@ -580,9 +580,9 @@ Rows 11 to 30 were drawn across the exchange, servo, frame generator, trapped-fr
 Results
 =======
 
-The results below come from one run of ``.ci/run`` (``make lint``, ``make test`` in both simulators, ``make elab`` and ``make mutants-ci``) on a clean copy of the design, with seed 1 on an eight-core host. ``make lint`` passed on the five builds with the format check. ``make test`` ended with 164 passed and 0 failed, no failure listed as a known issue. ``make elab`` did not run in that environment, which lacked ``FLOW_HOME``, and passed on every build when run in the same copy with it set. ``make mutants-ci`` killed 27 of its 28 rows, and row 22, which survives, is waived as proved equivalent. The whole run took 2,559 s (43 minutes), of which the Verilator builds took about 8 minutes, the test runs about 29 minutes and the mutants about 8 minutes.
+The results below come from one run of ``.ci/run`` (``make lint``, ``make test`` in both simulators, ``make elab`` and ``make mutants-ci``) on a clean copy of the design with an empty home folder, with seed 1 on an eight-core host. ``make lint`` passed on the five builds with the format check. ``make test`` ended with 186 passed and 0 failed (93 benches, each in Verilator and the simulator), no failure listed as a known issue. ``make elab`` passed on every build. ``make mutants-ci`` ran all 30 rows, since every unit is now in ``CI_MUTANT_UNITS``: 29 were killed, and row 22, which survives, is waived as proved equivalent. Fourteen of the mutant baselines were judged from the logs of ``make test``. The whole run took 2,916 s (49 minutes). A niced synthesis of the units ran on the same host during part of it. The only RTL change after this run masks the port index of the store status read in the one-port build, and ``make lint``, ``tb_regs`` and ``tb_ports1_e2e`` (simulator) passed on it.
 
-The shared Verilator builds ran up to three at once and the single-bench builds up to four at once, all before the first test run.
+The runner shares the host's cores between builds and runs. The build holding the longest test (the default block, with ``tb_servo_target``) goes first with every core, and the other builds take the cores that runs leave free.
 
 .. list-table::
    :header-rows: 1
@@ -592,23 +592,23 @@ The shared Verilator builds ran up to three at once and the single-bench builds 
      - tests
      - wall time
    * - shared build of the default block
-     - 53
-     - 322 s
+     - 63
+     - 233 s
    * - shared build without options (``rtl/fz_lean.f``)
      - 8
-     - 206 s
+     - 461 s
    * - shared build with 1 port
      - 2
-     - 101 s
+     - 198 s
    * - shared build with 2 ports
      - 2
-     - 155 s
+     - 229 s
    * - shared build with 4 ports
      - 2
-     - 109 s
-   * - ``tb_env`` and the 14 unit tests, each on its own
-     - 15
-     - 11 to 158 s (``tb_ts_store`` the longest)
+     - 313 s
+   * - ``tb_env`` and the 15 unit tests, each on its own
+     - 16
+     - 3 to 504 s (``tb_ts_store`` the longest)
 
 The check count of a test can differ between the simulators, since each draws its random stimulus from the seed with its own generator.
 
@@ -663,29 +663,29 @@ The check count of a test can differ between the simulators, since each draws it
      - 2,520,000
    * - ``tb_regs``
      - passed
-     - 2,662,031
+     - 2,661,898
      - passed
-     - 2,661,973
+     - 2,662,110
    * - ``tb_regs_lean``
      - passed
-     - 2,654,352
+     - 2,654,550
      - passed
-     - 2,654,558
+     - 2,654,618
    * - ``tb_ts_store``
      - passed
-     - 828,346
+     - 994,684
      - passed
-     - 828,186
+     - 994,524
    * - ``tb_ts_store_ports1``
      - passed
-     - 227,917
+     - 248,711
      - passed
-     - 227,837
+     - 248,631
    * - ``tb_ts_store_ports4``
      - passed
-     - 486,460
+     - 569,626
      - passed
-     - 486,688
+     - 569,850
    * - ``tb_xchg_ctx``
      - passed
      - 246
@@ -758,9 +758,9 @@ The check count of a test can differ between the simulators, since each draws it
      - 674
    * - ``tb_drops``
      - passed
-     - 1,017
+     - 1,056
      - passed
-     - 1,017
+     - 1,056
    * - ``tb_e2e``
      - passed
      - 172
@@ -793,9 +793,9 @@ The check count of a test can differ between the simulators, since each draws it
      - 1,358
    * - ``tb_lean_drops``
      - passed
-     - 1,014
+     - 1,050
      - passed
-     - 1,014
+     - 1,050
    * - ``tb_lean_e2e``
      - passed
      - 118
@@ -813,9 +813,9 @@ The check count of a test can differ between the simulators, since each draws it
      - 14,433
    * - ``tb_lean_master``
      - passed
-     - 413
+     - 414
      - passed
-     - 429
+     - 430
    * - ``tb_lean_p2p``
      - passed
      - 275
@@ -838,9 +838,9 @@ The check count of a test can differ between the simulators, since each draws it
      - 14,433
    * - ``tb_master``
      - passed
-     - 509
+     - 510
      - passed
-     - 509
+     - 510
    * - ``tb_p2p_1``
      - passed
      - 625
@@ -1008,14 +1008,14 @@ The check count of a test can differ between the simulators, since each draws it
      - 79
    * - ``tb_swtx``
      - passed
-     - 1,608
+     - 1,759
      - passed
-     - 1,816
+     - 1,784
    * - ``tb_swtx_order``
      - passed
-     - 1,989
+     - 2,143
      - passed
-     - 2,199
+     - 2,171
    * - ``tb_tc``
      - passed
      - 1,266
@@ -1031,6 +1031,61 @@ The check count of a test can differ between the simulators, since each draws it
      - 625
      - passed
      - 619
+   * - ``tb_epoch_bits``
+     - passed
+     - 61
+     - passed
+     - 61
+   * - ``tb_gen_order``
+     - passed
+     - 49
+     - passed
+     - 49
+   * - ``tb_note_load``
+     - passed
+     - 245
+     - passed
+     - 250
+   * - ``tb_note_overflow``
+     - passed
+     - 92
+     - passed
+     - 92
+   * - ``tb_overflow_same_cycle``
+     - passed
+     - 163
+     - passed
+     - 163
+   * - ``tb_p2p_6``
+     - passed
+     - 352
+     - passed
+     - 352
+   * - ``tb_p2p_store``
+     - passed
+     - 13,422
+     - passed
+     - 13,161
+   * - ``tb_pps_servo``
+     - passed
+     - 21
+     - passed
+     - 21
+   * - ``tb_servo_modes_5``
+     - passed
+     - 1,219,585
+     - passed
+     - 1,219,585
+   * - ``tb_servo_modes_6``
+     - passed
+     - 1,073,395
+     - passed
+     - 1,072,836
+   * - ``tb_servo_modes_7``
+     - passed
+     - 434,267
+     - passed
+     - 434,267
 
 The four target tests passed in both simulators. ``tb_burst`` and ``tb_follow_up`` gave the same figures in each, shown below.
 
@@ -1048,11 +1103,11 @@ The four target tests passed in both simulators. ``tb_burst`` and ``tb_follow_up
      - ``make test TESTS=tb_burst``
    * - Follow_Up latency
      - last beat within 312 cycles of its Sync's egress start
-     - worst 113 cycles, 33 software frames requested among them
+     - worst 108 cycles, 33 software frames requested among them
      - ``make test TESTS=tb_follow_up``
 
-``tb_follow_up_peer`` gave a worst of 111 cycles for the Follow_Ups and 158 cycles from a Pdelay_Resp's start character to the last beat of its follow-up. ``tb_servo_target`` gave 1,000 of 1,000 exchanges within ±16 ns in both, with every servo command equal to the double model: a 99th percentile of 5.75 ns and a worst of 6.00 ns in the simulator (``make servo-target``), and 9.52 ns and 10.17 ns in Verilator, whose random start state and stimulus differ. It ran for 135 s in the simulator and 1,726 s in Verilator, which runs the whole block at about 3,900 cycles a second. ``tb_servo_step`` took 342 s in Verilator.
+``tb_follow_up_peer`` gave a worst of 111 cycles for the Follow_Ups and 173 cycles from a Pdelay_Resp's start character to the last beat of its follow-up in the simulator, and 126 and 169 cycles in Verilator. ``tb_servo_target`` gave 1,000 of 1,000 exchanges within ±16 ns in both, with every servo command equal to the double model: a 99th percentile of 5.75 ns and a worst of 6.00 ns in the simulator (``make servo-target``), and 9.52 ns and 10.17 ns in Verilator, whose random start state and stimulus differ. It ran for 184 s in the simulator and 1,894 s in Verilator, which runs the whole block at about 3,500 cycles a second. The servo modes tests took 290 to 540 s each in Verilator.
 
-Line and branch coverage of ``rtl/``, merged by ``scripts/coverage.py`` (as ``make coverage`` does) over 67 Verilator runs of an earlier full run on the same RTL, is 934 of 960 line points (97.3 %) and 1,102 of 1,156 branch points (95.3 %). Verilator counts a line point per block of statements, so the figure is of blocks and not of source lines. The lowest units are the servo (93.9 % and 79.5 %) and the header walker (95.5 % and 89.1 %).
+Line and branch coverage of ``rtl/``, merged by ``scripts/coverage.py`` (as ``make coverage`` does) over the 93 Verilator runs of this run, is 944 of 965 line points (97.8 %) and 1,123 of 1,160 branch points (96.8 %). Verilator counts a line point per block of statements, so the figure is of blocks and not of source lines. The lowest units are the RAM wrappers (50.0 % and 83.3 %), the header walker (95.5 % and 89.1 %) and the servo (98.5 % and 90.2 %).
 
-Not run for these results: seeds other than 1, ``make model``, synthesis, ``make mutants`` for the peer-delay unit's rows, which are outside ``CI_MUTANT_UNITS``, the stand-in benches under ``dv/top/selfcheck``, and ``servo_model.py closed-loop``.
+Not run for these results: seeds other than 1, ``make model``, synthesis (run separately, see the README), ``make pps-servo`` and ``make pps-servo-model`` (see their own results), the stand-in benches under ``dv/top/selfcheck``, and ``servo_model.py closed-loop``.

@@ -39,13 +39,13 @@ and is instantiated in `fz_top`.
 | `fz_rx_shim` | 12-cycle RX shim: header walker (untagged, one or two tags; Ethernet, UDP/IPv4, UDP/IPv6), every parse check with a counter per drop reason, RX timestamps, transparent edit with the ingress link delay on P2P time bases | `tb_line_rate`, `tb_drops`, `tb_tc`, `tb_reset`, `tb_p2p_4`, `tb_review_*` |
 | `fz_edit` | edit engine of both shims in three registered steps (decode, difference, apply): field overwrite, 64-bit correction add, incremental UDP checksum, zeroed IPv4 checksum, IPv6 trailer, FCS update by CRC difference, FCS spoil | own bench `tb_edit`, top-level tests |
 | `fz_tx_shim` | 12-cycle TX shim: egress capture, one-step Sync and Pdelay_Resp edits, transparent edit, store inserts, drain window | `tb_tc`, `tb_master`, `tb_follow_up`, `tb_drain`, `tb_review_*` |
-| `fz_ts_store` | one bank of 64 entries per port, full-key compare in flops with one comparator per bank shared by inserts and lookups, data in the RAM wrapper, duplicate, overflow, aging, flush, notifications | own benches `tb_ts_store`, `tb_ts_store_ports1`, `tb_ts_store_ports4`; `tb_burst`, `tb_corner_overflow`, `tb_review_3` |
+| `fz_ts_store` | one bank of 64 entries per port, full-key compare in flops with one comparator per bank shared by inserts and lookups, data in the RAM wrapper, duplicate, overflow, aging, flush, notifications, occupancy per bank (STORE_OCCUPANCY) | own benches `tb_ts_store`, `tb_ts_store_ports1`, `tb_ts_store_ports4`; `tb_burst`, `tb_corner_overflow`, `tb_overflow_same_cycle`, `tb_note_overflow`, `tb_note_load`, `tb_review_3` |
 | `fz_msg_rx` | trapped-frame parser at 64 bits, timestamp lookup, correctionField restore, classification, untouched software copy of timed messages that carry TLVs, rate-limited software queue | `tb_swq`, `tb_swq_tlv`, `tb_e2e`, `tb_master` |
-| `fz_msg_gen` | Sync, Follow_Up, Delay_Req, Delay_Resp and peer-delay frames from per-port templates, IPv4 header and IPv6 UDP checksums, strict-priority classes, abort beat | `tb_burst`, `tb_follow_up`, `tb_follow_up_peer`, `tb_swtx`, `tb_swtx_order`, `tb_master` |
+| `fz_msg_gen` | Sync, Follow_Up, Delay_Req, Delay_Resp and peer-delay frames from per-port templates, IPv4 header and IPv6 UDP checksums, strict-priority classes, abort beat | `tb_burst`, `tb_follow_up`, `tb_follow_up_peer`, `tb_swtx`, `tb_swtx_order`, `tb_gen_order`, `tb_master` |
 | `fz_xchg` | 32 contexts in a RAM with a same-context interlock, Sync launch slots and Follow_Up credits, stateless Delay_Resp responder, slave matching across wrap, exact meanPathDelay and offset, epoch-checked pairing, counts of Syncs and Delay_Reqs without a timestamp | own bench `tb_xchg_ctx`; `tb_e2e`, `tb_wrap`, `tb_slaves`, `tb_corner_*`, `tb_review_4`, `tb_review_5` |
 | `fz_servo` | shared datapath: epoch check, outlier gate, sub-window minima, step, slew and PI filter, slew at the first decision after a window clear with a slew guard, holdover | `tb_servo_target`, `tb_servo_step`, `tb_servo_modes_*`, `tb_corner_negative*` against the NumPy model |
-| `fz_p2p` | peer-delay requester on the continuous count with a counter per discard reason, link delay to +-1 ms with saturation, readable link delay; one-step or two-step responder | own bench `tb_p2p`; `tb_p2p_1` to `tb_p2p_5`, `tb_peer`, `tb_follow_up_peer` |
-| `fz_pps` | 1PPS outputs per time base, synchronized, filtered and windowed 1PPS and event inputs | `tb_pps`, `tb_pps_in`, `tb_pps_edges_*`, `tb_corner_pps` |
+| `fz_p2p` | peer-delay requester on the continuous count with a counter per discard reason, link delay to +-1 ms with saturation, readable link delay; one-step or two-step responder | own benches `tb_p2p`, `tb_p2p_store`; `tb_p2p_1` to `tb_p2p_6`, `tb_peer`, `tb_follow_up_peer` |
+| `fz_pps` | 1PPS outputs per time base, synchronized, filtered and windowed 1PPS and event inputs, servo measurements from the 1PPS input | `tb_pps`, `tb_pps_in`, `tb_pps_edges_*`, `tb_corner_pps`, `tb_pps_servo`; the slice bench `tb_pps_loop` (`make pps-servo`) |
 | `fz_regs` | AXI4-Lite registers, shadowed time-base commands, counters, interrupts, software queues and transmit buffer | own benches `tb_regs`, `tb_regs_lean`; `tb_swq`, `tb_env_reset`, top-level tests |
 
 The exchange messages and the store with the exchange pipeline are model-checked in Murphi
@@ -85,6 +85,8 @@ packages that the tests use and then runs `make ci`.
 | `make test` | unit and top-level benches in Verilator and the simulator, from random initial state; in Verilator the top-level benches of one build share one binary and the test is chosen by `+test=`; `TESTS=`, `SIMS=` and `SEEDS=` select |
 | `make coverage` | every bench in Verilator with line and branch coverage, summary per unit in `build/coverage/summary.txt` (not a gate) |
 | `make servo-target` | the servo target test alone in the simulator (6.7 million cycles; `make test` runs it too) |
+| `make pps-servo` | the time unit, the 1PPS unit and the servo alone, steered from an ideal 1PPS source for four simulated seconds in the simulator and three in Verilator, against the NumPy model (long, not in `make test`) |
+| `make pps-servo-model` | the 1PPS loop in the NumPy model alone over a sweep of oscillator errors, judged against the servo chapter's bound |
 | `make elab` | synthesis lint of every build: no latch, loop, undriven or multiply driven net |
 | `make synth` | synthesis at 312.5 MHz, ASAP7 slow corner, results and every failing endpoint in `build/synth/` |
 | `make synth-units` | each unit synthesized alone with the same script and constraints, table in `build/synth-units/units.md` |
@@ -106,76 +108,88 @@ figures are pre-layout, at the ASAP7 slow corner.
 |---|---|---|---|
 | shim latency and gaps | exactly 12 cycles, gaps unchanged, back-to-back minimum frames | 4,800 frames on all ports both ways, every one 12 cycles, no gap changed | `make test TESTS=tb_line_rate` |
 | Delay_Req burst | 32 per port on 8 ports, each response within 20 us | 256 of 256 answered, worst 3,109 cycles (9.95 us), also on seed 2 | `make test TESTS=tb_burst` |
-| Follow_Up latency | last beat within 312 cycles (1 us) of the Sync's egress | worst 113 cycles over 32 two-step master contexts | `make test TESTS=tb_follow_up` |
-| Follow_Up latency with peer responders | as above, for Follow_Up and Pdelay_Resp_Follow_Up | worst 111 cycles (Follow_Up) and 158 cycles (Pdelay_Resp_Follow_Up) with two-step peer responders on all eight ports | `make test TESTS=tb_follow_up_peer` |
+| Follow_Up latency | last beat within 312 cycles (1 us) of the Sync's egress | worst 108 cycles over 32 two-step master contexts | `make test TESTS=tb_follow_up` |
+| Follow_Up latency with peer responders | as above, for Follow_Up and Pdelay_Resp_Follow_Up | worst 111 cycles (Follow_Up) and 173 cycles (Pdelay_Resp_Follow_Up) with two-step peer responders on all eight ports (126 and 169 cycles in Verilator) | `make test TESTS=tb_follow_up_peer` |
 | many slaves | every Delay_Req answered within 20 us | 32 slaves behind one port with equal sequenceIds, each answered once, worst 92 cycles | `make test TESTS=tb_slaves` |
 | servo | within +-16 ns on at least 99 % of exchanges 513 to 1,512 | 1,000 of 1,000 within +-16 ns, 99th percentile 5.75 ns, worst 6.00 ns, commands equal to the NumPy model (in Verilator, with its own start state: 1,000 of 1,000, 9.52 ns, 10.17 ns) | `make servo-target` |
-| synthesis, 312.5 MHz, whole default design | no negative slack | 917,695 cells, 229,527 registers, 153,661 um2, worst slack +54.2 ps, no failing endpoint | `make synth` |
-| every test in both simulators | self-checking tests pass | 164 of 164 runs pass (82 benches, each in Verilator and the simulator), none listed as a known issue | `make test` |
-| coverage | not yet a gate | 97.3 % of line points (934 of 960) and 95.3 % of branch points (1,102 of 1,156) of `rtl/`, merged over 67 Verilator runs of an earlier full run | `make coverage` |
+| synthesis, 312.5 MHz, whole default design | no negative slack | 920,974 cells, 229,580 registers, 153,993 um2, worst slack +169.9 ps, no failing endpoint | `make synth` |
+| 1PPS-steered time base | within the servo chapter's bound once settled (-1.1 ns to +4.3 ns) | three-unit slice, 4 simulated seconds at 0.1 ppb, every measurement and command equal to the NumPy model, time error 0.1 to 0.3 ns at the settled edges | `make pps-servo` (simulator) |
+| every test in both simulators | self-checking tests pass | 186 of 186 runs pass (93 benches, each in Verilator and the simulator), none listed as a known issue | `make test` |
+| coverage | not yet a gate | 97.8 % of line points (944 of 965) and 96.8 % of branch points (1,123 of 1,160) of `rtl/`, merged over the 93 Verilator runs of the CI run below | `make coverage` |
 
 Per unit, each synthesized alone with the same script and constraints, and a fifth of the clock
-period as input and output delay on the unit's own ports (`make synth-units`, final RTL):
+period as input and output delay on the unit's own ports (`make synth-units`):
 
 | unit | module | copies | cells | registers | area (um²) | worst slack (ps) |
 |---|---|---:|---:|---:|---:|---:|
-| timestamp store | `fz_ts_store` | 1 | 337,091 | 79,258 | 59,668.1 | 879.3 |
+| timestamp store | `fz_ts_store` | 1 | 338,522 | 79,314 | 59,843.2 | 873.5 |
 | TX shim | `fz_tx_shim` | 8 | 17,012 | 4,586 | 2,683.0 | 474.3 |
 | RX shim | `fz_rx_shim` | 8 | 14,524 | 4,222 | 2,318.5 | 200.6 |
-| registers | `fz_regs` | 1 | 104,950 | 24,140 | 14,151.1 | 540.5 |
+| registers | `fz_regs` | 1 | 104,420 | 24,140 | 14,165.6 | 465.0 |
 | frame generator | `fz_msg_gen` | 1 | 53,488 | 13,029 | 7,946.7 | 714.2 |
 | peer delay | `fz_p2p` | 1 | 46,543 | 12,547 | 6,957.7 | 121.0 |
 | trapped-frame path | `fz_msg_rx` | 1 | 38,589 | 10,797 | 10,047.5 | 465.3 |
 | time bases | `fz_phc` | 1 | 31,232 | 11,971 | 5,112.2 | -37.8 |
-| exchange | `fz_xchg` | 1 | 32,099 | 10,120 | 7,477.3 | 440.7 |
+| exchange | `fz_xchg` | 1 | 32,105 | 10,120 | 7,476.6 | 392.4 |
 | servo | `fz_servo` | 1 | 20,324 | 4,155 | 2,922.7 | 10.9 |
 | 1PPS | `fz_pps` | 1 | 22,977 | 8,678 | 3,838.7 | 367.8 |
-| every copy of every unit | | | 939,581 | 245,159 | 158,133.8 | |
+| every copy of every unit | | | 940,488 | 245,215 | 158,322.8 | |
 
 The store's two full-key comparators per bank became one shared by inserts and lookups, which took
 the store alone from 386,887 to 326,857 cells (`make synth TOP=fz_ts_store`, measured before the
-step epoch grew to 64 bits, which the table above includes). The time unit misses by 37.8 ps alone
-under the unit constraints above, on a path that meets the clock in the whole design.
+step epoch grew to 64 bits, which the table above includes). The store's occupancy count (a
+registered population count per bank) added 1,431 cells. The time unit misses by 37.8 ps alone
+under the unit constraints above, on a path that meets the clock in the whole design. Both synthesis
+figures were measured on the RTL before the store status read's one-port index mask, the last RTL
+change, which adds no logic at eight ports.
 
-`make elab` passes on all five builds. `make lint` passes on all five builds with the format check.
+`make elab` passes on all five builds with no warning. `make lint` passes on all five builds with the format check.
 
 The mutant table `dv/mutants/mutants.tsv` (deliberate test bugs) holds 30 rows drawn by
-`scripts/mutants.py`. `make mutants-ci` on the final RTL killed 27 of its 28 rows. Row 22
-survives and is waived, because it is proved equivalent. Row 15 survived `tb_e2e` once the
-trapped-frame path began to copy TLV-carrying messages to software, and is killed by `tb_swq`,
-which reads the rate-drop counters, so the table names `tb_swq` for it. Rows 11 and 20 of the
-peer-delay unit are not in the CI set (row 20 survives, see Known issues).
+`scripts/mutants.py`. Every unit is now in `CI_MUTANT_UNITS`, and `make mutants-ci` killed 29 of
+the 30 rows. Row 22 survives and is waived, because it is proved equivalent. Row 15 is killed by
+`tb_swq`, which reads the rate-drop counters, and row 20 (the peer-delay unit's store lookups) by
+the unit bench `tb_p2p_store`, which drives the store traffic that no top-level test reaches.
+
+The last full `.ci/run` (clean clone, empty home folder, eight-core host) took 2,916 s: lint, 186
+of 186 test runs, elab on the five builds and the 30 mutant rows all passed. The only RTL change
+after it masks the port index of the store status read in the one-port build (`make lint`,
+`tb_regs` and `tb_ports1_e2e` passed on it).
 
 ## Known issues
 
-- CI takes far longer than the ten minutes it aims at: 43 minutes (2,559 s) on this eight-core host
-  (`.ci/run` from a clean clone). The servo target test in Verilator alone takes about 29 minutes
-  (6.7 million cycles at about 3,900 cycles a second for the whole block), and `tb_servo_step`
-  takes 342 s there, inside the 600 s wall-clock limit of a run. The mutant runs take about 8
-  minutes.
-- Mutant row 20 (the peer-delay unit's store lookups) survives every test tried and has no
-  equivalence proof, so the peer-delay unit's rows are not run by CI. Row 22 is waived as proved
-  equivalent.
-- Coverage is measured (`make coverage`) but is not yet a CI gate. Formal proofs, equivalence
-  runs and place and route (`make pnr`) are not built.
-- NOTE_OVERFLOW (global counter 5 and its interrupt) is compared only at zero at the top level,
-  because the store chapter lets a notification queue fill only while its destination holds the
-  output queue full, which no legal top-level traffic does. The loss rule is tested in
-  `tb_ts_store`.
-- A time base steered by the servo from the 1PPS input has not been simulated to convergence (one
-  simulated second is about 3 x 10^8 cycles). The 1PPS source's bound in the servo chapter comes
-  from a closed-loop model, not from a make target, and with the default gains such a loop settles
-  in about 1,000 to 2,000 s. A time base steered from 1PPS sits 0 to 3.2 ns ahead, because the
-  synchronizer compensation removes the largest synchronizer delay rather than the mean.
-- Under the servo's first-decision slew after a window clear, no test reaches the slew threshold on
-  a later decision. Software slews are not held off by the slew guard, only the servo's own.
-- Links of 1 ms are not simulated. Both ends of the +-1 ms link delay range are reached through the
-  peers' turnaround. A saturated link delay is wrong by the excess and is flagged in
-  PORT_PEER_STATUS.
+- CI takes far longer than the ten minutes it aims at: 2,916 s (49 minutes) for `.ci/run` on an
+  eight-core host, against 2,741 s for the previous landing on the CI machine; the suite has grown
+  from 82 to 93 benches since. Two cores were not measured. The servo
+  target test in Verilator takes about 29 minutes alone (6.7 million cycles at about 3,900 cycles a
+  second for the whole block), and the testbench is about 3 % of each cycle, so cutting it further
+  needs faster evaluation of the design. The servo modes cases 5 to 7 take several minutes each in
+  Verilator. On a heavily loaded host the Verilator build of the default block can pass
+  `BUILD_TIMEOUT` (2,700 s), and every test of that group then fails as "build timed out".
+- Coverage is measured (`make coverage`) but is not a CI gate. Formal proofs, equivalence runs and
+  place and route (`make pnr`) are not built.
+- A long hold of the generated stream by the switch can lose store notifications, which
+  NOTE_OVERFLOW counts (store chapter, Queues). The Sync of a lost notification gets no Follow_Up
+  and its credit returns by timeout. `tb_note_load` lost one on seed 2 with the stream held 1,200 of
+  every 4,000 cycles. NOTE_OVERFLOW's count, interrupt and recovery are tested by holding the
+  store's notification handshake from the testbench (`tb_note_overflow`, a forced internal net).
+- A time base steered by the servo from the 1PPS input is simulated at the top level only through
+  its first decisions (`tb_pps_servo`). The three-unit slice `tb_pps_loop` (`make pps-servo`) runs
+  four simulated seconds in the simulator and three in Verilator at an oscillator error of 0.1 ppb.
+  Convergence from a frequency error, which takes about 1,000 to 2,000 s with the chapter's
+  settings, is shown in the NumPy model only (`make pps-servo-model`), and the chapter's bound of
+  -1.1 ns to +4.3 ns comes from that model sweep. A time base steered from 1PPS sits 0 to 3.2 ns
+  ahead, because the synchronizer compensation removes the largest synchronizer delay rather than
+  the mean.
+- Software slews are not held off by the slew guard, only the servo's own.
+- Links of about 1 ms are simulated only at the positive end (`tb_p2p_6`). The -1 ms end of the
+  link delay range is reached only through the peers' turnaround. A saturated link delay is wrong by
+  the excess and is flagged in PORT_PEER_STATUS.
+- Mutant row 20's conditions of four lookups in flight and no follow-up place are reached by the
+  unit bench `tb_p2p_store` only, not by a top-level test.
 - Software sees only the low two bits of the 64-bit step epoch (TB_STATUS and the timestamp
-  records).
-- The malformed-frame invariant cannot compare the store's occupancy, which no register shows.
-  `tb_swtx_order` checks that a Sync leaves ahead of a software frame, not the whole class order.
-  The eight Syncs of `tb_corner_overflow` launch within one scheduler round, not in one cycle.
-- `make elab` warns (a read that can pass the end of a vector) on one-entry port indexes in the
-  builds with one port, whose indexes never pass the port count.
+  records), so a record four or eight phase changes old looks current (`tb_epoch_bits`).
+- `tb_gen_order` does not model the rule that serves a software request after 64 frames of other
+  classes. `tb_env_link` sends frames with bit errors but does not call the malformed-frame check.
+- `NUM_PORTS` must be 1, 2, 4 or 8. Other counts are refused at elaboration, because port-indexed
+  arrays are read with indexes of full width.
