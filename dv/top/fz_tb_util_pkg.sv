@@ -38,4 +38,18 @@ package fz_tb_util_pkg;
     endfunction
   endclass
 
+  // wall-clock seconds, for the speed figures that long benches report
+  function automatic real wall_seconds(string folder);
+    int handle;
+    real now = 0.0;
+    string path = {folder, "/clock"};
+    void'($system({"date +%s.%N > ", path}));
+    handle = $fopen(path, "r");
+    if (handle != 0) begin
+      void'($fscanf(handle, "%f", now));
+      $fclose(handle);
+    end
+    return now;
+  endfunction
+
 endpackage

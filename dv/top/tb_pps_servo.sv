@@ -144,19 +144,6 @@ module tb_pps_servo;
             tb_cfg.servo_enable, tb_cfg.source_pps, tb_cfg.slew_bound);
   endfunction
 
-  function automatic real wall_seconds();
-    int handle;
-    real now = 0.0;
-    string path = {outdir, "/clock"};
-    void'($system({"date +%s.%N > ", path}));
-    handle = $fopen(path, "r");
-    if (handle != 0) begin
-      void'($fscanf(handle, "%f", now));
-      $fclose(handle);
-    end
-    return now;
-  endfunction
-
   task automatic read_register(logic [15:0] addr, output logic [31:0] value);
     int tag = 100 + env.host.done.size();
     value = 'x;
@@ -227,9 +214,9 @@ module tb_pps_servo;
     run_until_idle(40_000);
 
     // the whole block idle, configured, for the rate of the simulator
-    started = wall_seconds();
+    started = fz_tb_util_pkg::wall_seconds(outdir);
     run_edges(IDLE_CYCLES);
-    idle_seconds = wall_seconds() - started;
+    idle_seconds = fz_tb_util_pkg::wall_seconds(outdir) - started;
     env.checks.note($sformatf(
                     "idle block: %0d cycles in %.2f s, %.0f cycles a second",
                     IDLE_CYCLES,

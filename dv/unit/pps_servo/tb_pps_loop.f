@@ -9,4 +9,5 @@ rtl/fz_sync.sv
 rtl/fz_phc.sv
 rtl/fz_pps.sv
 rtl/fz_servo.sv
+dv/top/fz_tb_util_pkg.sv
 dv/unit/pps_servo/tb_pps_loop.sv

@@ -168,19 +168,6 @@ module tb_pps_loop;
     return value;
   endfunction
 
-  function automatic real wall_seconds();
-    int handle;
-    real now = 0.0;
-    string path = {outdir, "/clock"};
-    void'($system({"date +%s.%N > ", path}));
-    handle = $fopen(path, "r");
-    if (handle != 0) begin
-      void'($fscanf(handle, "%f", now));
-      $fclose(handle);
-    end
-    return now;
-  endfunction
-
   function automatic void check(bit ok, string what);
     checks++;
     if (!ok) begin
@@ -330,7 +317,7 @@ module tb_pps_loop;
       if (pps_rejected) rejects++;
       if (cycle[23:0] == '0 && cycle != 0) begin
         $display("tb_pps_loop: cycle %0d, edge %0d, %.0f s", cycle, edge_index,
-                 wall_seconds() - started);
+                 fz_tb_util_pkg::wall_seconds(outdir) - started);
         $fflush();
       end
       cycle++;
@@ -371,7 +358,7 @@ module tb_pps_loop;
     shadow  = '0;
     pps_pin = 1'b0;
     configure();
-    started = wall_seconds();
+    started = fz_tb_util_pkg::wall_seconds(outdir);
 
     repeat (RESET_CYCLES) @(posedge clk);
     rst_n <= 1'b1;
@@ -384,7 +371,7 @@ module tb_pps_loop;
             1, "tb_pps_loop: watchdog at cycle %0d, edge %0d of %0d", cycle, edge_index, seconds
         );
     end
-    finished = wall_seconds();
+    finished = fz_tb_util_pkg::wall_seconds(outdir);
 
     $fwrite(servo_log, "end %0d\n", cycle);
     $fclose(servo_log);
