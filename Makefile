@@ -61,9 +61,9 @@ MACROS := fakeram7_64x256 fakeram7_128x64 fakeram_256x64 fakeram7_256x32 fakeram
 MACRO_LIBS := $(foreach macro,$(MACROS),$(LIB_DIR)/$(macro).lib)
 MACRO_STUBS := $(BUILD)/macros/fz_macros.sv
 
-.PHONY: ci lint lint-unit test coverage elab synth synth-units model mutants mutants-ci pcap-check versions clean check-platform
+.PHONY: ci lint lint-unit test coverage elab formal synth synth-units model mutants mutants-ci pcap-check versions clean check-platform
 
-CI_STEPS := lint test elab mutants-ci
+CI_STEPS := lint test elab formal mutants-ci
 
 # every step runs even after a failure, and the test summary line comes last
 ci:
@@ -118,6 +118,14 @@ coverage:
 	@find $(BUILD)/test/verilator -name 'coverage_*.dat' -delete 2>/dev/null || true
 	-@$(MAKE) --no-print-directory test SIMS=verilator
 	$(PYTHON) scripts/coverage.py $(BUILD)/test/verilator --out $(BUILD)/coverage/summary.txt
+
+# every proof in dv/formal, FORMAL_ONLY="names or globs" for a few
+FORMAL_JOBS ?= $(shell nproc)
+FORMAL_TIMEOUT ?= 300
+
+formal:
+	@$(PYTHON) scripts/formal.py --dir dv/formal --build $(BUILD)/formal --jobs $(FORMAL_JOBS) \
+	  --timeout $(FORMAL_TIMEOUT) $(if $(FORMAL_ONLY),--only "$(FORMAL_ONLY)")
 
 check-platform:
 	@test -n "$(FLOW_HOME)" && test -d $(LIB_DIR) || (echo "FLOW_HOME does not hold the asap7 platform"; false)

@@ -191,6 +191,37 @@ module fz_fifo #(
   a_controls_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown({i_valid, i_ready}))
   else $error("fz_fifo: unknown valid or ready");
+
+  // reference queue, also proved in the formal harness with one tracked item
+  logic [WIDTH-1:0] model_data[DEPTH];
+  logic [PTR_W-1:0] model_head_r;
+  logic [PTR_W-1:0] model_tail_r;
+  logic [COUNT_W-1:0] model_count_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      model_head_r  <= '0;
+      model_tail_r  <= '0;
+      model_count_r <= '0;
+    end else begin
+      if (push) begin
+        model_data[model_tail_r] <= i_data;
+        model_tail_r <= (model_tail_r == PTR_W'(DEPTH - 1)) ? '0 : model_tail_r + 1'b1;
+      end
+      if (pop) begin
+        model_head_r <= (model_head_r == PTR_W'(DEPTH - 1)) ? '0 : model_head_r + 1'b1;
+      end
+      model_count_r <= model_count_r + COUNT_W'(push) - COUNT_W'(pop);
+    end
+  end
+
+  a_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !pop || (o_data === model_data[model_head_r]))
+  else $error("fz_fifo: item out of order, lost or repeated");
+
+  a_ready_full :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_ready == (model_count_r != COUNT_W'(DEPTH)))
+  else $error("fz_fifo: ready differs from the occupancy");
 `endif
 
 endmodule
