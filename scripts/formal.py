@@ -93,6 +93,33 @@ def reason_from_log(workdir):
     return 'no status'
 
 
+def watch(pid, seen):
+    """Processor time of every process below pid, kept by process id, from /proc."""
+    ticks = os.sysconf('SC_CLK_TCK')
+    parents = {}
+    times = {}
+    for entry in os.listdir('/proc'):
+        if not entry.isdigit():
+            continue
+        try:
+            fields = open(f'/proc/{entry}/stat').read().rsplit(')', 1)[1].split()
+        except OSError:
+            continue
+        parents[int(entry)] = int(fields[1])
+        times[int(entry)] = (int(fields[11]) + int(fields[12])) / ticks
+    family = {pid}
+    grown = True
+    while grown:
+        grown = False
+        for child, parent in parents.items():
+            if parent in family and child not in family:
+                family.add(child)
+                grown = True
+    for member in family:
+        if member in times:
+            seen[member] = max(seen.get(member, 0.0), times[member])
+
+
 def run_one(path, build, limit):
     name = os.path.splitext(os.path.basename(path))[0]
     workdir = os.path.join(build, name)
@@ -105,6 +132,7 @@ def run_one(path, build, limit):
     env = dict(os.environ, TMPDIR='/tmp')
     env.setdefault('TERM', 'xterm')
     start = time.time()
+    seen = {}
     with open(os.path.join(build, name + '.log'), 'w') as log:
         proc = subprocess.Popen(['sby', '-f', '-d', workdir, path], stdout=log, stderr=subprocess.STDOUT,
                                 env=env, start_new_session=True)
@@ -113,13 +141,15 @@ def run_one(path, build, limit):
             pid, status, usage = os.wait4(proc.pid, os.WNOHANG)
             if pid:
                 break
+            watch(proc.pid, seen)
             if time.time() - start > limit:
                 os.killpg(proc.pid, signal.SIGKILL)
                 pid, status, usage = os.wait4(proc.pid, 0)
                 timed_out = True
                 break
             time.sleep(0.2)
-    cpu = usage.ru_utime + usage.ru_stime
+    # killed engines are never reaped by sby, so their time is read while they run
+    cpu = max(usage.ru_utime + usage.ru_stime, sum(seen.values()))
     if timed_out:
         return name, 'failed', f'time-out after {limit} s', cpu
     status_file = os.path.join(workdir, 'status')
