@@ -20,6 +20,7 @@ module fz_ts_bank_formal
     input logic          i_note_p2p_ready,
     input logic          i_sw_ready,
     input logic          i_track,
+    input logic          i_track_p2p,
     // symbolic key and the entry that every insert under it carries
     input fz_ts_key_t    i_key,
     input fz_ts_entry_t  i_entry
@@ -181,6 +182,177 @@ module fz_ts_bank_formal
       if (dut.skid_valid_r && dut.skid_r.key == i_key) assert (dut.skid_r.entry == i_entry);
       assert ((dut.match_r & (dut.match_r - 1'b1)) == '0);
     end
+  end
+`endif
+
+`ifdef CHECK_OWNER
+  // one tracked entry from its store until it leaves by a hit, by aging or by a flush
+  typedef enum logic [1:0] {
+    OWN_NONE,
+    OWN_LIVE,
+    OWN_TAKEN,
+    OWN_READ
+  } own_e;
+
+  own_e own_r;
+  logic tracked_r;
+  logic [INDEX_W-1:0] own_index_r;
+  fz_ts_key_t own_key_r;
+  fz_ts_entry_t own_entry_r;
+  logic [3:0] own_age_r;
+  logic leave_hit;
+  logic leave_age;
+  logic leave_flush;
+
+  assign leave_hit = i_compare && i_enable && i_compare_key == own_key_r;
+  assign leave_age = i_enable && i_tick && i_age_limit != '0 && !leave_hit
+      && own_age_r == i_age_limit - 1'b1;
+  assign leave_flush = !i_enable;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      own_r     <= OWN_NONE;
+      tracked_r <= 1'b0;
+    end else begin
+      unique case (own_r)
+        OWN_NONE: begin
+          if (i_track && !tracked_r && dut.ins2_store) begin
+            own_r       <= OWN_LIVE;
+            tracked_r   <= 1'b1;
+            own_index_r <= dut.ins2_index;
+            own_key_r   <= dut.ins2_r.key;
+            own_entry_r <= dut.ins2_r.entry;
+            own_age_r   <= '0;
+          end
+        end
+        OWN_LIVE: begin
+          if (leave_hit) begin
+            own_r <= OWN_TAKEN;
+          end else if (leave_age || leave_flush) begin
+            own_r <= OWN_NONE;
+          end else if (i_tick && i_age_limit != '0) begin
+            own_age_r <= own_age_r + 1'b1;
+          end
+        end
+        OWN_TAKEN: own_r <= OWN_READ;
+        default:   own_r <= OWN_NONE;
+      endcase
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_rst_n && !start_r) begin
+      // held with its key and data until one leave event, which takes it once
+      if (own_r == OWN_LIVE) begin
+        assert (dut.state_r[own_index_r] == 2'd1 && dut.key_r[own_index_r] == own_key_r);
+        assert (dut.u_data.g_flops.mem[own_index_r] == own_entry_r);
+        assert (dut.age_r[own_index_r] == own_age_r);
+      end
+      if (own_r == OWN_TAKEN) begin
+        assert (dut.state_r[own_index_r] == 2'd2 && read && dut.match_index == own_index_r);
+        assert (dut.u_data.g_flops.mem[own_index_r] == own_entry_r);
+      end
+      if (own_r == OWN_READ) begin
+        assert (dut.state_r[own_index_r] == 2'd2 && dut.read_r && dut.read_index_r == own_index_r);
+        assert (rdata == own_entry_r);
+      end
+      if (compare_r) assert (!dut.ins2_valid_r);
+      if (dut.ins2_valid_r) assert ((dut.ins2_alloc_r & (dut.ins2_alloc_r - 1'b1)) == '0 && (dut.ins2_alloc_r & ~free_now) == '0);
+      for (int i = 0; i < TS_DEPTH; i++) begin
+        if (dut.match_r[i]) assert (dut.state_r[i] == 2'd2 || !compare_r);
+      end
+      assert ((dut.match_r & (dut.match_r - 1'b1)) == '0);
+    end
+  end
+`endif
+
+`ifdef CHECK_NOTE
+  // one tracked notification: when it first shows at the head of its queue, an entry with its key
+  // has been valid in the table
+  logic note_tracked_r;
+  logic note_live_r;
+  logic note_p2p_r;
+  fz_ts_key_t note_key_r;
+  logic [2:0] note_ahead_r;
+  logic entry_seen_r;
+  logic entry_now;
+  logic note_push;
+  logic note_pop;
+  logic [2:0] note_count;
+
+  // a push into a full queue is dropped and counted, so only a taken push is tracked
+  assign note_push = note_p2p_r ? (dut.note_p2p_push && dut.note_p2p_room)
+                                : (dut.note_xchg_push && dut.note_xchg_room);
+  assign note_pop = note_p2p_r ? (note_p2p_valid && i_note_p2p_ready)
+                               : (note_xchg_valid && i_note_xchg_ready);
+  assign note_count = note_p2p_r ? dut.note_p2p_count : dut.note_xchg_count;
+
+  always_comb begin
+    entry_now = 1'b0;
+    for (int i = 0; i < TS_DEPTH; i++) begin
+      if (dut.state_r[i] == 2'd1 && dut.key_r[i] == note_key_r) entry_now = 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      note_tracked_r <= 1'b0;
+      note_live_r    <= 1'b0;
+    end else if (!note_tracked_r) begin
+      // the queue is chosen a cycle ahead and kept once a push of it is tracked
+      if (!(i_track && note_push && dut.note_data.key == i_key)) note_p2p_r <= i_track_p2p;
+      if (i_track && note_push && dut.note_data.key == i_key) begin
+        note_tracked_r <= 1'b1;
+        note_live_r    <= 1'b1;
+        note_key_r     <= i_key;
+        note_ahead_r   <= note_count - 3'(note_pop);
+        entry_seen_r   <= 1'b0;
+      end
+    end else if (note_live_r) begin
+      entry_seen_r <= entry_seen_r || entry_now;
+      if (note_pop) begin
+        if (note_ahead_r == '0) note_live_r <= 1'b0;
+        else note_ahead_r <= note_ahead_r - 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_rst_n && !start_r && note_live_r) begin
+      if (note_ahead_r == '0) begin
+        assert (note_p2p_r ? note_p2p_valid : note_xchg_valid);
+        assert (entry_seen_r || entry_now);
+      end
+      assert (note_ahead_r < note_count);
+    end
+    if (i_rst_n && !start_r) assert (dut.note_xchg_count <= 3'd4 && dut.note_p2p_count <= 3'd4);
+    if (i_rst_n && !start_r) assert (!note_live_r || note_tracked_r);
+    if (i_rst_n && !start_r && note_live_r && !entry_seen_r) assert (entry_now);
+  end
+`endif
+
+`ifdef CHECK_OCCUPANCY
+  // occupancy is the number of entries in use one cycle earlier
+  fz_ts_occupancy_t in_use;
+  fz_ts_occupancy_t in_use_r;
+
+  always_comb begin
+    in_use = '0;
+    for (int i = 0; i < TS_DEPTH; i++) begin
+      in_use = in_use + fz_ts_occupancy_t'(dut.state_r[i] != 2'd0);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      in_use_r <= '0;
+    end else begin
+      in_use_r <= in_use;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_rst_n && !start_r) assert (occupancy == in_use_r && int'(occupancy) <= TS_DEPTH);
   end
 `endif
 
