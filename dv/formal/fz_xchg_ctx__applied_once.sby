@@ -1,0 +1,18 @@
+# property: every event taken is written back exactly once, two cycles later, to its own context with its own kind, and nothing else is written
+[options]
+mode prove
+depth 4
+
+[engines]
+smtbmc yices
+
+[script]
+read_slang -D SYNTHESIS -D CHECK_APPLIED_ONCE fz_pkg.sv fz_xchg_pkg.sv fz_xchg_ctx_ram.sv fz_xchg_ctx.sv fz_xchg_ctx_formal.sv --top fz_xchg_ctx_formal
+prep -top fz_xchg_ctx_formal
+
+[files]
+rtl/fz_pkg.sv
+rtl/fz_xchg_pkg.sv
+rtl/fz_xchg_ctx.sv
+dv/formal/fz_xchg_ctx_ram.sv
+dv/formal/fz_xchg_ctx_formal.sv
