@@ -503,6 +503,159 @@ module fz_ts_bank
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     read_r |-> state_r[read_index_r] == ENTRY_READING)
   else $error("fz_ts_bank: entry consumed twice");
+
+  // properties also proved at four entries, with their own reference state here
+  logic key_twice;
+
+  always_comb begin
+    key_twice = 1'b0;
+    for (int i = 0; i < TS_DEPTH; i++) begin
+      for (int j = i + 1; j < TS_DEPTH; j++) begin
+        if (valid_vec[i] && valid_vec[j] && (key_r[i] == key_r[j])) begin
+          key_twice = 1'b1;
+        end
+      end
+    end
+  end
+
+  a_key_unique :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !key_twice)
+  else $error("fz_ts_bank: two valid entries hold one key");
+
+  // lookup data against a copy of every stored entry
+  fz_ts_entry_t model_entry[TS_DEPTH];
+  fz_ts_key_t model_compare_key_r;
+  logic model_read_r;
+  fz_ts_entry_t model_read_entry_r;
+
+  always_ff @(posedge i_clk) begin
+    if (ins2_store) begin
+      model_entry[ins2_index] <= ins2_r.entry;
+    end
+    if (i_compare) begin
+      model_compare_key_r <= i_compare_key;
+    end
+    if (i_read) begin
+      model_read_entry_r <= model_entry[match_index];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      model_read_r <= 1'b0;
+    end else begin
+      model_read_r <= i_read;
+    end
+  end
+
+  a_hit_key :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_read || (key_r[match_index] == model_compare_key_r))
+  else $error("fz_ts_bank: lookup took an entry of another key");
+
+  a_hit_data :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !model_read_r || (o_rdata === model_read_entry_r))
+  else $error("fz_ts_bank: lookup returned other data than was stored");
+
+  // every valid entry stays with its key until exactly one of a hit, aging or a flush
+  logic [TS_DEPTH-1:0][AGE_W-1:0] model_age_r;
+  logic [TS_DEPTH-1:0] model_valid_r;
+  logic [TS_DEPTH-1:0] model_hit_r;
+  logic [TS_DEPTH-1:0] model_gone_r;
+  fz_ts_key_t [TS_DEPTH-1:0] model_key_r;
+  logic [TS_DEPTH-1:0] owner_error;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      model_valid_r <= '0;
+      model_age_r   <= '0;
+    end else begin
+      for (int i = 0; i < TS_DEPTH; i++) begin
+        model_valid_r[i] <= valid_vec[i];
+        model_key_r[i] <= key_r[i];
+        model_hit_r[i] <= i_compare && i_enable && (key_r[i] == i_compare_key);
+        model_gone_r[i] <= !i_enable || (i_tick && (i_age_limit != '0)
+            && !(i_compare && (key_r[i] == i_compare_key)) && (model_age_r[i] == i_age_limit - 1'b1));
+        if (!valid_vec[i]) begin
+          model_age_r[i] <= '0;
+        end else if (i_tick && (i_age_limit != '0)) begin
+          model_age_r[i] <= model_age_r[i] + 1'b1;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int i = 0; i < TS_DEPTH; i++) begin
+      if (!model_valid_r[i]) begin
+        owner_error[i] = 1'b0;
+      end else if (model_hit_r[i]) begin
+        owner_error[i] = state_r[i] != ENTRY_READING;
+      end else if (model_gone_r[i]) begin
+        owner_error[i] = state_r[i] != ENTRY_FREE;
+      end else begin
+        owner_error[i] = (state_r[i] != ENTRY_VALID) || (key_r[i] != model_key_r[i]);
+      end
+    end
+  end
+
+  a_owner :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) owner_error == '0)
+  else $error("fz_ts_bank: entry lost, duplicated or left by a wrong cause");
+
+  // a notification reaches the head of its queue only after an entry with its key has been valid
+  logic [1:0] note_push_vec;
+  logic [1:0] note_pop_vec;
+  logic [1:0] note_head_vec;
+  logic [1:0][$clog2(NOTE_DEPTH)-1:0] model_note_head_r;
+  logic [1:0][$clog2(NOTE_DEPTH)-1:0] model_note_tail_r;
+  logic [1:0][NOTE_DEPTH-1:0] model_note_seen_r;
+  fz_ts_key_t [1:0][NOTE_DEPTH-1:0] model_note_key_r;
+  logic [1:0][NOTE_DEPTH-1:0] model_note_now;
+
+  assign note_push_vec = {note_p2p_push && note_p2p_room, note_xchg_push && note_xchg_room};
+  assign note_pop_vec = {
+    o_note_p2p_valid && i_note_p2p_ready, o_note_xchg_valid && i_note_xchg_ready
+  };
+  assign note_head_vec = {o_note_p2p_valid, o_note_xchg_valid};
+
+  always_comb begin
+    for (int queue = 0; queue < 2; queue++) begin
+      for (int slot = 0; slot < NOTE_DEPTH; slot++) begin
+        model_note_now[queue][slot] = 1'b0;
+        for (int i = 0; i < TS_DEPTH; i++) begin
+          if (valid_vec[i] && (key_r[i] == model_note_key_r[queue][slot])) begin
+            model_note_now[queue][slot] = 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      model_note_head_r <= '0;
+      model_note_tail_r <= '0;
+    end else begin
+      for (int queue = 0; queue < 2; queue++) begin
+        model_note_seen_r[queue] <= model_note_seen_r[queue] | model_note_now[queue];
+        if (note_push_vec[queue]) begin
+          model_note_key_r[queue][model_note_tail_r[queue]] <= ins2_r.key;
+          model_note_seen_r[queue][model_note_tail_r[queue]] <= 1'b0;
+          model_note_tail_r[queue] <= model_note_tail_r[queue] + 1'b1;
+        end
+        if (note_pop_vec[queue]) begin
+          model_note_head_r[queue] <= model_note_head_r[queue] + 1'b1;
+        end
+      end
+    end
+  end
+
+  a_note_after_entry :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (!note_head_vec[0] || model_note_seen_r[0][model_note_head_r[0]] || model_note_now[0][model_note_head_r[0]])
+    && (!note_head_vec[1] || model_note_seen_r[1][model_note_head_r[1]]
+    || model_note_now[1][model_note_head_r[1]]))
+  else $error("fz_ts_bank: notification ahead of its entry");
 `endif
 
 endmodule

@@ -91,6 +91,67 @@ module fz_ts_merge #(
   a_grant_valid :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_ready & ~i_valid) == '0)
   else $error("fz_ts_merge: served a port without data");
+
+  // reference queue of the items taken, also proved at two and three ports
+  localparam int MODEL_W = (DEPTH > 1) ? $clog2(DEPTH) : 1;
+  localparam int COUNT_W = $clog2(DEPTH + 1);
+
+  logic [WIDTH-1:0] model_data[DEPTH];
+  logic [MODEL_W-1:0] model_head_r;
+  logic [MODEL_W-1:0] model_tail_r;
+  logic [COUNT_W-1:0] model_count_r;
+  logic model_pop;
+  logic [NUM_PORTS-1:0][COUNT_W:0] model_wait_r;
+  logic model_wait_long;
+
+  assign model_pop = o_valid && i_ready;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      model_head_r  <= '0;
+      model_tail_r  <= '0;
+      model_count_r <= '0;
+    end else begin
+      if (push) begin
+        model_data[model_tail_r] <= push_data;
+        model_tail_r <= (model_tail_r == MODEL_W'(DEPTH - 1)) ? '0 : model_tail_r + 1'b1;
+      end
+      if (model_pop) begin
+        model_head_r <= (model_head_r == MODEL_W'(DEPTH - 1)) ? '0 : model_head_r + 1'b1;
+      end
+      model_count_r <= model_count_r + COUNT_W'(push) - COUNT_W'(model_pop);
+    end
+  end
+
+  // items taken from other ports while a port waits
+  always_ff @(posedge i_clk) begin
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      if (!i_rst_n || !i_valid[port] || o_ready[port]) begin
+        model_wait_r[port] <= '0;
+      end else if (push) begin
+        model_wait_r[port] <= model_wait_r[port] + 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    model_wait_long = 1'b0;
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      if (int'(model_wait_r[port]) >= NUM_PORTS) begin
+        model_wait_long = 1'b1;
+      end
+    end
+  end
+
+  a_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !model_pop || (o_data === model_data[model_head_r]))
+  else $error("fz_ts_merge: item out of order, lost or repeated");
+
+  a_serve :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    ((o_ready != '0) == (found && (model_count_r != COUNT_W'(DEPTH)))) && !model_wait_long)
+  else $error("fz_ts_merge: item not taken while the queue had room, or a port passed over");
 `endif
 
 endmodule

@@ -582,6 +582,40 @@ module fz_xchg_ctx
       {p2_row_r.role, p2_row_r.sync_half, p2_row_r.out_valid}
   ))
   else $error("fz_xchg_ctx: unknown context state");
+
+  // properties also proved at one port, with their own reference state here
+  fz_xchg_ctx_t model_row[NUM_CTX];
+  logic [1:0] model_taken_r;
+  logic [1:0][CTX_W-1:0] model_ctx_r;
+  logic [1:0][1:0] model_kind_r;
+
+  always_ff @(posedge i_clk) begin
+    if (ram_we) begin
+      model_row[p2_ctx_r] <= row_nxt;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      model_taken_r <= '0;
+    end else begin
+      model_taken_r <= {model_taken_r[0], issue};
+    end
+    model_ctx_r  <= {model_ctx_r[0], issue_ctx};
+    model_kind_r <= {model_kind_r[0], t3_go ? 2'd1 : (msg_go ? 2'd2 : 2'd3)};
+  end
+
+  a_one_in_flight :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !(p1_valid_r && p2_valid_r && (p1_ctx_r == p2_ctx_r))
+    && (!p1_valid_r || !row_valid_r[p1_ctx_r] || (ram_rdata === model_row[p1_ctx_r])))
+  else $error("fz_xchg_ctx: context read while an update of it was in flight");
+
+  a_applied_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (ram_we == model_taken_r[1]) && (int'(t3_go) + int'(msg_go) + int'(tick_go) <= 1)
+    && (!ram_we || ((p2_ctx_r == model_ctx_r[1]) && (p2_kind_r == event_e'(model_kind_r[1])))))
+  else $error("fz_xchg_ctx: event written back other than once");
 `endif
 
 endmodule
