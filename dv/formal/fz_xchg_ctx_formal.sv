@@ -174,4 +174,33 @@ module fz_xchg_ctx_formal
   end
 `endif
 
+`ifdef CHECK_MEAS_ROOM
+  // jobs sent to the measurement queue and not yet taken by the servo never exceed its depth; the
+  // servo may take any job already sent, earlier than the arithmetic would let it
+  logic [5:0] jobs_r;
+  logic [1:0] in_flight;
+
+  assign in_flight = 2'(dut.p1_valid_r && (dut.p1_kind_r == 2'd1 || dut.p1_kind_r == 2'd2))
+      + 2'(dut.p2_valid_r && (dut.p2_kind_r == 2'd1 || dut.p2_kind_r == 2'd2));
+
+  always_comb begin
+    if (i_meas_taken) assume (jobs_r != '0);
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      jobs_r <= '0;
+    end else begin
+      jobs_r <= jobs_r + 6'(job_valid) - 6'(i_meas_taken);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_rst_n && !start_r) begin
+      assert (int'(jobs_r) + int'(job_valid) <= MEAS_DEPTH);
+      assert (int'(dut.meas_pending_r) == int'(in_flight) + int'(jobs_r) + int'(job_valid));
+    end
+  end
+`endif
+
 endmodule

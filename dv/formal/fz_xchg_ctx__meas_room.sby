@@ -1,0 +1,18 @@
+# property: measurements sent towards the servo and not yet taken never exceed the measurement queue of 16, because every event that may form one holds a place from issue on
+[options]
+mode prove
+depth 4
+
+[engines]
+smtbmc yices
+
+[script]
+read_slang -D SYNTHESIS -D CHECK_MEAS_ROOM fz_pkg.sv fz_xchg_pkg.sv fz_xchg_ctx_ram.sv fz_xchg_ctx.sv fz_xchg_ctx_formal.sv --top fz_xchg_ctx_formal
+prep -top fz_xchg_ctx_formal
+
+[files]
+rtl/fz_pkg.sv
+rtl/fz_xchg_pkg.sv
+rtl/fz_xchg_ctx.sv
+dv/formal/fz_xchg_ctx_ram.sv
+dv/formal/fz_xchg_ctx_formal.sv
