@@ -117,9 +117,104 @@ Every ``dv/top/tb_NAME.f`` and every ``dv/unit/<unit>/tb_NAME.f`` is a test of `
 
 A test passes only when the simulation exits normally, reports no error and prints ``tb_NAME: N checks passed`` with N above zero, within its run time limit of 600 s of wall-clock time (``TEST_TIMEOUT``), which leaves room for the Verilator runs of the whole block (up to about 220 s of one core each). The servo-mode tests raise their limit to 1,200 s in their file lists, and ``tb_servo_target``, which runs 6.7 million cycles, to an hour (``// timeout: 3600``). ``make servo-target`` runs ``tb_servo_target`` alone in the simulator. The testbench runs the pcap check itself before it prints its result, so a bad report fails the test. Packet captures go to ``build/top/<simulator>/tb_NAME.seedN`` unless ``+outdir=DIR`` is given. A failing test that ``dv/known_issues.txt`` lists, for one simulator or for both, is reported as a known issue with the reason written there and is not counted as a failure. Any other failure fails ``make test``.
 
-``make ci`` runs ``make lint`` (Verilator and slang on the five builds, and the format check), ``make test``, ``make elab`` (design rules of synthesis on the five builds) and ``make mutants-ci``, each even after an earlier one has failed.
+``make ci`` runs ``make lint`` (Verilator and slang on the five builds, and the format check), ``make test``, ``make elab`` (design rules of synthesis on the five builds), ``make formal`` and ``make mutants-ci``, each even after an earlier one has failed.
 
 ``make coverage`` runs every test in Verilator, which builds with line coverage (its points include both arms of every ``if`` and ``case``), merges the points of all unit and top-level runs over every instance, and writes the share of line and branch points hit per unit of ``rtl/`` to ``build/coverage/summary.txt``. Coverage is reported and is not a gate.
+
+Formal proofs
+=============
+
+SymbiYosys proves, at small sizes, the properties of the store, the queues and the exchange context pipeline that random simulation reaches least often. Each property is proved on the unit's own RTL, wrapped in a harness that sets the reduced parameters, drives every input freely within the unit's input rules, and holds symbolic values and the reference state of the property. The same property is written as a concurrent assertion at the end of the unit, with its own reference state, and runs in every simulation of the unit, unit benches and top-level tests alike.
+
+Each proof is one file ``dv/formal/<unit>__<property>.sby`` with a ``# property:`` line, and a bounded proof also has a ``# depth: N`` line giving the depth and why it covers the unit's longest path. The harness of a unit is ``dv/formal/<unit>_formal.sv``, and one define per property selects its assertions. Yosys reads the RTL and the harness with ``read_slang`` and ``SYNTHESIS`` defined, so the units' simulation assertions are left out. The harness reaches the unit's registers by hierarchical name and states each property as immediate assertions in a clocked block. The paths in ``[files]`` are relative to the project root, from which every proof runs. Assertions that an induction needs besides the property (lemmas) are proved in the same run.
+
+``make formal`` (``scripts/formal.py``) runs every file in ``build/formal/<name>/``, ``FORMAL_JOBS`` at a time (all cores by default) and each for at most ``FORMAL_TIMEOUT`` seconds of wall-clock time (300). It prints one line per property, ``proved`` for a full proof (``mode prove``), ``bounded at depth N`` for a bounded one (``mode bmc``) or ``failed`` with the reason, and then the processor time of all proofs and the counts. Anything but a pass of SymbiYosys is a failure: a counterexample, a failed induction step, a time-out, a parse error, a missing tool or a file without its ``# property:`` line or with a depth line that differs from its options. ``FORMAL_ONLY="names or globs"`` runs a few. ``build/formal/summary.tsv`` holds the verdicts and processor seconds.
+
+Unbounded proofs use k-induction of depth 4 with the SMT solver yices, or property-directed reachability (abc pdr) where the state is narrow. The harnesses assume what the units' own input assertions state:
+
+* timestamp bank: inserts of one shim at least three cycles apart, the direction bit clear on RX inserts and set on TX inserts, a lookup compare only while insert stage 1 is empty, and the read in the cycle after the compare when it hit, as the store drives it
+* store queue merge: an offered item stays offered, unchanged, until it is taken
+* exchange context: the port field of a request names a port of the build, and the servo takes only measurements that were sent
+* Follow_Up credits: a credit is taken only while the count is not full
+
+With one port the exchange context RAM holds four rows of 963 bits, which stay in flops, so its proofs run on the RTL RAM. Its flop form returns the old row to a read that meets a write of the same row, so a lost update shows as a stale row. With the interlock against the third stage removed from a copy of the unit, the proof of ``one_in_flight`` with a base case of depth 6 finds that counterexample.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 38 18 12 18
+
+   * - unit
+     - property
+     - parameters
+     - proof
+     - assertion in the unit
+   * - fz_fifo
+     - every item leaves after exactly the items pushed before it, with its own data (nothing lost, nothing repeated, order kept), for one tracked item of any position
+     - WIDTH 8, DEPTH 4, 3 and 2
+     - proved, abc pdr
+     - ``a_order``
+   * - fz_fifo
+     - ready is low exactly while DEPTH items are held, and the count output is the occupancy
+     - WIDTH 8, DEPTH 4
+     - proved, abc pdr
+     - ``a_ready_full``
+   * - fz_ts_bank
+     - no two valid entries hold the same full key
+     - TS_DEPTH 4, notification queues of 4, software queue of 2
+     - proved, k-induction 4
+     - ``a_key_unique``
+   * - fz_ts_bank
+     - a lookup hit reads back the entry stored under its key, with one symbolic key and the symbolic entry that every insert under it carries
+     - as above
+     - proved, k-induction 4
+     - ``a_hit_key``, ``a_hit_data``
+   * - fz_ts_bank
+     - a stored entry stays valid with its key and data until exactly one of a lookup hit (after which it is read once and freed), aging or a flush
+     - as above
+     - proved, k-induction 4
+     - ``a_owner``, ``a_consume_once``
+   * - fz_ts_bank
+     - a notification reaches the head of its queue (exchange or peer delay) only once an entry with its key has been valid
+     - as above
+     - proved, k-induction 4
+     - ``a_note_after_entry``
+   * - fz_ts_bank
+     - the occupancy output equals the number of entries in use one cycle earlier
+     - as above
+     - proved, k-induction 4
+     - ``a_occupancy``
+   * - fz_ts_merge
+     - items leave the merged queue once each, with their data, in the order they were taken, and at most one port is served per cycle
+     - NUM_PORTS 2, WIDTH 8, DEPTH 4
+     - proved, abc pdr
+     - ``a_order``, ``a_one_grant``
+   * - fz_ts_merge
+     - an offered item is taken whenever the output queue has room, and a waiting port is passed over by fewer items than there are ports
+     - NUM_PORTS 2 and 3, DEPTH 4
+     - proved, abc pdr
+     - ``a_serve``
+   * - fz_xchg_ctx
+     - no two read-modify-writes of one context are in flight together, and every read of a context returns the row last written to it
+     - NUM_PORTS 1 (four contexts)
+     - proved, k-induction 4
+     - ``a_one_in_flight``, ``a_interlock``
+   * - fz_xchg_ctx
+     - every event taken is written back exactly once, two cycles later, to its own context with its own kind, at most one event is taken per cycle, and nothing else is written
+     - NUM_PORTS 1
+     - proved, k-induction 4
+     - ``a_applied_once``
+   * - fz_xchg_ctx
+     - measurements sent towards the servo and not yet taken never exceed the 16 places of the measurement queue
+     - NUM_PORTS 1, MEAS_DEPTH 16
+     - proved, k-induction 4
+     - ``a_pending_bound``, and ``a_meas_queue_room`` in fz_xchg
+   * - fz_xchg_credit
+     - a Follow_Up deadline is never pushed into a full deadline queue, the queue holds one deadline per owed credit, and credits run out only at eight owed
+     - FOLLOW_UP_CREDITS 8
+     - proved, abc pdr
+     - ``a_fifo_room``, ``a_owed_matches``
+
+The bank's notification and software queue depths, the measurement queue depth, the descriptor queue depth and the number of Follow_Up credits are package constants or local parameters, so they are proved at their real values. Bank depth, port count, queue depth and width are module parameters and take the reduced values above. No parameter was added to the RTL. The properties of the bank on notifications (``a_note_after_entry`` and its proof) depend on the rule that a notification is pushed in the cycle its entry is written (Store chapter, Queues).
 
 Test plan
 =========

@@ -150,7 +150,7 @@ module fz_ts_merge #(
 
   a_serve :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    ((o_ready != '0) == (found && (model_count_r != COUNT_W'(DEPTH)))) && !model_wait_long)
+    !i_rst_n || (((o_ready != '0) == (found && (model_count_r != COUNT_W'(DEPTH)))) && !model_wait_long))
   else $error("fz_ts_merge: item not taken while the queue had room, or a port passed over");
 `endif
 

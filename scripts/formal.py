@@ -120,6 +120,20 @@ def watch(pid, seen):
             seen[member] = max(seen.get(member, 0.0), times[member])
 
 
+RUNNING = set()
+
+
+def stop_all(signum, frame):
+    """Stop every proof still running, since each runs in a session of its own."""
+    for pid in list(RUNNING):
+        try:
+            os.killpg(pid, signal.SIGKILL)
+        except OSError:
+            pass
+    print(f'formal: stopped by signal {signum}')
+    os._exit(1)
+
+
 def run_one(path, build, limit):
     name = os.path.splitext(os.path.basename(path))[0]
     workdir = os.path.join(build, name)
@@ -136,6 +150,7 @@ def run_one(path, build, limit):
     with open(os.path.join(build, name + '.log'), 'w') as log:
         proc = subprocess.Popen(['sby', '-f', '-d', workdir, path], stdout=log, stderr=subprocess.STDOUT,
                                 env=env, start_new_session=True)
+        RUNNING.add(proc.pid)
         timed_out = False
         while True:
             pid, status, usage = os.wait4(proc.pid, os.WNOHANG)
@@ -149,6 +164,7 @@ def run_one(path, build, limit):
                 break
             time.sleep(0.2)
     # killed engines are never reaped by sby, so their time is read while they run
+    RUNNING.discard(proc.pid)
     cpu = max(usage.ru_utime + usage.ru_stime, sum(seen.values()))
     if timed_out:
         return name, 'failed', f'time-out after {limit} s', cpu
@@ -185,6 +201,8 @@ def main():
         print(f'formal: 0 proved, 0 bounded, {len(files)} failed')
         return 1
 
+    signal.signal(signal.SIGTERM, stop_all)
+    signal.signal(signal.SIGINT, stop_all)
     results = {}
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
         futures = [pool.submit(run_one, path, args.build, args.timeout) for path in files]

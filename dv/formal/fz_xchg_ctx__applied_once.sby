@@ -7,12 +7,12 @@ depth 4
 smtbmc yices
 
 [script]
-read_slang -D SYNTHESIS -D CHECK_APPLIED_ONCE fz_pkg.sv fz_xchg_pkg.sv fz_xchg_ctx_ram.sv fz_xchg_ctx.sv fz_xchg_ctx_formal.sv --top fz_xchg_ctx_formal
+read_slang -D SYNTHESIS -D CHECK_APPLIED_ONCE fz_pkg.sv fz_xchg_pkg.sv fz_ram_1r1w.sv fz_xchg_ctx.sv fz_xchg_ctx_formal.sv --top fz_xchg_ctx_formal
 prep -top fz_xchg_ctx_formal
 
 [files]
 rtl/fz_pkg.sv
 rtl/fz_xchg_pkg.sv
 rtl/fz_xchg_ctx.sv
-dv/formal/fz_xchg_ctx_ram.sv
+rtl/fz_ram_1r1w.sv
 dv/formal/fz_xchg_ctx_formal.sv

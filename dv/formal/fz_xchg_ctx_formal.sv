@@ -24,8 +24,7 @@ module fz_xchg_ctx_formal
     input logic           [   DESC_W-1:0] i_delay_req_count,
     input logic                           i_meas_taken,
     input logic                           i_track,
-    input logic           [    CTX_W-1:0] i_ctx,
-    input fz_xchg_ctx_t                   i_ram_free
+    input logic           [    CTX_W-1:0] i_ctx
 );
 
   logic t3_ready;
@@ -133,7 +132,7 @@ module fz_xchg_ctx_formal
       assert (flight_r <= 3'd1);
       if (read1_r && written_r) assert (dut.ram_rdata == last_row_r);
       assert (written_r == dut.row_valid_r[ctx_r]);
-      if (written_r && !(dut.ram_we && dut.p2_ctx_r == ctx_r)) assert (dut.u_ram.mem[ctx_r] == last_row_r);
+      if (written_r && !(dut.ram_we && dut.p2_ctx_r == ctx_r)) assert (dut.u_ram.g_flops.mem[ctx_r] == last_row_r);
       assert (flight_r == 3'(dut.p1_valid_r && dut.p1_ctx_r == ctx_r) + 3'(dut.p2_valid_r && dut.p2_ctx_r == ctx_r));
       if (read1_r) assert (dut.p1_valid_r && dut.p1_ctx_r == ctx_r);
     end
