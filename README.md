@@ -74,8 +74,8 @@ The test command, as CI runs it:
 make ci
 ```
 
-`make ci` runs `make lint`, `make test`, `make elab` and `make mutants-ci`, every step even after a
-failure, and ends with the line `N passed, M failed` of the test step. `.ci/run` installs the
+`make ci` runs `make lint`, `make test`, `make elab`, `make formal` and `make mutants-ci`, every
+step even after a failure, and ends with the line `N passed, M failed` of the test step. `.ci/run` installs the
 packages that the tests use and then runs `make ci`.
 
 | Target | What it does |
@@ -88,6 +88,7 @@ packages that the tests use and then runs `make ci`.
 | `make pps-servo` | the time unit, the 1PPS unit and the servo alone, steered from an ideal 1PPS source for four simulated seconds in the simulator and three in Verilator, against the NumPy model (long, not in `make test`) |
 | `make pps-servo-model` | the 1PPS loop in the NumPy model alone over a sweep of oscillator errors, judged against the servo chapter's bound |
 | `make elab` | synthesis lint of every build: no latch, loop, undriven or multiply driven net |
+| `make formal` | every SymbiYosys proof in `dv/formal/` at reduced sizes, one verdict line per property; `FORMAL_JOBS=`, `FORMAL_TIMEOUT=` and `FORMAL_ONLY=` |
 | `make synth` | synthesis at 312.5 MHz, ASAP7 slow corner, results and every failing endpoint in `build/synth/` |
 | `make synth-units` | each unit synthesized alone with the same script and constraints, table in `build/synth-units/units.md` |
 | `make model` | the Murphi models in `dv/model/murphi/` |
@@ -166,8 +167,8 @@ after it masks the port index of the store status read in the one-port build (`m
   needs faster evaluation of the design. The servo modes cases 5 to 7 take several minutes each in
   Verilator. On a heavily loaded host the Verilator build of the default block can pass
   `BUILD_TIMEOUT` (2,700 s), and every test of that group then fails as "build timed out".
-- Coverage is measured (`make coverage`) but is not a CI gate. Formal proofs, equivalence runs and
-  place and route (`make pnr`) are not built.
+- Coverage is measured (`make coverage`) but is not a CI gate. Equivalence runs and place and route
+  (`make pnr`) are not built.
 - A long hold of the generated stream by the switch can lose store notifications, which
   NOTE_OVERFLOW counts (store chapter, Queues). The Sync of a lost notification gets no Follow_Up
   and its credit returns by timeout. `tb_note_load` lost one on seed 2 with the stream held 1,200 of
