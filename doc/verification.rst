@@ -133,6 +133,7 @@ Each proof is one file ``dv/formal/<unit>__<property>.sby`` with a ``# property:
 Unbounded proofs use k-induction of depth 4 with the SMT solver yices, or property-directed reachability (abc pdr) where the state is narrow. The harnesses assume what the units' own input assertions state:
 
 * timestamp bank: inserts of one shim at least three cycles apart, the direction bit clear on RX inserts and set on TX inserts, a lookup compare only while insert stage 1 is empty, and the read in the cycle after the compare when it hit, as the store drives it
+* timestamp store: the same insert rules for every port, and a lookup request stays offered, unchanged, until it is taken
 * store queue merge: an offered item stays offered, unchanged, until it is taken
 * exchange context: the port field of a request names a port of the build, and the servo takes only measurements that were sent
 * Follow_Up credits: a credit is taken only while the count is not full
@@ -183,6 +184,11 @@ With one port the exchange context RAM holds four rows of 963 bits, which stay i
      - as above
      - proved, k-induction 4
      - ``a_occupancy``
+   * - fz_ts_store
+     - a lookup's result reaches its own client by the sixth cycle after the lookup is taken, a hit carries the entry stored under the looked-up port and key (symbolic port, key and entry), and the RAM read of a hit never meets an insert write of its bank
+     - NUM_PORTS 1, TS_DEPTH 4
+     - proved, k-induction 4
+     - in parts: ``a_compare_wait_bound`` and ``a_result_one_client`` in fz_ts_store, ``a_read_taken`` and ``a_hit_data`` in fz_ts_bank
    * - fz_ts_merge
      - items leave the merged queue once each, with their data, in the order they were taken, and at most one port is served per cycle
      - NUM_PORTS 2, WIDTH 8, DEPTH 4
@@ -215,6 +221,21 @@ With one port the exchange context RAM holds four rows of 963 bits, which stay i
      - ``a_fifo_room``, ``a_owed_matches``
 
 The bank's notification and software queue depths, the measurement queue depth, the descriptor queue depth and the number of Follow_Up credits are package constants or local parameters, so they are proved at their real values. Bank depth, port count, queue depth and width are module parameters and take the reduced values above. No parameter was added to the RTL. The properties of the bank on notifications (``a_note_after_entry`` and its proof) depend on the rule that a notification is pushed in the cycle its entry is written (Store chapter, Queues).
+
+Results of the proofs
+~~~~~~~~~~~~~~~~~~~~~
+
+``make formal FORMAL_JOBS=2`` proved all 17 properties of the table on a shared eight-core host, in 194 s of processor time and about four minutes of wall-clock time. The longest were the store lookup (61 s) and the bank's lookup data (48 s), and every other proof took 20 s or less. No proof found a counterexample in the design. The counterexamples seen while the harnesses were written came from the harnesses. To show that the assertions in the units run, the new assertions were negated in the units, and in the simulator ``tb_ts_store_ports1`` then failed on each one of the bank and the merge, ``tb_xchg_ctx`` on both of the context, and ``tb_fifo`` on the queue's ``a_order`` (the queue's ``a_ready_full`` was not tried). Unchanged, the unit benches of the store (``tb_ts_store``, ``tb_ts_store_ports1``, ``tb_ts_store_ports4``, ``tb_p2p_store``), ``tb_fifo``, ``tb_xchg_ctx``, and the top-level tests ``tb_burst`` and ``tb_follow_up`` passed in the simulator with seed 1, and ``tb_fifo``, ``tb_ts_store_ports1`` and ``tb_xchg_ctx`` passed in Verilator. The top-level tests were not run in Verilator with the new assertions.
+
+Limits of the proofs
+~~~~~~~~~~~~~~~~~~~~
+
+* The store lookup is proved with one bank only. With two banks of four entries the induction did not finish within 360 s of wall-clock time (210 s of processor time), and a bounded run of depth 12 did not finish within ten minutes, so the proof at two banks is not part of ``make formal``. The banks themselves are independent, and each is proved alone at four entries.
+* ``fz_fifo`` is proved in its flop form. Its RAM form, which a queue of more than 4,096 bits takes, maps to macros under synthesis and has no model in the proofs. Its ``a_order`` and ``a_ready_full`` assertions run in simulation in both forms, and ``tb_fifo`` has one configuration in the RAM form.
+* Queues and the merge are proved with 8-bit items. Their logic moves data without looking at it, so the width does not change the argument, but the proofs do not cover other widths.
+* Every proof starts from reset. Behaviour from an arbitrary state before the first reset is not covered.
+* The harnesses read the units' internal registers by name. A renamed register makes its proof fail to parse, which ``make formal`` reports as a failure.
+* The store lookup's assertion in simulation is split: ``a_compare_wait_bound`` bounds the wait that makes the six cycles, ``a_result_one_client`` the routing, and the bank's ``a_read_taken`` and ``a_hit_data`` the read and its data. The client of a result and its six-cycle bound are not checked in one assertion.
 
 Test plan
 =========
