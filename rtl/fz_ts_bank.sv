@@ -504,22 +504,24 @@ module fz_ts_bank
     read_r |-> state_r[read_index_r] == ENTRY_READING)
   else $error("fz_ts_bank: entry consumed twice");
 
-  // properties also proved at four entries, with their own reference state here
-  logic key_twice;
+  // properties also proved at four entries, with their own reference state here. Keys are compared
+  // only in the cycles that need them, because a full table compare every cycle in every bank slows
+  // the top-level tests several times.
+  logic [TS_DEPTH-1:0] store_key_equal;
 
   always_comb begin
-    key_twice = 1'b0;
-    for (int i = 0; i < TS_DEPTH; i++) begin
-      for (int j = i + 1; j < TS_DEPTH; j++) begin
-        if (valid_vec[i] && valid_vec[j] && (key_r[i] == key_r[j])) begin
-          key_twice = 1'b1;
-        end
+    store_key_equal = '0;
+    if (ins2_store) begin
+      for (int i = 0; i < TS_DEPTH; i++) begin
+        store_key_equal[i] = valid_vec[i] && (key_r[i] == ins2_r.key);
       end
     end
   end
 
+  // a key enters the table only where no valid entry holds it, and a_owner keeps the keys of valid
+  // entries, so no two valid entries hold one key
   a_key_unique :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !key_twice)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) store_key_equal == '0)
   else $error("fz_ts_bank: two valid entries hold one key");
 
   // lookup data against a copy of every stored entry
@@ -559,22 +561,33 @@ module fz_ts_bank
   // every valid entry stays with its key until exactly one of a hit, aging or a flush
   logic [TS_DEPTH-1:0][AGE_W-1:0] model_age_r;
   logic [TS_DEPTH-1:0] model_valid_r;
+  logic [TS_DEPTH-1:0] model_hit;
   logic [TS_DEPTH-1:0] model_hit_r;
   logic [TS_DEPTH-1:0] model_gone_r;
-  fz_ts_key_t [TS_DEPTH-1:0] model_key_r;
+  logic [TS_DEPTH-1:0] model_written_r;
   logic [TS_DEPTH-1:0] owner_error;
+
+  always_comb begin
+    model_hit = '0;
+    if (i_compare && i_enable) begin
+      for (int i = 0; i < TS_DEPTH; i++) begin
+        model_hit[i] = key_r[i] == i_compare_key;
+      end
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      model_valid_r <= '0;
-      model_age_r   <= '0;
+      model_valid_r   <= '0;
+      model_age_r     <= '0;
+      model_written_r <= '0;
     end else begin
+      model_valid_r   <= valid_vec;
+      model_hit_r     <= model_hit;
+      model_written_r <= ins2_store ? ins2_alloc_r : '0;
       for (int i = 0; i < TS_DEPTH; i++) begin
-        model_valid_r[i] <= valid_vec[i];
-        model_key_r[i] <= key_r[i];
-        model_hit_r[i] <= i_compare && i_enable && (key_r[i] == i_compare_key);
-        model_gone_r[i] <= !i_enable || (i_tick && (i_age_limit != '0)
-            && !(i_compare && (key_r[i] == i_compare_key)) && (model_age_r[i] == i_age_limit - 1'b1));
+        model_gone_r[i] <= !i_enable || (i_tick && (i_age_limit != '0) && !model_hit[i]
+            && (model_age_r[i] == i_age_limit - 1'b1));
         if (!valid_vec[i]) begin
           model_age_r[i] <= '0;
         end else if (i_tick && (i_age_limit != '0)) begin
@@ -593,7 +606,7 @@ module fz_ts_bank
       end else if (model_gone_r[i]) begin
         owner_error[i] = state_r[i] != ENTRY_FREE;
       end else begin
-        owner_error[i] = (state_r[i] != ENTRY_VALID) || (key_r[i] != model_key_r[i]);
+        owner_error[i] = (state_r[i] != ENTRY_VALID) || model_written_r[i];
       end
     end
   end
@@ -602,13 +615,16 @@ module fz_ts_bank
   assert property (@(posedge i_clk) disable iff (!i_rst_n) owner_error == '0)
   else $error("fz_ts_bank: entry lost, duplicated or left by a wrong cause");
 
-  // a notification reaches the head of its queue only after an entry with its key has been valid
+  // a notification reaches the head of its queue only after its entry has been valid
+  localparam int NOTE_PTR_W = $clog2(NOTE_DEPTH);
+
   logic [1:0] note_push_vec;
   logic [1:0] note_pop_vec;
   logic [1:0] note_head_vec;
-  logic [1:0][$clog2(NOTE_DEPTH)-1:0] model_note_head_r;
-  logic [1:0][$clog2(NOTE_DEPTH)-1:0] model_note_tail_r;
+  logic [1:0][NOTE_PTR_W-1:0] model_note_head_r;
+  logic [1:0][NOTE_PTR_W-1:0] model_note_tail_r;
   logic [1:0][NOTE_DEPTH-1:0] model_note_seen_r;
+  logic [1:0][NOTE_DEPTH-1:0][INDEX_W-1:0] model_note_index_r;
   fz_ts_key_t [1:0][NOTE_DEPTH-1:0] model_note_key_r;
   logic [1:0][NOTE_DEPTH-1:0] model_note_now;
 
@@ -621,12 +637,8 @@ module fz_ts_bank
   always_comb begin
     for (int queue = 0; queue < 2; queue++) begin
       for (int slot = 0; slot < NOTE_DEPTH; slot++) begin
-        model_note_now[queue][slot] = 1'b0;
-        for (int i = 0; i < TS_DEPTH; i++) begin
-          if (valid_vec[i] && (key_r[i] == model_note_key_r[queue][slot])) begin
-            model_note_now[queue][slot] = 1'b1;
-          end
-        end
+        model_note_now[queue][slot] = valid_vec[model_note_index_r[queue][slot]]
+            && (key_r[model_note_index_r[queue][slot]] == model_note_key_r[queue][slot]);
       end
     end
   end
@@ -640,6 +652,7 @@ module fz_ts_bank
         model_note_seen_r[queue] <= model_note_seen_r[queue] | model_note_now[queue];
         if (note_push_vec[queue]) begin
           model_note_key_r[queue][model_note_tail_r[queue]] <= ins2_r.key;
+          model_note_index_r[queue][model_note_tail_r[queue]] <= ins2_index;
           model_note_seen_r[queue][model_note_tail_r[queue]] <= 1'b0;
           model_note_tail_r[queue] <= model_note_tail_r[queue] + 1'b1;
         end

@@ -169,6 +169,12 @@ after it masks the port index of the store status read in the one-port build (`m
   `BUILD_TIMEOUT` (2,700 s), and every test of that group then fails as "build timed out".
 - Coverage is measured (`make coverage`) but is not a CI gate. Equivalence runs and place and route
   (`make pnr`) are not built.
+- The store lookup is proved (`make formal`) with one bank of four entries only. With two banks the
+  proof did not finish within six minutes, so it is not part of `make formal`.
+- `fz_fifo` is proved in its flop form only. Its RAM form (queues over 4,096 bits) maps to macros
+  under synthesis and has no model in the proofs. Queues and the merge are proved with 8-bit items.
+- The proof harnesses in `dv/formal/` read internal registers of the store bank, the store, the
+  merge and the exchange context by name, so renaming one of them breaks its proof.
 - A long hold of the generated stream by the switch can lose store notifications, which
   NOTE_OVERFLOW counts (store chapter, Queues). The Sync of a lost notification gets no Follow_Up
   and its credit returns by timeout. `tb_note_load` lost one on seed 2 with the stream held 1,200 of
