@@ -225,7 +225,7 @@ The bank's notification and software queue depths, the measurement queue depth, 
 Results of the proofs
 ~~~~~~~~~~~~~~~~~~~~~
 
-``make formal FORMAL_JOBS=2`` proved all 17 properties of the table on a shared eight-core host, in 194 s of processor time and about four minutes of wall-clock time. The longest were the store lookup (61 s) and the bank's lookup data (48 s), and every other proof took 20 s or less. No proof found a counterexample in the design. The counterexamples seen while the harnesses were written came from the harnesses. To show that the assertions in the units run, the new assertions were negated in the units, and in the simulator ``tb_ts_store_ports1`` then failed on each one of the bank and the merge, ``tb_xchg_ctx`` on both of the context, and ``tb_fifo`` on the queue's ``a_order`` (the queue's ``a_ready_full`` was not tried). Unchanged, the unit benches of the store (``tb_ts_store``, ``tb_ts_store_ports1``, ``tb_ts_store_ports4``, ``tb_p2p_store``), ``tb_fifo``, ``tb_xchg_ctx``, and the top-level tests ``tb_burst`` and ``tb_follow_up`` passed in the simulator with seed 1, and ``tb_fifo``, ``tb_ts_store_ports1`` and ``tb_xchg_ctx`` passed in Verilator. The top-level tests were not run in Verilator with the new assertions. The assertions compare keys only in the cycles that need them, and in the simulator ``tb_burst`` then took 35 s against 32 s without them, and ``tb_ts_store`` 24 s against 14 s (one run each, seed 1, on the shared host). A first form that compared every pair of valid keys in every cycle took 120 s for ``tb_burst``.
+``make formal FORMAL_JOBS=2`` proved all 17 properties of the table on a shared eight-core host, in 194 s of processor time and about four minutes of wall-clock time, and again in 182 s after the last change to the assertions in the units. The longest were the store lookup (61 s) and the bank's lookup data (48 s), and every other proof took 20 s or less. No proof found a counterexample in the design. The counterexamples seen while the harnesses were written came from the harnesses. To show that the assertions in the units run, the new assertions were negated in the units, and in the simulator ``tb_ts_store_ports1`` then failed on each one of the bank and the merge, ``tb_xchg_ctx`` on both of the context, and ``tb_fifo`` on the queue's ``a_order`` (the queue's ``a_ready_full`` was not tried). Unchanged, the unit benches of the store (``tb_ts_store``, ``tb_ts_store_ports1``, ``tb_ts_store_ports4``, ``tb_p2p_store``), ``tb_fifo``, ``tb_xchg_ctx``, and the top-level tests ``tb_burst`` and ``tb_follow_up`` passed in the simulator with seed 1, and ``tb_fifo``, ``tb_ts_store_ports1`` and ``tb_xchg_ctx`` passed in Verilator. The top-level tests were not run in Verilator with the new assertions. The assertions compare keys only in the cycles that need them, and in the simulator ``tb_burst`` then took 35 s against 32 s without them, and ``tb_ts_store`` 24 s against 14 s (one run each, seed 1, on the shared host). A first form that compared every pair of valid keys in every cycle took 120 s for ``tb_burst``.
 
 Limits of the proofs
 ~~~~~~~~~~~~~~~~~~~~
