@@ -8,6 +8,9 @@ EQCHECK ?= eqcheck
 # simulator: compiles and runs in one command, four-state, with the dut started from random state
 SIMULATOR_RUN = simulator@@@@$(POPPY) sim -f {flist} --top {top} --seed {seed} +seed={seed} {random}@@--two-state=random:{seed} --two-state-module {dut}
 
+# a mutant's run ends at its first error, which is enough to kill it
+SIMULATOR_STOP = --stop-after-errors 1
+
 # design rule lint of the elaborated design, macros as black boxes
 SYNTH_LINT = $(GATESYN) lint --rules chip --no-latches --ours $(MACRO_STUBS) --empty-blackboxes
 
