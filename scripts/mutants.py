@@ -14,6 +14,7 @@ import glob
 import os
 import random
 import re
+import resource
 import shutil
 import signal
 import subprocess
@@ -177,11 +178,18 @@ def run_command(command, cwd, log, timeout):
     process = subprocess.Popen(command, shell=True, cwd=cwd, stdout=log, stderr=subprocess.STDOUT,
                                start_new_session=True)
     try:
-        return process.wait(timeout=timeout)
+        process.wait(timeout=timeout)
     except subprocess.TimeoutExpired:
         os.killpg(process.pid, signal.SIGKILL)
         process.wait()
         return None
+    return process.returncode
+
+
+def processor_seconds():
+    """Processor seconds of every finished child process so far."""
+    usage = resource.getrusage(resource.RUSAGE_CHILDREN)
+    return usage.ru_utime + usage.ru_stime
 
 
 def bench_list(test):
@@ -239,12 +247,16 @@ def run_one(row, args, root):
             passed = re.search(r'^' + re.escape(top) + r': [1-9]\d* checks passed', text, re.M)
             if passed and not re.search(r'%(Error|Fatal)|^(ERROR|FATAL):', text, re.M):
                 return row, 'survived', 'test passed in make test'
+    command = run_template.format(**fields)
+    # a mutant's run may end at its first error, which kills it, while a baseline runs every check
+    if row and args.stop:
+        command += ' ' + args.stop
     with open(os.path.join(folder, 'run.log'), 'w') as log:
         if build_template:
             rc = run_command(build_template.format(**fields), folder, log, args.timeout)
             if rc != 0:
                 return row, 'no kill', 'build error' if rc is not None else 'build timed out'
-        rc = run_command(run_template.format(**fields), folder, log, args.timeout)
+        rc = run_command(command, folder, log, args.timeout)
     text = open(os.path.join(folder, 'run.log'), errors='replace').read()
     if rc is None:
         return row, 'no kill', 'wall-clock timeout'
@@ -265,6 +277,7 @@ def run(args):
         rows = [row for row in rows if row['unit'] in args.unit.split(',')]
     os.makedirs(args.build, exist_ok=True)
     status = 0
+    start = processor_seconds()
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         baselines = {test: pool.submit(run_one, None, args, test) for test in sorted({r['test'] for r in rows})}
         for test, job in baselines.items():
@@ -290,6 +303,7 @@ def run(args):
             other += 1
             status = 1
     print(f'{killed} killed, {survived} survived, {other} not judged, of {len(rows)} mutants')
+    print(f'mutants: {processor_seconds() - start:.0f} s of cpu')
     return status
 
 
@@ -362,6 +376,7 @@ def main():
     run_parser.add_argument('--timeout', type=int, default=300)
     run_parser.add_argument('--jobs', type=int, default=2)
     run_parser.add_argument('--reuse', default='', help='build folder of make test, whose passing runs serve as baselines')
+    run_parser.add_argument('--stop', default='', help='simulator options that end a mutant run at its first error')
     equiv_parser = sub.add_parser('equiv')
     equiv_parser.add_argument('--id', required=True)
     equiv_parser.add_argument('--table', default='dv/mutants/mutants.tsv')
