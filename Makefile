@@ -63,19 +63,23 @@ MACRO_STUBS := $(BUILD)/macros/fz_macros.sv
 
 .PHONY: ci lint lint-unit test coverage elab synth synth-units model mutants mutants-ci pcap-check versions clean check-platform
 
-CI_STEPS := lint test elab mutants-ci
+CI_STEPS := lint test elab coverage formal mutants-ci
 
-# every step runs even after a failure, and the test summary line comes last
+# every step runs even after a failure, and the test summary line comes last; each step's wall
+# and processor seconds (its own and those of every process it waited for) go to ci-STEP.time
 ci:
 	@mkdir -p $(BUILD)
-	@status=0; \
+	@status=0; TIMEFORMAT='%R %U %S'; \
 	for step in $(CI_STEPS); do \
-	  if $(MAKE) --no-print-directory $$step 2>&1 | tee $(BUILD)/ci-$$step.log; then \
-	    echo "ci: $$step passed"; \
+	  if { time $(MAKE) --no-print-directory $$step 2>&1 | tee $(BUILD)/ci-$$step.log; } 2> $(BUILD)/ci-$$step.time; then \
+	    result=passed; \
 	  else \
-	    echo "ci: $$step FAILED"; status=1; \
+	    result=FAILED; status=1; \
 	  fi; \
+	  echo "ci: $$step $$result, $$(awk '{printf "%.0f s of wall time, %.0f s of cpu", $$1, $$2 + $$3}' $(BUILD)/ci-$$step.time)"; \
 	done; \
+	cat $(foreach step,$(CI_STEPS),$(BUILD)/ci-$(step).time) | \
+	  awk '{wall += $$1; cpu += $$2 + $$3} END {printf "ci: %.0f s of wall time, %.0f s of cpu\n", wall, cpu}'; \
 	grep -E '^[0-9]+ passed, [0-9]+ failed$$' $(BUILD)/ci-test.log | tail -n 1 | grep . || echo "0 passed, 1 failed"; \
 	exit $$status
 
