@@ -114,7 +114,7 @@ lint-unit:
 test:
 	@$(PYTHON) scripts/run_tests.py --build $(BUILD)/test --seeds "$(SEEDS)" --tests "$(TESTS)" \
 	  --sims "$(SIMS)" --jobs $(TEST_JOBS) --build-jobs $(VERILATOR_JOBS) --timeout $(TEST_TIMEOUT) --known $(KNOWN_ISSUES) \
-	  --build-timeout $(BUILD_TIMEOUT) $(if $(ALL_SIMS),--all-sims) $(if $(LONG),--long) \
+	  --build-timeout $(BUILD_TIMEOUT) $(if $(ALL_SIMS),--all-sims) $(if $(LONG),--long) $(if $(FULL),--full) \
 	  --sim '$(VERILATOR_SIM)' --sim '$(SIMULATOR_RUN)' --shared '$(VERILATOR_SHARED)'
 
 # line and branch coverage of rtl/ over every test in Verilator, a summary per unit (not a gate)

@@ -15,6 +15,8 @@ CI_MUTANT_UNITS ?= fz_phc,fz_fifo,fz_edit,fz_ts_store,fz_msg_gen,fz_msg_rx,fz_tx
 BUILD_TIMEOUT ?= 2700
 ALL_SIMS ?=
 LONG ?=
+# FULL=1 runs every bench with its whole stimulus, also where its file list shortens a run in one simulator
+FULL ?=
 
 # the servo target alone, 6.7 million cycles
 .PHONY: servo-target

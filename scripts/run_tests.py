@@ -33,6 +33,16 @@ def directive(flist, key):
     return None
 
 
+def run_args(flist):
+    """Extra run arguments of a bench per simulator, from lines '// args NAME: WORDS'."""
+    extra = {}
+    for line in open(flist):
+        match = re.match(r'\s*//\s*args\s+(\S+)\s*:\s*(.*\S)', line)
+        if match:
+            extra[match.group(1)] = (extra.get(match.group(1), '') + ' ' + match.group(2)).strip()
+    return extra
+
+
 def flatten(flist, seen=None):
     """Lines of a file list with its -f lists read in place, comments dropped."""
     lines = []
@@ -104,7 +114,8 @@ def discover():
         shared = shared_parts(flist) if flist.startswith('dv/top/') else None
         benches.append({'name': name, 'flist': flist, 'top': top, 'dut': dut,
                         'sims': None if shared else (sims.split(',') if sims else None), 'long': long_run,
-                        'timeout': int(timeout) if timeout else None, 'shared': shared})
+                        'timeout': int(timeout) if timeout else None, 'shared': shared,
+                        'args': run_args(flist)})
     return benches
 
 
@@ -310,6 +321,8 @@ def one(bench, sim, seed, args):
                 return tag, False, 'build failed', os.path.join(folder, 'build.log')
         limit = max(args.timeout, bench['timeout'] or 0)
         command = run_template.format(**fields)
+        if bench['args'].get(sim['name']) and not args.full:
+            command += ' ' + bench['args'][sim['name']]
         digest = source_digest(command)
         rc, seconds, cpu = run(command, log, limit)
     tag, ok, detail, log_path = judge(bench, tag, log_path, rc, seconds, limit)
@@ -369,6 +382,7 @@ def main():
     parser.add_argument('--all-sims', action='store_true',
                         help='run every bench in every simulator, ignoring its sims directive')
     parser.add_argument('--long', action='store_true', help='include benches marked long')
+    parser.add_argument('--full', action='store_true', help='leave out the run arguments of the args lines')
     args = parser.parse_args()
 
     sims = []
