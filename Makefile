@@ -186,7 +186,7 @@ model:
 mutants:
 	@$(PYTHON) scripts/mutants.py run --table $(MUTANT_TABLE) --build $(BUILD)/mutants \
 	  --timeout $(MUTANT_TIMEOUT) $(if $(MUTANT_UNIT),--unit $(MUTANT_UNIT)) --sim '$(SIMULATOR_RUN)' \
-	  --stop '$(SIMULATOR_STOP)' --jobs $(TEST_JOBS) --reuse $(BUILD)/test
+	  --stop='$(SIMULATOR_STOP)' --jobs $(TEST_JOBS) --reuse $(BUILD)/test
 
 # the rows of the units that CI judges
 mutants-ci:
