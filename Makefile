@@ -32,7 +32,7 @@ OBJCACHE := $(if $(shell command -v ccache 2> /dev/null),ccache)
 export CCACHE_DIR := $(CURDIR)/$(BUILD)/ccache
 
 # simulation: random initial state, assertions on
-# light C++ optimisation, since compiling the whole design costs more than running a bench
+# light C++ optimisation: the block's model ran no faster at -O2 and took twice as long to build
 VERILATOR_CFLAGS ?= -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1 OBJCACHE=$(OBJCACHE)"
 # the block's sequential logic is split into many functions, which the C++ compiler takes in parallel
 # and far faster than one function of several megabytes
@@ -47,8 +47,8 @@ VERILATOR_SIM = verilator@@$(VERILATOR_BUILD) -j {jobs}@@{dir}/obj/V{top} $(VERI
 VERILATOR_SHARED = verilator@@$(VERILATOR_BUILD) -j {jobs}@@{dir}/obj/Vtb_shared +test={top} \
   $(VERILATOR_RUN_ARGS)
 
-# line coverage, which holds the branches of every if and case
-VERILATOR_COVERAGE ?= --coverage-line
+# line coverage, which holds the branches of every if and case, and the testbench's covergroups
+VERILATOR_COVERAGE ?= --coverage-line --coverage-user
 
 # ASAP7 slow corner, standard cells first since the first library sets the units
 PLATFORM := $(FLOW_HOME)/platforms/asap7
