@@ -113,11 +113,40 @@ Each top-level test writes ``<test>_xgmii.pcap`` (frames on ``o_mac_rx`` and ``o
 Running
 =======
 
-Every ``dv/top/tb_NAME.f`` and every ``dv/unit/<unit>/tb_NAME.f`` is a test of ``make test`` (``make test TESTS=tb_NAME SEEDS="1 2"`` runs one), and every test runs in both simulators. The simulator named in ``tools/`` compiles each test on its own, and so does Verilator for the unit tests and ``tb_env``. Verilator builds the other top-level tests together: the tests that include the harness and take the block from the same file list and build options share one binary, which holds a single instance of the block under a generated wrapper (``tb_shared``) and every test module beside it. ``+test=NAME`` picks the module that runs, and the others keep their clocks still. Each shared build is made once and again only when a file under ``rtl/`` or ``dv/`` has changed. Builds and runs share a budget of ``TEST_JOBS`` cores, in which a run holds one core and a build holds the cores it compiles on (at most ``VERILATOR_JOBS``). The work that leads to the longest time limit goes first, so the shared build that holds ``tb_servo_target`` is made with every core, its long run starts as soon as that build is done, and the other builds and runs follow on the cores that are left, longest time limit first. The simulator's runs need no separate build and start as soon as a core is free. Every build compiles the same Verilator runtime library, which ``ccache`` (when installed) keeps in ``build/ccache`` and compiles once. The runner writes the wall and processor seconds of every build and run to ``build/test/times.tsv`` and prints the processor seconds of each simulator's builds and runs, which stay meaningful on a loaded host. A test that defines ``FZ_NUM_PORTS``, ``FZ_USE_TC``, ``FZ_USE_P2P`` or ``FZ_USE_IPV6`` before it includes the harness, or whose file list carries ``-G`` lines (``-f rtl/fz_lean.f`` for the lean build), gets a shared build of its own. A test module that Verilator cannot compile stops the whole shared build it belongs to. The build splits the block's logic into many C++ functions and is stopped after 2,700 s (``BUILD_TIMEOUT``).
+Every ``dv/top/tb_NAME.f`` and every ``dv/unit/<unit>/tb_NAME.f`` is a test of ``make test`` (``make test TESTS=tb_NAME SEEDS="1 2"`` runs one), and every test runs in both simulators. The simulator named in ``tools/`` compiles each test on its own, and so does Verilator for the unit tests and ``tb_env``. Verilator builds the other top-level tests together: the tests that include the harness and take the block from the same file list and build options share one binary, which holds a single instance of the block under a generated wrapper (``tb_shared``) and every test module beside it. ``+test=NAME`` picks the module that runs, and the others keep their clocks still. Each shared build is made once and again only when a file under ``rtl/`` or ``dv/`` has changed. Builds and runs share a budget of ``TEST_JOBS`` cores, in which a run holds one core and a build holds the cores it compiles on (at most ``VERILATOR_JOBS``). The work that leads to the longest time limit goes first, so the shared build that holds ``tb_servo_target`` is made with every core, its long run starts as soon as that build is done, and the other builds and runs follow on the cores that are left, longest time limit first. The simulator's runs need no separate build and start as soon as a core is free. Every build compiles the same Verilator runtime library, which ``ccache`` (when installed) keeps in ``build/ccache`` and compiles once. The runner writes the wall and processor seconds of every build and run to ``build/test/times.tsv`` and prints the processor seconds of each simulator's builds and runs, which stay meaningful on a loaded host. A test that defines ``FZ_NUM_PORTS``, ``FZ_USE_TC``, ``FZ_USE_P2P`` or ``FZ_USE_IPV6`` before it includes the harness, or whose file list carries ``-G`` lines (``-f rtl/fz_lean.f`` for the lean build), gets a shared build of its own. A test module that Verilator cannot compile stops the whole shared build it belongs to. The build splits the block's logic into many C++ functions and is stopped after 2,700 s (``BUILD_TIMEOUT``). Every Verilator build counts line coverage, whose points include both arms of every ``if`` and ``case``, and user coverage (``--coverage-user``), which counts the covergroups of the testbench, and every Verilator run writes ``coverage_<seed>.dat`` into its bench's folder.
 
-A test passes only when the simulation exits normally, reports no error and prints ``tb_NAME: N checks passed`` with N above zero, within its run time limit of 600 s of wall-clock time (``TEST_TIMEOUT``), which leaves room for the Verilator runs of the whole block (up to about 220 s of one core each). The servo-mode tests raise their limit to 1,200 s in their file lists, and ``tb_servo_target``, which runs 6.7 million cycles, to an hour (``// timeout: 3600``). ``make servo-target`` runs ``tb_servo_target`` alone in the simulator. The testbench runs the pcap check itself before it prints its result, so a bad report fails the test. Packet captures go to ``build/top/<simulator>/tb_NAME.seedN`` unless ``+outdir=DIR`` is given. A failing test that ``dv/known_issues.txt`` lists, for one simulator or for both, is reported as a known issue with the reason written there and is not counted as a failure. Any other failure fails ``make test``.
+A test passes only when the simulation exits normally, reports no error and prints ``tb_NAME: N checks passed`` with N above zero, within its run time limit of 600 s of wall-clock time (``TEST_TIMEOUT``), which leaves room for the Verilator runs of the whole block (up to about 220 s of one core each). The servo-mode tests raise their limit to 1,200 s in their file lists, and ``tb_servo_target``, which runs 6.7 million cycles, to an hour (``// timeout: 3600``). ``make servo-target`` runs ``tb_servo_target`` alone in the simulator. A line ``// args NAME: WORDS`` in a file list adds plusargs to the runs of that bench in simulator NAME only, and ``FULL=1`` leaves them out, so that every bench runs its whole stimulus in both simulators. The testbench runs the pcap check itself before it prints its result, so a bad report fails the test. Packet captures go to ``build/top/<simulator>/tb_NAME.seedN`` unless ``+outdir=DIR`` is given. A failing test that ``dv/known_issues.txt`` lists, for one simulator or for both, is reported as a known issue with the reason written there and is not counted as a failure. Any other failure fails ``make test``.
 
-``make ci`` runs ``make lint`` (Verilator and slang on the five builds, and the format check), ``make test``, ``make elab`` (design rules of synthesis on the five builds) and ``make mutants-ci``, each even after an earlier one has failed.
+A cycle of the block costs Verilator several times what it costs the simulator. Verilator evaluates the clocked logic of every unit in every cycle, busy or idle, and most cycles of the top-level tests are idle: each test first waits out the post-reset drain window of 524,288 cycles, and the servo tests send one exchange every 4,096 cycles. A profile of ``tb_servo_target`` built alone in Verilator (``perf record`` at 499 samples a second) put 82 % of the processor time in the block's clocked logic, 6 % in sampling the assertions, 5 % in the testbench and 3 % in Verilator's runtime library. Of the clocked logic, the eight ports' shims took 43 % of the samples and the timestamp store's banks 31 %, whose per-entry loops Verilator unrolls with the line and branch counters of each entry inside. The table gives that bench's first 64 exchanges (about 787,000 cycles) in three builds of the bench alone, each built and run once with the Verilator command of ``make test``, started by hand, on a host loaded by other work. No make target measures these figures.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 52 16 16 16
+
+   * - Verilator build of ``tb_servo_target``
+     - build (cpu s)
+     - run (cpu s)
+     - cycles per cpu s
+   * - ``OPT_FAST=-O1 OPT_SLOW=-O0``, line coverage (the builds of ``make test``)
+     - 506
+     - 162
+     - 4,860
+   * - as above, without coverage
+     - 315
+     - 149
+     - 5,270
+   * - ``OPT_FAST=-O2`` and Verilator's ``-O3``, line and user coverage
+     - 993
+     - 190
+     - 4,150
+
+Faster C++ does not pay for this model: the larger code at ``-O2`` ran no faster and took twice as long to build, so the builds stay at ``-O1`` and ``-O0``. Coverage costs 8 % of the run and 38 % of the build, which is the price of measuring it in every run. User coverage adds no code to a testbench without covergroups (the generated C++ of the bench above is the same with and without ``--coverage-user``), so its cost is that of the covergroups it counts, which this measurement does not include.
+
+``tb_servo_target`` takes ``+exchanges=N`` to stop after its first N exchanges. Such a run still checks every servo command against the double-precision model and every Sync's edge, and writes ``servo target not judged`` to its log instead of judging the target. A line ``// args verilator: +exchanges=64`` in its file list would run the first 64 exchanges (787,577 cycles) in Verilator and keep all 1,512 (6.7 million cycles) in the simulator, which judges the target. That line is not in the file list, because the merged coverage of a full and a shortened Verilator run has not been compared yet: the 64-exchange run hit 796 of 964 line points and 898 of 1,154 branch points of ``rtl/`` (as ``scripts/coverage.py`` reads them), and the full run for the comparison was stopped unfinished on a loaded host. ``make test TESTS=tb_servo_target SIMS=verilator FULL=1 TEST_TIMEOUT=3600`` runs the whole stimulus in Verilator.
+
+``make ci`` runs ``make lint`` (Verilator and slang on the five builds, and the format check), ``make test``, ``make elab`` (design rules of synthesis on the five builds), ``make coverage``, ``make formal`` and ``make mutants-ci``, each even after an earlier one has failed. It writes the wall and processor seconds of each step, counting every process that the step waited for, to ``build/ci-STEP.time``, prints them after the step and prints their sums before the tests' summary line.
+
+CI must stay near 7,200 processor seconds for the six steps, half an hour on eight cores and an hour on two. The last full run of ``.ci/run``, before ``make coverage`` and ``make formal`` joined it, used about 16,500, of which ``make test`` spent 11,072 s in Verilator's runs, 3,014 s in its builds and 2,223 s in the simulator (``build/test/times.tsv``). About half of the Verilator run time is the post-reset drain window, which 49 of the 78 top-level tests wait out before their traffic: 49 windows of 524,288 cycles at the 4,350 cycles per processor second of that run's ``tb_servo_target`` come to about 5,900 s. The simulator runs such idle cycles at about 16,600 per processor second (``tb_corner_epoch4``, which is mostly the window, ``make test TESTS=tb_corner_epoch4 SIMS=simulator``). No full run of the six steps has been made since, so their processor time is not measured.
 
 ``make coverage`` runs every test in Verilator, which builds with line coverage (its points include both arms of every ``if`` and ``case``), merges the points of all unit and top-level runs over every instance, and writes the share of line and branch points hit per unit of ``rtl/`` to ``build/coverage/summary.txt``. Coverage is reported and is not a gate.
 
@@ -573,7 +602,7 @@ Three further tests (``dv/top/tb_lean.sv``, case from ``LEAN_CASE``) check what 
 Mutants
 =======
 
-``dv/mutants/mutants.tsv`` holds deliberate test bugs: one-line faults from a fixed list of operators, drawn by ``scripts/mutants.py draw`` with shuf and a fixed seed, half in control logic and half in data paths. Each row names the test meant to catch it. ``make mutants`` applies each row to a copy of ``rtl/`` (never to the product), starts the design from random state as ``make test`` does, and runs the row's test in the simulator. An error, a failed assertion or the testbench's cycle watchdog kills the mutant. A build error or a wall-clock time-out is no kill. A row that survives needs a test that kills it or a proof that it is equivalent, and ``scripts/mutants.py equiv --id N`` tries the proof with Yosys (``equiv_simple`` and ``equiv_induct`` on the faulty module against the original). ``make ci`` runs the rows of the units in ``CI_MUTANT_UNITS`` (``dv/tests.mk``), which are the units whose rows are all killed or waived. Before the rows, each named test must pass on the unchanged design. A test that ``make test`` ran in the simulator with seed 1 and the same command, and that passed there while ``rtl/``, ``dv/`` and ``scripts/`` held exactly the same files (a digest in ``build/test/simulator/<test>/seed1.digest``), is judged from that run's log instead of being run again.
+``dv/mutants/mutants.tsv`` holds deliberate test bugs: one-line faults from a fixed list of operators, drawn by ``scripts/mutants.py draw`` with shuf and a fixed seed, half in control logic and half in data paths. Each row names the test meant to catch it. ``make mutants`` applies each row to a copy of ``rtl/`` (never to the product), starts the design from random state as ``make test`` does, and runs the row's test in the simulator. An error, a failed assertion or the testbench's cycle watchdog kills the mutant. A build error or a wall-clock time-out is no kill. A row's run ends at its first error (the simulator's option for that is named in ``tools/``), because one error kills the mutant, while a baseline runs every check. The rows run on ``TEST_JOBS`` cores, and the run prints its processor seconds. A row that survives needs a test that kills it or a proof that it is equivalent, and ``scripts/mutants.py equiv --id N`` tries the proof with Yosys (``equiv_simple`` and ``equiv_induct`` on the faulty module against the original). ``make ci`` runs the rows of the units in ``CI_MUTANT_UNITS`` (``dv/tests.mk``), which are the units whose rows are all killed or waived. Before the rows, each named test must pass on the unchanged design. A test that ``make test`` ran in the simulator with seed 1 and the same command, and that passed there while ``rtl/``, ``dv/`` and ``scripts/`` held exactly the same files (a digest in ``build/test/simulator/<test>/seed1.digest``), is judged from that run's log instead of being run again.
 
 Rows 11 to 30 were drawn across the exchange, servo, frame generator, trapped-frame path, RX and TX shims, peer delay, 1PPS and register units (the servo drew no row). Earlier runs of ``make mutants`` found rows 11 and 27 killed by ``tb_peer``, row 26 by ``tb_pps_in``, row 29 by ``tb_master`` and row 19 by ``tb_wrap`` (its two-step Sync whose body is out of range). Row 22 is proved equivalent and waived for that reason. Row 20 (the peer-delay unit's store lookups) survived every top-level test tried, including ``tb_peer`` with every port answering two-step at once. It raises a lookup for a notification of another kind, while four lookups are outstanding, for a Pdelay_Resp with no follow-up place, and from the notification data while valid is low. Legal top-level traffic gives no notification of another kind, since the TX shim names ``CONS_P2P`` only for own Pdelay_Req and two-step Pdelay_Resp, and the store drives zero notification data while valid is low. The other two conditions need five peer-delay egress timestamps within a lookup's latency, or four follow-ups held by the generator, and no top-level test is known to reach them. The row now names the unit bench ``tb_p2p_store``, whose directed cases reach the first three conditions, and ``make mutants MUTANT_UNIT=fz_p2p`` killed rows 11 and 20, so the peer-delay unit is in ``CI_MUTANT_UNITS``. Those earlier runs are not part of the Results below.
 

@@ -74,9 +74,10 @@ The test command, as CI runs it:
 make ci
 ```
 
-`make ci` runs `make lint`, `make test`, `make elab` and `make mutants-ci`, every step even after a
-failure, and ends with the line `N passed, M failed` of the test step. `.ci/run` installs the
-packages that the tests use and then runs `make ci`.
+`make ci` runs `make lint`, `make test`, `make elab`, `make coverage`, `make formal` and
+`make mutants-ci`, every step even after a failure, prints the wall and processor seconds of each
+step and their sums, and ends with the line `N passed, M failed` of the test step. `.ci/run`
+installs the packages that the tests use and then runs `make ci`.
 
 | Target | What it does |
 |---|---|
@@ -158,14 +159,22 @@ after it masks the port index of the store status read in the one-port build (`m
 
 ## Known issues
 
-- CI takes far longer than the ten minutes it aims at: 2,916 s (49 minutes) for `.ci/run` on an
-  eight-core host, against 2,741 s for the previous landing on the CI machine; the suite has grown
-  from 82 to 93 benches since. Two cores were not measured. The servo
-  target test in Verilator takes about 29 minutes alone (6.7 million cycles at about 3,900 cycles a
-  second for the whole block), and the testbench is about 3 % of each cycle, so cutting it further
-  needs faster evaluation of the design. The servo modes cases 5 to 7 take several minutes each in
-  Verilator. On a heavily loaded host the Verilator build of the default block can pass
-  `BUILD_TIMEOUT` (2,700 s), and every test of that group then fails as "build timed out".
+- CI is far over its budget of about 7,200 processor seconds, which a two-core machine runs in an
+  hour, well inside the hard limit of 120 minutes. The last full `.ci/run` (lint, test, elab, mutants-ci) took 2,916 s (49 minutes) on
+  eight cores and used about 16,500 processor seconds, of which `make test` spent 11,072 s in
+  Verilator runs, 3,014 s in Verilator builds and 2,223 s in the simulator. `make coverage` and
+  `make formal` now join CI. No full run has been made since, so the total processor time of the
+  six steps is not measured. About half of the Verilator run time is idle: 49 of the 78 top-level
+  benches first wait out the post-reset drain window of 524,288 cycles, and Verilator evaluates the
+  whole block in every cycle, at about 4,350 cycles per processor second in that run's servo target
+  test, so the windows alone come to about 5,900 s. The simulator ran `tb_corner_epoch4`, which is
+  mostly that window, at about 16,600 cycles per processor second
+  (`make test TESTS=tb_corner_epoch4 SIMS=simulator`). Faster C++ (`OPT_FAST=-O2`) did not run
+  faster and doubled the build, and coverage costs 38 % of a build. `tb_servo_target` can stop after
+  its first exchanges in Verilator (`+exchanges=N`), but `make test` still runs it in full there,
+  because a full and a shortened Verilator run have not been compared for coverage.
+  On a heavily loaded host the Verilator build of the default block can pass `BUILD_TIMEOUT`
+  (2,700 s), and every test of that group then fails as "build timed out".
 - Coverage is measured (`make coverage`) but is not a CI gate. Formal proofs, equivalence runs and
   place and route (`make pnr`) are not built.
 - A long hold of the generated stream by the switch can lose store notifications, which
