@@ -602,7 +602,7 @@ Three further tests (``dv/top/tb_lean.sv``, case from ``LEAN_CASE``) check what 
 Mutants
 =======
 
-``dv/mutants/mutants.tsv`` holds deliberate test bugs: one-line faults from a fixed list of operators, drawn by ``scripts/mutants.py draw`` with shuf and a fixed seed, half in control logic and half in data paths. Each row names the test meant to catch it. ``make mutants`` applies each row to a copy of ``rtl/`` (never to the product), starts the design from random state as ``make test`` does, and runs the row's test in the simulator. An error, a failed assertion or the testbench's cycle watchdog kills the mutant. A build error or a wall-clock time-out is no kill. A row's run ends at its first error (the simulator's option for that is named in ``tools/``), because one error kills the mutant, while a baseline runs every check. The rows run on ``TEST_JOBS`` cores, and the run prints its processor seconds. The early end saves little where a test finds the fault only in its closing checks: ``make mutants MUTANT_UNIT=fz_msg_gen`` (the baseline ``tb_master`` and rows 12 and 16) took 109 s of processor time with it and 102 s without it (``SIMULATOR_STOP=``) on a loaded host, since both rows fail the check that every Delay_Req was answered, which ``tb_master`` makes at its end. A row that survives needs a test that kills it or a proof that it is equivalent, and ``scripts/mutants.py equiv --id N`` tries the proof with Yosys (``equiv_simple`` and ``equiv_induct`` on the faulty module against the original). ``make ci`` runs the rows of the units in ``CI_MUTANT_UNITS`` (``dv/tests.mk``), which are the units whose rows are all killed or waived. Before the rows, each named test must pass on the unchanged design. A test that ``make test`` ran in the simulator with seed 1 and the same command, and that passed there while ``rtl/``, ``dv/`` and ``scripts/`` held exactly the same files (a digest in ``build/test/simulator/<test>/seed1.digest``), is judged from that run's log instead of being run again.
+``dv/mutants/mutants.tsv`` holds deliberate test bugs: one-line faults from a fixed list of operators, drawn by ``scripts/mutants.py draw`` with shuf and a fixed seed, half in control logic and half in data paths. Each row names the test meant to catch it. ``make mutants`` applies each row to a copy of ``rtl/`` (never to the product), starts the design from random state as ``make test`` does, and runs the row's test in the simulator. An error, a failed assertion or the testbench's cycle watchdog kills the mutant. A build error or a wall-clock time-out is no kill. A row's run ends at its first error (the simulator's option for that is named in ``tools/``), because one error kills the mutant, while a baseline runs every check. The rows run on ``TEST_JOBS`` cores, and the run prints its processor seconds. The early end saves little where a test finds the fault only in its closing checks: ``make mutants MUTANT_UNIT=fz_msg_gen`` (the baseline ``tb_master`` and rows 12 and 16) took 109 s of processor time with it and 102 s without it (``SIMULATOR_STOP=``) on a loaded host, since both rows first fail the check ``Delay_Resp seen``, which ``tb_master`` makes at its end. A row that survives needs a test that kills it or a proof that it is equivalent, and ``scripts/mutants.py equiv --id N`` tries the proof with Yosys (``equiv_simple`` and ``equiv_induct`` on the faulty module against the original). ``make ci`` runs the rows of the units in ``CI_MUTANT_UNITS`` (``dv/tests.mk``), which are the units whose rows are all killed or waived. Before the rows, each named test must pass on the unchanged design. A test that ``make test`` ran in the simulator with seed 1 and the same command, and that passed there while ``rtl/``, ``dv/`` and ``scripts/`` held exactly the same files (a digest in ``build/test/simulator/<test>/seed1.digest``), is judged from that run's log instead of being run again.
 
 Rows 11 to 30 were drawn across the exchange, servo, frame generator, trapped-frame path, RX and TX shims, peer delay, 1PPS and register units (the servo drew no row). Earlier runs of ``make mutants`` found rows 11 and 27 killed by ``tb_peer``, row 26 by ``tb_pps_in``, row 29 by ``tb_master`` and row 19 by ``tb_wrap`` (its two-step Sync whose body is out of range). Row 22 is proved equivalent and waived for that reason. Row 20 (the peer-delay unit's store lookups) survived every top-level test tried, including ``tb_peer`` with every port answering two-step at once. It raises a lookup for a notification of another kind, while four lookups are outstanding, for a Pdelay_Resp with no follow-up place, and from the notification data while valid is low. Legal top-level traffic gives no notification of another kind, since the TX shim names ``CONS_P2P`` only for own Pdelay_Req and two-step Pdelay_Resp, and the store drives zero notification data while valid is low. The other two conditions need five peer-delay egress timestamps within a lookup's latency, or four follow-ups held by the generator, and no top-level test is known to reach them. The row now names the unit bench ``tb_p2p_store``, whose directed cases reach the first three conditions, and ``make mutants MUTANT_UNIT=fz_p2p`` killed rows 11 and 20, so the peer-delay unit is in ``CI_MUTANT_UNITS``. Those earlier runs are not part of the Results below.
 
