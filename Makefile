@@ -32,7 +32,7 @@ OBJCACHE := $(if $(shell command -v ccache 2> /dev/null),ccache)
 export CCACHE_DIR := $(CURDIR)/$(BUILD)/ccache
 
 # simulation: random initial state, assertions on
-# light C++ optimisation, since compiling the whole design costs more than running a bench
+# light C++ optimisation: the block's model ran no faster at -O2 and took twice as long to build
 VERILATOR_CFLAGS ?= -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1 OBJCACHE=$(OBJCACHE)"
 # the block's sequential logic is split into many functions, which the C++ compiler takes in parallel
 # and far faster than one function of several megabytes
@@ -47,8 +47,8 @@ VERILATOR_SIM = verilator@@$(VERILATOR_BUILD) -j {jobs}@@{dir}/obj/V{top} $(VERI
 VERILATOR_SHARED = verilator@@$(VERILATOR_BUILD) -j {jobs}@@{dir}/obj/Vtb_shared +test={top} \
   $(VERILATOR_RUN_ARGS)
 
-# line coverage, which holds the branches of every if and case
-VERILATOR_COVERAGE ?= --coverage-line
+# line coverage, which holds the branches of every if and case, and the testbench's covergroups
+VERILATOR_COVERAGE ?= --coverage-line --coverage-user
 
 # ASAP7 slow corner, standard cells first since the first library sets the units
 PLATFORM := $(FLOW_HOME)/platforms/asap7
@@ -63,19 +63,23 @@ MACRO_STUBS := $(BUILD)/macros/fz_macros.sv
 
 .PHONY: ci lint lint-unit test coverage elab formal synth synth-units model mutants mutants-ci pcap-check versions clean check-platform
 
-CI_STEPS := lint test elab formal mutants-ci
+CI_STEPS := lint test elab coverage formal mutants-ci
 
-# every step runs even after a failure, and the test summary line comes last
+# every step runs even after a failure, and the test summary line comes last; each step's wall
+# and processor seconds (its own and those of every process it waited for) go to ci-STEP.time
 ci:
 	@mkdir -p $(BUILD)
-	@status=0; \
+	@status=0; TIMEFORMAT='%R %U %S'; \
 	for step in $(CI_STEPS); do \
-	  if $(MAKE) --no-print-directory $$step 2>&1 | tee $(BUILD)/ci-$$step.log; then \
-	    echo "ci: $$step passed"; \
+	  if { time $(MAKE) --no-print-directory $$step 2>&1 | tee $(BUILD)/ci-$$step.log; } 2> $(BUILD)/ci-$$step.time; then \
+	    result=passed; \
 	  else \
-	    echo "ci: $$step FAILED"; status=1; \
+	    result=FAILED; status=1; \
 	  fi; \
+	  echo "ci: $$step $$result, $$(awk '{printf "%.0f s of wall time, %.0f s of cpu", $$1, $$2 + $$3}' $(BUILD)/ci-$$step.time)"; \
 	done; \
+	cat $(foreach step,$(CI_STEPS),$(BUILD)/ci-$(step).time) | \
+	  awk '{wall += $$1; cpu += $$2 + $$3} END {printf "ci: %.0f s of wall time, %.0f s of cpu\n", wall, cpu}'; \
 	grep -E '^[0-9]+ passed, [0-9]+ failed$$' $(BUILD)/ci-test.log | tail -n 1 | grep . || echo "0 passed, 1 failed"; \
 	exit $$status
 
@@ -110,7 +114,7 @@ lint-unit:
 test:
 	@$(PYTHON) scripts/run_tests.py --build $(BUILD)/test --seeds "$(SEEDS)" --tests "$(TESTS)" \
 	  --sims "$(SIMS)" --jobs $(TEST_JOBS) --build-jobs $(VERILATOR_JOBS) --timeout $(TEST_TIMEOUT) --known $(KNOWN_ISSUES) \
-	  --build-timeout $(BUILD_TIMEOUT) $(if $(ALL_SIMS),--all-sims) $(if $(LONG),--long) \
+	  --build-timeout $(BUILD_TIMEOUT) $(if $(ALL_SIMS),--all-sims) $(if $(LONG),--long) $(if $(FULL),--full) \
 	  --sim '$(VERILATOR_SIM)' --sim '$(SIMULATOR_RUN)' --shared '$(VERILATOR_SHARED)'
 
 # line and branch coverage of rtl/ over every test in Verilator, a summary per unit (not a gate)
@@ -190,7 +194,7 @@ model:
 mutants:
 	@$(PYTHON) scripts/mutants.py run --table $(MUTANT_TABLE) --build $(BUILD)/mutants \
 	  --timeout $(MUTANT_TIMEOUT) $(if $(MUTANT_UNIT),--unit $(MUTANT_UNIT)) --sim '$(SIMULATOR_RUN)' \
-	  --reuse $(BUILD)/test
+	  --stop='$(SIMULATOR_STOP)' --jobs $(TEST_JOBS) --reuse $(BUILD)/test
 
 # the rows of the units that CI judges
 mutants-ci:
