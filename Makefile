@@ -188,10 +188,11 @@ mutants:
 mutants-ci:
 	@$(MAKE) --no-print-directory mutants MUTANT_UNIT=$(CI_MUTANT_UNITS)
 
-# decode captures with checksum and FCS checks: make pcap-check PCAPS="a.pcap b.pcap" [PCAP_FLAGS=--no-fcs]
+# decode captures with the script the tests use: make pcap-check PCAPS="a.pcap b.pcap" [PCAP_FLAGS=--no-fcs]
+# (a .pcap.bad list beside a file leaves its frames out)
 pcap-check:
 	@test -n "$(PCAPS)" || (echo "usage: make pcap-check PCAPS=files"; false)
-	$(PYTHON) scripts/pcap_check.py $(PCAP_FLAGS) $(PCAPS)
+	$(PYTHON) scripts/check_pcap.py --nonempty $(PCAP_FLAGS) $(PCAPS)
 
 versions:
 	@$(VERILATOR) --version; $(SLANG) --version; $(VERIBLE_FORMAT) --version | head -2 | paste -sd ' '; $(TOOL_VERSIONS); $(RUMUR) --version; tshark --version | head -1

@@ -1,9 +1,10 @@
 #!/usr/bin/env python3
 """Decode pcap files with tshark, checksum and FCS checking on, and fail on any fault.
 
-usage: check_pcap.py [--fcs | --no-fcs] FILE.pcap [[--fcs | --no-fcs] FILE.pcap ...]
+usage: check_pcap.py [--nonempty] [--fcs | --no-fcs] FILE.pcap [[--fcs | --no-fcs] FILE.pcap ...]
 
 --fcs (the default) says the frames of the files that follow end with their FCS.
+--nonempty fails a file that holds no frame, as make pcap-check asks.
 A file FILE.pcap.bad may list frame numbers (one per line, then a reason) that
 the testbench itself made faulty. Those frames are left out of the check, and
 each listed frame must exist. Every other frame must decode with no malformed
@@ -141,6 +142,7 @@ def main(argv):
         print("check_pcap: tshark not found")
         return 1
     with_fcs = True
+    nonempty = False
     files = 0
     failed = False
     for argument in argv[1:]:
@@ -150,8 +152,13 @@ def main(argv):
         if argument == "--no-fcs":
             with_fcs = False
             continue
+        if argument == "--nonempty":
+            nonempty = True
+            continue
         files += 1
         problems, frames = check_file(tshark, argument, with_fcs)
+        if nonempty and frames == 0 and not problems:
+            problems.append("%s: no frames" % argument)
         for problem in problems:
             print("check_pcap: " + problem)
         excluded = len(read_bad_list(argument))

@@ -93,7 +93,7 @@ packages that the tests use and then runs `make ci`.
 | `make model` | the Murphi models in `dv/model/murphi/` |
 | `make mutants` | the mutants of `dv/mutants/mutants.tsv` (deliberate test bugs) against their tests; `MUTANT_UNIT=` selects units |
 | `make mutants-ci` | the mutant rows of the units listed in `CI_MUTANT_UNITS` (`dv/tests.mk`), as CI runs them |
-| `make pcap-check PCAPS=...` | decodes captures with checksum and FCS checking, fails on any flagged frame |
+| `make pcap-check PCAPS=...` | decodes captures with checksum and FCS checking, as every top-level test does (`scripts/check_pcap.py`), fails on any flagged frame |
 
 Synthesis and `make elab` need `FLOW_HOME` to point at an OpenROAD-flow-scripts installation with
 the ASAP7 platform. The tools that run each step and their versions are listed in `tools/`.
