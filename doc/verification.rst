@@ -325,7 +325,7 @@ Four top-level tests cover the environment's faulty links, resets in mid-traffic
      - stimulus and checks
      - rule
    * - ``tb_env_link``
-     - A slave context exchanges with a master whose clock runs at +40 ppm and drifts by 20 ppm per ms, two-step for 15 measurements and one-step for 15 more, with the servo enabled (window 4). On the link from the master every fifth frame gets one bit flipped and every seventh other frame arrives twice, the copy 600 cycles later. Then 48 transparent Sync and Delay_Req frames (three encapsulations) enter another port of an E2E time base through the same faults. Every measurement must equal the model fed with the frames in wire order, every servo command must agree with the double-precision model, every frame towards the switch must equal the receive model (a bad FCS stays bad), every transparent copy must equal the transmit model's edit of one good frame, the copies must number seven per good frame, and counters 0 to 12 of every port must equal the model of every frame that entered.
+     - A slave context exchanges with a master whose clock runs at +40 ppm and drifts by 20 ppm per ms, two-step for 15 measurements and one-step for 15 more, with the servo enabled (window 4). On the link from the master every fifth frame gets one bit flipped and every seventh other frame arrives twice, the copy 600 cycles later. Then 48 transparent Sync and Delay_Req frames (three encapsulations) enter another port of an E2E time base through the same faults. Every measurement must equal the model fed with the frames in wire order, every servo command must agree with the double-precision model, every frame towards the switch must equal the receive model (a bad FCS stays bad), every transparent copy must equal the transmit model's edit of one good frame, the copies must number seven per good frame, and counters 0 to 12 of every port must equal the model of every frame that entered. Eight more frames of the same kinds, six on the transparent port and two on the slave's port, then get one bit flipped as the link flips it and are sent alone. Each must change nothing that the registers show except its drop counter, which must gain exactly one, and must hand no measurement to the servo (the malformed-frame check of the drop tests). A flip that leaves the model no PTP frame is drawn again, up to 64 times, because such a frame reaches no PTP counter.
      - Receive parsing (Checks), Exchange protocol, Transmit shim
    * - ``tb_swq``
      - General, TLV-carrying (Announce, Signaling with an organization TLV, Management), reserved-type, unmapped-domain and event messages enter two ports and are trapped by the switch, a Sync twice back to back, and a frame of no protocol comes straight from the switch. A host model reads the queue through SWQ_STATUS and SWQ_DATA. Each record must hold the frame byte for byte as it entered, with the metadata and receive timestamp of the CPU path chapter from the receive model (the second copy of the Sync has none, and counts once in TS_DUPLICATE). A Delay_Req sent twice back to back into a master context must be answered once, with the model's Delay_Resp, and the copy must count in TS_DUPLICATE and DELAY_REQ_NO_TS. A 10-octet frame and a PTP frame with versionPTP 1 must count in CPU_MALFORMED, beats without a start bit must be dropped uncounted, and a frame cut by the next start must count once while the next frame reaches software. Twenty frames about 400 cycles apart into a bucket of 3 tokens that gains one every 3,125 cycles (the reset period) must be admitted exactly as the model's bucket admits them, the rest counted in SW_RATE_DROP, and 70 frames into a queue that is not read must leave 64 records and count 6 in SW_QUEUE_DROP. A one-step IPv6 Sync of the port's own identity, sent by software without compensation octets, must equal the transmit model and count in TX_NO_TRAILER. Ten Delay_Req leave a port with software timestamps on while no record is read: the first seven records (record buffer, output queue and port queue) must equal the transmit model's key and entry, and the other three count in SW_TS_OVERFLOW. The DRAIN_DONE, SWQ, SW_TS, SWTX_DONE, SW_QUEUE_DROP and SW_TS_OVERFLOW interrupts are each raised, masked and cleared (IRQ_STATUS, IRQ_ENABLE, IRQ_PENDING and ``o_irq``), and the level sources stay set while their level holds. Every port and global counter is then read and compared with the model.

@@ -3,6 +3,7 @@ module tb_env_link;
   `include "fz_tb_harness.svh"
   `include "tb_servo_bench.svh"
   `include "tb_corner_slave.svh"
+  `include "fz_tb_state.svh"
 
   localparam int MEASUREMENTS = 30;
   localparam int TB_TC = 1;
@@ -14,6 +15,8 @@ module tb_env_link;
   localparam int DUPLICATE_GAP = 600;
   localparam real AHEAD_NS = 300.0;
   localparam real DRIFT_PPM_PER_MS = 20.0;
+  localparam int ALONE_FRAMES = 8;
+  localparam int FLIP_TRIES = 64;
 
   fz_rx_model rx_model;
   fz_tx_model tx_model;
@@ -149,6 +152,47 @@ module tb_env_link;
                      ));
   endtask
 
+  // frames of the kinds the links carry, each with one bit flipped as apply_link flips it, sent alone.
+  // A flip that leaves no PTP frame behind is drawn again, because such a frame reaches no PTP counter.
+  task automatic run_damaged_alone();
+    for (int k = 0; k < ALONE_FRAMES; k++) begin
+      fz_frame frame = new();
+      fz_xgmii_frame word_frame = new();
+      fz_bytes_t clean;
+      fz_bytes_t damaged;
+      fz_rx_result result;
+      int port = k < ALONE_FRAMES - 2 ? TC_PORT : PORT;
+      int tries = 0;
+      frame.enc = fz_enc_e'(k % 3);
+      frame.vlans = k % 2;
+      frame.dst_mac = 48'h011B_1900_0000;
+      frame.src_mac = 48'h0200_0000_0F00 | k;
+      frame.ipv6_trailer = frame.enc == ENC_IPV6;
+      frame.ptp = new(k % 2 ? MSG_DELAY_REQ : MSG_SYNC);
+      frame.ptp.domain = port == PORT ? DOMAIN : DOMAIN_TC;
+      frame.ptp.clock_id = 64'h0050_C2FF_FE00_0078;
+      frame.ptp.port_num = 16'd3;
+      frame.ptp.sequence_id = 16'(1000 + k);
+      frame.ptp.transport_specific = (frame.enc == ENC_IPV4) ? 4'd1 : 4'd0;
+      clean = frame.build_with_fcs();
+      do begin
+        int position = $urandom_range(clean.size() * 8 - 1);
+        damaged = clean;
+        damaged[position/8] ^= 8'(1 << (position % 8));
+        result = rx_model.parse(damaged, 0, cfg);
+        tries++;
+      end while (!result.is_ptp && tries < FLIP_TRIES);
+      env.checks.check(result.is_ptp, $sformatf("damaged frame %0d: a flip that keeps a PTP frame in %0d draws", k,
+                                                tries));
+      if (!result.is_ptp) continue;
+      word_frame.data = damaged;
+      word_frame.gap_request = 0;
+      check_malformed(port, word_frame);
+    end
+    env.checks.check(malformed_checked == ALONE_FRAMES, $sformatf(
+                     "%0d of %0d damaged frames sent alone", malformed_checked, ALONE_FRAMES));
+  endtask
+
   task automatic run_test();
     fz_meas_t expected[$];
     longint unsigned no_marks[$];
@@ -216,6 +260,7 @@ module tb_env_link;
     end
 
     run_transparent();
+    run_damaged_alone();
 
     // receive drop counters of every port against the model of every frame that entered
     foreach (expected_counts[p, k]) expected_counts[p][k] = 0;
