@@ -28,6 +28,8 @@ module tb_note_overflow;
   fz_tx_model tx_model;
   fz_config_writer writer;
 
+  `include "fz_tb_tasks.svh"
+
   // notifications that fz_xchg takes, as both sides of the handshake see them
   int notes_taken;
   bit counting_notes;
@@ -65,27 +67,11 @@ module tb_note_overflow;
     cfg.ctx[PORT][TB].log_delay_req_interval = 8'h02;
   endfunction
 
-  // the latest read with the tag
-  function automatic logic [31:0] read_result(int tag);
-    logic [31:0] value = 'x;
-    foreach (env.host.done[i])
-    if (!env.host.done[i].op.write && env.host.done[i].op.tag == tag) value = env.host.done[i].rdata;
-    return value;
-  endfunction
-
   task automatic read_counters();
     writer.read_counters(NUM_PORTS);
     env.host.read(REG_IRQ_STATUS, 3000);
     run_until_idle(50_000);
   endtask
-
-  function automatic logic [31:0] port_count(int port, int index);
-    return read_result(1000 + 100 * port + index);
-  endfunction
-
-  function automatic logic [31:0] global_count(int index);
-    return read_result(2000 + index);
-  endfunction
 
   // an own two-step Sync as the generator builds it
   function automatic fz_bytes_t own_sync(logic [15:0] sequence_id);
@@ -117,12 +103,6 @@ module tb_note_overflow;
     frame.ptp.correction = 64'($urandom_range(0, 1 << 24));
     frame.ptp.log_interval = 8'h7F;
     return frame.build_with_fcs();
-  endfunction
-
-  function automatic fz_parsed parse_with_fcs(fz_bytes_t data);
-    fz_bytes_t body = data;
-    repeat (4) void'(body.pop_back());
-    return parse_frame(body);
   endfunction
 
   // the Follow_Up of a Sync on the link, as the model builds it
@@ -312,9 +292,9 @@ module tb_note_overflow;
     run_edges(SHIM_LATENCY + 200);
     env.checks.check(notes_taken == 0, $sformatf("%0d notifications taken while held back", notes_taken));
     read_counters();
-    env.checks.check(global_count(GCNT_NOTE_OVERFLOW) == SYNCS - HELD, $sformatf(
+    env.checks.check(global_value(GCNT_NOTE_OVERFLOW) == SYNCS - HELD, $sformatf(
                      "NOTE_OVERFLOW reads %0d while held, %0d expected from %0d notifications and %0d held",
-                     global_count(
+                     global_value(
                          GCNT_NOTE_OVERFLOW
                      ),
                      SYNCS - HELD,
@@ -336,12 +316,12 @@ module tb_note_overflow;
     read_counters();
     status = read_result(3000);
     env.checks.check(
-        global_count(GCNT_NOTE_OVERFLOW) == SYNCS - HELD, $sformatf(
-        "NOTE_OVERFLOW reads %0d after the release, %0d expected", global_count(GCNT_NOTE_OVERFLOW), SYNCS - HELD));
+        global_value(GCNT_NOTE_OVERFLOW) == SYNCS - HELD, $sformatf(
+        "NOTE_OVERFLOW reads %0d after the release, %0d expected", global_value(GCNT_NOTE_OVERFLOW), SYNCS - HELD));
     env.checks.check(status[7] === 1'b1, $sformatf("IRQ_STATUS 0x%08h has NOTE_OVERFLOW set", status));
-    env.checks.check(port_count(PORT, CNT_TS_OVERFLOW) == 0 && port_count(PORT, CNT_TS_DUPLICATE) == 0 && port_count(
+    env.checks.check(counter_value(PORT, CNT_TS_OVERFLOW) == 0 && counter_value(PORT, CNT_TS_DUPLICATE) == 0 && counter_value(
                      PORT, CNT_TS_AGED) == 0, $sformatf("port %0d: no store insert refused or aged", PORT));
-    env.checks.check(global_count(GCNT_FOLLOW_UP_TIMEOUT) == 0, "no Follow_Up credit timed out");
+    env.checks.check(global_value(GCNT_FOLLOW_UP_TIMEOUT) == 0, "no Follow_Up credit timed out");
     irq_cycle(7, 0, "NOTE_OVERFLOW");
     check_injected(start_edge, release_edge, used);
     stored[PORT] = SYNCS - HELD;
@@ -355,10 +335,10 @@ module tb_note_overflow;
     stored[PORT] = 0;
     check_occupancy(stored, "aged");
     read_counters();
-    env.checks.check(port_count(PORT, CNT_TS_AGED) == SYNCS - HELD, $sformatf(
+    env.checks.check(counter_value(PORT, CNT_TS_AGED) == SYNCS - HELD, $sformatf(
                      "port %0d: TS_AGED reads %0d, %0d entries of lost notifications were stored",
                      PORT,
-                     port_count(
+                     counter_value(
                          PORT, CNT_TS_AGED
                      ),
                      SYNCS - HELD
@@ -380,8 +360,8 @@ module tb_note_overflow;
     run_until_idle(20_000);
     run_edges(4_000);
     read_counters();
-    env.checks.check(global_count(GCNT_NOTE_OVERFLOW) == SYNCS - HELD, $sformatf(
-                     "NOTE_OVERFLOW reads %0d after recovery, unchanged", global_count(GCNT_NOTE_OVERFLOW)));
+    env.checks.check(global_value(GCNT_NOTE_OVERFLOW) == SYNCS - HELD, $sformatf(
+                     "NOTE_OVERFLOW reads %0d after recovery, unchanged", global_value(GCNT_NOTE_OVERFLOW)));
     check_recovery(recovery_edge, used);
     check_occupancy(stored, "recovery ended");
     env.close(outdir);

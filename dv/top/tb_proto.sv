@@ -25,6 +25,7 @@ module `PROTO_TOP;
   fz_tx_model tx_model;
   fz_config_writer writer;
 
+  `include "fz_tb_tasks.svh"
   `include "tb_irq.svh"
   `include "tb_swq_host.svh"
 
@@ -43,56 +44,6 @@ module `PROTO_TOP;
       cfg.port[p].template_hdr.src_mac = 48'h0200_00AA_BB00 | 48'(p);
       for (int t = 0; t < NUM_DOMAINS; t++) cfg.ctx[p][t].sync_phase = 32'h7FFF_FFFF;
     end
-  endfunction
-
-  task automatic start(string name);
-    harness_setup(name);
-    watchdog_edges = POST_RESET_DRAIN + 1_000_000;
-    rx_model = new();
-    tx_model = new();
-    writer = new(env.host);
-    env.use_switch = 1;
-  endtask
-
-  task automatic configure_and_wait_drain();
-    run_edges(12);
-    writer.all(cfg, NUM_PORTS);
-    run_until_idle(40_000);
-    run_edges(POST_RESET_DRAIN + 1_000 - env.cycle_of(env.edge_count));
-  endtask
-
-  function automatic logic [31:0] read_result(int tag);
-    logic [31:0] value = 'x;
-    foreach (env.host.done[i])
-    if (!env.host.done[i].op.write && env.host.done[i].op.tag == tag)
-      value = env.host.done[i].rdata;
-    return value;
-  endfunction
-
-  task automatic read_register(logic [15:0] address, output logic [31:0] value);
-    int first = env.host.done.size();
-    env.host.read(address, 7000);
-    run_until_idle(5_000);
-    value = env.host.done[first].rdata;
-  endtask
-
-  task automatic read_counters();
-    writer.read_counters(NUM_PORTS);
-    run_until_idle(50_000);
-  endtask
-
-  function automatic logic [31:0] port_count(int port, int index);
-    return read_result(1000 + 100 * port + index);
-  endfunction
-
-  function automatic logic [31:0] global_count(int index);
-    return read_result(2000 + index);
-  endfunction
-
-  function automatic fz_bytes_t strip_fcs(fz_bytes_t data);
-    fz_bytes_t body = data;
-    repeat (4) void'(body.pop_back());
-    return body;
   endfunction
 
   function automatic fz_frame ptp_frame(logic [3:0] msg_type, logic [7:0] domain, int seq_number,
@@ -587,13 +538,13 @@ module `PROTO_TOP;
 
     for (int r = 0; r < ROUNDS; r++) begin
       fill_banks(full[r], 1000 * r);
-      read_counters();
+      read_all_counters();
       for (int p = 0; p < NUM_PORTS; p++)
-      env.checks.check(port_count(p, CNT_TS_OVERFLOW) == overflow[p], $sformatf(
+      env.checks.check(counter_value(p, CNT_TS_OVERFLOW) == overflow[p], $sformatf(
                        "round %0d: port %0d bank filled, TS_OVERFLOW reads %0d, %0d expected",
                        r,
                        p,
-                       port_count(
+                       counter_value(
                            p, CNT_TS_OVERFLOW
                        ),
                        overflow[p]
@@ -606,21 +557,21 @@ module `PROTO_TOP;
         overflow[p] += full[r][p];
         timeouts += full[r][p];
       end
-      read_counters();
+      read_all_counters();
       for (int p = 0; p < NUM_PORTS; p++)
-      env.checks.check(port_count(p, CNT_TS_OVERFLOW) == overflow[p], $sformatf(
+      env.checks.check(counter_value(p, CNT_TS_OVERFLOW) == overflow[p], $sformatf(
                        "round %0d: port %0d TS_OVERFLOW reads %0d, %0d expected",
                        r,
                        p,
-                       port_count(
+                       counter_value(
                            p, CNT_TS_OVERFLOW
                        ),
                        overflow[p]
                        ));
-      env.checks.check(global_count(GCNT_FOLLOW_UP_TIMEOUT) == timeouts, $sformatf(
+      env.checks.check(global_value(GCNT_FOLLOW_UP_TIMEOUT) == timeouts, $sformatf(
                        "round %0d: FOLLOW_UP_TIMEOUT reads %0d, %0d credits of refused Syncs",
                        r,
-                       global_count(
+                       global_value(
                            GCNT_FOLLOW_UP_TIMEOUT
                        ),
                        timeouts
@@ -628,14 +579,14 @@ module `PROTO_TOP;
       if (r == 0) irq_cycle(4, 0, "TS_OVERFLOW");
       if (full[r] != 0) begin
         age_out();
-        read_counters();
+        read_all_counters();
         for (int p = 0; p < NUM_PORTS; p++) begin
           aged[p] += full[r][p] ? BANK_DEPTH : 0;
-          env.checks.check(port_count(p, CNT_TS_AGED) == aged[p], $sformatf(
+          env.checks.check(counter_value(p, CNT_TS_AGED) == aged[p], $sformatf(
                            "round %0d: port %0d TS_AGED reads %0d, %0d filled",
                            r,
                            p,
-                           port_count(
+                           counter_value(
                                p, CNT_TS_AGED
                            ),
                            aged[p]
@@ -892,15 +843,15 @@ module `PROTO_TOP;
   task automatic run_test();
     case (CASE)
       1: begin
-        start("tb_gen_order");
+        start_block("tb_gen_order");
         case_order();
       end
       2: begin
-        start("tb_overflow_same_cycle");
+        start_block("tb_overflow_same_cycle");
         case_same_cycle();
       end
       3: begin
-        start("tb_epoch_bits");
+        start_block("tb_epoch_bits");
         case_epoch_bits();
       end
       default: $fatal(1, "tb_proto: no case %0d", CASE);

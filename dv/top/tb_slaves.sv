@@ -21,6 +21,8 @@ module tb_slaves;
   fz_config_writer writer;
   fz_slave slaves[NUM_PORTS][$];
 
+  `include "fz_tb_tasks.svh"
+
   function automatic void setup_config();
     cfg = reset_config();
     cfg.global_cfg.clock_id = 64'h00AA_BBFF_FECC_DD00;
@@ -39,12 +41,6 @@ module tb_slaves;
       cfg.ctx[p][TB].log_sync_interval = 8'hFD;
       cfg.ctx[p][TB].log_delay_req_interval = 8'h00;
     end
-  endfunction
-
-  function automatic fz_bytes_t strip_fcs(fz_bytes_t data);
-    fz_bytes_t body = data;
-    repeat (4) void'(body.pop_back());
-    return body;
   endfunction
 
   task automatic run_test();

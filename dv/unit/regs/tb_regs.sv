@@ -696,39 +696,23 @@ module tb_regs;
     end
   end
 
+  // one $urandom per 32 bits from the bottom, the bits above the last word zero
+  function automatic logic [383:0] random_words(input int words);
+    logic [383:0] value = '0;
+    for (int word = 0; word < words; word++) value[32*word+:32] = $urandom();
+    return value;
+  endfunction
+
   function automatic fz_ts_sw_t random_sw_ts();
     fz_ts_sw_t value;
-    value = {
-      $urandom(),
-      $urandom(),
-      $urandom(),
-      $urandom(),
-      $urandom(),
-      $urandom(),
-      $urandom(),
-      $urandom(),
-      $urandom()
-    };
+    value = random_words(9);
     value.entry.ts.ns = 30'($urandom_range(0, 999_999_999));
     return value;
   endfunction
 
   function automatic fz_input_ts_t random_input_ts();
     fz_input_ts_t value;
-    value = {
-      $urandom(),
-      $urandom(),
-      $urandom(),
-      $urandom(),
-      $urandom(),
-      $urandom(),
-      $urandom(),
-      $urandom(),
-      $urandom(),
-      $urandom(),
-      $urandom(),
-      $urandom()
-    };
+    value = random_words(12);
     return value;
   endfunction
 
