@@ -1,7 +1,7 @@
 #!/usr/bin/env python3
 """Double-precision model of the servo loop of the Servo chapter.
 
-usage: servo_model.py compare LOG [--decisions FILE]
+usage: servo_model.py compare LOG [--decisions FILE] [--guarded FILE]
        servo_model.py closed-loop [--seeds N] [--exchanges N] [--settle N] [--integer-rate]
        servo_model.py pps-loop [--ppb PPB ...] [--phase NS ...] [--slew-threshold NS] [--seconds N] [--judged N]
 """
@@ -106,6 +106,12 @@ class Servo:
     def load_guard(self, cycle):
         self.fresh = False
         self.guard = (self.pending_guard, cycle, self.cfg.slew_bound)
+
+    # a software slew of the time base loads the guard from its amount (2^-32 ns), which stands for
+    # |theta| x 2^15, and leaves freshness to the window clear of its phase change
+    def load_software_guard(self, cycle, amount):
+        guard = abs(amount) + self.cfg.slew_bound * 2 ** (self.cfg.interval + 1)
+        self.guard = (guard, cycle, self.cfg.slew_bound)
 
     def guard_active(self, cycle):
         if self.guard is None:
@@ -261,6 +267,12 @@ def parse_log(path):
                     if len(values) != 2:
                         raise ValueError('field count')
                     events.append((values[0], 1, 'phase', values[1], None))
+                elif kind == 'swslew':
+                    # done answer of a software slew, after the phase change of its cycle and before
+                    # a measurement handed over in it, whose check falls in the guard's first cycle
+                    if len(values) != 3:
+                        raise ValueError('field count')
+                    events.append((values[0], 1.5, 'swslew', values[1], values[2]))
                 elif kind == 'end':
                     if len(values) != 1:
                         raise ValueError('field count')
@@ -292,7 +304,7 @@ class Holdover:
         return max(starts) + cfg.holdover_timeout
 
 
-def compare(path, decisions_path=None):
+def compare(path, decisions_path=None, guarded_path=None):
     events = parse_log(path)
     if not any(e[2] == 'end' for e in events):
         print('servo compare: FAIL, the log has no end record')
@@ -310,6 +322,7 @@ def compare(path, decisions_path=None):
     edges = {}
     # estimate and freshness of every measurement that reached the decision, for tests that aim at a threshold
     decisions = []
+    guarded = []
     for cycle, _, kind, tb, payload in events:
         if kind == 'phase':
             phases.setdefault(tb, []).append(cycle)
@@ -338,6 +351,9 @@ def compare(path, decisions_path=None):
         elif kind == 'phase':
             if servo is not None:
                 servo.clear_window()
+        elif kind == 'swslew':
+            if servo is not None:
+                servo.load_software_guard(cycle, payload)
         elif kind == 'pps':
             edges[tb].append((cycle, pps_measurement(*payload)))
         elif kind == 'meas':
@@ -363,6 +379,7 @@ def compare(path, decisions_path=None):
             # a running slew guard drops the measurement at the check without a count
             if servo.guard_active(cycle + 1):
                 counts['guarded'] += 1
+                guarded.append(f'guarded {cycle} {tb}')
                 continue
 
             # epoch check in cycle t + 1
@@ -433,6 +450,9 @@ def compare(path, decisions_path=None):
     if decisions_path:
         with open(decisions_path, 'w') as out:
             out.write(''.join(line + '\n' for line in decisions))
+    if guarded_path:
+        with open(guarded_path, 'w') as out:
+            out.write(''.join(line + '\n' for line in guarded))
     summary = ', '.join(f'{value} {key}' for key, value in counts.items())
     print(f'servo compare: {summary}, largest |r - w - 1/2| {worst:.6f} rate-word steps')
     for fault in faults[:20]:
@@ -633,6 +653,7 @@ def main():
     one = commands.add_parser('compare')
     one.add_argument('log')
     one.add_argument('--decisions', help='writes each decision with its estimate and freshness')
+    one.add_argument('--guarded', help='writes each measurement that a slew guard drops')
     loop = commands.add_parser('closed-loop')
     loop.add_argument('--seeds', type=int, default=20)
     loop.add_argument('--exchanges', type=int, default=1512)
@@ -647,7 +668,7 @@ def main():
     pps.add_argument('--judged', type=int, default=2000)
     arguments = parser.parse_args()
     if arguments.command == 'compare':
-        return compare(arguments.log, arguments.decisions)
+        return compare(arguments.log, arguments.decisions, arguments.guarded)
     if arguments.command == 'pps-loop':
         return pps_loop(arguments)
     return closed_loop(arguments)
