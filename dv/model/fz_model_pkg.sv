@@ -608,15 +608,17 @@ package fz_model_pkg;
   endfunction
 
   // frame generator arbitration
-  // the model keeps the descriptors offered on each input and picks the next one to take. It leaves
-  // out the rule for a software request that waited behind 64 frames, so a test that uses it must
-  // keep fewer than 64 frames of other classes behind a request.
+  // the model keeps the descriptors offered on each input and picks the next one to take. A software
+  // request that is pending while 64 frames of other classes are taken goes ahead of every class but
+  // Follow_Up, and the count restarts when a software frame is taken.
   localparam int GEN_INPUTS = 8;
   localparam int GEN_SOFTWARE = 7;
+  localparam int GEN_SOFTWARE_WAIT = 64;
 
   class fz_gen_order_model;
     string waiting[GEN_INPUTS][$];
     int last_served[5] = '{default: -1};
+    int others_taken;
 
     static function int class_of(int kind);
       case (kind)
@@ -641,6 +643,8 @@ package fz_model_pkg;
     // a take the model did not pick itself, such as one before it started
     function void served(int kind);
       last_served[class_of(kind)] = kind;
+      if (kind == GEN_SOFTWARE) others_taken = 0;
+      else if (waiting[GEN_SOFTWARE].size() != 0) others_taken++;
     endfunction
 
     // the next kind taken and the name of its descriptor, -1 when nothing is offered
@@ -648,6 +652,7 @@ package fz_model_pkg;
       int kind = -1;
       name = "";
       if (waiting[GEN_FOLLOW_UP].size() != 0) kind = GEN_FOLLOW_UP;
+      else if (waiting[GEN_SOFTWARE].size() != 0 && others_taken >= GEN_SOFTWARE_WAIT) kind = GEN_SOFTWARE;
       for (int level = 2; level <= 3 && kind < 0; level++) begin
         int any = level == 2 ? GEN_DELAY_RESP : GEN_SYNC;
         int start = 0;

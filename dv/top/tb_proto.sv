@@ -415,6 +415,149 @@ module `PROTO_TOP;
                     ));
   endtask
 
+  // a software request behind a generator that is never idle: one-step masters on every context and
+  // Delay_Reqs from partners on every port keep the second and third classes offered
+
+  task automatic software_request(int buffer);
+    logic [31:0] value;
+    int first = env.host.done.size();
+    env.host.write(REG_SWTX_SEND, {13'd0, 3'(ORDER_PORT), 3'd0, 1'(buffer), 2'd0, 10'(software_data[buffer].size())});
+    run_until_idle(5_000);
+    env.checks.check(env.host.done[first].resp == 2'b00, $sformatf("software request %0d accepted", buffer));
+    read_register(REG_SWTX_SEND, value);
+    while (value[31] && env.edge_count < watchdog_edges - 1_000) begin
+      run_edges(10);
+      read_register(REG_SWTX_SEND, value);
+    end
+    env.checks.check(!value[31], $sformatf("software request %0d passed to the generator", buffer));
+  endtask
+
+  task automatic case_software_wait();
+    localparam int SYNC_INTERVAL = 256;
+    localparam int SOFTWARE_LENGTH = 64;
+    localparam int REQUESTS_PER_PORT = 30;
+    localparam int REQUEST_SPACING = 40;
+    localparam int HOLD = 2_000;
+    localparam int DELAY_REQ_SEQ = 2_000;
+    fz_gen_order_model model = new();
+    string expected[$];
+    string seen[$];
+    string name;
+    int hold_first;
+    int software_first = -1;
+    int software_second = -1;
+    int gaps = 0;
+    int mismatches = 0;
+    longint unsigned release_edge;
+
+    base_config();
+    for (int p = 0; p < NUM_PORTS; p++)
+      for (int t = 0; t < NUM_DOMAINS; t++) begin
+        cfg.ctx[p][t].two_step = 0;
+        cfg.ctx[p][t].sync_interval = SYNC_INTERVAL;
+        cfg.ctx[p][t].sync_phase = 8 * (NUM_DOMAINS * p + t);
+      end
+    configure_and_wait_drain();
+
+    foreach (software_data[k]) begin
+      push_be(software_data[k], 48'h0200_0000_00EE, 6);
+      push_be(software_data[k], 48'(48'h0200_0000_3400 + k), 6);
+      push_be(software_data[k], 16'h88B5, 2);
+      while (software_data[k].size() < SOFTWARE_LENGTH) software_data[k].push_back(8'($urandom));
+      for (int w = 0; w < SOFTWARE_LENGTH / 4; w++) begin
+        logic [31:0] word = 0;
+        for (int b = 0; b < 4; b++) word[8*b+:8] = software_data[k][4*w+b];
+        env.host.write(16'(16'h8000 + 16'h200 * k + 4 * w), word);
+      end
+    end
+    run_until_idle(5_000);
+
+    // With the stream held and nothing else offered, the first request is taken at once and the
+    // second waits behind it, so its count starts from the first one's take. SWTX_SEND shows only that
+    // the generator holds a request, not that the request was taken.
+    env.cpu_out.ready_percent = 0;
+    hold_first = env.cpu_out.frames.size();
+    software_request(0);
+    run_edges(50);
+    software_request(1);
+
+    // then the load, while the stream is still held
+    for (int p = 0; p < NUM_PORTS; p++)
+      for (int t = 0; t < NUM_DOMAINS; t++) begin
+        cfg.ctx[p][t].role = ROLE_MASTER;
+        env.host.write(ctx_reg(p, t, 16'h00), ROLE_MASTER);
+      end
+    for (int p = 0; p < NUM_PORTS; p++)
+      for (int k = 0; k < REQUESTS_PER_PORT; k++) begin
+        fz_frame request = ptp_frame(4'h1, cfg.tb[k % NUM_DOMAINS].domain, DELAY_REQ_SEQ + k, SLAVE_CLOCK);
+        env.queue_rx(p, request.build_with_fcs(), 0, 0, env.edge_count + 64'(100 + REQUEST_SPACING * k));
+      end
+    run_edges(HOLD);
+    env.cpu_out.ready_percent = 100;
+    release_edge = env.edge_count;
+    // the masters keep the links busy, so the run is timed rather than waited out
+    run_edges(6_000);
+    for (int p = 0; p < NUM_PORTS; p++)
+      for (int t = 0; t < NUM_DOMAINS; t++) begin
+        cfg.ctx[p][t].role = ROLE_DISABLED;
+        env.host.write(ctx_reg(p, t, 16'h00), ROLE_DISABLED);
+      end
+    run_until_idle(5_000);
+    run_edges(2_000);
+
+    // the order that the model gives: the first software frame, then every frame in the order it left,
+    // each offered just before its take, with the second request waiting from the start
+    for (int j = hold_first; j < env.cpu_out.frames.size(); j++) begin
+      string label = frame_name(env.cpu_out.frames[j]);
+      seen.push_back(label);
+      if (label == "software 0" && software_first < 0) software_first = seen.size() - 1;
+      if (label == "software 1" && software_second < 0) software_second = seen.size() - 1;
+    end
+    env.checks.check(software_first == 0 && software_second > 0, $sformatf(
+                     "software frames at places %0d and %0d after the hold", software_first, software_second));
+    if (software_first != 0 || software_second <= 0) return;
+    model.served(GEN_SOFTWARE);
+    model.offer(GEN_SOFTWARE, "software 1");
+    // one take per frame offered, since the generator never stood idle; the waiting request goes
+    // first once the model's count allows it
+    expected.push_back("software 0");
+    for (int i = 1; i < seen.size() && expected.size() <= software_second + 1; i++) begin
+      if (i == software_second) continue;
+      model.offer(frame_kind(env.cpu_out.frames[hold_first+i]), seen[i]);
+      if (model.pick(name) >= 0) expected.push_back(name);
+      if (name == "software 1" && model.pick(name) >= 0) expected.push_back(name);
+    end
+    env.checks.check(expected.size() > GEN_SOFTWARE_WAIT + 1, $sformatf(
+                     "%0d frames in the model's order, more than %0d pass the second request", expected.size(),
+                     GEN_SOFTWARE_WAIT));
+    foreach (expected[i]) begin
+      string got = i < seen.size() ? seen[i] : "nothing";
+      if (got != expected[i]) begin
+        mismatches++;
+        if (mismatches <= 5)
+          env.checks.check(0, $sformatf("frame %0d after the hold: %s, model %s", i, got, expected[i]));
+      end
+    end
+    env.checks.check(mismatches == 0, $sformatf(
+                     "second software frame at place %0d after the hold, %0d frames out of the model's order",
+                     software_second,
+                     mismatches
+                     ));
+
+    // the stream never idles before the second software frame, so the generator always held a frame
+    // taken and unsent and the software rule alone can have sent it
+    for (int j = hold_first; j < hold_first + software_second - 1; j++)
+      if (env.cpu_out.frames[j+1].first_cycle != env.cpu_out.frames[j].last_cycle + 1) gaps++;
+    env.checks.check(gaps == 0, $sformatf(
+                     "stream back to back from the release to the frame before the second software frame: %0d gaps",
+                     gaps));
+    env.checks.note($sformatf(
+                    "second software frame at place %0d, first beat %0d cycles after the release",
+                    software_second,
+                    longint'(env.cpu_out.frames[hold_first+software_second].first_cycle) - longint'(release_edge)
+                    ));
+  endtask
+
   // eight Syncs that reach their transmit shims in one cycle, into full banks
 
   localparam int OVERFLOW_TB = 0;
@@ -853,6 +996,10 @@ module `PROTO_TOP;
       3: begin
         start_block("tb_epoch_bits");
         case_epoch_bits();
+      end
+      4: begin
+        start_block("tb_gen_order_wait");
+        case_software_wait();
       end
       default: $fatal(1, "tb_proto: no case %0d", CASE);
     endcase
