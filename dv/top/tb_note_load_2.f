@@ -1,0 +1,12 @@
++define+NOTE_LOAD_TOP=tb_note_load_2
++define+NOTE_LOAD_CASE=2
+-f rtl/fz.f
++incdir+dv/top
+dv/top/fz_tb_util_pkg.sv
+dv/top/fz_frame_pkg.sv
+dv/top/fz_env_pkg.sv
+dv/model/fz_model_pkg.sv
+dv/top/fz_top_env_pkg.sv
+dv/top/fz_regmap_pkg.sv
+dv/top/fz_partner_pkg.sv
+dv/top/tb_note_load.sv
