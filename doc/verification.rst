@@ -345,12 +345,12 @@ Four top-level tests cover the environment's faulty links, resets in mid-traffic
 
 The frames that the token bucket admits are predicted exactly from their decision cycles and the period counter's phase since reset, as the CPU path chapter gives them. Port counter 0 counts good PTP frames, as the Receive parsing and Registers chapters give.
 
-Every port counter and every global counter is read over AXI4-Lite and compared with the model in at least one top-level test. SERVO_CMD_DROPPED is provoked and compared in ``tb_pps_edges_4`` and EVENT_REJECTED in ``tb_pps_edges_3``. NOTE_OVERFLOW is compared with a lost count in ``tb_note_overflow`` and with the notifications never taken under load in ``tb_note_load`` (see Store notifications and occupancy). The interrupt bits SERVO_CMD_DROPPED, EVENT_REJECTED and STEPPED (time base 2) are raised, masked and cleared by those two tests, and NOTE_OVERFLOW by ``tb_note_overflow``. The LOCKED, LOCK_LOST and HOLDOVER bits are checked for time base 0 in ``tb_corner_negative`` and for time bases 1 to 3 in ``tb_corner_negative_tb1`` to ``tb_corner_negative_tb3``.
+Every port counter and every global counter is read over AXI4-Lite and compared with the model in at least one top-level test. SERVO_CMD_DROPPED is provoked and compared in ``tb_pps_edges_4`` and EVENT_REJECTED in ``tb_pps_edges_3``. NOTE_OVERFLOW is compared with a lost count in ``tb_note_overflow`` and must read zero under legal load in ``tb_note_load`` (see Store notifications and occupancy). The interrupt bits SERVO_CMD_DROPPED, EVENT_REJECTED and STEPPED (time base 2) are raised, masked and cleared by those two tests, and NOTE_OVERFLOW by ``tb_note_overflow``. The LOCKED, LOCK_LOST and HOLDOVER bits are checked for time base 0 in ``tb_corner_negative`` and for time bases 1 to 3 in ``tb_corner_negative_tb1`` to ``tb_corner_negative_tb3``.
 
 Store notifications and occupancy
 =================================
 
-Only an own event message that leaves a transmit shim makes a store notification: a two-step Sync or a Delay_Req for fz_xchg, and a Pdelay_Req or a two-step Pdelay_Resp for fz_p2p (Transmit shim, Timestamp insertion). Every receive timestamp is stored for the receive unit, which looks it up itself, so a Delay_Req received for a master context makes none. Own frames are built by the frame generator, one frame of at least eight beats at a time on one stream for all ports, and the switch holds each for at most 385 cycles. All ports together therefore see at most one own event message per eight cycles on average, in bursts that the switch's delay allows. The chapters give no intake rate of the two destinations from which a loss could be predicted for such traffic, only that each takes a notification while fewer than four of its lookups are outstanding. ``tb_note_load`` measures how close legal traffic comes to the queue depths and counts what it loses, and ``tb_note_overflow`` holds fz_xchg back so that the loss rule is met at the top level.
+Only an own event message that leaves a transmit shim makes a store notification: a two-step Sync or a Delay_Req for fz_xchg, and a Pdelay_Req or a two-step Pdelay_Resp for fz_p2p (Transmit shim, Timestamp insertion). Every receive timestamp is stored for the receive unit, which looks it up itself, so a Delay_Req received for a master context makes none. Own frames are built by the frame generator, one frame of at least eight beats at a time on one stream for all ports, and the switch holds each for at most 385 cycles. All ports together therefore see at most one own event message per eight cycles on average, in bursts that the switch's delay allows. Legal traffic must lose no notification, however long the switch holds the generated stream, and NOTE_OVERFLOW is an error count that such traffic never moves. ``tb_note_load`` drives legal traffic with long holds and requires every notification to be taken, and ``tb_note_overflow`` holds fz_xchg back from the testbench so that the loss count, its interrupt and the recovery are met at the top level.
 
 The tests watch the notification handshakes between the store and its destinations inside ``fz_top`` (``note_xchg_valid``, ``note_xchg_ready`` and ``note_xchg``, and the same for ``note_p2p``). Every expected notification comes from the transmit model's insert and consumer for each frame on the link.
 
@@ -361,21 +361,21 @@ The tests watch the notification handshakes between the store and its destinatio
    * - test
      - stimulus and checks
      - rule
-   * - ``tb_note_load``
-     - All 32 contexts are busy at the shortest interval (256 cycles): on every port time bases 0 and 1 are two-step masters and 2 and 3 are slaves. Ports 4 to 7 run peer delay with two-step answers, an own Pdelay_Req every 1,024 cycles and a peer's Pdelay_Req about every 300 cycles. The templates give the shortest frames (untagged Ethernet). The switch holds one generated frame in four for a random time of up to 385 cycles, so frames leave in bursts, and takes no generated frame for 1,200 of every 4,000 cycles. After 12,000 cycles every notification queued before the traffic stopped must have been taken by its destination or lost. A notification counts as taken when a transfer on the handshake carries its port and key. NOTE_OVERFLOW must equal the number lost, its interrupt bit must be set exactly when that number is not zero, and a port may lose one only once more than four of its notifications (its own queue's depth) waited. Every two-step Sync must have its Follow_Up unless a notification for fz_xchg was lost, and no Follow_Up credit may time out. The test reports the most notifications of one port, and of all ports, that waited in the store's queues at once, counted from the cycle in which the chapter decides each insert to the cycle in which the destination takes the notification.
-     - Timestamp store (Queues), Exchange protocol (Follow_Up path), Peer delay (Store traffic)
+   * - ``tb_note_load``, ``tb_note_load_2``, ``tb_note_load_3``
+     - One source (``dv/top/tb_note_load.sv``), the case from ``NOTE_LOAD_CASE``, and each case draws its traffic from a seed of its own. All 32 contexts are busy at the shortest interval (256 cycles): on every port time bases 0 and 1 are two-step masters and 2 and 3 are slaves. Ports 4 to 7 run peer delay with two-step answers and an own Pdelay_Req every 1,024 cycles, and their slaves launch no Delay_Req. Peer delay is turned on after the interval has been written, since the launch timer reads the interval only when it restarts. A peer on each of these ports sends a Pdelay_Req 300 to 1,000 cycles after the follow-up of its previous one, because the responder keeps two records of two-step requests and drops the follow-up of an overwritten one. A partner sends a Delay_Req for a master context on each of ports 0 to 3 every 900 to 1,100 cycles. The templates give the shortest frames (untagged Ethernet). The switch holds one generated frame in four for a random time of up to 385 cycles, and keeps every frame of the last 385 cycles before a hold until the hold starts, so that the own event messages of each port reach its link in one burst while the stream is held. The stream is held three times for 10,000 cycles (39 Sync intervals), with 3,000 cycles of flow before each hold and 6,000 after the last. Partner requests stop 3,000 cycles before the end. Every notification queued before the stop must be taken by its destination, which counts when a transfer on the handshake carries its port and key. NOTE_OVERFLOW, FOLLOW_UP_TIMEOUT and the TS_OVERFLOW counter of every port must read zero, and IRQ_STATUS must show neither NOTE_OVERFLOW nor TS_OVERFLOW. Every two-step Sync sent before the stop must have a Follow_Up equal to the model, every partner Delay_Req a Delay_Resp equal to the model, and every peer's Pdelay_Req a Pdelay_Resp on its link and a Pdelay_Resp_Follow_Up on the stream, both equal to the model. The test reports the most notifications of one port that waited at once.
+     - Timestamp store (Queues), Exchange protocol (Follow_Up path), Peer delay (Launch, Responder, Store traffic)
    * - ``tb_note_overflow``
      - A two-step master context on port 5 launches nothing of its own. The test forces ``note_xchg_ready`` (as the store sees it) and ``note_xchg_valid`` (as fz_xchg sees it) low, so neither side sees a transfer, and sends 13 own two-step Syncs on the port's transmit input. The port queue and the output queue hold four each, so NOTE_OVERFLOW must read 5 while held and after the release, no notification may be taken while held and exactly eight after. The eight held Syncs must get Follow_Ups equal to the model after the release and the five others none. STORE_OCCUPANCY must read 13 for the port while held, 5 once the held notifications have been taken and zero once aging (limit 1, tick 1,000) has removed the entries of the lost ones, which must count 5 in TS_AGED. The NOTE_OVERFLOW interrupt is raised, masked and cleared. Then the context launches Syncs every 3,000 cycles and a partner's Delay_Reqs arrive, and every generated Sync, Follow_Up and Delay_Resp must equal the model, NOTE_OVERFLOW must stay at 5 and every bank must end empty.
      - Timestamp store (Queues, Occupancy), Registers (Global counters, Interrupts, Store status)
 
 Both tests run in Verilator and in the simulator. The force and release of the two internal nets are made on a falling clock edge, and both simulators must give the same counts.
 
-In the simulator with seeds 1, 2 and 3 (``make test TESTS=tb_note_load SIMS=simulator SEEDS="1 2 3"``), seed 2 lost one notification for fz_xchg (port 0), which NOTE_OVERFLOW counted, and seeds 1 and 3 lost none. At most 3, 6 and 5 notifications of one port and 7, 11 and 8 of all ports waited at once for fz_xchg, and 1 of one port and 2 of all ports for fz_p2p. The waits come from the held stream: a Follow_Up result of fz_xchg cannot leave while the generator is stopped, its four lookups stay outstanding, and Syncs and Delay_Reqs that the switch still holds keep arriving. The chapters allow such a loss and count it, and they give no rule that legal traffic never loses a notification.
+In the simulator (``make test TESTS="tb_note_load tb_note_load_2 tb_note_load_3" SIMS=simulator``), ``tb_note_load`` failed: one notification of port 0 for fz_xchg was never taken and NOTE_OVERFLOW read 1 (462 checks passed, 3 failed). It is listed in ``dv/known_issues.txt`` until the store's notification path is lossless. ``tb_note_load_2`` and ``tb_note_load_3`` lost none and passed with 471 and 486 checks. In all three, about 830 notifications were queued for fz_xchg and 120 for fz_p2p over 45,000 cycles, and at most five of one port waited at once for fz_xchg and one for fz_p2p.
 
 Generator order, simultaneous inserts and epoch bits
 ===================================================
 
-Three top-level tests share ``dv/top/tb_proto.sv``, which takes its case from ``PROTO_CASE`` and its module name from ``PROTO_TOP``. The switch model holds each frame from the CPU port for 385 cycles, the most that the interface allows for PTP frames, so the egress of a generated frame, and every descriptor that follows from it, comes well after the frames around it have left the stream.
+Four top-level tests share ``dv/top/tb_proto.sv``, which takes its case from ``PROTO_CASE`` and its module name from ``PROTO_TOP``. The switch model holds each frame from the CPU port for 385 cycles, the most that the interface allows for PTP frames, so the egress of a generated frame, and every descriptor that follows from it, comes well after the frames around it have left the stream.
 
 .. list-table::
    :header-rows: 1
@@ -387,12 +387,17 @@ Three top-level tests share ``dv/top/tb_proto.sv``, which takes its case from ``
    * - ``tb_gen_order``
      - Port 0 carries two-step masters of time bases 0 and 1 and peer delay, and port 1 slaves of time bases 2 and 3, whose Delay_Reqs need a port with peer delay off. Two Syncs and a two-step Pdelay_Resp leave, then the stream is held for 3,600 cycles. While it is held, two Pdelay_Reqs (answered one-step) and two Delay_Reqs arrive 40 cycles apart, the Follow_Ups and the Pdelay_Resp_Follow_Up of the frames that left become due, the next Syncs, both Delay_Reqs and the port's own Pdelay_Req are launched, and software sends two frames. The 14 frames that leave after the release must come in the order of ``fz_gen_order_model``: the three taken first in arrival order, then Follow_Ups in arrival order, the second class, the third class, each round robin from the kind served last, and the software frames in request order. Syncs must equal the model's frames and every Follow_Up must carry its Sync's egress time.
      - CPU path (Arbitration and output), Exchange protocol (Schedule, Follow_Up path), Peer delay (Responder)
+   * - ``tb_gen_order_wait``
+     - A software request behind a generator that never stands idle. Every context of every port is a one-step master with a Sync interval of 256 cycles, and a partner's Delay_Reqs arrive on every port (30 each, 40 cycles apart), so the second and third classes are always offered. With the stream held and nothing else offered, a first software request is taken at once, and a second one then waits behind it. The load starts while the stream is still held, and the stream is released 2,000 cycles later. The model replays the frames that left in their order, each offered just before its take, with the second request waiting from the start. The second software frame must leave where the model places it, after exactly 64 frames of other classes, and the stream must run back to back from the release to the frame before it, so that the generator always held a frame taken and unsent and only the 64-frame rule can have sent the request.
+     - CPU path (Arbitration and output)
    * - ``tb_overflow_same_cycle``
      - The exchange chapter (Schedule) keeps launches of different contexts at least 8 cycles apart, and the generator sends one frame at a time, so eight Syncs never leave the block in one cycle. The switch can still send them into their ports in one cycle, and this test does so. Eight two-step masters of time base 0 with one phase launch a Sync each in four rounds 30,000 cycles apart, and the switch holds the eight Syncs of a round until the last has left the stream and sends them all in one cycle, at most 385 cycles after the first left (checked on every port's transmit input). Before round 0 every bank is filled with 64 ingress timestamps of another time base, before round 2 the banks of the even ports, and each fill is aged out after its round. Each refused insert must count once in its port's TS_OVERFLOW, FOLLOW_UP_TIMEOUT must gain one per refused Sync, the TS_OVERFLOW interrupt is raised, masked and cleared, TS_AGED must count every fill, and every Sync into a free bank must have a Follow_Up equal to the frame built from the model's egress time, with none for a refused Sync. Eight Syncs in every round show that the credits came back.
      - Timestamp store (Insert), Exchange protocol (Schedule, Follow_Up path)
    * - ``tb_epoch_bits``
      - Ten stages on time base 0. In each one a Sync enters port 2 (software timestamps on, no slave context) and reaches software with its receive timestamp, and a Delay_Req from the switch leaves port 3 (software timestamps on) and gives a software transmit timestamp record. Then software writes one command: a step of zero with either sign, a slew, a rate word, or a step whose nanoseconds are 10^9, in an order that makes eight phase changes. TB_STATUS must show the low two bits of the model's epoch after every stage, and each record must equal the model, with the entry's epoch equal to the number of phase changes before it. Software then takes a record's age as TB_STATUS bits less record bits modulo 4. That must be right for every record fewer than four phase changes old, and exactly the records four or eight phase changes old must look current.
      - Time bases (Step epoch), Registers (TB_STATUS, Timestamp records), CPU path (Software receive queue)
+
+``fz_gen_order_model`` applies every arbitration rule of the CPU path chapter, the 64-frame rule for a waiting software request included. In the simulator (``make test TESTS="tb_gen_order tb_gen_order_wait" SIMS=simulator``) ``tb_gen_order`` passed with 49 checks and ``tb_gen_order_wait`` with 16. There the second software frame left 65th after the hold, behind the first one and 64 frames of the second and third classes, with its first beat 585 cycles after the release.
 
 Peer delay tests
 ================
@@ -456,6 +461,17 @@ Servo modes
      - Limits and switches of the decision, with the case 5 checks after each change. The master's time jumps 1.3 s ahead after the first measurement, beyond the one-way limit of 2^47 − 1 (2^-17 ns). The gate then rejects W measurements in a row, which clears the window, since no rate command has yet armed holdover. The first decision must be fresh, with both one-way terms limited, so that the model's estimate is exactly −(2^47 − 1), and the servo must step by the limit of 10^9 − 1 ns. After convergence holdover is turned off (``holdover_timeout`` 0) and the master's time jumps 1.3 s back, so W rejects clear the window again and the first decision must step by −(10^9 − 1) ns. With the gate then off and quiet links, ``step_threshold`` 0 turns a jump aimed at an estimate of 6,000 ns into a slew, and ``slew_threshold`` 0 with the step threshold back at 5,000 ns turns one aimed at −1,500 ns into a PI update. Neither of those two decisions is fresh.
    * - ``tb_servo_modes_7``
      - The PI filter away from the defaults, with the gate off and quiet links. After convergence ``interval_log2`` is set to 31, above 23, so the integral term is rounded down, and a jump aimed at an estimate of −400 ns must give a PI update that is not fresh. Then ``interval_log2`` 5, which the servo takes as 8, kp and ki of 65,535 and both thresholds off, and a jump aimed at −20,000 ns, beyond the 32-bit limit of e. That decision must be a PI update, and at least one rate command after it must carry a limit of the rate word. Every rate word must agree with the double-precision model, which limits P, I, y and the rate word as the chapter does.
+
+In the simulator (``make test TESTS=tb_servo_modes_5 SIMS=simulator``, 1,219,585 checks passed), the model's first decisions after the jumps aimed at −1,500 ns, 1,050 ns and −950 ns were a slew on −1,499.3 ns, a slew on 1,049.9 ns and a PI update on −948.5 ns, none of them fresh, and the servo's commands agreed. So case 5 meets both sides of the slew threshold on decisions that are not the first after a window clear, and no further case is needed for that rule.
+
+Software slews
+--------------
+
+The slew guard applies to every slew of a time base: when the time unit answers a slew as done, whether the servo's or one that software wrote, the guard is loaded by the formula of the Servo chapter's Slew guard section, with the software slew's amount (2^-32 ns) in place of \|θ\| x 2^15. The double-precision model takes the done answer of a software slew from a ``swslew`` record of the servo log, written in the cycle of the slew's phase change, and lists the measurements that a guard drops (``--guarded``). A software slew leaves the time base fresh, because only the done answer of the servo's own slew ends freshness.
+
+``tb_servo_sw_slew`` runs the servo bench of the modes tests (default links and gate) and, after 64 measurements, writes a software slew of 2,500 ns and, 48 measurements later, one of −3,000 ns, each between a Delay_Req and its Sync. For each slew the guard's end is computed from the chapter's formula, and the model must drop exactly the measurements checked before it, at least one. No servo command may come from the slew's answer up to the model's first decision after the guard, which must be a slew of the software slew's sign between the slew and step thresholds, and the servo's next command must be that slew, −θ x 2^15. Every servo command must agree with the model.
+
+In the simulator (``make test TESTS=tb_servo_sw_slew SIMS=simulator``) the test failed, as expected of a servo that loads the guard only for its own slews. The model dropped 11 and 13 measurements in the two guards and then decided slews of −2,489 ns and +3,005 ns, while the servo answered each with a rate command, and the model comparison found 6 differences (19 checks passed, 3 failed). The test is listed in ``dv/known_issues.txt`` until the servo applies the guard to software slews.
 
 Pulse per second
 ================

@@ -39,11 +39,11 @@ and is instantiated in `fz_top`.
 | `fz_rx_shim` | 12-cycle RX shim: header walker (untagged, one or two tags; Ethernet, UDP/IPv4, UDP/IPv6), every parse check with a counter per drop reason, RX timestamps, transparent edit with the ingress link delay on P2P time bases | `tb_line_rate`, `tb_drops`, `tb_tc`, `tb_reset`, `tb_p2p_4`, `tb_review_*` |
 | `fz_edit` | edit engine of both shims in three registered steps (decode, difference, apply): field overwrite, 64-bit correction add, incremental UDP checksum, zeroed IPv4 checksum, IPv6 trailer, FCS update by CRC difference, FCS spoil | own bench `tb_edit`, top-level tests |
 | `fz_tx_shim` | 12-cycle TX shim: egress capture, one-step Sync and Pdelay_Resp edits, transparent edit, store inserts, drain window | `tb_tc`, `tb_master`, `tb_follow_up`, `tb_drain`, `tb_review_*` |
-| `fz_ts_store` | one bank of 64 entries per port, full-key compare in flops with one comparator per bank shared by inserts and lookups, data in the RAM wrapper, duplicate, overflow, aging, flush, notifications, occupancy per bank (STORE_OCCUPANCY) | own benches `tb_ts_store`, `tb_ts_store_ports1`, `tb_ts_store_ports4`; `tb_burst`, `tb_corner_overflow`, `tb_overflow_same_cycle`, `tb_note_overflow`, `tb_note_load`, `tb_review_3` |
+| `fz_ts_store` | one bank of 64 entries per port, full-key compare in flops with one comparator per bank shared by inserts and lookups, data in the RAM wrapper, duplicate, overflow, aging, flush, notifications, occupancy per bank (STORE_OCCUPANCY) | own benches `tb_ts_store`, `tb_ts_store_ports1`, `tb_ts_store_ports4`; `tb_burst`, `tb_corner_overflow`, `tb_overflow_same_cycle`, `tb_note_overflow`, `tb_note_load`, `tb_note_load_2`, `tb_note_load_3`, `tb_review_3` |
 | `fz_msg_rx` | trapped-frame parser at 64 bits, timestamp lookup, correctionField restore, classification, untouched software copy of timed messages that carry TLVs, rate-limited software queue | `tb_swq`, `tb_swq_tlv`, `tb_e2e`, `tb_master` |
-| `fz_msg_gen` | Sync, Follow_Up, Delay_Req, Delay_Resp and peer-delay frames from per-port templates, IPv4 header and IPv6 UDP checksums, strict-priority classes, abort beat | `tb_burst`, `tb_follow_up`, `tb_follow_up_peer`, `tb_swtx`, `tb_swtx_order`, `tb_gen_order`, `tb_master` |
+| `fz_msg_gen` | Sync, Follow_Up, Delay_Req, Delay_Resp and peer-delay frames from per-port templates, IPv4 header and IPv6 UDP checksums, strict-priority classes, abort beat | `tb_burst`, `tb_follow_up`, `tb_follow_up_peer`, `tb_swtx`, `tb_swtx_order`, `tb_gen_order`, `tb_gen_order_wait`, `tb_master` |
 | `fz_xchg` | 32 contexts in a RAM with a same-context interlock, Sync launch slots and Follow_Up credits, stateless Delay_Resp responder, slave matching across wrap, exact meanPathDelay and offset, epoch-checked pairing, counts of Syncs and Delay_Reqs without a timestamp | own bench `tb_xchg_ctx`; `tb_e2e`, `tb_wrap`, `tb_slaves`, `tb_corner_*`, `tb_review_4`, `tb_review_5` |
-| `fz_servo` | shared datapath: epoch check, outlier gate, sub-window minima, step, slew and PI filter, slew at the first decision after a window clear with a slew guard, holdover | `tb_servo_target`, `tb_servo_step`, `tb_servo_modes_*`, `tb_corner_negative*` against the NumPy model |
+| `fz_servo` | shared datapath: epoch check, outlier gate, sub-window minima, step, slew and PI filter, slew at the first decision after a window clear with a slew guard, holdover | `tb_servo_target`, `tb_servo_step`, `tb_servo_modes_*`, `tb_servo_sw_slew`, `tb_corner_negative*` against the NumPy model |
 | `fz_p2p` | peer-delay requester on the continuous count with a counter per discard reason, link delay to +-1 ms with saturation, readable link delay; one-step or two-step responder | own benches `tb_p2p`, `tb_p2p_store`; `tb_p2p_1` to `tb_p2p_6`, `tb_peer`, `tb_follow_up_peer` |
 | `fz_pps` | 1PPS outputs per time base, synchronized, filtered and windowed 1PPS and event inputs, servo measurements from the 1PPS input | `tb_pps`, `tb_pps_in`, `tb_pps_edges_*`, `tb_corner_pps`, `tb_pps_servo`; the slice bench `tb_pps_loop` (`make pps-servo`) |
 | `fz_regs` | AXI4-Lite registers, shadowed time-base commands, counters, interrupts, software queues and transmit buffer | own benches `tb_regs`, `tb_regs_lean`; `tb_swq`, `tb_env_reset`, top-level tests |
@@ -168,11 +168,13 @@ after it masks the port index of the store status read in the one-port build (`m
   `BUILD_TIMEOUT` (2,700 s), and every test of that group then fails as "build timed out".
 - Coverage is measured (`make coverage`) but is not a CI gate. Formal proofs, equivalence runs and
   place and route (`make pnr`) are not built.
-- A long hold of the generated stream by the switch can lose store notifications, which
-  NOTE_OVERFLOW counts (store chapter, Queues). The Sync of a lost notification gets no Follow_Up
-  and its credit returns by timeout. `tb_note_load` lost one on seed 2 with the stream held 1,200 of
-  every 4,000 cycles. NOTE_OVERFLOW's count, interrupt and recovery are tested by holding the
-  store's notification handshake from the testbench (`tb_note_overflow`, a forced internal net).
+- The store loses notifications under legal traffic: `tb_note_load` (known issue) holds the
+  generated stream for 10,000 cycles after a burst of own event messages and loses one fz_xchg
+  notification on port 0 (NOTE_OVERFLOW reads 1), which legal traffic must never do. The same
+  stimulus on two other seeds (`tb_note_load_2`, `tb_note_load_3`) loses none. The Timestamp store
+  chapter (Queues) still describes such a loss as allowed. NOTE_OVERFLOW's count, interrupt and
+  recovery are tested by holding the store's notification handshake from the testbench
+  (`tb_note_overflow`, a forced internal net).
 - A time base steered by the servo from the 1PPS input is simulated at the top level only through
   its first decisions (`tb_pps_servo`). The three-unit slice `tb_pps_loop` (`make pps-servo`) runs
   four simulated seconds in the simulator and three in Verilator at an oscillator error of 0.1 ppb.
@@ -181,7 +183,11 @@ after it masks the port index of the store status read in the one-port build (`m
   -1.1 ns to +4.3 ns comes from that model sweep. A time base steered from 1PPS sits 0 to 3.2 ns
   ahead, because the synchronizer compensation removes the largest synchronizer delay rather than
   the mean.
-- Software slews are not held off by the slew guard, only the servo's own.
+- The slew guard is loaded only for the servo's own slews, while it must cover every slew of a
+  time base: `tb_servo_sw_slew` (known issue) sees the servo take measurements during a software
+  slew and answer with a rate command where the model slews. The test takes the done answer of a
+  software slew as the cycle of its phase change, and the Servo chapter does not yet state the rule
+  for software slews.
 - Links of about 1 ms are simulated only at the positive end (`tb_p2p_6`). The -1 ms end of the
   link delay range is reached only through the peers' turnaround. A saturated link delay is wrong by
   the excess and is flagged in PORT_PEER_STATUS.
@@ -189,7 +195,9 @@ after it masks the port index of the store status read in the one-port build (`m
   unit bench `tb_p2p_store` only, not by a top-level test.
 - Software sees only the low two bits of the 64-bit step epoch (TB_STATUS and the timestamp
   records), so a record four or eight phase changes old looks current (`tb_epoch_bits`).
-- `tb_gen_order` does not model the rule that serves a software request after 64 frames of other
-  classes. `tb_env_link` sends frames with bit errors but does not call the malformed-frame check.
+- The 64-frame rule for a waiting software request is reached only with one request behind one-step
+  Syncs and Delay_Resps (`tb_gen_order_wait`), not with Follow_Ups offered while it waits.
+- `tb_env_link` sends damaged frames alone only where the flipped bit leaves a PTP frame; a flip
+  that turns a frame into other traffic is not shown to leave every counter alone.
 - `NUM_PORTS` must be 1, 2, 4 or 8. Other counts are refused at elaboration, because port-indexed
   arrays are read with indexes of full width.
