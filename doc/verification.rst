@@ -1127,3 +1127,5 @@ The four target tests passed in both simulators. ``tb_burst`` and ``tb_follow_up
 Line and branch coverage of ``rtl/``, merged by ``scripts/coverage.py`` (as ``make coverage`` does) over the 93 Verilator runs of this run, is 944 of 965 line points (97.8 %) and 1,123 of 1,160 branch points (96.8 %). Verilator counts a line point per block of statements, so the figure is of blocks and not of source lines. The lowest units are the RAM wrappers (50.0 % and 83.3 %), the header walker (95.5 % and 89.1 %) and the servo (98.5 % and 90.2 %).
 
 Not run for these results: seeds other than 1, ``make model``, synthesis (run separately, see the README), ``make pps-servo`` and ``make pps-servo-model`` (see their own results), the stand-in benches under ``dv/top/selfcheck``, and ``servo_model.py closed-loop``.
+
+Tests changed or added after this run were run on their own, in the simulator with ``make test TESTS="<tests>" SIMS=simulator`` and seed 1. The tests whose helpers moved into ``fz_tb_tasks.svh`` kept their check counts: ``tb_gen_order`` 49, ``tb_overflow_same_cycle`` 163, ``tb_epoch_bits`` 61, ``tb_note_overflow`` 92, ``tb_slaves`` 2,030, ``tb_regs`` 2,662,110 and ``tb_regs_lean`` 2,654,618. ``tb_env_link`` passed with 617 checks, ``tb_gen_order_wait`` with 16, ``tb_note_load_2`` with 471 and ``tb_note_load_3`` with 486. ``tb_note_load`` and ``tb_servo_sw_slew`` failed as listed in ``dv/known_issues.txt`` (see Store notifications and occupancy, and Software slews).
