@@ -370,7 +370,7 @@ The tests watch the notification handshakes between the store and its destinatio
 
 Both tests run in Verilator and in the simulator. The force and release of the two internal nets are made on a falling clock edge, and both simulators must give the same counts.
 
-In the simulator (``make test TESTS="tb_note_load tb_note_load_2 tb_note_load_3" SIMS=simulator``), ``tb_note_load`` failed: one notification of port 0 for fz_xchg was never taken and NOTE_OVERFLOW read 1 (462 checks passed, 3 failed). It is listed in ``dv/known_issues.txt`` until the store's notification path is lossless. ``tb_note_load_2`` and ``tb_note_load_3`` lost none and passed with 471 and 486 checks. In all three, about 830 notifications were queued for fz_xchg and 120 for fz_p2p over 45,000 cycles, and at most five of one port waited at once for fz_xchg and one for fz_p2p.
+In the simulator (``make test TESTS="tb_note_load tb_note_load_2 tb_note_load_3" SIMS=simulator``), ``tb_note_load`` and ``tb_note_load_3`` failed. In ``tb_note_load`` one notification of port 0 for fz_xchg was never taken and NOTE_OVERFLOW read 1 (462 checks passed, 3 failed). In ``tb_note_load_3`` one of port 1 and one of port 3 were never taken and NOTE_OVERFLOW read 2 (491 passed, 4 failed). Both are listed in ``dv/known_issues.txt`` until the store's notification path is lossless. ``tb_note_load_2`` lost none and passed with 475 checks. About 820 to 860 notifications were queued for fz_xchg and 120 for fz_p2p over 45,000 cycles, and at most five or six of one port waited at once for fz_xchg and one for fz_p2p. In Verilator (``make test TESTS="..." SIMS=verilator``) the three cases passed with 469 checks each and lost nothing, but that run predates the extra draws with which each case now moves its random stream, so there the three cases drew the same traffic.
 
 Generator order, simultaneous inserts and epoch bits
 ===================================================
@@ -1128,4 +1128,4 @@ Line and branch coverage of ``rtl/``, merged by ``scripts/coverage.py`` (as ``ma
 
 Not run for these results: seeds other than 1, ``make model``, synthesis (run separately, see the README), ``make pps-servo`` and ``make pps-servo-model`` (see their own results), the stand-in benches under ``dv/top/selfcheck``, and ``servo_model.py closed-loop``.
 
-Tests changed or added after this run were run on their own, in the simulator with ``make test TESTS="<tests>" SIMS=simulator`` and seed 1. The tests whose helpers moved into ``fz_tb_tasks.svh`` kept their check counts: ``tb_gen_order`` 49, ``tb_overflow_same_cycle`` 163, ``tb_epoch_bits`` 61, ``tb_note_overflow`` 92, ``tb_slaves`` 2,030, ``tb_regs`` 2,662,110 and ``tb_regs_lean`` 2,654,618. ``tb_env_link`` passed with 617 checks, ``tb_gen_order_wait`` with 16, ``tb_note_load_2`` with 471 and ``tb_note_load_3`` with 486. ``tb_note_load`` and ``tb_servo_sw_slew`` failed as listed in ``dv/known_issues.txt`` (see Store notifications and occupancy, and Software slews).
+Tests changed or added after this run were run on their own, in the simulator with ``make test TESTS="<tests>" SIMS=simulator`` and seed 1. The tests whose helpers moved into ``fz_tb_tasks.svh`` kept their check counts: ``tb_gen_order`` 49, ``tb_overflow_same_cycle`` 163, ``tb_epoch_bits`` 61, ``tb_note_overflow`` 92, ``tb_slaves`` 2,030, ``tb_regs`` 2,662,110 and ``tb_regs_lean`` 2,654,618. ``tb_env_link`` passed with 617 checks, ``tb_gen_order_wait`` with 16, ``tb_note_load_2`` with 475. ``tb_note_load``, ``tb_note_load_3`` and ``tb_servo_sw_slew`` failed as listed in ``dv/known_issues.txt`` (see Store notifications and occupancy, and Software slews).

@@ -217,8 +217,11 @@ module `NOTE_LOAD_TOP;
     bit link_used[int];
 
     harness_setup(test_name());
-    // a seed of its own for each case, so the cases draw different traffic
+    // A seed of its own for each case, so the cases draw different traffic. In Verilator the seed
+    // argument left the traffic unchanged, so each case also moves the random stream on by its own
+    // number of draws.
     void'($urandom(seed + 1000 * (CASE - 1)));
+    repeat (1000 * (CASE - 1)) void'($urandom());
     watchdog_edges = POST_RESET_DRAIN + 400_000;
     rx_model = new();
     tx_model = new();

@@ -170,8 +170,8 @@ after it masks the port index of the store status read in the one-port build (`m
   place and route (`make pnr`) are not built.
 - The store loses notifications under legal traffic: `tb_note_load` (known issue) holds the
   generated stream for 10,000 cycles after a burst of own event messages and loses one fz_xchg
-  notification on port 0 (NOTE_OVERFLOW reads 1), which legal traffic must never do. The same
-  stimulus on two other seeds (`tb_note_load_2`, `tb_note_load_3`) loses none. The Timestamp store
+  notification on port 0 (NOTE_OVERFLOW reads 1), which legal traffic must never do, and
+  `tb_note_load_3` (known issue) loses two; `tb_note_load_2` loses none. The Timestamp store
   chapter (Queues) still describes such a loss as allowed. NOTE_OVERFLOW's count, interrupt and
   recovery are tested by holding the store's notification handshake from the testbench
   (`tb_note_overflow`, a forced internal net).
