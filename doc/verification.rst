@@ -1128,4 +1128,4 @@ Line and branch coverage of ``rtl/``, merged by ``scripts/coverage.py`` (as ``ma
 
 Not run for these results: seeds other than 1, ``make model``, synthesis (run separately, see the README), ``make pps-servo`` and ``make pps-servo-model`` (see their own results), the stand-in benches under ``dv/top/selfcheck``, and ``servo_model.py closed-loop``.
 
-Tests changed or added after this run were run on their own, in the simulator with ``make test TESTS="<tests>" SIMS=simulator`` and seed 1. The tests whose helpers moved into ``fz_tb_tasks.svh`` kept their check counts: ``tb_gen_order`` 49, ``tb_overflow_same_cycle`` 163, ``tb_epoch_bits`` 61, ``tb_note_overflow`` 92, ``tb_slaves`` 2,030, ``tb_regs`` 2,662,110 and ``tb_regs_lean`` 2,654,618. ``tb_env_link`` passed with 617 checks, ``tb_gen_order_wait`` with 16, ``tb_note_load_2`` with 475. ``tb_note_load``, ``tb_note_load_3`` and ``tb_servo_sw_slew`` failed as listed in ``dv/known_issues.txt`` (see Store notifications and occupancy, and Software slews).
+Tests changed or added after this run were run on their own, in the simulator with ``make test TESTS="<tests>" SIMS=simulator`` and seed 1. The tests whose helpers moved into ``fz_tb_tasks.svh`` kept their check counts: ``tb_gen_order`` 49, ``tb_overflow_same_cycle`` 163, ``tb_epoch_bits`` 61, ``tb_note_overflow`` 92, ``tb_slaves`` 2,030, ``tb_regs`` 2,662,110 and ``tb_regs_lean`` 2,654,618. ``tb_env_link`` passed with 617 checks, ``tb_gen_order_wait`` with 16, ``tb_note_load_2`` with 475. ``tb_note_load``, ``tb_note_load_3`` and ``tb_servo_sw_slew`` failed as listed in ``dv/known_issues.txt`` (see Store notifications and occupancy, and Software slews). In Verilator (``make test TESTS="<tests>" SIMS=verilator VERILATOR_JOBS=2 TEST_JOBS=2``, one shared build of the default block in 2,292 s on a loaded host) the same tests gave the same counts as in the last full run, ``tb_regs`` 2,661,898 and ``tb_regs_lean`` 2,654,550 included. ``tb_env_link`` passed with 618 checks, ``tb_gen_order_wait`` with 16, and ``tb_servo_sw_slew`` failed as listed. The three ``tb_note_load`` cases passed there with 469 checks each, on the revision before each case moved its random stream (see Store notifications and occupancy). They have not been run in Verilator since.
