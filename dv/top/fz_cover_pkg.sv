@@ -893,8 +893,7 @@ package fz_cover_pkg;
       end
     endfunction
 
-    static function int frame_class(const ref fz_bytes_t data, input bit own);
-      fz_parsed parsed = parse_frame(data);
+    static function int frame_class(fz_parsed parsed, bit own);
       if (!own || !parsed.ok || !parsed.is_ptp) return CLASS_SOFTWARE;
       case (parsed.ptp.msg_type)
         MSG_FOLLOW_UP: return CLASS_FOLLOW_UP;
@@ -915,10 +914,11 @@ package fz_cover_pkg;
       end
       while (cpu_out_done < env.cpu_out.frames.size()) begin
         fz_stream_frame frame = env.cpu_out.frames[cpu_out_done];
-        fz_parsed parsed = parse_frame(frame.data);
+        fz_bytes_t body = frame.data;
+        fz_parsed parsed = parse_frame(body);
         bit own = parsed.ok && parsed.is_ptp && parsed.ptp.clock_id == cfg.global_cfg.clock_id &&
             parsed.ptp.port_num == 16'(frame.port + 1);
-        int this_class = frame_class(frame.data, own);
+        int this_class = frame_class(parsed, own);
         cpu_out_done++;
         if (last_class > this_class && frame.first_cycle <= last_class_end + 1) begin
           class_pair = 4 * this_class + last_class;

@@ -76,6 +76,14 @@
   fz_top_env env;
   fz_cover_pkg::fz_cover cover_points;
   bit env_running;
+
+  // the cover points are made in a process of their own, which leaves the random draws of the
+  // test's processes as they were
+  initial begin
+    wait (env_running);
+    cover_points = new(env);
+  end
+
   fz_time_bus_t time_bus_probe;
   logic [NUM_DOMAINS-1:0] phase_change_probe;
 
@@ -128,8 +136,9 @@
       outs.irq = irq;
       outs.pps = pps_out;
       ins = env.tick(outs, time_bus_probe, 1'b1, phase_change_probe);
-      cover_points.step(outs, time_bus_probe, rst_n, cpu_in_tvalid && cpu_in_tready, cpu_in_tlast, cpu_in_tuser,
-                        cpu_out_tvalid, cpu_out_tready, cpu_out_tlast, pps_in);
+      if (cover_points != null)
+        cover_points.step(outs, time_bus_probe, rst_n, cpu_in_tvalid && cpu_in_tready, cpu_in_tlast, cpu_in_tuser,
+                          cpu_out_tvalid, cpu_out_tready, cpu_out_tlast, pps_in);
       rst_n <= ins.rst_n;
       for (int p = 0; p < NUM_PORTS; p++) begin
         pcs_rx[p] <= ins.pcs_rx[p];
@@ -181,7 +190,6 @@
     fz_model_pkg::fz_build::use_p2p = USE_P2P;
     fz_model_pkg::fz_build::use_ipv6 = USE_IPV6;
     env = new(name, outdir);
-    cover_points = new(env);
 `ifndef FZ_NO_TIME_BUS
     env.check_time = 1;
 `endif
