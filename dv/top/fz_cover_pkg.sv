@@ -362,8 +362,13 @@ package fz_cover_pkg;
     int last_class = -1;
     longint unsigned last_class_end;
 
-    function new(fz_top_env env);
+    // +cover_log lists every sample in cover_samples.txt of the test's folder, in either simulator
+    int log_file;
+    int log_lines[string];
+
+    function new(fz_top_env env, string outdir);
       this.env = env;
+      if ($test$plusargs("cover_log")) log_file = $fopen({outdir, "/cover_samples.txt"}, "w");
       parser = new();
       tx_model = new();
       cg_rx_drop = new();
@@ -428,31 +433,49 @@ package fz_cover_pkg;
       foreach (cpu_in_ends[p]) cpu_in_ends[p].delete();
     endfunction
 
+    function void log_sample(string line);
+      if (log_file == 0) return;
+      if (!log_lines.exists(line)) log_lines[line] = 0;
+      log_lines[line]++;
+    endfunction
+
+    function void close();
+      if (log_file == 0) return;
+      foreach (log_lines[line]) $fwrite(log_file, "%s %0d\n", line, log_lines[line]);
+      $fclose(log_file);
+      log_file = 0;
+    endfunction
+
     function void sample_store(int event_id);
       store_event = event_id;
       cg_store.sample();
+      log_sample($sformatf("cg_store %0d", store_event));
     endfunction
 
     function void sample_exchange(int event_id);
       xchg_event = event_id;
       cg_exchange.sample();
+      log_sample($sformatf("cg_exchange %0d", xchg_event));
     endfunction
 
     function void sample_servo(int time_base, int event_id);
       tb = time_base;
       decision = event_id;
       cg_servo.sample();
+      log_sample($sformatf("cg_servo %0d %0d", tb, decision));
     endfunction
 
     function void sample_input(int event_id);
       input_event = event_id;
       cg_pps_input.sample();
+      log_sample($sformatf("cg_pps_input %0d", input_event));
     endfunction
 
     function void sample_role(int port_index, int role_id);
       port = port_index;
       role = role_id;
       cg_role.sample();
+      log_sample($sformatf("cg_role %0d %0d", port, role));
     endfunction
 
     // called at every clock edge after the environment has taken the block's outputs
@@ -499,6 +522,7 @@ package fz_cover_pkg;
     function void cut(int which);
       interface_cut = which;
       cg_reset_cut.sample();
+      log_sample($sformatf("cg_reset_cut %0d", interface_cut));
     endfunction
 
     // lists filled during reset hold nothing that the block did
@@ -605,6 +629,7 @@ package fz_cover_pkg;
           if (!encaps[e]) continue;
           drop_encap = 4 * k + e;
           cg_rx_drop.sample();
+          log_sample($sformatf("cg_rx_drop %0d %0d", drop_encap / 4, drop_encap % 4));
         end
       end
       case (k)
@@ -614,6 +639,7 @@ package fz_cover_pkg;
         CNT_SW_RATE_DROP: begin
           port = p;
           cg_swq.sample();
+          log_sample($sformatf("cg_swq %0d", port));
         end
         default: ;
       endcase
@@ -646,6 +672,7 @@ package fz_cover_pkg;
         if (data[b]) begin
           irq_action = 1;
           cg_irq.sample();
+          log_sample($sformatf("cg_irq %0d %0d", irq_bit, irq_action));
           if (b >= 20 && b < 24) sample_servo(b - 20, SERVO_HOLDOVER_IN);
           if (b >= 12 && b < 16) sample_servo(b - 12, SERVO_LOCKED);
           irq_seen[b] = 1;
@@ -653,6 +680,7 @@ package fz_cover_pkg;
         end else if (irq_seen[b] && irq_clear_written[b]) begin
           irq_action = 0;
           cg_irq.sample();
+          log_sample($sformatf("cg_irq %0d %0d", irq_bit, irq_action));
           irq_seen[b] = 0;
           irq_clear_written[b] = 0;
         end
@@ -807,6 +835,7 @@ package fz_cover_pkg;
       event_type = int'(result.ptp.msg_type);
       if (rx) cg_rx_shim_tags.sample();
       else cg_tx_shim_tags.sample();
+      log_sample($sformatf("%s %0d %0d %0d", rx ? "cg_rx_shim_tags" : "cg_tx_shim_tags", tags, encap, event_type));
     endfunction
 
     function void tx_outputs();
@@ -890,6 +919,7 @@ package fz_cover_pkg;
           else csum_case = CSUM_IPV6_NO_TRAILER;
         end
         cg_tx_checksum.sample();
+        log_sample($sformatf("cg_tx_checksum %0d", csum_case));
       end
     endfunction
 
@@ -907,6 +937,7 @@ package fz_cover_pkg;
       if (valid && !ready) begin
         held_index = cpu_out_beats;
         cg_gen_held.sample();
+        log_sample($sformatf("cg_gen_held %0d", held_index));
       end
       if (valid && ready) begin
         cpu_out_open = !last;
@@ -923,6 +954,7 @@ package fz_cover_pkg;
         if (last_class > this_class && frame.first_cycle <= last_class_end + 1) begin
           class_pair = 4 * this_class + last_class;
           cg_gen_preempt.sample();
+          log_sample($sformatf("cg_gen_preempt %0d %0d", class_pair / 4, class_pair % 4));
         end
         last_class = this_class;
         last_class_end = frame.last_cycle;
@@ -964,6 +996,7 @@ package fz_cover_pkg;
       if (irq != irq_last) begin
         irq_pin = irq;
         cg_irq_pin.sample();
+        log_sample($sformatf("cg_irq_pin %0d", irq_pin));
       end
       irq_last = irq;
       if (pps_pin && !pps_level) pps_rise_edge = edge_number;

@@ -76,14 +76,6 @@
   fz_top_env env;
   fz_cover_pkg::fz_cover cover_points;
   bit env_running;
-
-  // the cover points are made in a process of their own, which leaves the random draws of the
-  // test's processes as they were
-  initial begin
-    wait (env_running);
-    cover_points = new(env);
-  end
-
   fz_time_bus_t time_bus_probe;
   logic [NUM_DOMAINS-1:0] phase_change_probe;
 
@@ -159,6 +151,15 @@
   string outdir;
   int seed;
   event harness_never;
+
+  // the cover points are made in a process of their own, which leaves the random draws of the
+  // test's processes as they were
+  initial begin
+    wait (env_running);
+    cover_points = new(env, outdir);
+  end
+
+  final if (cover_points != null) cover_points.close();
 
   // a task, so that a module of a shared build that does not run can stop here for good
   task automatic harness_setup(string name);
