@@ -9,7 +9,7 @@ package fz_cover_pkg;
 
   // exchange events
   localparam int XCHG_WRAP_RX = 0;
-  localparam int XCHG_WRAP_TX = 1;
+  localparam int XCHG_WRAP_RESPONSE = 1;
   localparam int XCHG_LATE_FOLLOW_UP = 2;
   localparam int XCHG_LOST_FOLLOW_UP = 3;
   localparam int XCHG_OTHER_REQUESTER = 4;
@@ -202,7 +202,7 @@ package fz_cover_pkg;
     covergroup cg_exchange;
       cp_event: coverpoint xchg_event {
         bins sequence_wrap_rx = {XCHG_WRAP_RX};
-        bins sequence_wrap_tx = {XCHG_WRAP_TX};
+        bins sequence_wrap_response = {XCHG_WRAP_RESPONSE};
         bins late_follow_up = {XCHG_LATE_FOLLOW_UP};
         bins lost_follow_up = {XCHG_LOST_FOLLOW_UP};
         bins other_requester = {XCHG_OTHER_REQUESTER};
@@ -340,8 +340,8 @@ package fz_cover_pkg;
     logic [15:0] sync_sequence[PORTS][NUM_DOMAINS];
     bit sync_waiting[PORTS][NUM_DOMAINS];
     s128_t sync_arrival[PORTS][NUM_DOMAINS];
-    bit own_sync_seen[PORTS];
-    logic [15:0] own_sync_sequence[PORTS];
+    bit response_seen[PORTS];
+    logic [15:0] response_sequence[PORTS];
 
     // insert cycles per port, for the same-cycle and lookup bins
     longint unsigned rx_insert_cycles[PORTS][$];
@@ -411,7 +411,7 @@ package fz_cover_pkg;
       foreach (occupancy_seen[p]) begin
         occupancy_seen[p] = 0;
         flush_armed[p] = 0;
-        own_sync_seen[p] = 0;
+        response_seen[p] = 0;
         rx_insert_cycles[p].delete();
         tx_insert_cycles[p].delete();
       end
@@ -848,7 +848,8 @@ package fz_cover_pkg;
           if (!tx_in_by_start[p].exists(frame.start_cycle - SHIM_LATENCY)) continue;
           sent = tx_in_by_start[p][frame.start_cycle-SHIM_LATENCY];
           tx_in_by_start[p].delete(frame.start_cycle - SHIM_LATENCY);
-          shim_tags(frame.data, 0);
+          // a frame spoiled in a drain window is judged as it entered the shim
+          shim_tags(received(sent), 0);
           egress(p, sent, frame);
         end
       end
@@ -887,12 +888,12 @@ package fz_cover_pkg;
         if (cfg.tb[t].tc_mode == TC_P2P && msg.msg_type == MSG_SYNC) sample_role(p, ROLE_P2P_TC);
       end
 
-      // sequence wrap of the block's own Syncs
-      if (own && msg.msg_type == MSG_SYNC) begin
-        if (own_sync_seen[p] && own_sync_sequence[p] == 16'hFFFF && msg.sequence_id == 16'h0000)
-          sample_exchange(XCHG_WRAP_TX);
-        own_sync_seen[p] = 1;
-        own_sync_sequence[p] = msg.sequence_id;
+      // a master's answers follow the requester's sequenceId across its wrap
+      if (own && msg.msg_type == MSG_DELAY_RESP) begin
+        if (response_seen[p] && response_sequence[p] == 16'hFFFF && msg.sequence_id == 16'h0000)
+          sample_exchange(XCHG_WRAP_RESPONSE);
+        response_seen[p] = 1;
+        response_sequence[p] = msg.sequence_id;
       end
 
       // egress insert
