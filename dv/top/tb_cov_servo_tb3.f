@@ -1,0 +1,16 @@
+// sims: simulator
+// timeout: 1200
++define+SERVO_MODES_TOP=tb_cov_servo_tb3
++define+SERVO_TB=3
++define+SERVO_MODES_CASE=1
+-f rtl/fz.f
++incdir+dv/top
+dv/top/fz_tb_util_pkg.sv
+dv/top/fz_frame_pkg.sv
+dv/top/fz_env_pkg.sv
+dv/model/fz_model_pkg.sv
+dv/top/fz_top_env_pkg.sv
+dv/top/fz_regmap_pkg.sv
+dv/top/fz_cover_pkg.sv
+dv/top/fz_partner_pkg.sv
+dv/top/tb_servo_modes.sv
