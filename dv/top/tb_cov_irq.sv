@@ -92,6 +92,15 @@ module tb_cov_irq;
       clear_level_bit(IRQ_INPUT_TS, REG_INPUT_TS_LAST, $sformatf("INPUT_TS of source %0d", source));
     end
 
+    // a reset while a register access is outstanding, and an access after it
+    for (int i = 0; i < 8; i++) env.host.read(REG_ID);
+    while (!env.host.busy_op) run_edges(1);
+    env.host.queue.delete();
+    env.assert_reset(8);
+    run_edges(40);
+    read_one(REG_ID, word);
+    env.checks.check(word === 32'h465A_0100, $sformatf("ID reads %08h after a reset that cut an access", word));
+
     for (int p = 0; p < NUM_PORTS; p++)
     foreach (env.pcs_tx_mon[p].frames[i])
     if (!fcs_ok(env.pcs_tx_mon[p].frames[i].data))
