@@ -12,6 +12,9 @@ module tb_cov_exchange;
   localparam int INTERVAL = 4096;
   localparam logic [63:0] PARENT_CLOCK = 64'h0011_22FF_FE33_4400;
   localparam logic [63:0] REQUESTER_CLOCK = 64'h0011_22FF_FE99_0000;
+  localparam logic [15:0] REG_SWTX_SEND = 16'h0100;
+  localparam int SOFTWARE_LENGTH = 512;
+  localparam int SOFTWARE_SENDS = 6;
 
   fz_cfg_t cfg;
   fz_config_writer writer;
@@ -162,6 +165,38 @@ module tb_cov_exchange;
       if (responses == 2) break;
     end
     env.checks.check(responses == 2, $sformatf("%0d Delay_Resps across the wrap", responses));
+
+    // software frames of 64 beats on the generated stream while Delay_Resps are due, so that a
+    // response follows a software frame on the stream
+    begin
+      fz_bytes_t software;
+      int software_seen = 0;
+      int answers_seen = 0;
+      int first_generated = env.cpu_out.frames.size();
+      for (int i = 0; i < SOFTWARE_LENGTH; i++) software.push_back(8'(i < 12 ? 8'h02 : (i == 12 ? 8'h88 : (i == 13 ? 8'hB5 : i))));
+      for (int k = 0; k < SOFTWARE_LENGTH / 4; k++)
+        env.host.write(16'(16'h8000 + 4 * k), {software[4*k+3], software[4*k+2], software[4*k+1], software[4*k]});
+      run_until_idle(20_000);
+      for (int i = 0; i < SOFTWARE_SENDS; i++) begin
+        fz_xgmii_frame request = on_wire(partner_frame(4'h1, TB_MASTER, REQUESTER_CLOCK, 16'(200 + i)));
+        // the send request follows the Delay_Req by 10 to 60 cycles
+        env.rx_gen[MASTER_PORT].push(request);
+        run_edges(10 + 10 * i);
+        env.host.write(REG_SWTX_SEND, {13'd0, 3'(MASTER_PORT), 3'd0, 1'b0, 2'd0, 10'(SOFTWARE_LENGTH)});
+        run_until_idle(5_000);
+        run_edges(1_500);
+      end
+      for (int i = first_generated; i < env.cpu_out.frames.size(); i++) begin
+        fz_bytes_t body = env.cpu_out.frames[i].data;
+        fz_parsed parsed = parse_frame(body);
+        if (body == software) software_seen++;
+        else if (parsed.is_ptp && parsed.ptp.msg_type == MSG_DELAY_RESP && parsed.ptp.sequence_id >= 200) answers_seen++;
+      end
+      env.checks.check(software_seen == SOFTWARE_SENDS, $sformatf("%0d of %0d software frames generated as written",
+                                                                  software_seen, SOFTWARE_SENDS));
+      env.checks.check(answers_seen == SOFTWARE_SENDS, $sformatf("%0d of %0d Delay_Reqs answered beside them",
+                                                                 answers_seen, SOFTWARE_SENDS));
+    end
 
     for (int p = 0; p < NUM_PORTS; p++)
     foreach (env.pcs_tx_mon[p].frames[i])
