@@ -789,16 +789,16 @@ package fz_cover_pkg;
       end
     endfunction
 
-    // master-to-slave term in 2^-32 ns against the minimum of the last window of terms
+    // master-to-slave term in 2^-16 ns against the minimum of the last window of terms
     function void one_way_term(int p, int t, fz_ptp_msg origin, fz_ptp_msg corrected);
-      s128_t origin_units = (s128_t'(origin.ts_sec) * 1_000_000_000 + s128_t'(origin.ts_ns)) <<< 32;
-      s128_t term = sync_arrival[p][t] - origin_units - (s128_t'(corrected.correction) <<< 16);
+      s128_t origin_units = (s128_t'(origin.ts_sec) * 1_000_000_000 + s128_t'(origin.ts_ns)) * 65536;
+      s128_t term = sync_arrival[p][t] - origin_units - s128_t'(corrected.correction);
       s128_t least;
       if (!servo_enable[t] || servo_pps[t] || servo_port[t] != p) return;
       if (one_way[t].size() != 0 && servo_gate[t] != 0) begin
         least = one_way[t][0];
         for (int i = 0; i < one_way[t].size(); i++) if (one_way[t][i] < least) least = one_way[t][i];
-        if (term - least > (s128_t'(servo_gate[t]) <<< 32)) begin
+        if (term - least > s128_t'(servo_gate[t]) * 65536) begin
           sample_servo(t, SERVO_OUTLIER);
           return;
         end
@@ -962,14 +962,19 @@ package fz_cover_pkg;
       end
     endfunction
 
+    // a bus time in 2^-32 ns, which the rate word and the slew need
+    static function s128_t exact_units(fz_time_t value);
+      return s128_t'(((u128_t'(value.sec) * 1_000_000_000 + u128_t'(value.ns)) << 32) + u128_t'(value.frac));
+    endfunction
+
     // servo decisions as the time bus shows them; a phase change within 40 cycles of a software
     // command is taken as the command's
     function void time_bus(fz_time_bus_t bus, longint unsigned edge_number);
       bit software = sw_command_seen && edge_number - sw_command_edge < 40;
       if (bus_last_valid) begin
-        s128_t free_step = time_units(bus.free_time) - time_units(bus_last.free_time);
+        s128_t free_step = exact_units(bus.free_time) - exact_units(bus_last.free_time);
         for (int t = 0; t < NUM_DOMAINS; t++) begin
-          s128_t increment = time_units(bus.dom[t]) - time_units(bus_last.dom[t]) - free_step;
+          s128_t increment = exact_units(bus.dom[t]) - exact_units(bus_last.dom[t]) - free_step;
           if (slew_tail[t] > 0) slew_tail[t]--;
           if (bus.epoch[t] != bus_last.epoch[t]) begin
             bit stepped = increment > (s128_t'(1) <<< 32) || increment < -(s128_t'(1) <<< 32);
