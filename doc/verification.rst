@@ -188,8 +188,157 @@ Test plan
      - inside the post-reset drain window, three rounds of nine frames on the transmit path of every port in random order: Sync of a mapped domain, Sync, Delay_Req over UDP/IPv4, Pdelay_Req over UDP/IPv6 and a tagged Pdelay_Resp of an unmapped domain, a Follow_Up, a Sync sent to UDP port 320, a Sync with versionPTP 1, and a frame that is not PTP. Every frame on the link equals the transmit model's output, its FCS is spoiled exactly when the model spoils it, DRAIN_STATUS shows the windows, and TX_DRAINED of every port equals the model's count
      - Transmit shim chapter (Drain), Registers chapter (Drain windows)
      - event messages of an unmapped domain and with failed header checks spoiled, general messages and port 320 kept
+   * - ``tb_cov_tags``
+     - every tag depth (none, one, two) with every encapsulation and event message (Sync, Delay_Req, Pdelay_Req, Pdelay_Resp) into both shims of each port in turn, with no edit asked for, and every drop reason in each encapsulation that can carry it. The receive output must equal the input 12 cycles earlier word for word, every transmit frame must equal the transmit model's output (its FCS spoiled, since the run lies inside the post-reset drain window, which DRAIN_STATUS must still show), and the ten receive counters of every port must read the model's counts
+     - Receive parsing chapter, Receive shim and Transmit shim chapters (Delay line, Drain)
+     - tag depth by encapsulation and event message through each shim, drop reason by encapsulation
+   * - ``tb_cov_roles``
+     - every port a master of one time base (one-step on even ports and two-step on odd ones, changed over halfway), a slave of a second, and a transit port of an end-to-end and a peer-to-peer transparent time base, with port templates in every encapsulation and tag depth. Every one-step Sync must carry its egress time and every Follow_Up the egress time of its Sync, every port must send at least three one-step Syncs, Follow_Ups and Delay_Reqs, and each transit frame must leave the seven other ports with the transparent-clock invariant. Own one-step Syncs from the switch side over UDP/IPv4 (non-zero checksum) and over UDP/IPv6 without compensation octets must be counted by TX_NO_TRAILER as the model gives
+     - Transmit shim chapter (Edits), CPU path chapter (Message contents), Follow_Up and transparent-clock invariants
+     - every time base role on every port, every checksum case of the transmit shim
+   * - ``tb_cov_store``
+     - one bank filled with 70 Delay_Req timestamps that no consumer takes: STORE_OCCUPANCY must read 64, TS_OVERFLOW 6 and TS_DUPLICATE 0, and the TS_OVERFLOW interrupt must be raised and cleared by a write of one. Disabling the port must empty the bank without an aging count. On another port a slave's own Delay_Req leaves one cycle after a partner's Delay_Req arrives, with the offset swept by one cycle either way, so that the RX and the TX insert of one bank fall in the same cycle (checked on the monitors' terminate cycles), and the bank must keep every partner entry with no insert refused
+     - Timestamp store chapter (Insert, Port disable, Occupancy), Registers chapter (Interrupts)
+     - full bank, overflow, flush, RX and TX insert in one cycle
+   * - ``tb_cov_exchange``
+     - a slave context gets a Delay_Resp from its parent for another requester, then two exchanges, the first with a software step between the Sync and the Delay_Req. IDENTITY_DISCARD and EPOCH_DISCARD must each gain exactly one. A master context answers a requester whose sequenceId wraps from 0xFFFF to 0, and both Delay_Resps must carry the request's sequenceId and requestingPortIdentity. Six software frames of 512 octets are then sent 10 to 60 cycles after a Delay_Req each, and every one must appear on the generated stream as written, beside the six Delay_Resps
+     - Exchange protocol chapter (Delay_Resp, Exchange), Time bases chapter (Step epoch), CPU path chapter (Arbitration and output)
+     - response for another requester, epoch mismatch, wrap of the requester's sequenceId, a response right behind a software frame
+   * - ``tb_cov_irq``
+     - a software transmit timestamp record and an input record of each event input. SW_TS and INPUT_TS must stay set after a write of one while the record is held, and clear on a write of one once its last word has been read, and each record must carry its sequenceId, port or source. A reset is then asserted while an AXI4-Lite access is outstanding, and ID must read 0x465A0100 after it
+     - Registers chapter (Interrupts, Timestamp records), Pulse per second chapter (Reports), Clock and reset section of the interface
+     - level interrupts cleared, both event inputs, reset with an access outstanding
+   * - ``tb_cov_servo_tb1`` to ``tb_cov_servo_tb3``
+     - ``tb_servo_modes_1`` (holdover and its end) on time bases 1, 2 and 3, with all of its checks
+     - as ``tb_servo_modes_1``
+     - every servo decision on time bases 1 to 3
 
 The benches that use the stand-in under ``dv/top/selfcheck`` (an ideal delay line with the block's ports, an abort beat after reset and a simple register responder) check the testbench code itself. They are not part of ``make test``.
+
+Cover points
+============
+
+The cover points of the test plan are the covergroups of the class ``fz_cover`` in ``dv/top/fz_cover_pkg.sv``. The harness makes one object for the test that runs, in a process of its own so that the test's random draws are not disturbed, and calls it at every clock edge after the environment has taken the block's outputs. Every bin is sampled from what the block did at its ports: the frames that the XGMII monitors saw enter and leave each shim, the AXI4-Lite accesses as they completed, the time bus, the generated-frame and trapped-frame streams, ``o_irq`` and the 1PPS pin. A register read samples only what changed since the previous read of the same register, and a reset clears the remembered values as the block clears its own. Where a bin needs a classification (drop reason, encapsulation, whether a frame inserts a timestamp), it comes from the reference model applied to the frame as the input monitor saw it, with the configuration replayed from the completed register writes.
+
+Verilator counts the bins with ``--coverage-user`` in each run's coverage file, under the covergroup's name with a ``__vlAnonCG_`` prefix. In either simulator, ``+cover_log`` writes every sampled value of a run with its count to ``cover_samples.txt`` in the test's output folder.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 13 17 24 26 20
+
+   * - feature
+     - covergroup and point
+     - bins
+     - sampled from
+     - hit by (seed 1)
+   * - receive parsing
+     - ``cg_rx_drop.cp_drop_encap``
+     - each drop reason with each encapsulation that can carry it (23)
+     - a gain of the port's drop counter on a read, for the frames that entered the port since the last read and that the reference parser drops for that reason
+     - ``tb_drops``, ``tb_cov_tags``
+   * - both shims
+     - ``cg_rx_shim_tags.x_tags_encap_event``, ``cg_tx_shim_tags.x_tags_encap_event``
+     - no tag, one tag, two tags by Ethernet, UDP/IPv4, UDP/IPv6 by Sync, Delay_Req, Pdelay_Req, Pdelay_Resp (36 each)
+     - event messages that pass the receive checks, on ``o_mac_rx`` as they left the RX shim and on ``i_mac_tx`` for each frame that left the TX shim on ``o_pcs_tx`` 12 cycles later
+     - ``tb_cov_tags`` all, many others in part
+   * - time base roles
+     - ``cg_role.x_port_role``
+     - port 0 to 7 by one-step master, two-step master, slave, end-to-end transparent, peer-to-peer transparent (40)
+     - on ``o_pcs_tx``: an own Sync whose originTimestamp the shim wrote, an own Follow_Up, an own Delay_Req of a slave context, and a foreign Sync or Delay_Req whose correctionField the shim changed in a time base of that transparent mode
+     - ``tb_cov_roles`` all, ``tb_master``, ``tb_tc``, ``tb_e2e``, ``tb_wrap`` and others in part
+   * - TX checksum
+     - ``cg_tx_checksum.cp_case``
+     - incremental on UDP/IPv4 and UDP/IPv6, IPv4 zeroed, IPv4 arriving zero, IPv6 with compensation octets, IPv6 without (6)
+     - UDP event messages whose correctionField or timestamp the TX shim changed, from the checksum before and after and the UDP length against messageLength
+     - ``tb_cov_roles`` all, ``tb_tc``, ``tb_master``, ``tb_peer``
+   * - timestamp store
+     - ``cg_store.cp_event``
+     - hit, miss, duplicate, overflow, aged, flush, full bank, RX and TX insert in one cycle, lookup behind an insert (9)
+     - TS_DUPLICATE, TS_OVERFLOW, TS_AGED, SYNC_NO_TS and DELAY_REQ_NO_TS gains, STORE_OCCUPANCY of 64, and of 0 after a port disable that found it above 0, and the signs listed below
+     - ``tb_cov_store``, ``tb_swq``, ``tb_note_overflow``, ``tb_burst``, ``tb_p2p_1``, ``tb_master``
+   * - exchange
+     - ``cg_exchange.cp_event``
+     - sequenceId wrap received at a slave, wrap of the requester's sequenceId in a Delay_Resp, late Follow_Up, lost Follow_Up, response for another requester, nanoseconds of 10^9 or more, epoch mismatch, Follow_Up credit returned by timeout (8)
+     - frames entering slave ports and own Delay_Resps leaving, confirmed by gains of IDENTITY_DISCARD and NS_RANGE_DISCARD, and the gains of EPOCH_DISCARD and FOLLOW_UP_TIMEOUT
+     - ``tb_wrap``, ``tb_cov_exchange``, ``tb_corner_wrap``, ``tb_corner_overflow``, ``tb_review_4``
+   * - servo
+     - ``cg_servo.x_tb_decision``
+     - time base 0 to 3 by step, slew, rate, locked, outlier, holdover entered, holdover left, window cleared (32)
+     - the time bus, TB_STATUS and IRQ_STATUS as listed below
+     - @SERVO@
+   * - 1PPS and event inputs
+     - ``cg_pps_input.cp_event``
+     - 1PPS accepted, 1PPS rejected, glitch, event 0, event 1, event rejected (6)
+     - the source of each INPUT_TS record read, gains of PPS_REJECTED and EVENT_REJECTED, and pulses on ``i_pps``
+     - ``tb_pps_edges_2``, ``tb_pps_edges_3``, ``tb_corner_pps``, ``tb_cov_irq``
+   * - generated stream
+     - ``cg_gen_held.cp_index``
+     - beat 0 to 15 of a frame held by ``i_cpu_out_tready`` low, and any later beat (17)
+     - ``o_cpu_out_tvalid`` high with ready low, at the beat count of the frame
+     - ``tb_env_reset``, ``tb_swtx``, ``tb_swtx_order``, ``tb_gen_order``
+   * - generated stream
+     - ``cg_gen_preempt.cp_pair``
+     - Follow_Up after a response, an event message or a software frame, a response after an event message or a software frame, an event message after a software frame (6)
+     - class of each generated frame against the frame before it, when it starts within one cycle of that frame's last beat
+     - ``tb_gen_order``, ``tb_swtx``, ``tb_swtx_order``, ``tb_master``, ``tb_cov_exchange``
+   * - software queue
+     - ``cg_swq.cp_port``
+     - rate-limit drop (1)
+     - a gain of SW_RATE_DROP on any port
+     - ``tb_swq``
+   * - interrupts
+     - ``cg_irq.x_bit_action``
+     - bits 0 to 11 and the four per-time-base groups (LOCKED, LOCK_LOST, HOLDOVER, STEPPED) by raised and cleared (32)
+     - IRQ_STATUS reads and writes of one
+     - ``tb_swq``, ``tb_note_overflow``, ``tb_pps_edges_3``, ``tb_pps_edges_4``, ``tb_cov_irq``, ``tb_cov_store``, ``tb_servo_modes_2``, ``tb_corner_pps`` and others
+   * - interrupts
+     - ``cg_irq_pin.cp_level``
+     - ``o_irq`` rising and falling (2)
+     - the pin
+     - ``tb_swq``, ``tb_note_overflow``, ``tb_pps_edges_3``
+   * - reset
+     - ``cg_reset_cut.cp_interface``
+     - a frame in progress on ``i_pcs_rx``, ``i_mac_tx``, ``o_mac_rx``, ``o_pcs_tx``, the trapped-frame stream, the generated-frame stream, and an AXI4-Lite access outstanding, when ``i_rst_n`` falls (7)
+     - the monitors and the register host in the cycle in which reset is asserted
+     - ``tb_env_reset``, ``tb_reset``, ``tb_cov_irq``
+
+Bins that no port shows directly
+--------------------------------
+
+Some events of the table have no sign of their own at the block's ports. Each is sampled from the nearest consequence that the specification gives, and the bin shows that the stimulus reached the condition, not that the block decided it as specified. The checks of the tests that hit them stay the proof.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - bin
+     - what is sampled instead
+   * - store ``lookup_behind_insert``
+     - a trapped frame whose last beat is accepted in cycle c, on a port whose bank takes an insert in cycles c + 4 to c + 8. The frame is decided four cycles after its last beat and looks up its timestamp after that, so its lookup can meet the insert's compare. The cycle of the lookup itself is not visible.
+   * - store ``rx_tx_same_cycle``
+     - an RX insert four cycles after the terminate on ``i_pcs`` and a TX insert three cycles after the terminate on ``i_mac`` of the same port in the same cycle, both frames inserting by the reference model's rules. The cycles are the shim chapters' own, and ``tb_cov_store`` checks that the bank kept the entries.
+   * - store ``hit`` and ``miss``
+     - an own Follow_Up or Delay_Resp leaving ``o_pcs_tx`` (its timestamp came from a hit), and a gain of SYNC_NO_TS or DELAY_REQ_NO_TS (a lookup that missed)
+   * - servo ``step``, ``slew`` and ``rate``
+     - an epoch advance of a servo-enabled time base on the time bus with a jump of more than 1 ns (step) or with an ordinary increment (slew), and a change of the per-cycle offset increment with no epoch advance and no slew running (rate). A phase change within 40 cycles of a TB_COMMAND write is taken as the software's. The rate bin also takes the rate command of holdover entry, so ``locked`` (TB_STATUS or the LOCKED interrupt, which needs eight PI updates within the lock threshold) stands for the PI decision.
+   * - servo ``outlier``
+     - a master-to-slave term of the servo's source port, from the time bus at the Sync's start character, its originTimestamp or the Follow_Up's preciseOriginTimestamp and correctionField, that exceeds the least of the last W such terms by more than ``gate``. The gate's own decision is not visible.
+   * - servo ``window_clear``
+     - every epoch advance of a servo-enabled time base, since the Servo chapter clears the window on every phase change. The clear after W consecutive rejections has no sign of its own.
+   * - servo ``holdover_in`` and ``holdover_out``
+     - TB_STATUS holdover rising or falling between two reads, and the HOLDOVER interrupt
+   * - exchange ``late_follow_up`` and ``lost_follow_up``
+     - a Follow_Up entering a slave port behind the last Sync's sequenceId, and a two-step Sync followed by the next Sync with no Follow_Up between them. The block counts neither.
+   * - exchange ``other_requester`` and ``ns_range``
+     - a gain of IDENTITY_DISCARD or NS_RANGE_DISCARD after a Delay_Resp for another requestingPortIdentity, or a message with nanoseconds of 10^9 or more, entered a slave port
+   * - 1PPS ``glitch``
+     - a pulse on ``i_pps`` shorter than ``pps_filter`` cycles while the input is enabled
+   * - generated stream ``cg_gen_preempt``
+     - a frame of a higher class whose first beat follows the last beat of a lower-class frame within one cycle. When the lower class's descriptor was taken is not visible, so the bin shows the classes meeting under load rather than the arbitration decision.
+   * - interrupt ``cleared``
+     - a read that finds the bit low after a read that found it high and a write of one to it in between
+
+The drop reasons that an encapsulation cannot carry are left out of ``cg_rx_drop``: IPv4 options and fragments exist only in UDP/IPv4, a UDP length only in UDP/IPv4 and UDP/IPv6, and extension headers only in UDP/IPv6. The block's own sequenceIds (Sync, Delay_Req, Pdelay_Req) wrap only after 65,536 launches of one context. At the fastest schedule, one visit every 256 cycles, that is 16.8 million cycles (2.1 million on the one-port build), which no test of the suite runs, so the wrap bin is taken on the requester's sequenceId that a master's Delay_Resp carries, and on a Sync received at a slave.
 
 Targets and the servo model
 ===========================
