@@ -967,8 +967,8 @@ package fz_cover_pkg;
       return s128_t'(((u128_t'(value.sec) * 1_000_000_000 + u128_t'(value.ns)) << 32) + u128_t'(value.frac));
     endfunction
 
-    // servo decisions as the time bus shows them; a phase change within 40 cycles of a software
-    // command is taken as the command's
+    // servo decisions as the time bus shows them. A phase change within 40 cycles of a software
+    // command is taken as the command's.
     function void time_bus(fz_time_bus_t bus, longint unsigned edge_number);
       bit software = sw_command_seen && edge_number - sw_command_edge < 40;
       if (bus_last_valid) begin
