@@ -706,7 +706,8 @@ package fz_cover_pkg;
           fz_bytes_t data = received(frame);
           fz_rx_result result;
           rx_in_done[p]++;
-          if (!frame.terminated) continue;
+          // a frame that ends on an error character instead of a terminate is still a drop
+          if (!frame.terminated && !frame.error_char) continue;
           result = parser.parse(data, frame.error_char, cfg);
           if (!result.is_ptp) continue;
           if (result.drop != DROP_NONE) begin
