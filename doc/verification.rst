@@ -235,72 +235,76 @@ Verilator counts the bins with ``--coverage-user`` in each run's coverage file, 
      - ``cg_rx_drop.cp_drop_encap``
      - each drop reason with each encapsulation that can carry it (23)
      - a gain of the port's drop counter on a read, for the frames that entered the port since the last read and that the reference parser drops for that reason
-     - ``tb_drops``, ``tb_cov_tags``
+     - ``tb_drops`` and ``tb_cov_tags``, each all 23
    * - both shims
      - ``cg_rx_shim_tags.x_tags_encap_event``, ``cg_tx_shim_tags.x_tags_encap_event``
      - no tag, one tag, two tags by Ethernet, UDP/IPv4, UDP/IPv6 by Sync, Delay_Req, Pdelay_Req, Pdelay_Resp (36 each)
      - event messages that pass the receive checks, on ``o_mac_rx`` as they left the RX shim and on ``i_mac_tx`` for each frame that left the TX shim on ``o_pcs_tx`` 12 cycles later
-     - ``tb_cov_tags`` all, many others in part
+     - ``tb_cov_tags`` all, ``tb_drops``, ``tb_tc``, ``tb_cov_roles``, ``tb_e2e``, ``tb_master`` and others in part
    * - time base roles
      - ``cg_role.x_port_role``
      - port 0 to 7 by one-step master, two-step master, slave, end-to-end transparent, peer-to-peer transparent (40)
      - on ``o_pcs_tx``: an own Sync whose originTimestamp the shim wrote, an own Follow_Up, an own Delay_Req of a slave context, and a foreign Sync or Delay_Req whose correctionField the shim changed in a time base of that transparent mode
-     - ``tb_cov_roles`` all, ``tb_master``, ``tb_tc``, ``tb_e2e``, ``tb_wrap`` and others in part
+     - ``tb_cov_roles`` all, ``tb_master``, ``tb_tc``, ``tb_e2e``, ``tb_swtx`` and others in part
    * - TX checksum
      - ``cg_tx_checksum.cp_case``
      - incremental on UDP/IPv4 and UDP/IPv6, IPv4 zeroed, IPv4 arriving zero, IPv6 with compensation octets, IPv6 without (6)
      - UDP event messages whose correctionField or timestamp the TX shim changed, from the checksum before and after and the UDP length against messageLength
-     - ``tb_cov_roles`` all, ``tb_tc``, ``tb_master``, ``tb_peer``
+     - ``tb_cov_roles`` all, ``tb_tc``, ``tb_master``, ``tb_review_1``, ``tb_peer`` in part
    * - timestamp store
      - ``cg_store.cp_event``
      - hit, miss, duplicate, overflow, aged, flush, full bank, RX and TX insert in one cycle, lookup behind an insert (9)
      - TS_DUPLICATE, TS_OVERFLOW, TS_AGED, SYNC_NO_TS and DELAY_REQ_NO_TS gains, STORE_OCCUPANCY of 64, and of 0 after a port disable that found it above 0, and the signs listed below
-     - ``tb_cov_store``, ``tb_swq``, ``tb_note_overflow``, ``tb_burst``, ``tb_p2p_1``, ``tb_master``
+     - hit: ``tb_burst``, ``tb_cov_roles``. Miss and duplicate: ``tb_swq``, ``tb_corner_wrap``. Overflow: ``tb_cov_store``, ``tb_corner_overflow``. Aged: ``tb_note_overflow``, ``tb_corner_overflow``. Flush, full bank, RX and TX in one cycle: ``tb_cov_store``. Lookup behind an insert: ``tb_burst``, ``tb_gen_order``, ``tb_p2p_1``
    * - exchange
      - ``cg_exchange.cp_event``
      - sequenceId wrap received at a slave, wrap of the requester's sequenceId in a Delay_Resp, late Follow_Up, lost Follow_Up, response for another requester, nanoseconds of 10^9 or more, epoch mismatch, Follow_Up credit returned by timeout (8)
      - frames entering slave ports and own Delay_Resps leaving, confirmed by gains of IDENTITY_DISCARD and NS_RANGE_DISCARD, and the gains of EPOCH_DISCARD and FOLLOW_UP_TIMEOUT
-     - ``tb_wrap``, ``tb_cov_exchange``, ``tb_corner_wrap``, ``tb_corner_overflow``, ``tb_review_4``
+     - wrap at a slave, late and lost Follow_Up: ``tb_wrap``, ``tb_corner_wrap``. Nanoseconds: ``tb_corner_wrap``. Requester's wrap, other requester: ``tb_cov_exchange``. Epoch mismatch: ``tb_cov_exchange``, ``tb_review_4``. Credit timeout: ``tb_corner_overflow``
    * - servo
      - ``cg_servo.x_tb_decision``
      - time base 0 to 3 by step, slew, rate, locked, outlier, holdover entered, holdover left, window cleared (32)
      - the time bus, TB_STATUS and IRQ_STATUS as listed below
-     - @SERVO@
+     - ``tb_servo_modes_1`` all eight of time base 0, and ``tb_cov_servo_tb1`` to ``tb_cov_servo_tb3`` all eight of their time base. ``tb_corner_negative_tb1`` to ``tb_corner_negative_tb3`` and ``tb_pps_servo`` in part
    * - 1PPS and event inputs
      - ``cg_pps_input.cp_event``
      - 1PPS accepted, 1PPS rejected, glitch, event 0, event 1, event rejected (6)
      - the source of each INPUT_TS record read, gains of PPS_REJECTED and EVENT_REJECTED, and pulses on ``i_pps``
-     - ``tb_pps_edges_2``, ``tb_pps_edges_3``, ``tb_corner_pps``, ``tb_cov_irq``
+     - ``tb_pps_edges_2`` all but event rejected, which ``tb_pps_edges_3`` hits. ``tb_corner_pps``, ``tb_cov_irq`` in part
    * - generated stream
      - ``cg_gen_held.cp_index``
      - beat 0 to 15 of a frame held by ``i_cpu_out_tready`` low, and any later beat (17)
      - ``o_cpu_out_tvalid`` high with ready low, at the beat count of the frame
-     - ``tb_env_reset``, ``tb_swtx``, ``tb_swtx_order``, ``tb_gen_order``
+     - ``tb_swtx`` and ``tb_swtx_order`` all, ``tb_env_reset`` beats 0 to 15
    * - generated stream
      - ``cg_gen_preempt.cp_pair``
      - Follow_Up after a response, an event message or a software frame, a response after an event message or a software frame, an event message after a software frame (6)
      - class of each generated frame against the frame before it, when it starts within one cycle of that frame's last beat
-     - ``tb_gen_order``, ``tb_swtx``, ``tb_swtx_order``, ``tb_master``, ``tb_cov_exchange``
+     - ``tb_swtx``, ``tb_swtx_order`` and ``tb_follow_up`` the pairs with an event message or a software frame behind a Follow_Up or an event message. ``tb_master`` a response after an event message and a Follow_Up after a response. ``tb_cov_exchange`` a response after a software frame
    * - software queue
      - ``cg_swq.cp_port``
      - rate-limit drop (1)
      - a gain of SW_RATE_DROP on any port
-     - ``tb_swq``
+     - ``tb_swq``, ``tb_swq_tlv``
    * - interrupts
      - ``cg_irq.x_bit_action``
      - bits 0 to 11 and the four per-time-base groups (LOCKED, LOCK_LOST, HOLDOVER, STEPPED) by raised and cleared (32)
      - IRQ_STATUS reads and writes of one
-     - ``tb_swq``, ``tb_note_overflow``, ``tb_pps_edges_3``, ``tb_pps_edges_4``, ``tb_cov_irq``, ``tb_cov_store``, ``tb_servo_modes_2``, ``tb_corner_pps`` and others
+     - SWQ, SWTX_DONE, SW_QUEUE_DROP, SW_TS_OVERFLOW: ``tb_swq``. SW_TS and INPUT_TS cleared: ``tb_cov_irq``. TS_OVERFLOW: ``tb_cov_store``, ``tb_corner_overflow``. NOTE_OVERFLOW: ``tb_note_overflow``. SERVO_CMD_DROPPED: ``tb_pps_edges_4``. PPS_REJECTED: ``tb_corner_pps``. EVENT_REJECTED: ``tb_pps_edges_3``. DRAIN_DONE, LOCKED, LOCK_LOST, HOLDOVER: ``tb_corner_negative_tb1`` to ``tb_corner_negative_tb3``. STEPPED: ``tb_servo_modes_1``, ``tb_pps_edges_4``
    * - interrupts
      - ``cg_irq_pin.cp_level``
      - ``o_irq`` rising and falling (2)
      - the pin
-     - ``tb_swq``, ``tb_note_overflow``, ``tb_pps_edges_3``
+     - ``tb_swq``, ``tb_note_overflow``, ``tb_pps_edges_3`` and others
    * - reset
      - ``cg_reset_cut.cp_interface``
      - a frame in progress on ``i_pcs_rx``, ``i_mac_tx``, ``o_mac_rx``, ``o_pcs_tx``, the trapped-frame stream, the generated-frame stream, and an AXI4-Lite access outstanding, when ``i_rst_n`` falls (7)
      - the monitors and the register host in the cycle in which reset is asserted
-     - ``tb_env_reset``, ``tb_reset``, ``tb_cov_irq``
+     - ``tb_env_reset`` all but the access, which ``tb_cov_irq`` hits. ``tb_reset`` the four XGMII interfaces
+
+The last column is taken from runs of seed 1 in the simulator with ``+cover_log``: the eight new cover tests and @N@ of the other top-level tests. Not run this way were the builds without options and with fewer ports, ``tb_servo_target``, ``tb_slaves``, ``tb_p2p_2``, ``tb_p2p_3``, ``tb_p2p_5``, ``tb_p2p_6``, ``tb_follow_up_peer``, ``tb_line_rate``, ``tb_note_load``, ``tb_env_link``, ``tb_servo_step`` and the corner cases ``epoch5``, ``negative``, ``negative_tlv`` and ``residence``. Every bin of the table was hit in those runs. The servo bins come only from runs made after the servo cover point was changed to read the time bus to 2^-32 ns (``tb_servo_modes_1``, the three ``tb_cov_servo`` tests, ``tb_corner_negative_tb1`` to ``tb_corner_negative_tb3``, ``tb_pps_servo`` and ``tb_pps_edges_4``), since an earlier version rounded the bus to 2^-16 ns and took the rounding for rate changes. Other runs made before a later change of the sampling count only for the bins that the change left as they were.
+
+In Verilator, one shared build with ``--coverage-line --coverage-user``, made from an earlier state of the cover points without the new tests, ran ``tb_drops``, ``tb_burst``, ``tb_env_reset``, ``tb_e2e`` and ``tb_master``, which passed. Their coverage files hold all 324 bins (the table's and those of each coverpoint under a cross), and 109 were hit. These agree with the simulator's lists of the same tests, except that beat 15 of ``cg_gen_held`` and the pair of a response after an event message in ``cg_gen_preempt`` were hit only in the simulator, because the two simulators draw different random values and these bins depend on the timing of the generated stream. ``tb_tc`` and ``tb_p2p_1`` were stopped after 900 s of wall-clock time on the loaded host. Verilator also translated ``tb_cov_irq``, ``tb_cov_store``, ``tb_cov_exchange`` and ``tb_cov_roles`` each on its own (``--cc`` with the flags of the shared build, not compiled) without an error. ``make coverage`` has not been run with the cover points.
 
 Bins that no port shows directly
 --------------------------------
