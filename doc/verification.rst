@@ -201,9 +201,9 @@ Test plan
      - Timestamp store chapter (Insert, Port disable, Occupancy), Registers chapter (Interrupts)
      - full bank, overflow, flush, RX and TX insert in one cycle
    * - ``tb_cov_exchange``
-     - a slave context gets a Delay_Resp from its parent for another requester, then two exchanges, the first with a software step between the Sync and the Delay_Req. IDENTITY_DISCARD and EPOCH_DISCARD must each gain exactly one. A master context answers a requester whose sequenceId wraps from 0xFFFF to 0, and both Delay_Resps must carry the request's sequenceId and requestingPortIdentity. Six software frames of 512 octets are then sent 10 to 60 cycles after a Delay_Req each, and every one must appear on the generated stream as written, beside the six Delay_Resps
+     - a slave context gets a Delay_Resp from its parent for another requester, then two exchanges, the first with a software step between the Sync and the Delay_Req. IDENTITY_DISCARD and EPOCH_DISCARD must each gain exactly one. A master context answers a requester whose sequenceId wraps from 0xFFFF to 0, and both Delay_Resps must carry the request's sequenceId and requestingPortIdentity. Six software frames of 512 octets are then sent 10 to 60 cycles after a Delay_Req each, and every one must appear on the generated stream as written, beside the six Delay_Resps. Last, the generated stream is held while a master context launches a Sync and a Delay_Req arrives, and on release the Delay_Resp must leave in the cycle after the Sync's last beat
      - Exchange protocol chapter (Delay_Resp, Exchange), Time bases chapter (Step epoch), CPU path chapter (Arbitration and output)
-     - response for another requester, epoch mismatch, wrap of the requester's sequenceId, a response right behind a software frame
+     - response for another requester, epoch mismatch, wrap of the requester's sequenceId, a response right behind a software frame and behind an event message
    * - ``tb_cov_irq``
      - a software transmit timestamp record and an input record of each event input. SW_TS and INPUT_TS must stay set after a write of one while the record is held, and clear on a write of one once its last word has been read, and each record must carry its sequenceId, port or source. A reset is then asserted while an AXI4-Lite access is outstanding, and ID must read 0x465A0100 after it
      - Registers chapter (Interrupts, Timestamp records), Pulse per second chapter (Reports), Clock and reset section of the interface
@@ -280,7 +280,7 @@ Verilator counts the bins with ``--coverage-user`` in each run's coverage file, 
      - ``cg_gen_preempt.cp_pair``
      - Follow_Up after a response, an event message or a software frame, a response after an event message or a software frame, an event message after a software frame (6)
      - class of each generated frame against the frame before it, when it starts within one cycle of that frame's last beat
-     - ``tb_swtx``, ``tb_swtx_order`` and ``tb_follow_up`` the pairs with an event message or a software frame behind a Follow_Up or an event message. ``tb_master`` a response after an event message and a Follow_Up after a response. ``tb_cov_exchange`` a response after a software frame
+     - ``tb_swtx``, ``tb_swtx_order`` and ``tb_follow_up`` the pairs with an event message or a software frame behind a Follow_Up or an event message. ``tb_master`` a response after an event message and a Follow_Up after a response. ``tb_cov_exchange`` a response after a software frame and after an event message
    * - software queue
      - ``cg_swq.cp_port``
      - rate-limit drop (1)

@@ -6,6 +6,7 @@ module tb_cov_exchange;
 
   localparam int TB_SLAVE = 1;
   localparam int TB_MASTER = 2;
+  localparam int TB_EVENT = 3;
   localparam logic [7:0] DOMAINS[NUM_DOMAINS] = '{8'd20, 8'd21, 8'd22, 8'd23};
   localparam int SLAVE_PORT = 3;
   localparam int MASTER_PORT = 4;
@@ -196,6 +197,39 @@ module tb_cov_exchange;
                                                                   software_seen, SOFTWARE_SENDS));
       env.checks.check(answers_seen == SOFTWARE_SENDS, $sformatf("%0d of %0d Delay_Reqs answered beside them",
                                                                  answers_seen, SOFTWARE_SENDS));
+    end
+
+    // a Delay_Resp taken while a Sync waits on a stalled generated stream leaves right behind it
+    begin
+      int first_generated = env.cpu_out.frames.size();
+      int sync_index = -1;
+      int answer_index = -1;
+      env.cpu_out.ready_percent = 0;
+      cfg.ctx[MASTER_PORT][TB_EVENT].role = ROLE_MASTER;
+      cfg.ctx[MASTER_PORT][TB_EVENT].sync_interval = 100_000;
+      cfg.ctx[MASTER_PORT][TB_EVENT].sync_phase = 100;
+      writer.port_context(MASTER_PORT, TB_EVENT, cfg.ctx[MASTER_PORT][TB_EVENT]);
+      run_until_idle(5_000);
+      run_edges(3_000);
+      env.rx_gen[MASTER_PORT].push(on_wire(partner_frame(4'h1, TB_MASTER, REQUESTER_CLOCK, 16'd300)));
+      run_until_idle(5_000);
+      run_edges(1_000);
+      env.cpu_out.ready_percent = 100;
+      run_edges(1_000);
+      cfg.ctx[MASTER_PORT][TB_EVENT].role = ROLE_DISABLED;
+      env.host.write(ctx_reg(MASTER_PORT, TB_EVENT, 16'h00), ROLE_DISABLED);
+      run_until_idle(5_000);
+      for (int i = first_generated; i < env.cpu_out.frames.size(); i++) begin
+        fz_bytes_t body = env.cpu_out.frames[i].data;
+        fz_parsed parsed = parse_frame(body);
+        if (!parsed.is_ptp) continue;
+        if (parsed.ptp.msg_type == MSG_SYNC && parsed.ptp.domain == DOMAINS[TB_EVENT] && sync_index < 0) sync_index = i;
+        if (parsed.ptp.msg_type == MSG_DELAY_RESP && parsed.ptp.sequence_id == 16'd300) answer_index = i;
+      end
+      env.checks.check(sync_index >= 0 && answer_index == sync_index + 1 &&
+                       env.cpu_out.frames[answer_index].first_cycle == env.cpu_out.frames[sync_index].last_cycle + 1,
+                       $sformatf("Delay_Resp taken behind a stalled Sync leaves right after it (frames %0d and %0d)",
+                                 sync_index, answer_index));
     end
 
     for (int p = 0; p < NUM_PORTS; p++)
