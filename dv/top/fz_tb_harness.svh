@@ -74,6 +74,7 @@
 `endif
 
   fz_top_env env;
+  fz_cover_pkg::fz_cover cover_points;
   bit env_running;
   fz_time_bus_t time_bus_probe;
   logic [NUM_DOMAINS-1:0] phase_change_probe;
@@ -127,6 +128,9 @@
       outs.irq = irq;
       outs.pps = pps_out;
       ins = env.tick(outs, time_bus_probe, 1'b1, phase_change_probe);
+      if (cover_points != null)
+        cover_points.step(outs, time_bus_probe, rst_n, cpu_in_tvalid && cpu_in_tready, cpu_in_tlast, cpu_in_tuser,
+                          cpu_out_tvalid, cpu_out_tready, cpu_out_tlast, pps_in);
       rst_n <= ins.rst_n;
       for (int p = 0; p < NUM_PORTS; p++) begin
         pcs_rx[p] <= ins.pcs_rx[p];
@@ -147,6 +151,15 @@
   string outdir;
   int seed;
   event harness_never;
+
+  // the cover points are made in a process of their own, which leaves the random draws of the
+  // test's processes as they were
+  initial begin
+    wait (env_running);
+    cover_points = new(env, outdir);
+  end
+
+  final if (cover_points != null) cover_points.close();
 
   // a task, so that a module of a shared build that does not run can stop here for good
   task automatic harness_setup(string name);
