@@ -8,5 +8,6 @@ dv/top/fz_env_pkg.sv
 dv/model/fz_model_pkg.sv
 dv/top/fz_top_env_pkg.sv
 dv/top/fz_regmap_pkg.sv
+dv/top/fz_cover_pkg.sv
 dv/top/fz_partner_pkg.sv
 dv/top/tb_note_load.sv
