@@ -560,6 +560,39 @@ module fz_regs
   a_command_one_cycle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_sw_cmd != '0) |=> (o_sw_cmd == '0))
   else $error("fz_regs: command held for more than one cycle");
+
+  // requests taken and not yet answered, and how long a whole one waits
+  logic [1:0] aw_open_r;
+  logic [1:0] w_open_r;
+  logic [1:0] ar_open_r;
+  logic [2:0] write_wait_r;
+  logic [2:0] read_wait_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      aw_open_r    <= '0;
+      w_open_r     <= '0;
+      ar_open_r    <= '0;
+      write_wait_r <= '0;
+      read_wait_r  <= '0;
+    end else begin
+      aw_open_r <= aw_open_r + 2'(i_axil_awvalid && o_axil_awready) - 2'(o_axil_bvalid && i_axil_bready);
+      w_open_r <= w_open_r + 2'(i_axil_wvalid && o_axil_wready) - 2'(o_axil_bvalid && i_axil_bready);
+      ar_open_r <= ar_open_r + 2'(i_axil_arvalid && o_axil_arready) - 2'(o_axil_rvalid && i_axil_rready);
+      write_wait_r <= (aw_open_r != '0 && w_open_r != '0 && !o_axil_bvalid) ? write_wait_r + 3'd1 : '0;
+      read_wait_r <= (ar_open_r != '0 && !o_axil_rvalid) ? read_wait_r + 3'd1 : '0;
+    end
+  end
+
+  a_one_response :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    aw_open_r <= 2'd2 && w_open_r <= 2'd2 && ar_open_r <= 2'd1 && write_wait_r <= 3'd2 && read_wait_r <= 3'd1)
+  else $error("fz_regs: request lost, answered twice or left waiting");
+
+  a_no_unrequested :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (!o_axil_bvalid || (aw_open_r != '0 && w_open_r != '0)) && (!o_axil_rvalid || ar_open_r != '0))
+  else $error("fz_regs: response without a request");
 `endif
 
 endmodule

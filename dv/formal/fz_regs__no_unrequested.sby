@@ -1,0 +1,20 @@
+# property: bvalid is raised only while a write address and its data are taken and unanswered, and rvalid only while a read address is
+[options]
+mode prove
+
+[engines]
+abc pdr
+
+[script]
+read_slang -G CHECK=2 --top fz_regs_formal fz_pkg.sv fz_util_pkg.sv fz_cpu_pkg.sv fz_regs_pkg.sv fz_regs.sv fz_regs_config.sv fz_regs_counters.sv fz_regs_formal.sv
+prep -top fz_regs_formal
+
+[files]
+rtl/fz_pkg.sv
+rtl/fz_util_pkg.sv
+rtl/fz_cpu_pkg.sv
+rtl/fz_regs_pkg.sv
+rtl/fz_regs.sv
+rtl/fz_regs_config.sv
+rtl/fz_regs_counters.sv
+dv/formal/fz_regs_formal.sv
