@@ -522,6 +522,30 @@ module fz_phc_base
   a_step_not_set :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_set && i_step))
   else $error("fz_phc_base: set-time and step in one command");
+
+  a_time_ns_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_time.ns < NS_WRAP[29:0])
+  else $error("fz_phc_base: output nanoseconds reached 10^9");
+
+  // cycles since the last set-time or step, saturated
+  logic [4:0] quiet_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_set || i_step) begin
+      quiet_r <= '0;
+    end else if (quiet_r != '1) begin
+      quiet_r <= quiet_r + 5'd1;
+    end
+  end
+
+  // a set-time or step reaches o_time within 11 cycles; the seconds wrap modulo 2^48
+  a_forward :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) quiet_r >= 5'd12 |-> (o_time > $past(
+      o_time
+  ) || ($past(
+      o_time.sec
+  ) == '1 && o_time.sec == '0)))
+  else $error("fz_phc_base: time base moved backward with no set-time or step pending");
 `endif
 
 endmodule
