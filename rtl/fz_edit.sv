@@ -587,6 +587,44 @@ module fz_edit
     i_corr_apply && head_known |-> !apply_late);
   a_ovr_in_time :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_ovr_valid && head_known |-> !ovr_late);
+
+  function automatic logic [31:0] control_bits(input logic [LANES-1:0] ctrl);
+    logic [31:0] bits;
+    for (int lane = 0; lane < LANES; lane++) begin
+      bits[8*lane+:8] = {8{ctrl[lane]}};
+    end
+    return bits;
+  endfunction
+
+  // words taken at the input, a line of its own cleared by reset
+  fz_xgmii_t [DEPTH:1] taken_r;
+  logic requested_r;
+  logic past_rst_n_r;
+
+  always_ff @(posedge i_clk) begin
+    past_rst_n_r <= i_rst_n;
+    if (!i_rst_n) begin
+      taken_r <= {DEPTH{XGMII_IDLE_WORD}};
+      requested_r <= 1'b0;
+    end else begin
+      taken_r <= {taken_r[DEPTH-1:1], in_word};
+      requested_r <= requested_r || i_layout_valid || i_corr_valid || i_corr_apply || i_ovr_valid
+          || i_spoil;
+    end
+  end
+
+  a_no_edit_delay :
+  assert property (@(posedge i_clk) past_rst_n_r && i_rst_n && !requested_r |-> o_word == taken_r[DEPTH])
+  else $error("fz_edit: word changed or moved with no request since reset");
+
+  a_framing_kept :
+  assert property (@(posedge i_clk) past_rst_n_r && i_rst_n |-> o_word.ctrl == taken_r[DEPTH].ctrl
+      && (o_word.data & control_bits(
+      o_word.ctrl
+  )) == (taken_r[DEPTH].data & control_bits(
+      o_word.ctrl
+  )))
+  else $error("fz_edit: control lane or character changed");
 `endif
 
 endmodule

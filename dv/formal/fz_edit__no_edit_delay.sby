@@ -1,0 +1,18 @@
+# property: with no request the edit engine gives out every word it takes exactly 12 cycles later, unchanged
+[options]
+mode bmc
+depth 28
+
+[engines]
+smtbmc boolector
+
+[script]
+read_slang -G CHECK=0 --top fz_edit_formal fz_pkg.sv fz_util_pkg.sv fz_edit.sv fz_edit_frame.sv fz_edit_formal.sv
+prep -top fz_edit_formal
+
+[files]
+rtl/fz_pkg.sv
+rtl/fz_util_pkg.sv
+rtl/fz_edit.sv
+rtl/fz_edit_frame.sv
+dv/formal/fz_edit_formal.sv
