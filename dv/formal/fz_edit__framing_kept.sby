@@ -6,7 +6,7 @@ mode prove
 abc pdr
 
 [script]
-read_slang -G CHECK=1 --top fz_edit_formal fz_pkg.sv fz_util_pkg.sv fz_edit.sv fz_edit_frame.sv fz_edit_formal.sv
+read_slang -D SYNTHESIS -G CHECK=1 --top fz_edit_formal fz_pkg.sv fz_util_pkg.sv fz_edit.sv fz_edit_frame.sv fz_edit_formal.sv
 prep -top fz_edit_formal
 
 [files]

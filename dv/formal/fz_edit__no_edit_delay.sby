@@ -1,4 +1,5 @@
 # property: with no request the edit engine gives out every word it takes exactly 12 cycles later, unchanged
+# depth: 28 the output word depends only on the 12 words in the line; with no request the slots, selects, difference and CRC keep their reset values, so 28 steps check two full passes of the line after reset, frames starting in every cycle among them
 [options]
 mode bmc
 depth 28
@@ -7,7 +8,7 @@ depth 28
 smtbmc boolector
 
 [script]
-read_slang -G CHECK=0 --top fz_edit_formal fz_pkg.sv fz_util_pkg.sv fz_edit.sv fz_edit_frame.sv fz_edit_formal.sv
+read_slang -D SYNTHESIS -G CHECK=0 --top fz_edit_formal fz_pkg.sv fz_util_pkg.sv fz_edit.sv fz_edit_frame.sv fz_edit_formal.sv
 prep -top fz_edit_formal
 
 [files]

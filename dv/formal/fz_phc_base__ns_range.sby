@@ -6,7 +6,7 @@ mode prove
 abc pdr
 
 [script]
-read_slang -G CHECK=0 --top fz_phc_base_formal fz_pkg.sv fz_phc_base.sv fz_phc_base_formal.sv
+read_slang -D SYNTHESIS -G CHECK=0 --top fz_phc_base_formal fz_pkg.sv fz_phc_base.sv fz_phc_base_formal.sv
 prep -top fz_phc_base_formal
 
 [files]

@@ -6,7 +6,7 @@ mode prove
 abc pdr
 
 [script]
-read_slang -G CHECK=1 --top fz_regs_formal fz_pkg.sv fz_util_pkg.sv fz_cpu_pkg.sv fz_regs_pkg.sv fz_regs.sv fz_regs_config.sv fz_regs_counters.sv fz_regs_formal.sv
+read_slang -D SYNTHESIS -G CHECK=1 --top fz_regs_formal fz_pkg.sv fz_util_pkg.sv fz_cpu_pkg.sv fz_regs_pkg.sv fz_regs.sv fz_regs_config.sv fz_regs_counters.sv fz_regs_formal.sv
 prep -top fz_regs_formal
 
 [files]
