@@ -570,6 +570,75 @@ Three further tests (``dv/top/tb_lean.sv``, case from ``LEAN_CASE``) check what 
    * - ``tb_lean_p2p``
      - PORT_CTRL bits 2 and 3 must read zero after writes of one, PORT_PDELAY_INTERVAL and the peer template registers must keep their values, and BUILD must read the port count with bits 8 to 10 clear. Pdelay_Req, Pdelay_Resp and Pdelay_Resp_Follow_Up into a port must reach software with the looked-up timestamp and produce no generated frame. An own Pdelay_Req sent through the software transmit buffer must leave untouched with a software transmit timestamp equal to the model, and counters 19 to 25 must read zero.
 
+Formal proofs
+=============
+
+Properties of the edit engine, time unit, generator, registers and software queue
+-----------------------------------------------------------------------------------
+
+Each property below is proved by SymbiYosys on the unit's own RTL, read with ``read_slang``, inside a harness in ``dv/formal/<unit>_formal.sv`` that sets the reduced parameters, leaves every input free except for the stated assumptions, and holds the shadow state. The harness states the property as immediate assertions. Reset is assumed in the first cycle only, and the harness may take it again at any later cycle. Each ``.sby`` file in ``dv/formal`` holds one property and runs with ``make formal``. The same property stands as a concurrent assertion at the end of the unit, so it is checked in every top-level test in both simulators.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 34 14 16 24
+
+   * - unit
+     - property
+     - parameters
+     - proof
+     - assertion in the unit
+   * - ``fz_regs``
+     - Each write address with its data and each read address taken is answered exactly once. A whole write waits at most two cycles and a read one cycle for its response once no earlier response of its kind is outstanding (``fz_regs__one_response``).
+     - ``NUM_PORTS`` = 2
+     - unbounded (abc pdr)
+     - ``a_one_response``
+   * - ``fz_regs``
+     - ``bvalid`` and ``rvalid`` stay high with ``bresp`` and ``rresp`` unchanged until taken (``fz_regs__response_held``). ``rdata`` held is checked in simulation only (see below).
+     - ``NUM_PORTS`` = 2
+     - unbounded (abc pdr)
+     - ``a_bvalid_stable``, ``a_rvalid_stable`` (with ``rdata``)
+   * - ``fz_regs``
+     - ``bvalid`` is high only while a write address and its data are taken and not yet answered, and ``rvalid`` only while a read address is (``fz_regs__no_unrequested``).
+     - ``NUM_PORTS`` = 2
+     - unbounded (abc pdr)
+     - ``a_no_unrequested``
+   * - ``fz_phc_base``
+     - ``o_time`` nanoseconds stay below 10^9 under any commands whose set-time and step values have nanoseconds below 10^9, as the time unit gives them (``fz_phc_base__ns_range``).
+     - none (one time base)
+     - unbounded (abc pdr)
+     - ``a_time_ns_range``
+   * - ``fz_phc_base``
+     - With no set-time or step in the last 12 cycles, ``o_time`` is greater than in the cycle before, except where the seconds wrap modulo 2^48 (``fz_phc_base__forward``).
+     - none
+     - bounded, depth 30
+     - ``a_forward``
+   * - ``fz_msg_gen``
+     - A beat offered on the generated-frame stream stays offered, with ``tdata``, ``tkeep``, ``tlast`` and ``tuser`` unchanged, until ``tready`` takes it (``fz_msg_gen__stream_held``).
+     - ``NUM_PORTS`` = 2, ``USE_IPV6`` = 0
+     - unbounded (abc pdr)
+     - ``a_stream_stable``
+   * - ``fz_edit``
+     - Under any requests, the control bits of every output word and the characters on its control lanes, starts and terminates included, are those of the word taken 12 cycles earlier (``fz_edit__framing_kept``).
+     - ``USE_IPV6`` = 0
+     - unbounded (abc pdr)
+     - ``a_framing_kept``
+   * - ``fz_edit``
+     - With no request since reset, every output word equals the word taken 12 cycles earlier (``fz_edit__no_edit_delay``).
+     - ``USE_IPV6`` = 0
+     - bounded, depth 28
+     - ``a_no_edit_delay``
+
+The word taken is the input word, or an idle word up to the first start after reset, as the Edit engine chapter gives. ``fz_edit`` is the smallest module that holds the 12-cycle line, since ``fz_edit_frame`` only keeps the requests of one frame.
+
+The depth of the time base proof covers a set-time in cycle 1 to any value, which reaches ``o_time`` by cycle 11 (four command stages, the offset stage, four load stages and the skew), followed by 16 checked cycles in which every rate and slew command given from cycle 2 reaches the output. The depth of the edit engine proof covers two passes of the 12-word line after reset. Without requests the RTL loads no slot, select, difference or CRC register, so the output depends only on the words in the line. Both are bounded because abc pdr did not finish on them within the five to seven minutes of wall-clock time tried on a shared host.
+
+The following properties of this group are not proved, and each is listed in the known issues:
+
+* ``rdata`` held with ``rvalid`` (``fz_regs``). The model of the whole read multiplexer was not built within five minutes, so the property is checked by ``a_rvalid_stable`` in simulation only.
+* every byte outside the requested fields unchanged (``fz_edit``), which needs a model of the frame offsets. Only the control lanes and the exact delay without requests are proved.
+* the service of a waiting software request within 64 frames of other classes (``fz_msg_gen``). The generator's send-request queue (two entries) and its output queue (four entries) are ``fz_fifo`` instances in flops, whose order and ready properties are proved on ``fz_fifo`` itself at these depths. The descriptor slots of the generator have no proof of their own.
+* the token bucket that limits each port's frames for software, which is part of ``fz_msg_rx`` rather than ``fz_msg_rx_swq``, and the order, loss and duplication of records in the software queue. The queue's output buffer is an ``fz_fifo`` in flops (four entries), but its metadata queue is built on a memory, which ``read_slang`` elaborates with the macro branch of ``fz_ram_1r1w``, and its frame data sit in a memory of 1,024 words addressed by pointers of the unit.
+
 Mutants
 =======
 

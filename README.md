@@ -168,6 +168,17 @@ after it masks the port index of the store status read in the one-port build (`m
   `BUILD_TIMEOUT` (2,700 s), and every test of that group then fails as "build timed out".
 - Coverage is measured (`make coverage`) but is not a CI gate. Formal proofs, equivalence runs and
   place and route (`make pnr`) are not built.
+- Formal proofs of the registers, time base, edit engine and generator (verification chapter,
+  Formal proofs) leave these properties unproved: `rdata` held with `rvalid` in `fz_regs` (the
+  read multiplexer's model was not built within five minutes, so `a_rvalid_stable` checks it in
+  simulation only); every byte outside the requested fields unchanged in `fz_edit` (only the
+  control lanes, the starts and terminates and the exact delay without requests are proved); the
+  service of a waiting software request within 64 frames of other classes in `fz_msg_gen`; the
+  token bucket of frames for software in `fz_msg_rx`; and the order, loss and duplication of
+  records in the software queue, whose metadata and data sit in memories.
+- Two of these proofs are bounded, not complete: forward motion of a time base (`fz_phc_base`,
+  depth 30) and the unchanged 12-cycle delay of the edit engine with no request (`fz_edit`,
+  depth 28), because abc pdr did not finish on them within minutes.
 - A long hold of the generated stream by the switch can lose store notifications, which
   NOTE_OVERFLOW counts (store chapter, Queues). The Sync of a lost notification gets no Follow_Up
   and its credit returns by timeout. `tb_note_load` lost one on seed 2 with the stream held 1,200 of
