@@ -706,6 +706,22 @@ module fz_msg_gen
   a_reset_idle :
   assert property (@(posedge i_clk) !i_rst_n |-> !o_cpu_out_tvalid)
   else $error("fz_msg_gen: stream valid in reset");
+
+  // beats taken since the last one with tlast
+  logic [6:0] frame_beats_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      frame_beats_r <= '0;
+    end else if (o_cpu_out_tvalid && i_cpu_out_tready) begin
+      frame_beats_r <= o_cpu_out_tlast ? '0 : frame_beats_r + 7'd1;
+    end
+  end
+
+  a_frame_ends :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_cpu_out_tvalid |-> frame_beats_r < 7'd64 && (o_cpu_out_tlast || frame_beats_r < 7'd63))
+  else $error("fz_msg_gen: frame of more than 64 beats");
 `endif
 
 endmodule
