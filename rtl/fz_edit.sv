@@ -625,6 +625,52 @@ module fz_edit
       o_word.ctrl
   )))
   else $error("fz_edit: control lane or character changed");
+  // frames numbered at their start, each with whether it has had a request so far
+  // with a start in every cycle, 16 numbers outlast the line
+  logic                request_any;
+  logic [    3:0]      frame_head_r;
+  logic [    3:0]      frame_head;
+  logic [   15:0]      frame_requested_r;
+  logic [DEPTH:1][3:0] frame_r;
+  logic [    4:0]      since_start_r;
+  logic [    5:0]      spaced_r;
+
+  assign request_any = i_layout_valid || i_corr_valid || i_corr_apply || i_ovr_valid || i_spoil;
+  assign frame_head  = in_start ? frame_head_r + 4'd1 : frame_head_r;
+
+  // starts closer than 13 words let a frame share its slot with one still in the line
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      frame_head_r      <= '0;
+      frame_requested_r <= '1;
+      frame_r           <= '0;
+      since_start_r     <= '1;
+      spaced_r          <= '1;
+    end else begin
+      frame_head_r <= frame_head;
+      for (int frame = 0; frame < 16; frame++) begin
+        if (4'(frame) == frame_head) begin
+          frame_requested_r[frame] <= request_any || (frame_requested_r[frame] && !in_start);
+        end
+      end
+      frame_r <= {frame_r[DEPTH-1:1], frame_head};
+      if (in_start) begin
+        since_start_r <= '0;
+      end else if (since_start_r != '1) begin
+        since_start_r <= since_start_r + 5'd1;
+      end
+      if (in_start && since_start_r < 5'd12) begin
+        spaced_r <= '0;
+      end else if (spaced_r != '1) begin
+        spaced_r <= spaced_r + 6'd1;
+      end
+    end
+  end
+
+  a_unrequested_kept :
+  assert property (@(posedge i_clk) past_rst_n_r && i_rst_n && spaced_r >= 6'd40
+      && !frame_requested_r[frame_r[DEPTH]] |-> o_word == taken_r[DEPTH])
+  else $error("fz_edit: word of a frame with no request changed");
 `endif
 
 endmodule

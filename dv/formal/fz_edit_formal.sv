@@ -19,6 +19,7 @@ module fz_edit_formal
 
   localparam int CHECK_NO_EDIT_DELAY = 0;
   localparam int CHECK_FRAMING_KEPT = 1;
+  localparam int CHECK_UNREQUESTED_KEPT = 2;
   localparam int DEPTH = SHIM_LATENCY;
 
   fz_xgmii_t word_out;
@@ -71,6 +72,60 @@ module fz_edit_formal
     end else begin
       skip_r   <= skip_r && !start;
       expect_r <= {expect_r[DEPTH-1:1], taken};
+    end
+  end
+
+  // frames numbered at their start, and whether each has had a request so far
+  // with a start in every cycle, 16 numbers outlast the line
+  logic [3:0] head_r;
+  logic [3:0] head;
+  logic [15:0] requested_r;
+  logic [15:0] requested;
+  logic [DEPTH:1][3:0] frame_r;
+  logic request;
+
+  assign request = i_layout_valid || i_corr_valid || i_corr_apply || i_ovr_valid || i_spoil;
+  assign head = (i_rst_n && start && !(skip_r && !start)) ? head_r + 4'd1 : head_r;
+
+  always_comb begin
+    for (int frame = 0; frame < 16; frame++) begin
+      if (4'(frame) == head) begin
+        requested[frame] = request || (requested_r[frame] && head == head_r);
+      end else begin
+        requested[frame] = requested_r[frame];
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      head_r      <= '0;
+      requested_r <= '1;
+      frame_r     <= '0;
+    end else begin
+      head_r      <= head;
+      requested_r <= requested;
+      frame_r     <= {frame_r[DEPTH-1:1], head};
+    end
+  end
+
+  // starts at least 13 words apart, one more than the line, so no frame shares its slot with one still in the line
+  logic [4:0] since_start_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      since_start_r <= '1;
+    end else if (start) begin
+      since_start_r <= '0;
+    end else if (since_start_r != '1) begin
+      since_start_r <= since_start_r + 5'd1;
+    end
+  end
+
+  if (CHECK == CHECK_UNREQUESTED_KEPT) begin : g_unrequested_kept
+    always_comb begin
+      if (start) assume (since_start_r >= 5'd12);
+      if (past_rst_n_r && !requested_r[frame_r[DEPTH]]) assert (word_out == expect_r[DEPTH]);
     end
   end
 
