@@ -623,6 +623,11 @@ Each property below is proved by SymbiYosys on the unit's own RTL, read with ``r
      - unbounded (abc pdr)
      - ``a_framing_kept``
    * - ``fz_edit``
+     - Every word of a frame that has had no request when the word leaves equals the word taken 12 cycles earlier, FCS included, while starts are at least 13 words apart (``fz_edit__unrequested_kept``).
+     - ``USE_IPV6`` = 0
+     - bounded, depth 40 (abc bmc3)
+     - ``a_unrequested_kept``
+   * - ``fz_edit``
      - With no request since reset, every output word equals the word taken 12 cycles earlier (``fz_edit__no_edit_delay``).
      - ``USE_IPV6`` = 0
      - bounded, depth 28
@@ -630,12 +635,13 @@ Each property below is proved by SymbiYosys on the unit's own RTL, read with ``r
 
 The word taken is the input word, or an idle word up to the first start after reset, as the Edit engine chapter gives. ``fz_edit`` is the smallest module that holds the 12-cycle line, since ``fz_edit_frame`` only keeps the requests of one frame.
 
-The depth of the time base proof covers a set-time in cycle 1 to any value, which reaches ``o_time`` by cycle 11 (four command stages, the offset stage, four load stages and the skew), followed by 16 checked cycles in which every rate and slew command given from cycle 2 reaches the output. The depth of the edit engine proof covers two passes of the 12-word line after reset. Without requests the RTL loads no slot, select, difference or CRC register, so the output depends only on the words in the line. Both are bounded because abc pdr did not finish on them within the five to seven minutes of wall-clock time tried on a shared host.
+The depth of the time base proof covers a set-time in cycle 1 to any value, which reaches ``o_time`` by cycle 11 (four command stages, the offset stage, four load stages and the skew), followed by 16 checked cycles in which every rate and slew command given from cycle 2 reaches the output. The depth of the edit engine proof without requests covers two passes of the 12-word line after reset. Without requests the RTL loads no slot, select, difference or CRC register, so the output depends only on the words in the line. Both are bounded because abc pdr did not finish on them within the five to seven minutes of wall-clock time tried on a shared host. The proof of frames without requests assumes starts at least 13 words apart, one more than the line, so that no frame shares its set of requests with a frame still in the line. With starts 13 words apart the third frame takes the first frame's set by cycle 27, so depth 40 checks the first frame, the second beside it and the third after the set was reused. It takes about 160 s of processor time, more than the others together. Without the assumption the proof failed: after four starts within 12 cycles, a spoil request for the fifth frame inverted an FCS byte of the first frame, which had no request and shares the fifth frame's set. The Edit engine chapter makes a frame's edits certain only when the frame and its gap last 12 words, and this case lies outside that rule.
 
 The following properties of this group are not proved, and each is listed in the known issues:
 
 * ``rdata`` held with ``rvalid`` (``fz_regs``). The model of the whole read multiplexer was not built within five minutes, so the property is checked by ``a_rvalid_stable`` in simulation only.
-* every byte outside the requested fields unchanged (``fz_edit``), which needs a model of the frame offsets. Only the control lanes and the exact delay without requests are proved.
+* every byte outside the requested fields unchanged within a frame that has requests (``fz_edit``), which needs a model of the frame offsets. The control lanes, the frames without requests and the exact delay without requests are proved.
+* every frame on the generated-frame stream ending with ``tlast`` within 64 beats (``fz_msg_gen``). abc pdr had not finished after six minutes, so ``a_frame_ends`` checks it in simulation only.
 * the service of a waiting software request within 64 frames of other classes (``fz_msg_gen``). The generator's send-request queue (two entries) and its output queue (four entries) are ``fz_fifo`` instances in flops, whose order and ready properties are proved on ``fz_fifo`` itself at these depths. The descriptor slots of the generator have no proof of their own.
 * the token bucket that limits each port's frames for software, which is part of ``fz_msg_rx`` rather than ``fz_msg_rx_swq``, and the order, loss and duplication of records in the software queue. The queue's output buffer is an ``fz_fifo`` in flops (four entries), but its metadata queue is built on a memory, which ``read_slang`` elaborates with the macro branch of ``fz_ram_1r1w``, and its frame data sit in a memory of 1,024 words addressed by pointers of the unit.
 

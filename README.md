@@ -171,14 +171,24 @@ after it masks the port index of the store status read in the one-port build (`m
 - Formal proofs of the registers, time base, edit engine and generator (verification chapter,
   Formal proofs) leave these properties unproved: `rdata` held with `rvalid` in `fz_regs` (the
   read multiplexer's model was not built within five minutes, so `a_rvalid_stable` checks it in
-  simulation only); every byte outside the requested fields unchanged in `fz_edit` (only the
-  control lanes, the starts and terminates and the exact delay without requests are proved); the
+  simulation only); every byte outside the requested fields unchanged within an edited frame in `fz_edit` (the
+  control lanes, the starts and terminates, frames without requests and the exact delay without
+  requests are proved); the
+  end of every generated frame with `tlast` within 64 beats and the
   service of a waiting software request within 64 frames of other classes in `fz_msg_gen`; the
   token bucket of frames for software in `fz_msg_rx`; and the order, loss and duplication of
   records in the software queue, whose metadata and data sit in memories.
-- Two of these proofs are bounded, not complete: forward motion of a time base (`fz_phc_base`,
-  depth 30) and the unchanged 12-cycle delay of the edit engine with no request (`fz_edit`,
-  depth 28), because abc pdr did not finish on them within minutes.
+- Three of these proofs are bounded, not complete: forward motion of a time base (`fz_phc_base`,
+  depth 30), the unchanged 12-cycle delay of the edit engine with no request (`fz_edit`, depth 28)
+  and frames without requests left unchanged (`fz_edit`, depth 40), because abc pdr did not finish
+  on them within minutes. The last takes about 160 s of processor time alone, and the proofs of
+  this group about 410 s together, over the five minutes aimed at.
+- A request of the edit engine can change a frame that had none when frames start less than 13
+  words apart: after four starts within 12 cycles, a spoil request for the fifth frame inverted an
+  FCS byte of the first frame, which shares its set of requests (formal counterexample of
+  `fz_edit__unrequested_kept` without its spacing assumption). The Edit engine chapter only makes
+  a frame's edits certain when the frame and its gap last 12 words, so the proof assumes starts 13
+  words apart. No directed test reproduces it yet.
 - A long hold of the generated stream by the switch can lose store notifications, which
   NOTE_OVERFLOW counts (store chapter, Queues). The Sync of a lost notification gets no Follow_Up
   and its credit returns by timeout. `tb_note_load` lost one on seed 2 with the stream held 1,200 of
