@@ -635,7 +635,7 @@ Each property below is proved by SymbiYosys on the unit's own RTL, read with ``r
 
 The word taken is the input word, or an idle word up to the first start after reset, as the Edit engine chapter gives. ``fz_edit`` is the smallest module that holds the 12-cycle line, since ``fz_edit_frame`` only keeps the requests of one frame.
 
-The depth of the time base proof covers a set-time in cycle 1 to any value, which reaches ``o_time`` by cycle 11 (four command stages, the offset stage, four load stages and the skew), followed by 16 checked cycles in which every rate and slew command given from cycle 2 reaches the output. The depth of the edit engine proof without requests covers two passes of the 12-word line after reset. Without requests the RTL loads no slot, select, difference or CRC register, so the output depends only on the words in the line. Both are bounded because abc pdr did not finish on them within the five to seven minutes of wall-clock time tried on a shared host. The proof of frames without requests assumes starts at least 13 words apart, one more than the line, so that no frame shares its set of requests with a frame still in the line. With starts 13 words apart the third frame takes the first frame's set by cycle 27, so depth 40 checks the first frame, the second beside it and the third after the set was reused. It takes about 160 s of processor time, more than the others together. Without the assumption the proof failed: after four starts within 12 cycles, a spoil request for the fifth frame inverted an FCS byte of the first frame, which had no request and shares the fifth frame's set. The Edit engine chapter makes a frame's edits certain only when the frame and its gap last 12 words, and this case lies outside that rule.
+The depth of the time base proof covers a set-time in cycle 1 to any value, which reaches ``o_time`` by cycle 11 (four command stages, the offset stage, four load stages and the skew), followed by 16 checked cycles in which every rate and slew command given from cycle 2 reaches the output. The depth of the edit engine proof without requests covers two passes of the 12-word line after reset. Without requests the RTL loads no slot, select, difference or CRC register, so the output depends only on the words in the line. Both are bounded because abc pdr did not finish on them within the five to seven minutes of wall-clock time tried on a shared host. The proof of frames without requests assumes starts at least 13 words apart, one more than the line, so that no frame shares its set of requests with a frame still in the line. With starts 13 words apart the third frame takes the first frame's set by cycle 27, so depth 40 checks the first frame, the second beside it and the third after the set was reused. It took 163 s of processor time, and the nine proofs of this group 445 s together, on a shared host. Without the assumption the proof failed: after four starts within 12 cycles, a spoil request for the fifth frame inverted an FCS byte of the first frame, which had no request and shares the fifth frame's set. The Edit engine chapter makes a frame's edits certain only when the frame and its gap last 12 words, and this case lies outside that rule.
 
 The following properties of this group are not proved, and each is listed in the known issues:
 

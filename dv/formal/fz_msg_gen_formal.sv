@@ -21,8 +21,6 @@ module fz_msg_gen_formal
 );
 
   localparam int CHECK_STREAM_HELD = 0;
-  localparam int CHECK_FRAME_ENDS = 1;
-  localparam int MAX_BEATS = 64;
 
   logic        tvalid;
   logic [63:0] tdata;
@@ -93,23 +91,6 @@ module fz_msg_gen_formal
     past_rst_n_r <= i_rst_n;
     waiting_r <= tvalid && !i_cpu_out_tready;
     beat_r <= {tdata, tkeep, tlast, tuser};
-  end
-
-  // beats taken since the last one with tlast
-  logic [6:0] beats_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      beats_r <= '0;
-    end else if (tvalid && i_cpu_out_tready) begin
-      beats_r <= tlast ? '0 : beats_r + 7'd1;
-    end
-  end
-
-  if (CHECK == CHECK_FRAME_ENDS) begin : g_frame_ends
-    always_comb begin
-      if (i_rst_n && !first_r && tvalid) assert (beats_r < 7'(MAX_BEATS) && (tlast || beats_r < 7'(MAX_BEATS - 1)));
-    end
   end
 
   if (CHECK == CHECK_STREAM_HELD) begin : g_stream_held

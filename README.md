@@ -182,7 +182,7 @@ after it masks the port index of the store status read in the one-port build (`m
   depth 30), the unchanged 12-cycle delay of the edit engine with no request (`fz_edit`, depth 28)
   and frames without requests left unchanged (`fz_edit`, depth 40), because abc pdr did not finish
   on them within minutes. The last takes about 160 s of processor time alone, and the proofs of
-  this group about 410 s together, over the five minutes aimed at.
+  this group about 450 s together, over the five minutes aimed at.
 - A request of the edit engine can change a frame that had none when frames start less than 13
   words apart: after four starts within 12 cycles, a spoil request for the fifth frame inverted an
   FCS byte of the first frame, which shares its set of requests (formal counterexample of
