@@ -189,6 +189,27 @@ after it masks the port index of the store status read in the one-port build (`m
   chapter (Queues) still describes such a loss as allowed. NOTE_OVERFLOW's count, interrupt and
   recovery are tested by holding the store's notification handshake from the testbench
   (`tb_note_overflow`, a forced internal net).
+- Formal proofs of the registers, time base, edit engine and generator (verification chapter,
+  Formal proofs) leave these properties unproved: `rdata` held with `rvalid` in `fz_regs` (the
+  read multiplexer's model was not built within five minutes, so `a_rvalid_stable` checks it in
+  simulation only); every byte outside the requested fields unchanged within an edited frame in `fz_edit` (the
+  control lanes, the starts and terminates, frames without requests and the exact delay without
+  requests are proved); the
+  end of every generated frame with `tlast` within 64 beats and the
+  service of a waiting software request within 64 frames of other classes in `fz_msg_gen`; the
+  token bucket of frames for software in `fz_msg_rx`; and the order, loss and duplication of
+  records in the software queue, whose metadata and data sit in memories.
+- Three of these proofs are bounded, not complete: forward motion of a time base (`fz_phc_base`,
+  depth 30), the unchanged 12-cycle delay of the edit engine with no request (`fz_edit`, depth 28)
+  and frames without requests left unchanged (`fz_edit`, depth 40), because abc pdr did not finish
+  on them within minutes. The last takes about 160 s of processor time alone, and the proofs of
+  this group about 450 s together, over the five minutes aimed at.
+- A request of the edit engine can change a frame that had none when frames start less than 13
+  words apart: after four starts within 12 cycles, a spoil request for the fifth frame inverted an
+  FCS byte of the first frame, which shares its set of requests (formal counterexample of
+  `fz_edit__unrequested_kept` without its spacing assumption). The Edit engine chapter only makes
+  a frame's edits certain when the frame and its gap last 12 words, so the proof assumes starts 13
+  words apart. No directed test reproduces it yet.
 - A time base steered by the servo from the 1PPS input is simulated at the top level only through
   its first decisions (`tb_pps_servo`). The three-unit slice `tb_pps_loop` (`make pps-servo`) runs
   four simulated seconds in the simulator and three in Verilator at an oscillator error of 0.1 ppb.
