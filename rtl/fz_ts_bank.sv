@@ -36,6 +36,14 @@ module fz_ts_bank
     input  logic        i_sw_ready,
     output fz_ts_sw_t   o_sw,
 
+    // entries whose notification its destination took
+    input logic               i_release_xchg,
+    input logic [INDEX_W-1:0] i_release_xchg_index,
+    input logic               i_release_p2p,
+    input logic [INDEX_W-1:0] i_release_p2p_index,
+    output logic [INDEX_W-1:0] o_note_xchg_index,
+    output logic [INDEX_W-1:0] o_note_p2p_index,
+
     // events
     output logic o_duplicate,
     output logic o_overflow,
@@ -48,7 +56,7 @@ module fz_ts_bank
 );
 
   localparam int AGE_W = 4;
-  localparam int NOTE_DEPTH = 4;
+  localparam int NOTE_OUT_DEPTH = 2;
   localparam int SW_DEPTH = 2;
   localparam int NOTE_W = $bits(fz_ts_note_t);
   localparam int SW_W = $bits(fz_ts_sw_t);
@@ -102,6 +110,8 @@ module fz_ts_bank
   logic          [            TS_DEPTH-1:0]            valid_vec;
   logic          [            TS_DEPTH-1:0]            free_vec;
   logic          [            TS_DEPTH-1:0]            expired;
+  logic          [            TS_DEPTH-1:0]            pending_r;
+  logic          [            TS_DEPTH-1:0]            release_vec;
 
   // key compare
   fz_ts_key_t                                          compare_key;
@@ -141,28 +151,42 @@ module fz_ts_bank
   logic          [             INDEX_W-1:0]            ram_addr;
   logic          [             ENTRY_W-1:0]            ram_rdata;
 
-  // queues
+  // notification order and output stages
   logic                                                note_xchg_push;
   logic                                                note_xchg_room;
   logic                                                note_p2p_push;
   logic                                                note_p2p_room;
+  logic                                                xchg_order_valid;
+  logic                                                xchg_order_pop;
+  logic          [             INDEX_W-1:0]            xchg_order_index;
+  logic                                                p2p_order_valid;
+  logic                                                p2p_order_pop;
+  logic          [             INDEX_W-1:0]            p2p_order_index;
+  logic                                                xchg_out_room;
+  logic                                                p2p_out_room;
+  logic          [      INDEX_W+NOTE_W-1:0]            xchg_out_in;
+  logic          [      INDEX_W+NOTE_W-1:0]            p2p_out_in;
+  logic          [      INDEX_W+NOTE_W-1:0]            xchg_out_data;
+  logic          [      INDEX_W+NOTE_W-1:0]            p2p_out_data;
+
+  // software queue
   logic                                                sw_push;
   logic                                                sw_room;
-  fz_ts_note_t                                         note_data;
   fz_ts_sw_t                                           sw_data;
+  logic          [                SW_W-1:0]            sw_out_data;
+
   /* verilator lint_off UNUSEDSIGNAL */
-  logic          [$clog2(NOTE_DEPTH+1)-1:0]            note_xchg_count;
-  logic          [$clog2(NOTE_DEPTH+1)-1:0]            note_p2p_count;
+  logic          [   $clog2(TS_DEPTH+1)-1:0]           xchg_order_count;
+  logic          [   $clog2(TS_DEPTH+1)-1:0]           p2p_order_count;
+  logic          [$clog2(NOTE_OUT_DEPTH+1)-1:0]        xchg_out_count;
+  logic          [$clog2(NOTE_OUT_DEPTH+1)-1:0]        p2p_out_count;
   logic          [  $clog2(SW_DEPTH+1)-1:0]            sw_count;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic          [              NOTE_W-1:0]            note_xchg_data;
-  logic          [              NOTE_W-1:0]            note_p2p_data;
-  logic          [                SW_W-1:0]            sw_out_data;
 
   always_comb begin
     for (int i = 0; i < TS_DEPTH; i++) begin
       valid_vec[i] = state_r[i] == ENTRY_VALID;
-      free_vec[i]  = state_r[i] == ENTRY_FREE;
+      free_vec[i]  = (state_r[i] == ENTRY_FREE) && !pending_r[i];
     end
   end
 
@@ -304,7 +328,7 @@ module fz_ts_bank
               state_r[i] <= ENTRY_READING;
             end else if (!i_enable || expired[i]) begin
               state_r[i] <= ENTRY_FREE;
-            end else if (i_tick && (i_age_limit != '0)) begin
+            end else if (i_tick && (i_age_limit != '0) && !pending_r[i]) begin
               age_r[i] <= age_r[i] + 1'b1;
             end
           end
@@ -335,7 +359,7 @@ module fz_ts_bank
   // aging, a lookup in the same cycle takes precedence
   always_comb begin
     for (int i = 0; i < TS_DEPTH; i++) begin
-      expired[i] = i_enable && i_tick && (i_age_limit != '0) && valid_vec[i]
+      expired[i] = i_enable && i_tick && (i_age_limit != '0) && valid_vec[i] && !pending_r[i]
           && !(i_compare && match_vec[i]) && (age_r[i] == i_age_limit - 1'b1);
     end
   end
@@ -371,40 +395,100 @@ module fz_ts_bank
   assign o_rdata = ram_rdata;
 
   // notification and software queues
-  assign note_data = '{port: fz_port_t'(PORT), key: ins2_r.key};
   assign sw_data = '{port: fz_port_t'(PORT), key: ins2_r.key, entry: ins2_r.entry};
   assign note_xchg_push = ins2_store && (ins2_r.consumer == CONS_XCHG);
   assign note_p2p_push = ins2_store && (ins2_r.consumer == CONS_P2P);
   assign sw_push = ins2_accept && ins2_sw;
 
+  // An entry with a notification not yet taken by its destination stays pending. It does not age
+  // and is not reused, even when a lookup or a port disable frees it, so the order queues, which
+  // hold only pending entries, cannot fill.
+  always_comb begin
+    for (int i = 0; i < TS_DEPTH; i++) begin
+      release_vec[i] = (i_release_xchg && (i_release_xchg_index == INDEX_W'(i)))
+          || (i_release_p2p && (i_release_p2p_index == INDEX_W'(i)));
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pending_r <= '0;
+    end else begin
+      for (int i = 0; i < TS_DEPTH; i++) begin
+        if ((note_xchg_push || note_p2p_push) && ins2_alloc_r[i]) begin
+          pending_r[i] <= 1'b1;
+        end else if (release_vec[i]) begin
+          pending_r[i] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // insert order of pending entries, one queue per destination
   fz_fifo #(
-      .WIDTH(NOTE_W),
-      .DEPTH(NOTE_DEPTH)
-  ) u_note_xchg (
+      .WIDTH(INDEX_W),
+      .DEPTH(TS_DEPTH)
+  ) u_xchg_order (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_valid(note_xchg_push),
       .o_ready(note_xchg_room),
-      .i_data (note_data),
-      .o_valid(o_note_xchg_valid),
-      .i_ready(i_note_xchg_ready),
-      .o_data (note_xchg_data),
-      .o_count(note_xchg_count)
+      .i_data (ins2_index),
+      .o_valid(xchg_order_valid),
+      .i_ready(xchg_order_pop),
+      .o_data (xchg_order_index),
+      .o_count(xchg_order_count)
   );
 
   fz_fifo #(
-      .WIDTH(NOTE_W),
-      .DEPTH(NOTE_DEPTH)
-  ) u_note_p2p (
+      .WIDTH(INDEX_W),
+      .DEPTH(TS_DEPTH)
+  ) u_p2p_order (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_valid(note_p2p_push),
       .o_ready(note_p2p_room),
-      .i_data (note_data),
+      .i_data (ins2_index),
+      .o_valid(p2p_order_valid),
+      .i_ready(p2p_order_pop),
+      .o_data (p2p_order_index),
+      .o_count(p2p_order_count)
+  );
+
+  // the key of a pending entry stays in place, so it is read when the entry leaves its queue
+  assign xchg_order_pop = xchg_order_valid && xchg_out_room;
+  assign p2p_order_pop = p2p_order_valid && p2p_out_room;
+  assign xchg_out_in = {xchg_order_index, fz_port_t'(PORT), key_r[xchg_order_index]};
+  assign p2p_out_in = {p2p_order_index, fz_port_t'(PORT), key_r[p2p_order_index]};
+
+  fz_fifo #(
+      .WIDTH(INDEX_W + NOTE_W),
+      .DEPTH(NOTE_OUT_DEPTH)
+  ) u_note_xchg (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(xchg_order_pop),
+      .o_ready(xchg_out_room),
+      .i_data (xchg_out_in),
+      .o_valid(o_note_xchg_valid),
+      .i_ready(i_note_xchg_ready),
+      .o_data (xchg_out_data),
+      .o_count(xchg_out_count)
+  );
+
+  fz_fifo #(
+      .WIDTH(INDEX_W + NOTE_W),
+      .DEPTH(NOTE_OUT_DEPTH)
+  ) u_note_p2p (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(p2p_order_pop),
+      .o_ready(p2p_out_room),
+      .i_data (p2p_out_in),
       .o_valid(o_note_p2p_valid),
       .i_ready(i_note_p2p_ready),
-      .o_data (note_p2p_data),
-      .o_count(note_p2p_count)
+      .o_data (p2p_out_data),
+      .o_count(p2p_out_count)
   );
 
   fz_fifo #(
@@ -422,8 +506,8 @@ module fz_ts_bank
       .o_count(sw_count)
   );
 
-  assign o_note_xchg = fz_ts_note_t'(note_xchg_data);
-  assign o_note_p2p = fz_ts_note_t'(note_p2p_data);
+  assign {o_note_xchg_index, o_note_xchg} = xchg_out_data;
+  assign {o_note_p2p_index, o_note_p2p} = p2p_out_data;
   assign o_sw = fz_ts_sw_t'(sw_out_data);
 
   always_ff @(posedge i_clk) begin
@@ -503,6 +587,31 @@ module fz_ts_bank
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     read_r |-> state_r[read_index_r] == ENTRY_READING)
   else $error("fz_ts_bank: entry consumed twice");
+`endif
+
+`ifndef SYNTHESIS
+  // notifications held in the bank
+  a_order_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (!note_xchg_push || note_xchg_room) && (!note_p2p_push || note_p2p_room))
+  else $error("fz_ts_bank: notification order queue full");
+
+  a_order_pending :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    int'(xchg_order_count) + int'(p2p_order_count) + int'(xchg_out_count) + int'(p2p_out_count)
+      <= $countones(pending_r))
+  else $error("fz_ts_bank: more notifications queued than entries pending");
+
+  a_release_pending :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (!i_release_xchg || pending_r[i_release_xchg_index])
+      && (!i_release_p2p || pending_r[i_release_p2p_index]))
+  else $error("fz_ts_bank: release of an entry without a notification");
+
+  a_pending_not_written :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    ins2_store |-> (ins2_alloc_r & pending_r) == '0)
+  else $error("fz_ts_bank: insert into an entry whose notification is pending");
 `endif
 
 endmodule

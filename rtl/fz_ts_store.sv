@@ -50,10 +50,13 @@ module fz_ts_store
   localparam int BANK_W = (NUM_PORTS > 1) ? $clog2(NUM_PORTS) : 1;
   localparam int OUT_DEPTH = 4;
   localparam int NOTE_W = $bits(fz_ts_note_t);
+  localparam int INDEX_W = (TS_DEPTH > 1) ? $clog2(TS_DEPTH) : 1;
+  localparam int HELD_W = INDEX_W + NOTE_W;
   localparam int SW_W = $bits(fz_ts_sw_t);
 
   typedef logic [CLIENT_W-1:0] client_t;
   typedef logic [BANK_W-1:0] bank_t;
+  typedef logic [INDEX_W-1:0] index_t;
 
   // age tick
   logic          [         15:0]             tick_count_r;
@@ -113,12 +116,24 @@ module fz_ts_store
   fz_ts_sw_t     [NUM_PORTS-1:0]             sw;
   logic          [NUM_PORTS-1:0]             note_overflow;
   logic          [NUM_PORTS-1:0]             sw_overflow;
-  logic          [NUM_PORTS-1:0][NOTE_W-1:0] note_xchg_bits;
-  logic          [NUM_PORTS-1:0][NOTE_W-1:0] note_p2p_bits;
+  index_t        [NUM_PORTS-1:0]             note_xchg_index;
+  index_t        [NUM_PORTS-1:0]             note_p2p_index;
+  logic          [NUM_PORTS-1:0][HELD_W-1:0] note_xchg_bits;
+  logic          [NUM_PORTS-1:0][HELD_W-1:0] note_p2p_bits;
   logic          [NUM_PORTS-1:0][  SW_W-1:0] sw_bits;
-  logic          [   NOTE_W-1:0]             note_xchg_out;
-  logic          [   NOTE_W-1:0]             note_p2p_out;
+  logic          [   HELD_W-1:0]             note_xchg_out;
+  logic          [   HELD_W-1:0]             note_p2p_out;
   logic          [     SW_W-1:0]             sw_out;
+
+  // release of a notified entry, the cycle after its destination took the notification
+  logic                                      release_xchg_r;
+  fz_port_t                                  release_xchg_port_r;
+  index_t                                    release_xchg_index_r;
+  logic                                      release_p2p_r;
+  fz_port_t                                  release_p2p_port_r;
+  index_t                                    release_p2p_index_r;
+  logic          [NUM_PORTS-1:0]             release_xchg;
+  logic          [NUM_PORTS-1:0]             release_p2p;
 
   // one tick every age_tick cycles
   always_ff @(posedge i_clk) begin
@@ -317,6 +332,12 @@ module fz_ts_store
         .o_sw_valid       (sw_valid[port]),
         .i_sw_ready       (sw_ready[port]),
         .o_sw             (sw[port]),
+        .i_release_xchg      (release_xchg[port]),
+        .i_release_xchg_index(release_xchg_index_r),
+        .i_release_p2p       (release_p2p[port]),
+        .i_release_p2p_index (release_p2p_index_r),
+        .o_note_xchg_index   (note_xchg_index[port]),
+        .o_note_p2p_index    (note_p2p_index[port]),
         .o_duplicate      (o_duplicate[port]),
         .o_overflow       (o_overflow[port]),
         .o_aged           (o_aged[port]),
@@ -325,15 +346,17 @@ module fz_ts_store
         .o_occupancy      (o_occupancy[port])
     );
 
-    assign note_xchg_bits[port] = note_xchg[port];
-    assign note_p2p_bits[port] = note_p2p[port];
+    assign note_xchg_bits[port] = {note_xchg_index[port], note_xchg[port]};
+    assign note_p2p_bits[port] = {note_p2p_index[port], note_p2p[port]};
+    assign release_xchg[port] = release_xchg_r && (release_xchg_port_r == fz_port_t'(port));
+    assign release_p2p[port] = release_p2p_r && (release_p2p_port_r == fz_port_t'(port));
     assign sw_bits[port] = sw[port];
   end
 
   // merge the port queues
   fz_ts_merge #(
       .NUM_PORTS(NUM_PORTS),
-      .WIDTH    (NOTE_W),
+      .WIDTH    (HELD_W),
       .DEPTH    (OUT_DEPTH)
   ) u_note_xchg (
       .i_clk  (i_clk),
@@ -348,7 +371,7 @@ module fz_ts_store
 
   fz_ts_merge #(
       .NUM_PORTS(NUM_PORTS),
-      .WIDTH    (NOTE_W),
+      .WIDTH    (HELD_W),
       .DEPTH    (OUT_DEPTH)
   ) u_note_p2p (
       .i_clk  (i_clk),
@@ -377,8 +400,26 @@ module fz_ts_store
   );
 
   // queue storage is not reset, so outputs read zero while their valid is low
-  assign o_note_xchg = o_note_xchg_valid ? fz_ts_note_t'(note_xchg_out) : '0;
-  assign o_note_p2p = o_note_p2p_valid ? fz_ts_note_t'(note_p2p_out) : '0;
+  assign o_note_xchg = o_note_xchg_valid ? fz_ts_note_t'(note_xchg_out[NOTE_W-1:0]) : '0;
+  assign o_note_p2p = o_note_p2p_valid ? fz_ts_note_t'(note_p2p_out[NOTE_W-1:0]) : '0;
+
+  // a taken notification frees its entry for aging and reuse
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      release_xchg_r <= 1'b0;
+      release_p2p_r  <= 1'b0;
+    end else begin
+      release_xchg_r <= o_note_xchg_valid && i_note_xchg_ready;
+      release_p2p_r  <= o_note_p2p_valid && i_note_p2p_ready;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    release_xchg_port_r  <= o_note_xchg.port;
+    release_xchg_index_r <= index_t'(note_xchg_out[HELD_W-1:NOTE_W]);
+    release_p2p_port_r   <= o_note_p2p.port;
+    release_p2p_index_r  <= index_t'(note_p2p_out[HELD_W-1:NOTE_W]);
+  end
   assign o_sw = o_sw_valid ? fz_ts_sw_t'(sw_out) : '0;
 
   // losses in several ports in one cycle leave as separate pulses
@@ -439,6 +480,13 @@ module fz_ts_store
       data_bank_rdata
   ))
   else $error("fz_ts_store: lookup read undefined data");
+`endif
+
+`ifndef SYNTHESIS
+  // lossless notifications
+  a_no_note_overflow :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !o_note_overflow)
+  else $error("fz_ts_store: notification lost");
 `endif
 
 endmodule

@@ -12,11 +12,9 @@ module tb_note_overflow;
   localparam logic [7:0] DOMAIN = 8'd44;
   localparam logic [15:0] FIRST_SEQUENCE = 16'h7FF0;
 
-  // queue depths of the timestamp store chapter (Queues)
-  localparam int PORT_QUEUE = 4;
-  localparam int OUTPUT_QUEUE = 4;
-  localparam int HELD = PORT_QUEUE + OUTPUT_QUEUE;
-
+  // more Syncs than the port and output queues of the timestamp store chapter (Queues) hold
+  // outside the bank
+  localparam int OUT_QUEUES = 2 + 4;
   localparam int SYNCS = 13;
   localparam int SYNC_GAP = 150;
   localparam int SYNC_INTERVAL = 3000;
@@ -163,7 +161,7 @@ module tb_note_overflow;
     return count;
   endfunction
 
-  // the injected Syncs: the first HELD have their Follow_Up, the rest none
+  // the injected Syncs: every one has its Follow_Up, sent after the release
   function automatic void check_injected(longint unsigned start_edge, longint unsigned release_edge, ref bit used[int]);
     int seen = 0;
     int with_follow_up = 0;
@@ -180,12 +178,8 @@ module tb_note_overflow;
       seen++;
       found = find_generated(expected_follow_up(sync), start_edge, used);
       if (found >= 0) with_follow_up++;
-      if (index < HELD)
-        env.checks.check(found >= 0 && env.cpu_out.frames[found].first_cycle > release_edge, $sformatf(
-                         "held Sync %0d of %0d: Follow_Up equal to the model after the release", index, SYNCS));
-      else
-        env.checks.check(found < 0, $sformatf("Sync %0d of %0d, whose notification was lost: no Follow_Up", index, SYNCS
-                         ));
+      env.checks.check(found >= 0 && env.cpu_out.frames[found].first_cycle > release_edge, $sformatf(
+                       "held Sync %0d of %0d: Follow_Up equal to the model after the release", index, SYNCS));
     end
     env.checks.check(seen == SYNCS, $sformatf("%0d of %0d injected Syncs left the port", seen, SYNCS));
     env.checks.check(count_generated(MSG_FOLLOW_UP, start_edge, release_edge) == 0,
@@ -312,17 +306,24 @@ module tb_note_overflow;
     run_edges(SHIM_LATENCY + 200);
     env.checks.check(notes_taken == 0, $sformatf("%0d notifications taken while held back", notes_taken));
     read_counters();
-    env.checks.check(global_count(GCNT_NOTE_OVERFLOW) == SYNCS - HELD, $sformatf(
-                     "NOTE_OVERFLOW reads %0d while held, %0d expected from %0d notifications and %0d held",
+    env.checks.check(global_count(GCNT_NOTE_OVERFLOW) == 0, $sformatf(
+                     "NOTE_OVERFLOW reads %0d while %0d notifications are held, more than the %0d queue places",
                      global_count(
                          GCNT_NOTE_OVERFLOW
                      ),
-                     SYNCS - HELD,
                      SYNCS,
-                     HELD
+                     OUT_QUEUES
                      ));
     stored[PORT] = SYNCS;
     check_occupancy(stored, "held back");
+
+    // entries whose notification was not taken do not age
+    env.host.write(REG_AGE, {12'd0, 4'd1, 16'd1_000});
+    run_until_idle(2_000);
+    run_edges(2_500);
+    env.host.write(REG_AGE, 32'd0);
+    run_until_idle(2_000);
+    check_occupancy(stored, "held through aging");
 
     // released together on a falling edge, so neither side sees one without the other
     @(negedge clk);
@@ -331,38 +332,19 @@ module tb_note_overflow;
     release_edge = env.edge_count;
     run_edges(2_000);
     counting_notes = 0;
-    env.checks.check(notes_taken == HELD, $sformatf(
-                     "%0d notifications taken after the release, %0d held", notes_taken, HELD));
+    env.checks.check(notes_taken == SYNCS, $sformatf(
+                     "%0d notifications taken after the release, %0d held", notes_taken, SYNCS));
     read_counters();
     status = read_result(3000);
-    env.checks.check(
-        global_count(GCNT_NOTE_OVERFLOW) == SYNCS - HELD, $sformatf(
-        "NOTE_OVERFLOW reads %0d after the release, %0d expected", global_count(GCNT_NOTE_OVERFLOW), SYNCS - HELD));
-    env.checks.check(status[7] === 1'b1, $sformatf("IRQ_STATUS 0x%08h has NOTE_OVERFLOW set", status));
+    env.checks.check(global_count(GCNT_NOTE_OVERFLOW) == 0, $sformatf(
+                     "NOTE_OVERFLOW reads %0d after the release", global_count(GCNT_NOTE_OVERFLOW)));
+    env.checks.check(status[7] === 1'b0, $sformatf("IRQ_STATUS 0x%08h has NOTE_OVERFLOW clear", status));
     env.checks.check(port_count(PORT, CNT_TS_OVERFLOW) == 0 && port_count(PORT, CNT_TS_DUPLICATE) == 0 && port_count(
                      PORT, CNT_TS_AGED) == 0, $sformatf("port %0d: no store insert refused or aged", PORT));
     env.checks.check(global_count(GCNT_FOLLOW_UP_TIMEOUT) == 0, "no Follow_Up credit timed out");
-    irq_cycle(7, 0, "NOTE_OVERFLOW");
     check_injected(start_edge, release_edge, used);
-    stored[PORT] = SYNCS - HELD;
-    check_occupancy(stored, "held notifications taken");
-
-    // the entries of lost notifications stay stored until aging takes them
-    env.host.write(REG_AGE, {12'd0, 4'd1, 16'd1_000});
-    run_until_idle(2_000);
-    run_edges(2_500);
-    env.host.write(REG_AGE, 32'd0);
     stored[PORT] = 0;
-    check_occupancy(stored, "aged");
-    read_counters();
-    env.checks.check(port_count(PORT, CNT_TS_AGED) == SYNCS - HELD, $sformatf(
-                     "port %0d: TS_AGED reads %0d, %0d entries of lost notifications were stored",
-                     PORT,
-                     port_count(
-                         PORT, CNT_TS_AGED
-                     ),
-                     SYNCS - HELD
-                     ));
+    check_occupancy(stored, "held notifications taken");
 
     // recovery: the context launches its own Syncs and answers a partner's Delay_Reqs
     recovery_edge = env.edge_count;
@@ -380,8 +362,8 @@ module tb_note_overflow;
     run_until_idle(20_000);
     run_edges(4_000);
     read_counters();
-    env.checks.check(global_count(GCNT_NOTE_OVERFLOW) == SYNCS - HELD, $sformatf(
-                     "NOTE_OVERFLOW reads %0d after recovery, unchanged", global_count(GCNT_NOTE_OVERFLOW)));
+    env.checks.check(global_count(GCNT_NOTE_OVERFLOW) == 0, $sformatf(
+                     "NOTE_OVERFLOW reads %0d after recovery", global_count(GCNT_NOTE_OVERFLOW)));
     check_recovery(recovery_edge, used);
     check_occupancy(stored, "recovery ended");
     env.close(outdir);

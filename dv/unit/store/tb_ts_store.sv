@@ -77,6 +77,7 @@ module tb_ts_store;
   typedef struct {
     fz_ts_entry_t entry;
     int           age;
+    int           id;
   } stored_t;
 
   typedef struct {
@@ -97,6 +98,18 @@ module tb_ts_store;
 
   stored_t stored[NUM_PORTS][key_bits_t];
   int reserved[NUM_PORTS];
+
+  // entries by write number: taken and not yet read, with a notification not yet taken, and
+  // freed while their notification was still pending
+  int taken_ids[NUM_PORTS][$];
+  bit pending[NUM_PORTS][int];
+  bit held[NUM_PORTS][int];
+  int release_now[$];
+  int release_port_now[$];
+  int release_due[$];
+  int release_port_due[$];
+  int next_id;
+  int most_pending;
   ins_stage_t skid[NUM_PORTS];
   ins_stage_t stage1[NUM_PORTS];
   ins_stage_t stage2[NUM_PORTS];
@@ -110,6 +123,8 @@ module tb_ts_store;
 
   fz_ts_note_t exp_note_xchg[NUM_PORTS][$];
   fz_ts_note_t exp_note_p2p[NUM_PORTS][$];
+  int exp_note_xchg_id[NUM_PORTS][$];
+  int exp_note_p2p_id[NUM_PORTS][$];
   fz_ts_sw_t exp_sw[NUM_PORTS][$];
 
   int exp_dup[NUM_PORTS];
@@ -169,7 +184,14 @@ module tb_ts_store;
   endfunction
 
   function automatic int count_at_start(int port);
-    return stored[port].num() + reserved[port];
+    return stored[port].num() + reserved[port] + held[port].num();
+  endfunction
+
+  // an entry that leaves the stored and taken sets stays held while its notification is pending
+  function automatic void leave(int port, int id);
+    if (pending[port].exists(id)) begin
+      held[port][id] = 1'b1;
+    end
   endfunction
 
   // crc-16/ccitt of a sourcePortIdentity, used to build colliding identities
@@ -209,6 +231,7 @@ module tb_ts_store;
   // one model cycle, with the inputs and handshakes of this cycle
   task automatic model_step(input logic [NUM_LOOKUPS-1:0] accepted);
     bit write[NUM_PORTS];
+    int write_id[NUM_PORTS];
     bit consumed_port[NUM_PORTS];
     key_bits_t consumed_key[NUM_PORTS];
     bit cmp_fire;
@@ -253,11 +276,14 @@ module tb_ts_store;
           exp_ovf_pulse[p] = 1'b1;
         end else begin
           write[p] = 1'b1;
+          write_id[p] = next_id++;
           note = '{port: fz_port_t'(p), key: ins.key};
           if (ins.consumer == CONS_XCHG) begin
             exp_note_xchg[p].push_back(note);
+            exp_note_xchg_id[p].push_back(write_id[p]);
           end else if (ins.consumer == CONS_P2P) begin
             exp_note_p2p[p].push_back(note);
+            exp_note_p2p_id[p].push_back(write_id[p]);
           end
         end
       end
@@ -364,17 +390,23 @@ module tb_ts_store;
     // consume, flush and aging on the stored set
     for (int p = 0; p < NUM_PORTS; p++) begin
       if (consumed_port[p]) begin
+        taken_ids[p].push_back(stored[p][consumed_key[p]].id);
         stored[p].delete(consumed_key[p]);
         reserved[p]++;
       end
       if (!cfg.port[p].enable) begin
+        foreach (stored[p][k]) begin
+          leave(p, stored[p][k].id);
+        end
         stored[p].delete();
       end else if (tick && cfg.global_cfg.age_limit != 0) begin
         key_bits_t k;
         key_bits_t expired[$];
         if (stored[p].first(k)) begin
           do begin
-            if (stored[p][k].age == int'(cfg.global_cfg.age_limit) - 1) begin
+            if (pending[p].exists(stored[p][k].id)) begin
+              // waits for its notification to be taken
+            end else if (stored[p][k].age == int'(cfg.global_cfg.age_limit) - 1) begin
               expired.push_back(k);
             end else begin
               stored[p][k].age++;
@@ -384,6 +416,7 @@ module tb_ts_store;
           ));
         end
         foreach (expired[i]) begin
+          leave(p, stored[p][expired[i]].id);
           stored[p].delete(expired[i]);
           exp_aged[p]++;
         end
@@ -392,14 +425,31 @@ module tb_ts_store;
         end
       end
       reserved[p] -= free_next[p];
+      repeat (free_next[p]) leave(p, taken_ids[p].pop_front());
       if (write[p]) begin
-        stored[p][stage2[p].ins.key] = '{entry: stage2[p].ins.entry, age: 0};
+        stored[p][stage2[p].ins.key] = '{entry: stage2[p].ins.entry, age: 0, id: write_id[p]};
+        if (stage2[p].ins.consumer != CONS_STORE) begin
+          pending[p][write_id[p]] = 1'b1;
+        end
         if (stage1[p].valid && new_stage2[p].valid && !new_stage2[p].dup && !new_stage2[p].full) begin
           stored_same_cycle_pairs++;
         end
       end
       check(count_at_start(p) <= TS_DEPTH, "model bank over capacity");
+      if (pending[p].num() > most_pending) begin
+        most_pending = pending[p].num();
+      end
     end
+
+    // a notification taken in the cycle before releases its entry at the end of this one
+    foreach (release_due[i]) begin
+      pending[release_port_due[i]].delete(release_due[i]);
+      held[release_port_due[i]].delete(release_due[i]);
+    end
+    release_due = release_now;
+    release_port_due = release_port_now;
+    release_now.delete();
+    release_port_now.delete();
 
     // tick counter
     if (cfg.global_cfg.age_tick == 0) begin
@@ -427,6 +477,11 @@ module tb_ts_store;
     for (int p = 0; p < NUM_PORTS; p++) begin
       stored[p].delete();
       reserved[p] = 0;
+      taken_ids[p].delete();
+      pending[p].delete();
+      held[p].delete();
+      exp_note_xchg_id[p].delete();
+      exp_note_p2p_id[p].delete();
       skid[p].valid = 1'b0;
       stage1[p].valid = 1'b0;
       stage2[p].valid = 1'b0;
@@ -441,6 +496,10 @@ module tb_ts_store;
       exp_occupancy[p] = 0;
       seen_occupancy[p] = 0;
     end
+    release_now.delete();
+    release_port_now.delete();
+    release_due.delete();
+    release_port_due.delete();
     cmp_stage.valid = 1'b0;
     read_stage.valid = 1'b0;
     data_stage.valid = 1'b0;
@@ -515,11 +574,16 @@ module tb_ts_store;
     if (position >= 0) begin
       lost_notes += position;
       repeat (position + 1) begin
+        int id;
         if (p2p) begin
           void'(exp_note_p2p[p].pop_front());
+          id = exp_note_p2p_id[p].pop_front();
         end else begin
           void'(exp_note_xchg[p].pop_front());
+          id = exp_note_xchg_id[p].pop_front();
         end
+        release_now.push_back(id);
+        release_port_now.push_back(p);
       end
     end
   endtask
@@ -1018,13 +1082,15 @@ module tb_ts_store;
       check(seen_ovf[p] == exp_ovf[p], $sformatf("overflow count of port %0d", p));
       check(seen_aged[p] == exp_aged[p], $sformatf(
             "aged count of port %0d: %0d against %0d", p, seen_aged[p], exp_aged[p]));
-      check(stored[p].num() == 0, "entries left after aging");
+      check(stored[p].num() == 0 && held[p].num() == 0, "entries left after aging");
     end
     check(seen_note_overflow == lost_notes, $sformatf(
           "note overflow count %0d against %0d lost", seen_note_overflow, lost_notes));
     check(seen_sw_overflow == lost_sw, $sformatf(
           "software overflow count %0d against %0d lost", seen_sw_overflow, lost_sw));
-    check(lost_notes > 0 && lost_sw > 0, "queue overflow never exercised");
+    check(lost_notes == 0, "notification lost");
+    check(lost_sw > 0, "software queue overflow never exercised");
+    check(most_pending > 2 * QUEUE_DEPTH, "notifications never held past the queues");
     check(hits > 1000 && misses > 100, "too few lookups");
     check(resets == 4, "mid-traffic resets not applied");
     check(full_seen > 0, "no bank was shown full");
@@ -1033,6 +1099,7 @@ module tb_ts_store;
 
     $display("tb_ts_store: hits %0d misses %0d compare waits %0d lost notes %0d lost sw %0d", hits,
              misses, compare_waits, lost_notes, lost_sw);
+    $display("tb_ts_store: most notifications pending in one bank %0d", most_pending);
     $display("tb_ts_store: occupancy full %0d, falls of several %0d, in a flush %0d", full_seen,
              multi_free_seen, flush_seen);
     $display("tb_ts_store: %0d checks passed", checks);
