@@ -345,12 +345,12 @@ Four top-level tests cover the environment's faulty links, resets in mid-traffic
 
 The frames that the token bucket admits are predicted exactly from their decision cycles and the period counter's phase since reset, as the CPU path chapter gives them. Port counter 0 counts good PTP frames, as the Receive parsing and Registers chapters give.
 
-Every port counter and every global counter is read over AXI4-Lite and compared with the model in at least one top-level test. SERVO_CMD_DROPPED is provoked and compared in ``tb_pps_edges_4`` and EVENT_REJECTED in ``tb_pps_edges_3``. NOTE_OVERFLOW is compared with a lost count in ``tb_note_overflow`` and with the notifications never taken under load in ``tb_note_load`` (see Store notifications and occupancy). The interrupt bits SERVO_CMD_DROPPED, EVENT_REJECTED and STEPPED (time base 2) are raised, masked and cleared by those two tests, and NOTE_OVERFLOW by ``tb_note_overflow``. The LOCKED, LOCK_LOST and HOLDOVER bits are checked for time base 0 in ``tb_corner_negative`` and for time bases 1 to 3 in ``tb_corner_negative_tb1`` to ``tb_corner_negative_tb3``.
+Every port counter and every global counter is read over AXI4-Lite and compared with the model in at least one top-level test. SERVO_CMD_DROPPED is provoked and compared in ``tb_pps_edges_4`` and EVENT_REJECTED in ``tb_pps_edges_3``. NOTE_OVERFLOW must read zero in ``tb_note_overflow`` and equal the notifications never taken under load in ``tb_note_load`` (see Store notifications and occupancy). Legal traffic cannot make it count, so its count and its interrupt bit are never seen set at the top level. The interrupt bits SERVO_CMD_DROPPED, EVENT_REJECTED and STEPPED (time base 2) are raised, masked and cleared by the two 1PPS edge tests. The LOCKED, LOCK_LOST and HOLDOVER bits are checked for time base 0 in ``tb_corner_negative`` and for time bases 1 to 3 in ``tb_corner_negative_tb1`` to ``tb_corner_negative_tb3``.
 
 Store notifications and occupancy
 =================================
 
-Only an own event message that leaves a transmit shim makes a store notification: a two-step Sync or a Delay_Req for fz_xchg, and a Pdelay_Req or a two-step Pdelay_Resp for fz_p2p (Transmit shim, Timestamp insertion). Every receive timestamp is stored for the receive unit, which looks it up itself, so a Delay_Req received for a master context makes none. Own frames are built by the frame generator, one frame of at least eight beats at a time on one stream for all ports, and the switch holds each for at most 385 cycles. All ports together therefore see at most one own event message per eight cycles on average, in bursts that the switch's delay allows. The chapters give no intake rate of the two destinations from which a loss could be predicted for such traffic, only that each takes a notification while fewer than four of its lookups are outstanding. ``tb_note_load`` measures how close legal traffic comes to the queue depths and counts what it loses, and ``tb_note_overflow`` holds fz_xchg back so that the loss rule is met at the top level.
+Only an own event message that leaves a transmit shim makes a store notification: a two-step Sync or a Delay_Req for fz_xchg, and a Pdelay_Req or a two-step Pdelay_Resp for fz_p2p (Transmit shim, Timestamp insertion). Every receive timestamp is stored for the receive unit, which looks it up itself, so a Delay_Req received for a master context makes none. Own frames are built by the frame generator, one frame of at least eight beats at a time on one stream for all ports, and the switch holds each for at most 385 cycles. All ports together therefore see at most one own event message per eight cycles on average, in bursts that the switch's delay allows. The chapters give no intake rate of the two destinations from which a loss could be predicted for such traffic, only that each takes a notification while fewer than four of its lookups are outstanding. A notification waits in its bank until its destination takes it, so none can be lost (Timestamp store, Queues). ``tb_note_load`` measures how many notifications legal traffic keeps waiting and checks that none is lost, and ``tb_note_overflow`` holds fz_xchg back for longer than the queues outside the bank could cover.
 
 The tests watch the notification handshakes between the store and its destinations inside ``fz_top`` (``note_xchg_valid``, ``note_xchg_ready`` and ``note_xchg``, and the same for ``note_p2p``). Every expected notification comes from the transmit model's insert and consumer for each frame on the link.
 
@@ -365,12 +365,12 @@ The tests watch the notification handshakes between the store and its destinatio
      - All 32 contexts are busy at the shortest interval (256 cycles): on every port time bases 0 and 1 are two-step masters and 2 and 3 are slaves. Ports 4 to 7 run peer delay with two-step answers, an own Pdelay_Req every 1,024 cycles and a peer's Pdelay_Req about every 300 cycles. The templates give the shortest frames (untagged Ethernet). The switch holds one generated frame in four for a random time of up to 385 cycles, so frames leave in bursts, and takes no generated frame for 1,200 of every 4,000 cycles. After 12,000 cycles every notification queued before the traffic stopped must have been taken by its destination or lost. A notification counts as taken when a transfer on the handshake carries its port and key. NOTE_OVERFLOW must equal the number lost, its interrupt bit must be set exactly when that number is not zero, and a port may lose one only once more than four of its notifications (its own queue's depth) waited. Every two-step Sync must have its Follow_Up unless a notification for fz_xchg was lost, and no Follow_Up credit may time out. The test reports the most notifications of one port, and of all ports, that waited in the store's queues at once, counted from the cycle in which the chapter decides each insert to the cycle in which the destination takes the notification.
      - Timestamp store (Queues), Exchange protocol (Follow_Up path), Peer delay (Store traffic)
    * - ``tb_note_overflow``
-     - A two-step master context on port 5 launches nothing of its own. The test forces ``note_xchg_ready`` (as the store sees it) and ``note_xchg_valid`` (as fz_xchg sees it) low, so neither side sees a transfer, and sends 13 own two-step Syncs on the port's transmit input. The port queue and the output queue hold four each, so NOTE_OVERFLOW must read 5 while held and after the release, no notification may be taken while held and exactly eight after. The eight held Syncs must get Follow_Ups equal to the model after the release and the five others none. STORE_OCCUPANCY must read 13 for the port while held, 5 once the held notifications have been taken and zero once aging (limit 1, tick 1,000) has removed the entries of the lost ones, which must count 5 in TS_AGED. The NOTE_OVERFLOW interrupt is raised, masked and cleared. Then the context launches Syncs every 3,000 cycles and a partner's Delay_Reqs arrive, and every generated Sync, Follow_Up and Delay_Resp must equal the model, NOTE_OVERFLOW must stay at 5 and every bank must end empty.
+     - A two-step master context on port 5 launches nothing of its own. The test forces ``note_xchg_ready`` (as the store sees it) and ``note_xchg_valid`` (as fz_xchg sees it) low, so neither side sees a transfer, and sends 13 own two-step Syncs on the port's transmit input, more than the six places of the port stage and the output queue. NOTE_OVERFLOW must read zero while held and after the release, no notification may be taken while held and exactly 13 after. STORE_OCCUPANCY must read 13 for the port while held, also after 2,500 cycles of aging (limit 1, tick 1,000) during the hold, since pending entries do not age, and zero once the notifications have been taken. All 13 Syncs must get Follow_Ups equal to the model after the release, with no TS_AGED count and no Follow_Up credit timed out. Then the context launches Syncs every 3,000 cycles and a partner's Delay_Reqs arrive, and every generated Sync, Follow_Up and Delay_Resp must equal the model, NOTE_OVERFLOW must stay at zero and every bank must end empty.
      - Timestamp store (Queues, Occupancy), Registers (Global counters, Interrupts, Store status)
 
 Both tests run in Verilator and in the simulator. The force and release of the two internal nets are made on a falling clock edge, and both simulators must give the same counts.
 
-In the simulator with seeds 1, 2 and 3 (``make test TESTS=tb_note_load SIMS=simulator SEEDS="1 2 3"``), seed 2 lost one notification for fz_xchg (port 0), which NOTE_OVERFLOW counted, and seeds 1 and 3 lost none. At most 3, 6 and 5 notifications of one port and 7, 11 and 8 of all ports waited at once for fz_xchg, and 1 of one port and 2 of all ports for fz_p2p. The waits come from the held stream: a Follow_Up result of fz_xchg cannot leave while the generator is stopped, its four lookups stay outstanding, and Syncs and Delay_Reqs that the switch still holds keep arriving. The chapters allow such a loss and count it, and they give no rule that legal traffic never loses a notification.
+The waits come from the held stream: a Follow_Up result of fz_xchg cannot leave while the generator is stopped, its four lookups stay outstanding, and Syncs and Delay_Reqs that the switch still holds keep arriving. Before notifications were held in the bank, seed 2 of ``tb_note_load`` lost one of them to a full port queue.
 
 Generator order, simultaneous inserts and epoch bits
 ===================================================

@@ -50,7 +50,7 @@ Ports
      - one pulse per entry of bank p freed by aging
    * - ``o_note_overflow``
      - out
-     - one pulse per notification lost because its queue was full
+     - one pulse per notification lost because its order queue was full, an error that legal use cannot cause (see Queues)
    * - ``o_sw_overflow``
      - out
      - one pulse per software timestamp lost because its queue was full
@@ -130,7 +130,7 @@ Every insert names its consumer (``fz_consumer_e``), which decides where the tim
    * - ``CONS_SW``
      - not stored and not compared. Port, key and entry are queued for software.
 
-A notification is queued only when its entry is stored, in the same cycle as the entry becomes visible to lookups, so a lookup issued on a notification finds the entry unless it aged or its port was disabled in between. Notifications of one port keep their insert order. Notifications and software timestamps of different ports are merged round robin, and their order across ports is free.
+A notification is queued only when its entry is stored, in the same cycle as the entry becomes visible to lookups. Until its destination takes the notification the entry is pending, and a pending entry does not age (see Queues), so a lookup issued on a notification finds the entry unless another lookup took it or its port was disabled in between. Notifications of one port keep their insert order. Notifications and software timestamps of different ports are merged round robin, and their order across ports is free.
 
 Insert
 ~~~~~~
@@ -145,7 +145,7 @@ The second stage handles an insert in this order of precedence:
 #. If no entry was free at the start of the compare cycle, not counting one that the insert ahead of it writes in that cycle, the insert is refused and ``o_overflow[p]`` pulses. The register unit counts it and raises its interrupt.
 #. Otherwise the entry is written, its age is zero, and a notification is queued for ``CONS_XCHG`` and ``CONS_P2P``.
 
-An entry that a lookup has taken but not yet read (two cycles) is neither free nor compared. An insert presented in cycle t without waiting is decided in cycle t+2, and a lookup accepted in cycle t+2 or later finds it. An insert that waited is one cycle later. ``o_duplicate`` and ``o_overflow`` pulse in the cycle after the decision.
+An entry that a lookup has taken but not yet read (two cycles) is neither free nor compared. An entry freed while its notification is pending is held: it is not compared and not free until the notification is taken (see Queues). An insert presented in cycle t without waiting is decided in cycle t+2, and a lookup accepted in cycle t+2 or later finds it. An insert that waited is one cycle later. ``o_duplicate`` and ``o_overflow`` pulse in the cycle after the decision.
 
 Lookup
 ~~~~~~
@@ -159,21 +159,21 @@ A hit removes the entry, which is free again once its row has been read. A miss 
 Aging
 ~~~~~
 
-A tick counter restarts at zero after reset and counts cycles while ``global_cfg.age_tick`` is not zero. In the cycle after it reaches ``age_tick`` - 1 it returns to zero and a tick is applied to every bank, so with a constant ``age_tick`` a tick falls every ``age_tick`` cycles, the first one ``age_tick`` cycles after the first cycle out of reset. At a tick every stored entry whose age is ``age_limit`` - 1 is freed, and every other stored entry adds one to its age. An entry therefore expires at the ``age_limit``-th tick after it was written, between (``age_limit`` - 1) x ``age_tick`` and ``age_limit`` x ``age_tick`` cycles after it was written. With ``age_limit`` or ``age_tick`` zero nothing expires.
+A tick counter restarts at zero after reset and counts cycles while ``global_cfg.age_tick`` is not zero. In the cycle after it reaches ``age_tick`` - 1 it returns to zero and a tick is applied to every bank, so with a constant ``age_tick`` a tick falls every ``age_tick`` cycles, the first one ``age_tick`` cycles after the first cycle out of reset. At a tick every stored entry that is not pending and whose age is ``age_limit`` - 1 is freed, and every other stored entry that is not pending adds one to its age. A pending entry keeps the age of zero that its write gave it. An entry without a notification therefore expires at the ``age_limit``-th tick after it was written, between (``age_limit`` - 1) x ``age_tick`` and ``age_limit`` x ``age_tick`` cycles after it was written. An entry with a notification that its destination takes in cycle c expires in the same way counted from cycle c + 2, the first cycle whose tick ages it. With ``age_limit`` or ``age_tick`` zero nothing expires.
 
 Each expired entry gives one pulse on ``o_aged[p]``. Pulses leave one per cycle per bank, starting three cycles after the tick, so a tick that frees many entries is counted over several cycles. The entries themselves are free at once.
 
-The age limit must be longer than the longest time a consumer needs to fetch an entry. It must also be shorter than the time in which a source reuses a sequenceId for the same key, which at 65,536 messages per wrap is always the case for rates the block supports.
+The age limit must be longer than the longest time a consumer needs to fetch an entry after it took the notification, or, for ``CONS_STORE``, after the insert. It must also be shorter than the time in which a source reuses a sequenceId for the same key, which at 65,536 messages per wrap is always the case for rates the block supports.
 
 Port disable
 ~~~~~~~~~~~~
 
-In every cycle in which ``port[p].enable`` is low, bank p frees every stored entry without counting it, every lookup to port p that is compared in that cycle misses, and every insert of port p decided in that cycle is discarded. A lookup that took its entry before the port was disabled completes with its hit. Notifications already queued are not withdrawn, and their lookups miss.
+In every cycle in which ``port[p].enable`` is low, bank p frees every stored entry without counting it, every lookup to port p that is compared in that cycle misses, and every insert of port p decided in that cycle is discarded. A lookup that took its entry before the port was disabled completes with its hit. Notifications already queued are not withdrawn, and their lookups miss. Their entries stay held until the notifications are taken.
 
 Occupancy
 ~~~~~~~~~
 
-The occupancy of a bank is the number of its entries that are not free. It counts the stored entries and the entries that a lookup has taken and not yet read, so it rises by one for each entry written and falls by one when a lookup frees its entry, by the number of entries that a tick expires, and to the number of taken entries in a cycle in which the port is disabled. It lies between 0 and ``TS_DEPTH``.
+The occupancy of a bank is the number of its entries that are not free. It counts the stored entries, the entries that a lookup has taken and not yet read, and the held entries (freed while their notification is pending). It rises by one for each entry written, and falls when entries become free: by one when a lookup frees an entry without a pending notification, by the number of entries without one that a tick expires, by one when a held entry's notification is taken, and to the number of taken and held entries in a cycle in which the port is disabled. It lies between 0 and ``TS_DEPTH``.
 
 ``o_occupancy[p]`` in cycle t is the occupancy of bank p after the changes made in cycle t − 2. The changes are made in these cycles:
 
@@ -186,18 +186,26 @@ The occupancy of a bank is the number of its entries that are not free. It count
    * - entry written
      - the cycle in which the insert is decided
    * - entry freed by a lookup
-     - the cycle before the lookup's result is presented (its compare moves the entry from stored to taken, which leaves the occupancy unchanged)
+     - the cycle before the lookup's result is presented (its compare moves the entry from stored to taken, which leaves the occupancy unchanged). An entry whose notification is pending is held instead, with no change.
    * - entries expired
      - the cycle in which the tick is applied
    * - stored entries freed by port disable
-     - every cycle in which ``port[p].enable`` is low
+     - every cycle in which ``port[p].enable`` is low, except entries whose notification is pending, which are held
+   * - held entry released
+     - cycle c + 1, when the destination takes the entry's notification in cycle c
 
 For example, an insert presented in cycle t without waiting is decided in cycle t+2 and raises ``o_occupancy[p]`` from cycle t+4, and a hit whose result is presented in cycle c lowers it from cycle c+1. The count is a registered population count of the entry states rather than a counter of events, because a tick can free every entry of a bank in one cycle. Reset clears it, and ``o_occupancy[p]`` is zero in the first two cycles after reset.
 
 Queues
 ~~~~~~
 
-Each port has its own notification queue for fz_xchg and one for fz_p2p (four notifications each) and its own software queue (two entries). A round-robin merge moves one item per cycle from the port queues into an output queue of four per destination. With each shim inserting once per frame, and frames at least 21 cycles apart, the merge keeps up with all ports together, so a port's notification queue can fill only while its destination leaves the output queue full. How fast a destination takes notifications is given in its own chapter. The exchange unit holds a notification back while four of its lookups are outstanding, and its Follow_Up descriptors cannot leave while the switch holds the generated stream (``i_cpu_out_tready`` low). A long hold can therefore fill a port's queue with the notifications of the port's own two-step Syncs and Delay_Reqs that are still leaving, and notifications are then lost. This is allowed and counted, and the entries age out. When a port's notification queue is full, the notification is lost, ``o_note_overflow`` pulses and the entry stays stored until a lookup or aging removes it. When a port's software queue is full, the software timestamp is lost and ``o_sw_overflow`` pulses. Losses in several ports in one cycle give one pulse each over the following cycles.
+A notification is held in its bank rather than in a queue of fixed depth. The entry of an insert that names ``CONS_XCHG`` or ``CONS_P2P`` is pending from the cycle in which the insert is written to the cycle after the one in which the destination takes the notification (valid and ready high). Each bank keeps the indexes of its pending entries in insert order, in one order queue per destination of ``TS_DEPTH`` places. The head of an order queue moves into a port stage of two places, which reads the key from the entry, and a round-robin merge moves one notification per cycle from the port stages into an output queue of four per destination. A notification whose insert is decided in cycle t is offered to its destination in cycle t + 3 at the earliest.
+
+A pending entry is never written by an insert, so each pending entry has exactly one place in its order queue, its port stage or the output queue. A bank therefore has at most ``TS_DEPTH`` notifications that have not been taken, and an order queue cannot overflow, however long a destination holds its ready low and whatever the traffic. The bound needs no limit on the units that send the frames: a notification is made only by an insert that found a free entry, and an insert that finds none is refused and counted as a bank overflow. ``o_note_overflow`` is kept as an error count, and an assertion in the store checks that it never pulses.
+
+A pending entry stays visible to lookups, and a lookup can take it. Aging leaves it alone while it is pending. An entry that a lookup or a port disable frees while it is pending is held, and a lookup issued on its notification later misses. Pending and held entries count in the occupancy and are not free for inserts, so a destination that holds its notifications back narrows the room left for the port's other timestamps. The exchange and peer-delay units take a notification as soon as one of their lookup slots is free. While the switch holds the generated stream (``i_cpu_out_tready`` low) their Follow_Up descriptors cannot leave, their slots stay full, and the notifications of the port's own two-step Syncs, Delay_Reqs, Pdelay_Reqs and two-step Pdelay_Resps that are still leaving wait in the bank. None is lost, and each is looked up once the stream moves again.
+
+Each port also has its own software queue of two entries, merged into an output queue of four in the same way. When a port's software queue is full, the software timestamp is lost and ``o_sw_overflow`` pulses. Losses in several ports in one cycle give one pulse each over the following cycles.
 
 Requests that meet
 ~~~~~~~~~~~~~~~~~~
@@ -228,13 +236,15 @@ Requests that meet
      - the one accepted first hits, the other misses
    * - notification pushes of several ports
      - order across ports is free
+   * - tick and the release of a pending entry
+     - the entry does not age at this tick
 
 Reset
 ~~~~~
 
-Reset empties every bank, every queue and the lookup pipeline, clears the tick counter, every age and every occupancy, and holds all ready and valid outputs low.
+Reset empties every bank, every queue and the lookup pipeline, clears every pending flag, the tick counter, every age and every occupancy, and holds all ready and valid outputs low.
 
 Testbench
 ~~~~~~~~~
 
-The store has its own testbench, ``tb_ts_store``, run by ``make test`` in both simulators. A reference inside the testbench applies the rules of this chapter cycle by cycle, with the stored set of each bank held in an associative array keyed by the full key. It predicts every ready, every result with its entry, and every duplicate and overflow pulse in its cycle, and checks each notification and software timestamp against its port's expected queue in order. It checks ``o_occupancy`` of every bank in every cycle against the model's count of stored and taken entries two cycles earlier, and fails unless some bank was shown full and the count was shown to fall by more than one in a cycle both at a tick and in a flush. Queue losses are counted against ``o_note_overflow`` and ``o_sw_overflow``, and aged entries against ``o_aged``. The random phases insert from the RX and TX shims of all ports (RX and TX together included), look up from the three clients with waiting requests, hold the queues back, age entries, disable ports and reset the block in mid-traffic with requests waiting for the first cycle after reset. Directed cases cover the counterexamples of the store model (an RX and a TX insert one cycle apart into a bank with free entries, a lookup in the cycle of the tick that expires its entry), a lookup whose compare waits two cycles behind an RX and a TX insert of its bank, a lookup of a stored key that waits while a duplicate insert of that key is compared, a full bank, and Delay_Req keys with one sequenceId from 32 sources on one port, two of which collide in CRC-16/CCITT. The run fails if a directed case does not meet its collision. The same testbench also runs with ``NUM_PORTS`` of 1 and 4 (``tb_ts_store_ports1`` and ``tb_ts_store_ports4``). There the directed cases fold their ports into the smaller build, and one lookup in twenty of the random phases names an absent port, which must miss without waiting.
+The store has its own testbench, ``tb_ts_store``, run by ``make test`` in both simulators. A reference inside the testbench applies the rules of this chapter cycle by cycle, with the stored set of each bank held in an associative array keyed by the full key. It predicts every ready, every result with its entry, and every duplicate and overflow pulse in its cycle, and checks each notification and software timestamp against its port's expected queue in order. It checks ``o_occupancy`` of every bank in every cycle against the model's count of stored and taken entries two cycles earlier, and fails unless some bank was shown full and the count was shown to fall by more than one in a cycle both at a tick and in a flush. The reference tracks every entry by its write, so that it knows which entries are pending and which are held, and releases a pending entry at the end of the cycle after the one in which its notification is taken. It fails if any notification is lost or ``o_note_overflow`` pulses, and unless some bank held more than eight notifications at once. Software queue losses are counted against ``o_sw_overflow``, and aged entries against ``o_aged``. The random phases insert from the RX and TX shims of all ports (RX and TX together included), look up from the three clients with waiting requests, hold the queues back, age entries, disable ports and reset the block in mid-traffic with requests waiting for the first cycle after reset. Directed cases cover the counterexamples of the store model (an RX and a TX insert one cycle apart into a bank with free entries, a lookup in the cycle of the tick that expires its entry), a lookup whose compare waits two cycles behind an RX and a TX insert of its bank, a lookup of a stored key that waits while a duplicate insert of that key is compared, a full bank, and Delay_Req keys with one sequenceId from 32 sources on one port, two of which collide in CRC-16/CCITT. The run fails if a directed case does not meet its collision. The same testbench also runs with ``NUM_PORTS`` of 1 and 4 (``tb_ts_store_ports1`` and ``tb_ts_store_ports4``). There the directed cases fold their ports into the smaller build, and one lookup in twenty of the random phases names an absent port, which must miss without waiting.

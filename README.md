@@ -168,11 +168,10 @@ after it masks the port index of the store status read in the one-port build (`m
   `BUILD_TIMEOUT` (2,700 s), and every test of that group then fails as "build timed out".
 - Coverage is measured (`make coverage`) but is not a CI gate. Formal proofs, equivalence runs and
   place and route (`make pnr`) are not built.
-- A long hold of the generated stream by the switch can lose store notifications, which
-  NOTE_OVERFLOW counts (store chapter, Queues). The Sync of a lost notification gets no Follow_Up
-  and its credit returns by timeout. `tb_note_load` lost one on seed 2 with the stream held 1,200 of
-  every 4,000 cycles. NOTE_OVERFLOW's count, interrupt and recovery are tested by holding the
-  store's notification handshake from the testbench (`tb_note_overflow`, a forced internal net).
+- Store notifications wait in their bank until taken, so none is lost (store chapter, Queues).
+  NOTE_OVERFLOW is kept as an error count that legal traffic cannot raise, so its count and its
+  interrupt bit are never seen set in any test. Entries that wait for their notification are not
+  free for inserts, so a long hold of the generated stream narrows the room left in the port's bank.
 - A time base steered by the servo from the 1PPS input is simulated at the top level only through
   its first decisions (`tb_pps_servo`). The three-unit slice `tb_pps_loop` (`make pps-servo`) runs
   four simulated seconds in the simulator and three in Verilator at an oscillator error of 0.1 ppb.
