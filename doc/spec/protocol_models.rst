@@ -41,7 +41,7 @@ The checks found the following, each now a directed top-level case:
 Store bank and context pipeline
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The model ``dv/model/murphi/store_pipeline.m`` (run by ``make model``) follows one bank of the timestamp store and the context pipeline of fz_xchg cycle by cycle, as the Timestamp store and Exchange chapters describe them. One rule is one clock cycle. It models the RX and TX inserts with the one-cycle wait of the TX insert, the two insert stages (compare and first free entry, then refuse or write), the lookup arbiter and the four-stage lookup pipeline whose compare waits while the bank's first insert stage holds an insert (the bank has one comparator), lookup with consume, duplicate and overflow refusal, aging by tick, flush by port disable, the one-port RAM whose read data is defined only in the cycle after a read, and the notification queue to fz_xchg. On the exchange side it models three stages (RAM read, read data, modify and write back) with the same-context interlock, the three event sources (store results, Sync messages from msg_rx and scheduler launches), one outstanding fz_xchg lookup, and the Delay_Req launch that leads to a TX insert.
+The model ``dv/model/murphi/store_pipeline.m`` (run by ``make model``) follows one bank of the timestamp store and the context pipeline of fz_xchg cycle by cycle, as the Timestamp store and Exchange chapters describe them. One rule is one clock cycle. It models the RX and TX inserts with the one-cycle wait of the TX insert, the two insert stages (compare and first free entry, then refuse or write), the lookup arbiter and the four-stage lookup pipeline whose compare waits while the bank's first insert stage holds an insert (the bank has one comparator), lookup with consume, duplicate and overflow refusal, aging by tick, flush by port disable, the one-port RAM whose read data is defined only in the cycle after a read, and the notifications to fz_xchg, each held as a pending flag on its entry with the entry indexes in insert order and released in the cycle after fz_xchg takes it. On the exchange side it models three stages (RAM read, read data, modify and write back) with the same-context interlock, the three event sources (store results, Sync messages from msg_rx and scheduler launches), one outstanding fz_xchg lookup, and the Delay_Req launch that leads to a TX insert.
 
 The sizes are two entries, three timestamps in flight, two contexts and two lookup clients (msg_rx and fz_xchg). The keys are the Sync RX key of each context and the Delay_Req TX key of context 0 with two sequenceIds. An entry expires at the first tick. Each cycle carries at most one event from the environment, except that an RX and a TX insert can arrive together, and each shim inserts at most once in three cycles. A port disable lasts one cycle. Each timestamp carries a ghost identity and owner that the hardware does not have.
 
@@ -50,11 +50,12 @@ The checks are:
 * ownership: a timestamp is taken by at most one lookup, an entry is freed only by its own lookup, aging or flush, an insert never overwrites a live entry, and the stored key set holds each key at most once;
 * data: the RAM row read by a hit holds the timestamp that the lookup took, of the key it asked for, and an exchange is formed only from the context's own Sync timestamp and the TX timestamp of its outstanding Delay_Req;
 * order: a lookup made on a notification misses only if its entry aged or was flushed, so a notification never overtakes its entry;
+* notifications: the order queue never overflows, every pending entry is queued exactly once until its notification is taken, an insert never writes a pending entry, and a pending entry does not age;
 * shared comparator: a lookup waits at most two cycles at the compare, and the RAM read of a hit never falls in the cycle of an insert write;
 * context pipeline: each event reads the context row as the previous event of that context wrote it;
 * deadlock: from every reachable state the pipelines can drain with every timestamp taken, refused, aged or flushed (a liveness property).
 
-The model explores 1,483,635 states and finds no error, the liveness property included. On a loaded eight-core machine with the verifier held to three threads (``make model RUMUR="rumur --threads 3"``) it took 227 to 256 seconds. It leaves out the following:
+The model explores 1,435,331 states and finds no error, the liveness property included. On a loaded eight-core machine with the verifier held to two threads (``rumur`` output run with ``--threads 2``, as ``make model`` builds it) it took 208 seconds. It leaves out the following:
 
 * more than two entries, more than one bank and the round-robin merge of notifications across ports, which only adds latency;
 * the fz_p2p client and ``CONS_P2P``, which behave as fz_xchg and ``CONS_XCHG``, and ``CONS_SW``, which bypasses the bank;
@@ -69,6 +70,6 @@ Each protection of the design has a switch in the model. With the switch cleared
 * With a read stage that waits behind insert writes, as the store had with a comparator for lookups alone, a hit that frees its entry at the compare instead of after the read lets the entry be written again before its row is read, and the hit then returns another timestamp. With the shared comparator the read follows the compare at once, and the insert that could take the freed entry writes one cycle after the read. Clearing the switch then gives no counterexample (1,491,671 states, no error, with the RAM row of an entry kept until its read instead of dropped when the entry is freed, which the model otherwise does to save states). The design keeps the entry taken until its read data has been captured, which costs one state bit per entry, so the rule does not depend on the read never waiting.
 * When a tick expires an entry in the same cycle as a lookup takes it, freeing it for aging loses the row under the lookup. The lookup takes precedence, and the entry is not counted as aged.
 * With the interlock covering only the RAM read stage, a Sync event and a launch event of one context in consecutive cycles both read the row before the Sync's write, and the launch acts on a stale context. An interlock over the read and read-data stages is sufficient (1,352,101 states, no error), because the write-back completes before the next read of the same context.
-* When a context reuses a Delay_Req sequenceId while an entry or notification of the earlier request with that key is still alive, its lookup can take or miss the wrong entry. The model assumes this never happens, and the Timestamp store chapter requires the age limit to be shorter than sequenceId reuse.
+* When a context reuses a Delay_Req sequenceId while an entry or pending notification of the earlier request with that key is still alive, its lookup can take or miss the wrong entry. The model assumes this never happens, and the Timestamp store chapter requires the age limit to be shorter than sequenceId reuse.
 
 The model also showed that the first insert stage needs no duplicate bypass from the second. Two inserts one cycle apart in one bank come from different shims, and their keys differ in the direction bit, so the design has no such bypass, and the model runs without it.

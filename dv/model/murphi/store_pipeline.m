@@ -17,6 +17,7 @@ const
 
 type
   EntryIdx: 0..NUM_ENTRIES-1;
+  QLen: 0..NUM_ENTRIES;
   Ctx: 0..1;
   Seq: 0..1;
   Client: 0..1;
@@ -41,6 +42,7 @@ type
 
   Entry: record
     st: EState;
+    pend: boolean;
     key: Key;
     age: Age;
     tok: Tok;
@@ -117,7 +119,10 @@ var
   l2: Look;
   l3: Look;
   res: Look;
-  note: Req;
+  -- pending entries in insert order, and the release of the one taken in the cycle before
+  oq: array [EntryIdx] of EntryIdx;
+  oqn: QLen;
+  rel: record v: boolean; idx: EntryIdx; end;
 
   -- ghost state
   tokst: array [Tok] of TState;
@@ -164,10 +169,18 @@ begin
   return true;
 end;
 
+-- an entry whose notification is pending keeps its key until the notification is taken
 procedure FreeEntry(var e: Entry);
+var p: boolean; k: Key;
 begin
+  p := e.pend;
+  k := e.key;
   undefine e;
   e.st := E_FREE;
+  e.pend := p;
+  if p then
+    e.key := k;
+  end;
 end;
 
 procedure ClearIns(var x: Ins);
@@ -202,9 +215,11 @@ begin
       end;
     end;
   end;
-  if note.v then
-    if KeyEq(note.key, k) then
-      return true;
+  for e: EntryIdx do
+    if entry[e].pend then
+      if KeyEq(entry[e].key, k) then
+        return true;
+      end;
     end;
   end;
   return false;
@@ -224,6 +239,8 @@ var
   ores: Look;
   oram_q: Tok;
   onote: Req;
+  orel: boolean;
+  orel_idx: EntryIdx;
   oxp: array [Stage] of XEv;
   octx: array [Ctx] of Context;
   enable: boolean;
@@ -254,7 +271,15 @@ begin
   if !isundefined(ram_q) then
     oram_q := ram_q;
   end;
-  onote := note;
+  undefine onote;
+  onote.v := oqn > 0;
+  if oqn > 0 then
+    onote.key := entry[oq[0]].key;
+  end;
+  orel := rel.v;
+  if rel.v then
+    orel_idx := rel.idx;
+  end;
   oxp := xp;
   octx := ctx;
   note_pop := false;
@@ -289,7 +314,9 @@ begin
   store2 := oi2.v & enable & !oi2.dup & !oi2.full;
   if store2 then
     assert oe[oi2.idx].st = E_FREE "insert overwrote a live entry";
+    assert !oe[oi2.idx].pend "insert overwrote a held entry";
     ne[oi2.idx].st := E_VALID;
+    ne[oi2.idx].pend := oi2.cons = C_XCHG;
     ne[oi2.idx].key := oi2.key;
     ne[oi2.idx].age := 0;
     ne[oi2.idx].tok := oi2.tok;
@@ -324,7 +351,7 @@ begin
     end;
     found := false;
     for e: EntryIdx do
-      if !found & oe[e].st = E_FREE & !(FREE_BYPASS = 1 & store2 & oi2.idx = e) then
+      if !found & oe[e].st = E_FREE & !oe[e].pend & !(FREE_BYPASS = 1 & store2 & oi2.idx = e) then
         found := true;
         i2.idx := e;
       end;
@@ -459,7 +486,7 @@ begin
       if !enable then
         Drop(oe[e]);
         FreeEntry(ne[e]);
-      elsif inp.ev = N_TICK then
+      elsif inp.ev = N_TICK & !oe[e].pend then
         if oe[e].age = AGE_LIMIT - 1 then
           if consumed[e] then
             -- consumed and aged together without the priority rule
@@ -603,16 +630,31 @@ begin
   end;
   xp[0] := ev;
 
-  -- notification fifo, one deep; a full fifo drops the note and keeps the entry
+  -- order queue of pending entries; a taken notification releases its entry a cycle later
+  if orel then
+    assert ne[orel_idx].pend "release of an entry without a notification";
+    ne[orel_idx].pend := false;
+    if ne[orel_idx].st = E_FREE then
+      FreeEntry(ne[orel_idx]);
+    end;
+  end;
+  undefine rel;
+  rel.v := false;
   if note_pop then
-    undefine note;
-    note.v := false;
+    rel.v := true;
+    rel.idx := oq[0];
+    for i: EntryIdx do
+      if i + 1 < oqn then
+        oq[i] := oq[i + 1];
+      end;
+    end;
+    undefine oq[oqn - 1];
+    oqn := oqn - 1;
   end;
   if store2 & oi2.cons = C_XCHG then
-    if !note.v then
-      note.v := true;
-      note.key := oi2.key;
-    end;
+    assert oqn < NUM_ENTRIES "notification order queue full";
+    oq[oqn] := oi2.idx;
+    oqn := oqn + 1;
   end;
 
   -- environment requests
@@ -758,8 +800,13 @@ begin
   l3.v := false;
   undefine res;
   res.v := false;
-  undefine note;
-  note.v := false;
+  undefine oq;
+  oqn := 0;
+  undefine rel;
+  rel.v := false;
+  for e: EntryIdx do
+    entry[e].pend := false;
+  end;
   for t: Tok do
     tokst[t] := T_FREE;
   end;
@@ -789,6 +836,14 @@ begin
   xout := false;
 end;
 
+invariant "pending entries are queued or released once each"
+  forall e: EntryIdx do
+    entry[e].pend = ((exists i: EntryIdx do i < oqn & oq[i] = e end) | (rel.v & rel.idx = e))
+  end
+  & forall i: EntryIdx do forall j: EntryIdx do
+    (i < oqn & j < oqn & i != j) -> oq[i] != oq[j]
+  end end;
+
 invariant "one entry per key"
   forall a: EntryIdx do forall b: EntryIdx do
     (a != b & entry[a].st = E_VALID & entry[b].st = E_VALID) -> !KeyEq(entry[a].key, entry[b].key)
@@ -810,7 +865,7 @@ invariant "stored timestamps sit in an entry"
   end;
 
 liveness "drains with no timestamp lost"
-  !skid.v & !i1.v & !i2.v & !la.v & !l2.v & !l3.v & !res.v & !note.v & !req[0].v & !req[1].v
+  !skid.v & !i1.v & !i2.v & !la.v & !l2.v & !l3.v & !res.v & oqn = 0 & !rel.v & !req[0].v & !req[1].v
   & !smsg.v & !xres.v & !xout & !xp[0].v & !xp[1].v & !xp[2].v
-  & (forall e: EntryIdx do entry[e].st = E_FREE end)
+  & (forall e: EntryIdx do entry[e].st = E_FREE & !entry[e].pend end)
   & (forall t: Tok do tokst[t] = T_FREE end);
