@@ -1,20 +1,22 @@
 module fz_phc
   import fz_pkg::*;
 (
-    input  logic                            i_clk,
-    input  logic                            i_rst_n,
+    input  logic                                  i_clk,
+    input  logic                                  i_rst_n,
     // only the slew bounds are read
     /* verilator lint_off UNUSEDSIGNAL */
-    input  fz_cfg_t                         i_cfg,
+    input  fz_cfg_t                               i_cfg,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  fz_tb_cmd_t                      i_sw_cmd,
-    input  fz_tb_shadow_t [NUM_DOMAINS-1:0] i_shadow,
-    input  fz_servo_cmd_t                   i_servo_cmd,
-    output logic                            o_servo_cmd_done,
-    output logic                            o_servo_cmd_dropped,
-    output logic          [NUM_DOMAINS-1:0] o_phase_change,
-    output fz_time_bus_t                    o_time_bus,
-    output fz_snapshot_t                    o_snapshot
+    input  fz_tb_cmd_t                            i_sw_cmd,
+    input  fz_tb_shadow_t [NUM_DOMAINS-1:0]       i_shadow,
+    input  fz_servo_cmd_t                         i_servo_cmd,
+    output logic                                  o_servo_cmd_done,
+    output logic                                  o_servo_cmd_dropped,
+    output logic          [NUM_DOMAINS-1:0]       o_phase_change,
+    output logic          [NUM_DOMAINS-1:0]       o_sw_slew_done,
+    output logic          [NUM_DOMAINS-1:0][63:0] o_sw_slew_magnitude,
+    output fz_time_bus_t                          o_time_bus,
+    output fz_snapshot_t                          o_snapshot
 );
 
   localparam logic [31:0] NS_WRAP = 32'd1_000_000_000;
@@ -56,6 +58,25 @@ module fz_phc
   end
 
   assign servo_dropped = i_servo_cmd.valid && sw_any[i_servo_cmd.tb];
+
+  // software slews are answered as done in the next cycle too, with their magnitude for the
+  // servo's slew guard
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_sw_slew_done <= '0;
+    end else begin
+      o_sw_slew_done <= i_sw_cmd.slew;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int tb = 0; tb < NUM_DOMAINS; tb++) begin
+      if (i_sw_cmd.slew[tb]) begin
+        o_sw_slew_magnitude[tb] <= i_shadow[tb].slew_value[63] ? 64'd0 - i_shadow[tb].slew_value
+                                                                : i_shadow[tb].slew_value;
+      end
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin

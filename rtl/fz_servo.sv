@@ -1,30 +1,32 @@
 module fz_servo
   import fz_pkg::*;
 (
-    input  logic                               i_clk,
-    input  logic                               i_rst_n,
+    input  logic                                     i_clk,
+    input  logic                                     i_rst_n,
     // only the servo settings and the step epochs are read
     /* verilator lint_off UNUSEDSIGNAL */
-    input  fz_cfg_t                            i_cfg,
-    input  fz_time_bus_t                       i_time_bus,
+    input  fz_cfg_t                                  i_cfg,
+    input  fz_time_bus_t                             i_time_bus,
     /* verilator lint_on UNUSEDSIGNAL */
     // a measurement is used through its time base, epoch and two one-way terms
-    input  logic                               i_meas_valid,
-    output logic                               o_meas_ready,
+    input  logic                                     i_meas_valid,
+    output logic                                     o_meas_ready,
     /* verilator lint_off UNUSEDSIGNAL */
-    input  fz_meas_t                           i_meas,
+    input  fz_meas_t                                 i_meas,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic                               i_pps_meas_valid,
-    output logic                               o_pps_meas_ready,
+    input  logic                                     i_pps_meas_valid,
+    output logic                                     o_pps_meas_ready,
     /* verilator lint_off UNUSEDSIGNAL */
-    input  fz_meas_t                           i_pps_meas,
+    input  fz_meas_t                                 i_pps_meas,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic             [NUM_DOMAINS-1:0] i_phase_change,
-    output fz_servo_cmd_t                      o_cmd,
-    input  logic                               i_cmd_done,
-    input  logic                               i_cmd_dropped,
-    output fz_servo_status_t                   o_status,
-    output logic                               o_epoch_discard
+    input  logic             [NUM_DOMAINS-1:0]       i_phase_change,
+    input  logic             [NUM_DOMAINS-1:0]       i_sw_slew_done,
+    input  logic             [NUM_DOMAINS-1:0][63:0] i_sw_slew_magnitude,
+    output fz_servo_cmd_t                            o_cmd,
+    input  logic                                     i_cmd_done,
+    input  logic                                     i_cmd_dropped,
+    output fz_servo_status_t                         o_status,
+    output logic                                     o_epoch_discard
 );
 
   localparam int SUBS = 3;
@@ -153,6 +155,10 @@ module fz_servo
     return x[47:0];
   endfunction
 
+  function automatic logic [4:0] limited_log2(input logic [4:0] value);
+    return (value < 5'(MIN_LOG2)) ? 5'(MIN_LOG2) : value;
+  endfunction
+
   // guard less one slew bound, zero once the bound covers what is left
   function automatic logic [63:0] guard_next(input logic [63:0] guard, input logic [30:0] bound);
     logic [32:0] low;
@@ -187,6 +193,7 @@ module fz_servo
   logic [NUM_DOMAINS-1:0] fresh_r;
   logic [NUM_DOMAINS-1:0][63:0] guard_r;
   logic [NUM_DOMAINS-1:0][30:0] guard_bound_r;
+  logic [NUM_DOMAINS-1:0][63:0] guard_span_r;
 
   // measurement in flight
   stage_e stage_r;
@@ -241,7 +248,7 @@ module fz_servo
   logic take_meas;
 
   assign sub_size = (cfg_window_r[6:2] == '0) ? 5'd1 : cfg_window_r[6:2];
-  assign log2     = (cfg_interval_log2_r < 5'(MIN_LOG2)) ? 5'(MIN_LOG2) : cfg_interval_log2_r;
+  assign log2     = limited_log2(cfg_interval_log2_r);
 
   // configuration of the time base in flight, registered off the datapath
   always_ff @(posedge i_clk) begin
@@ -582,11 +589,15 @@ module fz_servo
       fresh_r         <= '1;
       guard_r         <= '0;
       guard_bound_r   <= '0;
+      guard_span_r    <= '0;
     end else begin
       for (int tb = 0; tb < NUM_DOMAINS; tb++) begin
         logic here;
         here = tb_r == TB_W'(tb);
         guard_bound_r[tb] <= i_cfg.tb[tb].slew_bound;
+        guard_span_r[tb] <= 64'(i_cfg.tb[tb].slew_bound) << (6'(limited_log2(
+            i_cfg.tb[tb].servo.interval_log2
+        )) + 6'd1);
 
         if (!i_cfg.tb[tb].servo_enable || holdover_r[tb] || !tracking_r[tb] || guard_r[tb] != '0) begin
           idle_cycles_r[tb] <= '0;
@@ -606,7 +617,12 @@ module fz_servo
           end else if (here && stage_r == ST_ISSUE && commit_pi_r) begin
             fresh_r[tb] <= 1'b0;
           end
-          if (guard_r[tb] != '0) guard_r[tb] <= guard_next(guard_r[tb], guard_bound_r[tb]);
+          // a software slew loads the guard like the servo's own
+          if (i_sw_slew_done[tb]) begin
+            guard_r[tb] <= add64(i_sw_slew_magnitude[tb], guard_span_r[tb], 1'b0);
+          end else if (guard_r[tb] != '0) begin
+            guard_r[tb] <= guard_next(guard_r[tb], guard_bound_r[tb]);
+          end
         end
 
         if (i_phase_change[tb]) begin
@@ -702,6 +718,14 @@ module fz_servo
   a_take_one :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(take_pps && take_meas))
   else $error("fz_servo: two measurements taken at once");
+`endif
+
+`ifndef SYNTHESIS
+  // slew guard of software slews
+  a_one_guard_load :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    stage_r == ST_WAIT && i_cmd_done && slew_sent_r |-> !i_sw_slew_done[tb_r])
+  else $error("fz_servo: own and software slew done together on one time base");
 `endif
 
 endmodule

@@ -37,10 +37,10 @@ module fz_ts_bank
     output fz_ts_sw_t   o_sw,
 
     // entries whose notification its destination took
-    input logic               i_release_xchg,
-    input logic [INDEX_W-1:0] i_release_xchg_index,
-    input logic               i_release_p2p,
-    input logic [INDEX_W-1:0] i_release_p2p_index,
+    input  logic               i_release_xchg,
+    input  logic [INDEX_W-1:0] i_release_xchg_index,
+    input  logic               i_release_p2p,
+    input  logic [INDEX_W-1:0] i_release_p2p_index,
     output logic [INDEX_W-1:0] o_note_xchg_index,
     output logic [INDEX_W-1:0] o_note_p2p_index,
 
@@ -104,83 +104,83 @@ module fz_ts_bank
   endfunction
 
   // entry table
-  entry_state_e  [            TS_DEPTH-1:0]            state_r;
-  fz_ts_key_t    [            TS_DEPTH-1:0]            key_r;
-  logic          [            TS_DEPTH-1:0][AGE_W-1:0] age_r;
-  logic          [            TS_DEPTH-1:0]            valid_vec;
-  logic          [            TS_DEPTH-1:0]            free_vec;
-  logic          [            TS_DEPTH-1:0]            expired;
-  logic          [            TS_DEPTH-1:0]            pending_r;
-  logic          [            TS_DEPTH-1:0]            release_vec;
+  entry_state_e  [                TS_DEPTH-1:0]            state_r;
+  fz_ts_key_t    [                TS_DEPTH-1:0]            key_r;
+  logic          [                TS_DEPTH-1:0][AGE_W-1:0] age_r;
+  logic          [                TS_DEPTH-1:0]            valid_vec;
+  logic          [                TS_DEPTH-1:0]            free_vec;
+  logic          [                TS_DEPTH-1:0]            expired;
+  logic          [                TS_DEPTH-1:0]            pending_r;
+  logic          [                TS_DEPTH-1:0]            release_vec;
 
   // key compare
-  fz_ts_key_t                                          compare_key;
-  logic          [            TS_DEPTH-1:0]            key_equal;
+  fz_ts_key_t                                              compare_key;
+  logic          [                TS_DEPTH-1:0]            key_equal;
 
   // insert pipeline
-  logic                                                skid_valid_r;
-  fz_ts_insert_t                                       skid_r;
-  logic                                                select_valid;
-  fz_ts_insert_t                                       select_ins;
-  logic                                                ins1_valid_r;
-  fz_ts_insert_t                                       ins1_r;
-  logic          [            TS_DEPTH-1:0]            ins1_dup;
-  logic          [            TS_DEPTH-1:0]            ins1_alloc;
-  logic          [            TS_DEPTH-1:0]            free_first;
-  logic          [            TS_DEPTH-1:0]            free_second;
-  logic                                                ins2_valid_r;
-  fz_ts_insert_t                                       ins2_r;
-  logic          [            TS_DEPTH-1:0]            ins2_dup_r;
-  logic          [            TS_DEPTH-1:0]            ins2_alloc_r;
-  logic                                                ins2_accept;
-  logic                                                ins2_sw;
-  logic                                                ins2_dup;
-  logic                                                ins2_full;
-  logic                                                ins2_store;
-  logic          [             INDEX_W-1:0]            ins2_index;
+  logic                                                    skid_valid_r;
+  fz_ts_insert_t                                           skid_r;
+  logic                                                    select_valid;
+  fz_ts_insert_t                                           select_ins;
+  logic                                                    ins1_valid_r;
+  fz_ts_insert_t                                           ins1_r;
+  logic          [                TS_DEPTH-1:0]            ins1_dup;
+  logic          [                TS_DEPTH-1:0]            ins1_alloc;
+  logic          [                TS_DEPTH-1:0]            free_first;
+  logic          [                TS_DEPTH-1:0]            free_second;
+  logic                                                    ins2_valid_r;
+  fz_ts_insert_t                                           ins2_r;
+  logic          [                TS_DEPTH-1:0]            ins2_dup_r;
+  logic          [                TS_DEPTH-1:0]            ins2_alloc_r;
+  logic                                                    ins2_accept;
+  logic                                                    ins2_sw;
+  logic                                                    ins2_dup;
+  logic                                                    ins2_full;
+  logic                                                    ins2_store;
+  logic          [                 INDEX_W-1:0]            ins2_index;
 
   // lookup
-  logic          [            TS_DEPTH-1:0]            match_vec;
-  logic          [            TS_DEPTH-1:0]            match_r;
-  logic          [             INDEX_W-1:0]            match_index;
-  logic                                                read_r;
-  logic          [             INDEX_W-1:0]            read_index_r;
+  logic          [                TS_DEPTH-1:0]            match_vec;
+  logic          [                TS_DEPTH-1:0]            match_r;
+  logic          [                 INDEX_W-1:0]            match_index;
+  logic                                                    read_r;
+  logic          [                 INDEX_W-1:0]            read_index_r;
 
   // ram
-  logic                                                ram_en;
-  logic          [             INDEX_W-1:0]            ram_addr;
-  logic          [             ENTRY_W-1:0]            ram_rdata;
+  logic                                                    ram_en;
+  logic          [                 INDEX_W-1:0]            ram_addr;
+  logic          [                 ENTRY_W-1:0]            ram_rdata;
 
   // notification order and output stages
-  logic                                                note_xchg_push;
-  logic                                                note_xchg_room;
-  logic                                                note_p2p_push;
-  logic                                                note_p2p_room;
-  logic                                                xchg_order_valid;
-  logic                                                xchg_order_pop;
-  logic          [             INDEX_W-1:0]            xchg_order_index;
-  logic                                                p2p_order_valid;
-  logic                                                p2p_order_pop;
-  logic          [             INDEX_W-1:0]            p2p_order_index;
-  logic                                                xchg_out_room;
-  logic                                                p2p_out_room;
-  logic          [      INDEX_W+NOTE_W-1:0]            xchg_out_in;
-  logic          [      INDEX_W+NOTE_W-1:0]            p2p_out_in;
-  logic          [      INDEX_W+NOTE_W-1:0]            xchg_out_data;
-  logic          [      INDEX_W+NOTE_W-1:0]            p2p_out_data;
+  logic                                                    note_xchg_push;
+  logic                                                    note_xchg_room;
+  logic                                                    note_p2p_push;
+  logic                                                    note_p2p_room;
+  logic                                                    xchg_order_valid;
+  logic                                                    xchg_order_pop;
+  logic          [                 INDEX_W-1:0]            xchg_order_index;
+  logic                                                    p2p_order_valid;
+  logic                                                    p2p_order_pop;
+  logic          [                 INDEX_W-1:0]            p2p_order_index;
+  logic                                                    xchg_out_room;
+  logic                                                    p2p_out_room;
+  logic          [          INDEX_W+NOTE_W-1:0]            xchg_out_in;
+  logic          [          INDEX_W+NOTE_W-1:0]            p2p_out_in;
+  logic          [          INDEX_W+NOTE_W-1:0]            xchg_out_data;
+  logic          [          INDEX_W+NOTE_W-1:0]            p2p_out_data;
 
   // software queue
-  logic                                                sw_push;
-  logic                                                sw_room;
-  fz_ts_sw_t                                           sw_data;
-  logic          [                SW_W-1:0]            sw_out_data;
+  logic                                                    sw_push;
+  logic                                                    sw_room;
+  fz_ts_sw_t                                               sw_data;
+  logic          [                    SW_W-1:0]            sw_out_data;
 
   /* verilator lint_off UNUSEDSIGNAL */
-  logic          [   $clog2(TS_DEPTH+1)-1:0]           xchg_order_count;
-  logic          [   $clog2(TS_DEPTH+1)-1:0]           p2p_order_count;
-  logic          [$clog2(NOTE_OUT_DEPTH+1)-1:0]        xchg_out_count;
-  logic          [$clog2(NOTE_OUT_DEPTH+1)-1:0]        p2p_out_count;
-  logic          [  $clog2(SW_DEPTH+1)-1:0]            sw_count;
+  logic          [      $clog2(TS_DEPTH+1)-1:0]            xchg_order_count;
+  logic          [      $clog2(TS_DEPTH+1)-1:0]            p2p_order_count;
+  logic          [$clog2(NOTE_OUT_DEPTH+1)-1:0]            xchg_out_count;
+  logic          [$clog2(NOTE_OUT_DEPTH+1)-1:0]            p2p_out_count;
+  logic          [      $clog2(SW_DEPTH+1)-1:0]            sw_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
   always_comb begin
@@ -599,7 +599,9 @@ module fz_ts_bank
   a_order_pending :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     int'(xchg_order_count) + int'(p2p_order_count) + int'(xchg_out_count) + int'(p2p_out_count)
-      <= $countones(pending_r))
+      <= $countones(
+      pending_r
+  ))
   else $error("fz_ts_bank: more notifications queued than entries pending");
 
   a_release_pending :

@@ -308,42 +308,42 @@ module fz_ts_store
         .PORT    (port),
         .TS_DEPTH(TS_DEPTH)
     ) u_bank (
-        .i_clk            (i_clk),
-        .i_rst_n          (i_rst_n),
-        .i_enable         (i_cfg.port[port].enable),
-        .i_tick           (tick_r),
-        .i_age_limit      (i_cfg.global_cfg.age_limit),
-        .i_rx_valid       (i_rx_ins_valid[port]),
-        .i_rx             (i_rx_ins[port]),
-        .i_tx_valid       (i_tx_ins_valid[port]),
-        .i_tx             (i_tx_ins[port]),
-        .o_compare_busy   (bank_busy[port]),
-        .i_compare        (bank_compare[port]),
-        .i_compare_key    (compare_key_r),
-        .o_hit            (bank_hit[port]),
-        .i_read           (bank_read[port]),
-        .o_rdata          (bank_rdata[port]),
-        .o_note_xchg_valid(note_xchg_valid[port]),
-        .i_note_xchg_ready(note_xchg_ready[port]),
-        .o_note_xchg      (note_xchg[port]),
-        .o_note_p2p_valid (note_p2p_valid[port]),
-        .i_note_p2p_ready (note_p2p_ready[port]),
-        .o_note_p2p       (note_p2p[port]),
-        .o_sw_valid       (sw_valid[port]),
-        .i_sw_ready       (sw_ready[port]),
-        .o_sw             (sw[port]),
+        .i_clk               (i_clk),
+        .i_rst_n             (i_rst_n),
+        .i_enable            (i_cfg.port[port].enable),
+        .i_tick              (tick_r),
+        .i_age_limit         (i_cfg.global_cfg.age_limit),
+        .i_rx_valid          (i_rx_ins_valid[port]),
+        .i_rx                (i_rx_ins[port]),
+        .i_tx_valid          (i_tx_ins_valid[port]),
+        .i_tx                (i_tx_ins[port]),
+        .o_compare_busy      (bank_busy[port]),
+        .i_compare           (bank_compare[port]),
+        .i_compare_key       (compare_key_r),
+        .o_hit               (bank_hit[port]),
+        .i_read              (bank_read[port]),
+        .o_rdata             (bank_rdata[port]),
+        .o_note_xchg_valid   (note_xchg_valid[port]),
+        .i_note_xchg_ready   (note_xchg_ready[port]),
+        .o_note_xchg         (note_xchg[port]),
+        .o_note_p2p_valid    (note_p2p_valid[port]),
+        .i_note_p2p_ready    (note_p2p_ready[port]),
+        .o_note_p2p          (note_p2p[port]),
+        .o_sw_valid          (sw_valid[port]),
+        .i_sw_ready          (sw_ready[port]),
+        .o_sw                (sw[port]),
         .i_release_xchg      (release_xchg[port]),
         .i_release_xchg_index(release_xchg_index_r),
         .i_release_p2p       (release_p2p[port]),
         .i_release_p2p_index (release_p2p_index_r),
         .o_note_xchg_index   (note_xchg_index[port]),
         .o_note_p2p_index    (note_p2p_index[port]),
-        .o_duplicate      (o_duplicate[port]),
-        .o_overflow       (o_overflow[port]),
-        .o_aged           (o_aged[port]),
-        .o_note_overflow  (note_overflow[port]),
-        .o_sw_overflow    (sw_overflow[port]),
-        .o_occupancy      (o_occupancy[port])
+        .o_duplicate         (o_duplicate[port]),
+        .o_overflow          (o_overflow[port]),
+        .o_aged              (o_aged[port]),
+        .o_note_overflow     (note_overflow[port]),
+        .o_sw_overflow       (sw_overflow[port]),
+        .o_occupancy         (o_occupancy[port])
     );
 
     assign note_xchg_bits[port] = {note_xchg_index[port], note_xchg[port]};
@@ -401,7 +401,7 @@ module fz_ts_store
 
   // queue storage is not reset, so outputs read zero while their valid is low
   assign o_note_xchg = o_note_xchg_valid ? fz_ts_note_t'(note_xchg_out[NOTE_W-1:0]) : '0;
-  assign o_note_p2p = o_note_p2p_valid ? fz_ts_note_t'(note_p2p_out[NOTE_W-1:0]) : '0;
+  assign o_note_p2p  = o_note_p2p_valid ? fz_ts_note_t'(note_p2p_out[NOTE_W-1:0]) : '0;
 
   // a taken notification frees its entry for aging and reuse
   always_ff @(posedge i_clk) begin

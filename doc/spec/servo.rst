@@ -93,11 +93,16 @@ A time base is fresh after reset and after every window clear, and it stops bein
 Slew guard
 ~~~~~~~~~~
 
-Measurements taken while the servo's own slew is still moving the time base would enter the window with part of the slew in them, so the servo holds them off. The guard of a time base is a count in units of 2^-32 ns, zero after reset. When the time unit answers a slew of the servo as done in cycle d, the guard is loaded with
+Measurements taken while a slew is still moving the time base would enter the window with part of the slew in them, so the servo holds them off. This applies to every slew of the time base, the servo's own and those that software writes through the time-base commands. The guard of a time base is a count in units of 2^-32 ns, zero after reset. When the time unit answers a slew of time base i as done in cycle d, the guard is loaded with
 
-  G = \|θ\| x 2^15 + B x 2^(L + 1),
+  G = \|A\| + B x 2^(L + 1),
 
-where B is ``tb[i].slew_bound`` and L the limited ``interval_log2``, so that it covers the slew at the bound and two Sync intervals after it, during which an exchange can still hold a timestamp from before the slew ended. In every following cycle the guard decreases by B and becomes zero once B covers what is left. A change of ``slew_bound`` reaches the guard one cycle after it reaches the time base's configuration. With B constant, the guard in cycle d + 1 + j is max(0, G − j x B). A measurement checked in a cycle in which its time base's guard is not zero is dropped without effect and is not counted, like one for a disabled servo. The holdover count is held at zero while the guard runs.
+where A is the slew amount in units of 2^-32 ns, B is ``tb[i].slew_bound`` and L the limited ``interval_log2``, so that it covers the slew at the bound and two Sync intervals after it, during which an exchange can still hold a timestamp from before the slew ended. The load replaces a guard that is still running. The two sources are answered as follows:
+
+* a slew of the servo (A = −θ x 2^15) is answered by ``i_cmd_done`` in cycle d, the cycle after the servo presented it, with B and L as the servo read them for the measurement. A servo slew that the time unit drops loads nothing.
+* a software command that has the slew bit set for time base i (alone or with set_time, step or rate) is answered in cycle d, the cycle after the one in which the command register presents it to the time unit, which is also the cycle of its ``o_phase_change[i]`` pulse (see Time bases, Commands). A is the ``slew_value`` of the time base's shadow registers, and B and L are the values in the time base's configuration in cycle d − 1.
+
+A software slew of amount zero loads the guard with B x 2^(L + 1), so it holds off measurements like any other slew, and with B also zero it clears the guard. Software set-time, step and rate commands without the slew bit do not load the guard. In every following cycle the guard decreases by B and becomes zero once B covers what is left. A change of ``slew_bound`` reaches the guard one cycle after it reaches the time base's configuration. With B constant, the guard in cycle d + 1 + j is max(0, G − j x B). A measurement checked in a cycle in which its time base's guard is not zero is dropped without effect and is not counted, like one for a disabled servo. The holdover count is held at zero while the guard runs.
 
 PI filter
 ~~~~~~~~~

@@ -27,6 +27,8 @@ module tb_phc;
   logic servo_done;
   logic servo_dropped;
   logic [NUM_DOMAINS-1:0] phase_change;
+  logic [NUM_DOMAINS-1:0] sw_slew_done;
+  logic [NUM_DOMAINS-1:0][63:0] sw_slew_magnitude;
   fz_time_bus_t time_bus;
   fz_snapshot_t snapshot;
 
@@ -40,6 +42,8 @@ module tb_phc;
       .o_servo_cmd_done   (servo_done),
       .o_servo_cmd_dropped(servo_dropped),
       .o_phase_change     (phase_change),
+      .o_sw_slew_done     (sw_slew_done),
+      .o_sw_slew_magnitude(sw_slew_magnitude),
       .o_time_bus         (time_bus),
       .o_snapshot         (snapshot)
   );
@@ -75,6 +79,9 @@ module tb_phc;
   bit expect_done;
   bit expect_dropped;
   logic [NUM_DOMAINS-1:0] expect_phase;
+  logic [NUM_DOMAINS-1:0] expect_sw_slew;
+  logic [NUM_DOMAINS-1:0][63:0] expect_magnitude;
+  int sw_slews_seen;
   int cycle;
   bit jumped[NUM_DOMAINS];
   wide_t seen_total[NUM_DOMAINS];
@@ -167,6 +174,15 @@ module tb_phc;
     end
     if (phase_change !== expect_phase) begin
       fail($sformatf("phase change %b, expected %b", phase_change, expect_phase));
+    end
+    if (sw_slew_done !== expect_sw_slew) begin
+      fail($sformatf("software slew done %b, expected %b", sw_slew_done, expect_sw_slew));
+    end
+    for (int tb = 0; tb < NUM_DOMAINS; tb++) begin
+      if (expect_sw_slew[tb] && sw_slew_magnitude[tb] !== expect_magnitude[tb]) begin
+        fail($sformatf("software slew magnitude of time base %0d: %0h, expected %0h", tb,
+                       sw_slew_magnitude[tb], expect_magnitude[tb]));
+      end
     end
     if (snapshot_seen && snapshot !== snapshot_expected) begin
       fail("snapshot differs from the bus of its command cycle");
@@ -312,6 +328,7 @@ module tb_phc;
     sw_cmd       = '0;
     servo_cmd    = '0;
     expect_phase = '0;
+    expect_sw_slew = '0;
 
     for (int tb = 0; tb < NUM_DOMAINS; tb++) begin
       if (n >= BURST_AT && n < BURST_AT + BURST_CYCLES) begin
@@ -381,6 +398,13 @@ module tb_phc;
         );
       end
       expect_phase[tb] = cmd.set | cmd.step | cmd.slew;
+      expect_sw_slew[tb] = sw_cmd.slew[tb];
+      if (sw_cmd.slew[tb]) begin
+        longint value;
+        value = shadow[tb].slew_value;
+        expect_magnitude[tb] = (value < 0) ? 64'(-value) : 64'(value);
+        sw_slews_seen++;
+      end
       if (expect_phase[tb]) phase_changes[tb]++;
       scheduled[(n+STEP_DELAY)%HISTORY][tb] = cmd;
       bound_history[n%HISTORY][tb]          = cfg.tb[tb].slew_bound;
@@ -416,6 +440,7 @@ module tb_phc;
     expect_done       = 1'b0;
     expect_dropped    = 1'b0;
     expect_phase      = '0;
+    expect_sw_slew    = '0;
   endtask
 
   // the epoch cannot reach its carries in a run, so the second run starts it just below them
@@ -503,14 +528,15 @@ module tb_phc;
     sets_seen     = 0;
     drops_seen    = 0;
     slews_done    = 0;
+    sw_slews_seen = 0;
     phase_changes = '{default: 0};
     for (int tb = 0; tb < NUM_DOMAINS; tb++) cfg.tb[tb].slew_bound = 31'd1000;
     @(negedge clk);
     run_from_reset(RESET_AT, 1'b0);
     run_from_reset(CYCLES - RESET_AT, 1'b1);
-    if (steps_seen < 100 || sets_seen < 20 || drops_seen < 10 || slews_done < 20) begin
-      $fatal(1, "tb_phc: stimulus too thin (steps %0d, sets %0d, drops %0d, slews %0d)",
-             steps_seen, sets_seen, drops_seen, slews_done);
+    if (steps_seen < 100 || sets_seen < 20 || drops_seen < 10 || slews_done < 20 || sw_slews_seen < 20) begin
+      $fatal(1, "tb_phc: stimulus too thin (steps %0d, sets %0d, drops %0d, slews %0d, software slews %0d)",
+             steps_seen, sets_seen, drops_seen, slews_done, sw_slews_seen);
     end
     // the second run must take every time base across the carry out of the low epoch word
     for (int tb = 0; tb < NUM_DOMAINS; tb++) begin

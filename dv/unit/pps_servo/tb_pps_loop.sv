@@ -64,6 +64,8 @@ module tb_pps_loop;
   logic meas_ready;
   fz_servo_status_t status;
   logic epoch_discard;
+  logic [NUM_DOMAINS-1:0] sw_slew_done;
+  logic [NUM_DOMAINS-1:0][63:0] sw_slew_magnitude;
 
   fz_phc u_phc (
       .i_clk              (clk),
@@ -75,6 +77,8 @@ module tb_pps_loop;
       .o_servo_cmd_done   (cmd_done),
       .o_servo_cmd_dropped(cmd_dropped),
       .o_phase_change     (phase_change),
+      .o_sw_slew_done     (sw_slew_done),
+      .o_sw_slew_magnitude(sw_slew_magnitude),
       .o_time_bus         (time_bus),
       .o_snapshot         (snapshot)
   );
@@ -109,6 +113,8 @@ module tb_pps_loop;
       .o_pps_meas_ready(pps_meas_ready),
       .i_pps_meas      (pps_meas),
       .i_phase_change  (phase_change),
+      .i_sw_slew_done     (sw_slew_done),
+      .i_sw_slew_magnitude(sw_slew_magnitude),
       .o_cmd           (servo_cmd),
       .i_cmd_done      (cmd_done),
       .i_cmd_dropped   (cmd_dropped),
