@@ -55,7 +55,7 @@ The checks are:
 * context pipeline: each event reads the context row as the previous event of that context wrote it;
 * deadlock: from every reachable state the pipelines can drain with every timestamp taken, refused, aged or flushed (a liveness property).
 
-The model explores 1,435,331 states and finds no error, the liveness property included. On a loaded eight-core machine with the verifier held to two threads (``rumur`` output run with ``--threads 2``, as ``make model`` builds it) it took 208 seconds. It leaves out the following:
+The model explores 1,435,331 states and finds no error, the liveness property included. On a loaded eight-core machine with the verifier held to two threads (``make model RUMUR="rumur --threads 2"``) it took 250 seconds. It leaves out the following:
 
 * more than two entries, more than one bank and the round-robin merge of notifications across ports, which only adds latency;
 * the fz_p2p client and ``CONS_P2P``, which behave as fz_xchg and ``CONS_XCHG``, and ``CONS_SW``, which bypasses the bank;
