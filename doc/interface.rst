@@ -228,7 +228,7 @@ Each port and time base pair is a context with a role: disabled, master or slave
 Observation points
 ==================
 
-Two internal boundaries are part of this specification so that a testbench can observe them without depending on the rest of the implementation. The time bus is the output ``o_time_bus`` of instance ``u_phc`` inside ``fz_top`` (type ``fz_time_bus_t``), with the timing given in the time bases chapter. The measurements entering the servo are ``i_meas_valid``, ``o_meas_ready`` and ``i_meas`` of instance ``u_servo`` (type ``fz_meas_t``), with a transfer in every cycle in which valid and ready are both high. The servo's commands are observed at the time unit's inputs and outputs ``i_servo_cmd``, ``o_servo_cmd_done``, ``o_servo_cmd_dropped`` and ``o_phase_change`` of ``u_phc``, and its answers to software slews on ``o_sw_slew_done`` and ``o_sw_slew_magnitude``, with the timing given in the time bases chapter.
+Two internal boundaries are part of this specification so that a testbench can observe them without depending on the rest of the implementation. The time bus is the output ``o_time_bus`` of instance ``u_phc`` inside ``fz_top`` (type ``fz_time_bus_t``), with the timing given in the time bases chapter. The measurements entering the servo are ``i_meas_valid``, ``o_meas_ready`` and ``i_meas`` of instance ``u_servo`` (type ``fz_meas_t``), with a transfer in every cycle in which valid and ready are both high. The servo's commands are observed at the time unit's inputs and outputs ``i_servo_cmd``, ``o_servo_cmd_done``, ``o_servo_cmd_dropped`` and ``o_phase_change`` of ``u_phc``, and its answers to software slews on ``o_sw_slew_done`` and ``o_sw_slew_amount``, with the timing given in the time bases chapter.
 
 Functions
 =========

@@ -14,7 +14,7 @@ module fz_phc
     output logic                                  o_servo_cmd_dropped,
     output logic          [NUM_DOMAINS-1:0]       o_phase_change,
     output logic          [NUM_DOMAINS-1:0]       o_sw_slew_done,
-    output logic          [NUM_DOMAINS-1:0][63:0] o_sw_slew_magnitude,
+    output logic          [NUM_DOMAINS-1:0][63:0] o_sw_slew_amount,
     output fz_time_bus_t                          o_time_bus,
     output fz_snapshot_t                          o_snapshot
 );
@@ -59,8 +59,8 @@ module fz_phc
 
   assign servo_dropped = i_servo_cmd.valid && sw_any[i_servo_cmd.tb];
 
-  // software slews are answered as done in the next cycle too, with their magnitude for the
-  // servo's slew guard
+  // software slews are answered as done in the next cycle too, with their amount for the servo's
+  // slew guard
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       o_sw_slew_done <= '0;
@@ -72,8 +72,7 @@ module fz_phc
   always_ff @(posedge i_clk) begin
     for (int tb = 0; tb < NUM_DOMAINS; tb++) begin
       if (i_sw_cmd.slew[tb]) begin
-        o_sw_slew_magnitude[tb] <= i_shadow[tb].slew_value[63] ? 64'd0 - i_shadow[tb].slew_value
-                                                                : i_shadow[tb].slew_value;
+        o_sw_slew_amount[tb] <= i_shadow[tb].slew_value;
       end
     end
   end

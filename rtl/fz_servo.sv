@@ -21,7 +21,7 @@ module fz_servo
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic             [NUM_DOMAINS-1:0]       i_phase_change,
     input  logic             [NUM_DOMAINS-1:0]       i_sw_slew_done,
-    input  logic             [NUM_DOMAINS-1:0][63:0] i_sw_slew_magnitude,
+    input  logic             [NUM_DOMAINS-1:0][63:0] i_sw_slew_amount,
     output fz_servo_cmd_t                            o_cmd,
     input  logic                                     i_cmd_done,
     input  logic                                     i_cmd_dropped,
@@ -194,6 +194,13 @@ module fz_servo
   logic [NUM_DOMAINS-1:0][63:0] guard_r;
   logic [NUM_DOMAINS-1:0][30:0] guard_bound_r;
   logic [NUM_DOMAINS-1:0][63:0] guard_span_r;
+
+  // guard of a software slew, |A| + span in two 32-bit pieces, the low one with the negation
+  logic [NUM_DOMAINS-1:0] sw_load_r;
+  logic [NUM_DOMAINS-1:0][31:0] sw_low_r;
+  logic [NUM_DOMAINS-1:0] sw_carry_r;
+  logic [NUM_DOMAINS-1:0][31:0] sw_high_r;
+  logic [NUM_DOMAINS-1:0][31:0] sw_span_high_r;
 
   // measurement in flight
   stage_e stage_r;
@@ -564,6 +571,32 @@ module fz_servo
     end
   end
 
+  // first piece of a software slew's guard, |A| taken as (A xor s) + s with s the sign
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      sw_load_r <= '0;
+    end else begin
+      sw_load_r <= i_sw_slew_done;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int tb = 0; tb < NUM_DOMAINS; tb++) begin
+      logic sign;
+      logic [63:0] flipped;
+      logic [32:0] low;
+      sign = i_sw_slew_amount[tb][63];
+      flipped = i_sw_slew_amount[tb] ^ {64{sign}};
+      low = {1'b0, flipped[31:0]} + {1'b0, guard_span_r[tb][31:0]} + 33'(sign);
+      if (i_sw_slew_done[tb]) begin
+        sw_low_r[tb]       <= low[31:0];
+        sw_carry_r[tb]     <= low[32];
+        sw_high_r[tb]      <= flipped[63:32];
+        sw_span_high_r[tb] <= guard_span_r[tb][63:32];
+      end
+    end
+  end
+
   // gate
   assign gate_reject = window_r.valid && cfg_gate_r != '0 && (!diff_a_r[63] && at_least64(
       diff_a_r, gate_bound
@@ -617,9 +650,9 @@ module fz_servo
           end else if (here && stage_r == ST_ISSUE && commit_pi_r) begin
             fresh_r[tb] <= 1'b0;
           end
-          // a software slew loads the guard like the servo's own
-          if (i_sw_slew_done[tb]) begin
-            guard_r[tb] <= add64(i_sw_slew_magnitude[tb], guard_span_r[tb], 1'b0);
+          // a software slew loads the guard like the servo's own, a cycle after its answer
+          if (sw_load_r[tb]) begin
+            guard_r[tb] <= {sw_high_r[tb] + sw_span_high_r[tb] + 32'(sw_carry_r[tb]), sw_low_r[tb]};
           end else if (guard_r[tb] != '0) begin
             guard_r[tb] <= guard_next(guard_r[tb], guard_bound_r[tb]);
           end
@@ -722,10 +755,30 @@ module fz_servo
 
 `ifndef SYNTHESIS
   // slew guard of software slews
-  a_one_guard_load :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    stage_r == ST_WAIT && i_cmd_done && slew_sent_r |-> !i_sw_slew_done[tb_r])
-  else $error("fz_servo: own and software slew done together on one time base");
+  logic [NUM_DOMAINS-1:0][64:0] sw_expected_r;
+  logic [NUM_DOMAINS-1:0] own_load;
+
+  always_ff @(posedge i_clk) begin
+    for (int tb = 0; tb < NUM_DOMAINS; tb++) begin
+      if (i_sw_slew_done[tb]) begin
+        sw_expected_r[tb] <= (i_sw_slew_amount[tb][63] ? 65'd0 - 65'(i_sw_slew_amount[tb])
+            : 65'(i_sw_slew_amount[tb])) + 65'(guard_span_r[tb]);
+      end
+    end
+  end
+
+  for (genvar tb = 0; tb < NUM_DOMAINS; tb++) begin : g_guard_check
+    assign own_load[tb] = (tb_r == TB_W'(tb)) && stage_r == ST_WAIT && i_cmd_done && slew_sent_r;
+
+    a_sw_guard_load :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      sw_load_r[tb] && !own_load[tb] |=> guard_r[tb] == $past(
+        sw_expected_r[tb][63:0]
+    ) && !$past(
+        sw_expected_r[tb][64]
+    ))
+    else $error("fz_servo: guard of a software slew on time base %0d", tb);
+  end
 `endif
 
 endmodule

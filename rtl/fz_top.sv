@@ -84,7 +84,7 @@ module fz_top
   logic                                              servo_cmd_dropped;
   logic              [NUM_DOMAINS-1:0]               phase_change;
   logic              [NUM_DOMAINS-1:0]               sw_slew_done;
-  logic              [NUM_DOMAINS-1:0][        63:0] sw_slew_magnitude;
+  logic              [NUM_DOMAINS-1:0][        63:0] sw_slew_amount;
 
   // timestamp inserts
   logic              [  NUM_PORTS-1:0]               rx_ins_valid;
@@ -210,7 +210,7 @@ module fz_top
       .o_servo_cmd_dropped(servo_cmd_dropped),
       .o_phase_change     (phase_change),
       .o_sw_slew_done     (sw_slew_done),
-      .o_sw_slew_magnitude(sw_slew_magnitude),
+      .o_sw_slew_amount   (sw_slew_amount),
       .o_time_bus         (time_bus),
       .o_snapshot         (snapshot)
   );
@@ -501,24 +501,24 @@ module fz_top
 
   // servo
   fz_servo u_servo (
-      .i_clk              (i_clk),
-      .i_rst_n            (i_rst_n),
-      .i_cfg              (cfg),
-      .i_time_bus         (time_bus),
-      .i_meas_valid       (meas_valid),
-      .o_meas_ready       (meas_ready),
-      .i_meas             (meas),
-      .i_pps_meas_valid   (pps_meas_valid),
-      .o_pps_meas_ready   (pps_meas_ready),
-      .i_pps_meas         (pps_meas),
-      .i_phase_change     (phase_change),
-      .i_sw_slew_done     (sw_slew_done),
-      .i_sw_slew_magnitude(sw_slew_magnitude),
-      .o_cmd              (servo_cmd),
-      .i_cmd_done         (servo_cmd_done),
-      .i_cmd_dropped      (servo_cmd_dropped),
-      .o_status           (servo_status),
-      .o_epoch_discard    (servo_epoch_discard)
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_cfg           (cfg),
+      .i_time_bus      (time_bus),
+      .i_meas_valid    (meas_valid),
+      .o_meas_ready    (meas_ready),
+      .i_meas          (meas),
+      .i_pps_meas_valid(pps_meas_valid),
+      .o_pps_meas_ready(pps_meas_ready),
+      .i_pps_meas      (pps_meas),
+      .i_phase_change  (phase_change),
+      .i_sw_slew_done  (sw_slew_done),
+      .i_sw_slew_amount(sw_slew_amount),
+      .o_cmd           (servo_cmd),
+      .i_cmd_done      (servo_cmd_done),
+      .i_cmd_dropped   (servo_cmd_dropped),
+      .o_status        (servo_status),
+      .o_epoch_discard (servo_epoch_discard)
   );
 
   // pulse per second

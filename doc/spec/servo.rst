@@ -93,16 +93,29 @@ A time base is fresh after reset and after every window clear, and it stops bein
 Slew guard
 ~~~~~~~~~~
 
-Measurements taken while a slew is still moving the time base would enter the window with part of the slew in them, so the servo holds them off. This applies to every slew of the time base, the servo's own and those that software writes through the time-base commands. The guard of a time base is a count in units of 2^-32 ns, zero after reset. When the time unit answers a slew of time base i as done in cycle d, the guard is loaded with
+Measurements taken while a slew is still moving the time base would enter the window with part of the slew in them, so the servo holds them off. This applies to every slew of the time base, the servo's own and those that software writes through the time-base commands. The guard of a time base is a count in units of 2^-32 ns, zero after reset. When the time unit answers a slew of time base i as done, the guard is loaded with
 
   G = \|A\| + B x 2^(L + 1),
 
-where A is the slew amount in units of 2^-32 ns, B is ``tb[i].slew_bound`` and L the limited ``interval_log2``, so that it covers the slew at the bound and two Sync intervals after it, during which an exchange can still hold a timestamp from before the slew ended. The load replaces a guard that is still running. The two sources are answered as follows:
+where A is the slew amount in units of 2^-32 ns, B is ``tb[i].slew_bound`` and L the limited ``interval_log2``, so that it covers the slew at the bound and two Sync intervals after it, during which an exchange can still hold a timestamp from before the slew ended. The load replaces a guard that is still running. The two sources are answered and loaded as follows:
 
-* a slew of the servo (A = −θ x 2^15) is answered by ``i_cmd_done`` in cycle d, the cycle after the servo presented it, with B and L as the servo read them for the measurement. A servo slew that the time unit drops loads nothing.
-* a software command that has the slew bit set for time base i (alone or with set_time, step or rate) is answered in cycle d, the cycle after the one in which the command register presents it to the time unit, which is also the cycle of its ``o_phase_change[i]`` pulse (see Time bases, Commands). A is the ``slew_value`` of the time base's shadow registers, and B and L are the values in the time base's configuration in cycle d − 1.
+.. list-table::
+   :header-rows: 1
+   :widths: 22 40 38
 
-A software slew of amount zero loads the guard with B x 2^(L + 1), so it holds off measurements like any other slew, and with B also zero it clears the guard. Software set-time, step and rate commands without the slew bit do not load the guard. In every following cycle the guard decreases by B and becomes zero once B covers what is left. A change of ``slew_bound`` reaches the guard one cycle after it reaches the time base's configuration. With B constant, the guard in cycle d + 1 + j is max(0, G − j x B). A measurement checked in a cycle in which its time base's guard is not zero is dropped without effect and is not counted, like one for a disabled servo. The holdover count is held at zero while the guard runs.
+   * - source
+     - answer and A
+     - guard
+   * - slew of the servo
+     - ``i_cmd_done`` in cycle d, the cycle after the servo presented the command. A = −θ x 2^15, with B and L as the servo read them for the measurement. A servo slew that the time unit drops loads nothing.
+     - G in cycle d + 1
+   * - software command with the slew bit set for time base i, alone or with set_time, step or rate
+     - ``o_sw_slew_done[i]`` of the time unit in cycle d, the cycle after the command register presented the command, which is also the cycle of its ``o_phase_change[i]`` pulse (see Time bases, Commands). A is the ``slew_value`` of the time base's shadow registers, and B and L are the values in the time base's configuration in cycle d − 1.
+     - G in cycle d + 2. In cycle d + 1 the guard still runs down from its previous value.
+
+The sum for a software slew is formed in two 32-bit pieces over cycles d and d + 1, which is why it is loaded a cycle later. When a servo slew and a software slew of the same time base would load the guard in the same cycle, the servo's load takes effect, because the servo's command reached the time unit after the software's. A software slew of amount zero loads the guard with B x 2^(L + 1), so it holds off measurements like any other slew, and with B also zero it clears the guard. Software set-time, step and rate commands without the slew bit do not load the guard.
+
+In every cycle after a load the guard decreases by B and becomes zero once B covers what is left. A change of ``slew_bound`` reaches the guard one cycle after it reaches the time base's configuration. With B constant and the guard loaded with G in cycle e, the guard in cycle e + j is max(0, G − j x B). A measurement checked in a cycle in which its time base's guard is not zero is dropped without effect and is not counted, like one for a disabled servo. The holdover count is held at zero while the guard runs.
 
 PI filter
 ~~~~~~~~~

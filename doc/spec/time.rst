@@ -129,7 +129,7 @@ Within one command, set_time takes precedence over step, and step is then ignore
 
 ``o_phase_change[i]`` is asserted for one cycle, the cycle after the command is presented, when a step, set-time or slew command for time base i is taken (from either source, and for step and set-time only when the ``ns`` field is valid). The servo uses it to clear the time base's window.
 
-The unit answers a software command whose slew bit is set for time base i as done in the cycle after the command is presented, with a one-cycle pulse on ``o_sw_slew_done[i]``, and from that cycle until the next software slew of the time base ``o_sw_slew_magnitude[i]`` holds the magnitude of the command's ``slew_value`` (64 bits, 2^-32 ns). The servo loads its slew guard from them (Servo, Slew guard), as it does from ``o_servo_cmd_done`` for its own slews.
+The unit answers a software command whose slew bit is set for time base i as done in the cycle after the command is presented, with a one-cycle pulse on ``o_sw_slew_done[i]``, and from that cycle until the next software slew of the time base ``o_sw_slew_amount[i]`` holds the command's ``slew_value`` (signed, 64 bits, 2^-32 ns). The servo loads its slew guard from them (Servo, Slew guard), as it does from ``o_servo_cmd_done`` for its own slews.
 
 Command timing
 ^^^^^^^^^^^^^^

@@ -28,7 +28,7 @@ module tb_phc;
   logic servo_dropped;
   logic [NUM_DOMAINS-1:0] phase_change;
   logic [NUM_DOMAINS-1:0] sw_slew_done;
-  logic [NUM_DOMAINS-1:0][63:0] sw_slew_magnitude;
+  logic [NUM_DOMAINS-1:0][63:0] sw_slew_amount;
   fz_time_bus_t time_bus;
   fz_snapshot_t snapshot;
 
@@ -43,7 +43,7 @@ module tb_phc;
       .o_servo_cmd_dropped(servo_dropped),
       .o_phase_change     (phase_change),
       .o_sw_slew_done     (sw_slew_done),
-      .o_sw_slew_magnitude(sw_slew_magnitude),
+      .o_sw_slew_amount(sw_slew_amount),
       .o_time_bus         (time_bus),
       .o_snapshot         (snapshot)
   );
@@ -80,7 +80,7 @@ module tb_phc;
   bit expect_dropped;
   logic [NUM_DOMAINS-1:0] expect_phase;
   logic [NUM_DOMAINS-1:0] expect_sw_slew;
-  logic [NUM_DOMAINS-1:0][63:0] expect_magnitude;
+  logic [NUM_DOMAINS-1:0][63:0] expect_amount;
   int sw_slews_seen;
   int cycle;
   bit jumped[NUM_DOMAINS];
@@ -179,9 +179,9 @@ module tb_phc;
       fail($sformatf("software slew done %b, expected %b", sw_slew_done, expect_sw_slew));
     end
     for (int tb = 0; tb < NUM_DOMAINS; tb++) begin
-      if (expect_sw_slew[tb] && sw_slew_magnitude[tb] !== expect_magnitude[tb]) begin
-        fail($sformatf("software slew magnitude of time base %0d: %0h, expected %0h", tb,
-                       sw_slew_magnitude[tb], expect_magnitude[tb]));
+      if (expect_sw_slew[tb] && sw_slew_amount[tb] !== expect_amount[tb]) begin
+        fail($sformatf("software slew amount of time base %0d: %0h, expected %0h", tb,
+                       sw_slew_amount[tb], expect_amount[tb]));
       end
     end
     if (snapshot_seen && snapshot !== snapshot_expected) begin
@@ -400,9 +400,7 @@ module tb_phc;
       expect_phase[tb] = cmd.set | cmd.step | cmd.slew;
       expect_sw_slew[tb] = sw_cmd.slew[tb];
       if (sw_cmd.slew[tb]) begin
-        longint value;
-        value = shadow[tb].slew_value;
-        expect_magnitude[tb] = (value < 0) ? 64'(-value) : 64'(value);
+        expect_amount[tb] = shadow[tb].slew_value;
         sw_slews_seen++;
       end
       if (expect_phase[tb]) phase_changes[tb]++;

@@ -65,7 +65,7 @@ module tb_pps_loop;
   fz_servo_status_t status;
   logic epoch_discard;
   logic [NUM_DOMAINS-1:0] sw_slew_done;
-  logic [NUM_DOMAINS-1:0][63:0] sw_slew_magnitude;
+  logic [NUM_DOMAINS-1:0][63:0] sw_slew_amount;
 
   fz_phc u_phc (
       .i_clk              (clk),
@@ -78,7 +78,7 @@ module tb_pps_loop;
       .o_servo_cmd_dropped(cmd_dropped),
       .o_phase_change     (phase_change),
       .o_sw_slew_done     (sw_slew_done),
-      .o_sw_slew_magnitude(sw_slew_magnitude),
+      .o_sw_slew_amount(sw_slew_amount),
       .o_time_bus         (time_bus),
       .o_snapshot         (snapshot)
   );
@@ -114,7 +114,7 @@ module tb_pps_loop;
       .i_pps_meas      (pps_meas),
       .i_phase_change  (phase_change),
       .i_sw_slew_done     (sw_slew_done),
-      .i_sw_slew_magnitude(sw_slew_magnitude),
+      .i_sw_slew_amount(sw_slew_amount),
       .o_cmd           (servo_cmd),
       .i_cmd_done      (cmd_done),
       .i_cmd_dropped   (cmd_dropped),
