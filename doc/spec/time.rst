@@ -163,4 +163,4 @@ Checking a time base
 
 A model of the unit needs no knowledge of its pieces. It keeps for each time base the totals D_i and P_i, the rate word and the epoch as integers, computes u(n) from the cycle number, applies the commands at the cycles in the timing table and reduces every time modulo M and every count modulo 2^80. Its normalized results equal the bus fields bit for bit in every cycle. In addition, every bus value must satisfy ns < 10^9, C(n) = F(n) taken as a total modulo 2^80, and D_i(n + 1) > D_i(n) in every cycle that is not the step cycle of a step or set-time, wrap of seconds at 2^48 aside.
 
-The unit's testbench, ``tb_phc``, is such a model, driven with random commands from both sources, collisions between them, 300 cycles of back-to-back steps and slews on every time base, and a reset in mid-run. It also checks that the epoch never moves by more than one per cycle. No run can reach 2^32 commands, so the testbench forces the epoch registers to random values a few below the carry out of the low word while reset is asserted in its second run, and fails unless every time base carries into the high word.
+The unit's testbench, ``tb_phc``, is such a model, driven with random commands from both sources, collisions between them, 300 cycles of back-to-back steps and slews on every time base, and a reset in mid-run. It also checks that the epoch never moves by more than one per cycle, and that every software slew is answered on ``o_sw_slew_done`` in the next cycle with its amount. No run can reach 2^32 commands, so the testbench forces the epoch registers to random values a few below the carry out of the low word while reset is asserted in its second run, and fails unless every time base carries into the high word.
