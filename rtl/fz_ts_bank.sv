@@ -164,8 +164,9 @@ module fz_ts_bank
   logic          [                 INDEX_W-1:0]            p2p_order_index;
   logic                                                    xchg_out_room;
   logic                                                    p2p_out_room;
-  logic          [          INDEX_W+NOTE_W-1:0]            xchg_out_in;
-  logic          [          INDEX_W+NOTE_W-1:0]            p2p_out_in;
+  logic                                                    p2p_turn_r;
+  logic          [                 INDEX_W-1:0]            note_read_index;
+  logic          [          INDEX_W+NOTE_W-1:0]            note_read;
   logic          [          INDEX_W+NOTE_W-1:0]            xchg_out_data;
   logic          [          INDEX_W+NOTE_W-1:0]            p2p_out_data;
 
@@ -455,11 +456,21 @@ module fz_ts_bank
       .o_count(p2p_order_count)
   );
 
-  // the key of a pending entry stays in place, so it is read when the entry leaves its queue
-  assign xchg_order_pop = xchg_order_valid && xchg_out_room;
-  assign p2p_order_pop = p2p_order_valid && p2p_out_room;
-  assign xchg_out_in = {xchg_order_index, fz_port_t'(PORT), key_r[xchg_order_index]};
-  assign p2p_out_in = {p2p_order_index, fz_port_t'(PORT), key_r[p2p_order_index]};
+  // The key of a pending entry stays in place, so it is read when the entry leaves its queue. The
+  // two queues share one key read and take turns, since a bank stores at most one entry a cycle.
+  assign xchg_order_pop = xchg_order_valid && xchg_out_room
+      && !(p2p_turn_r && p2p_order_valid && p2p_out_room);
+  assign p2p_order_pop = p2p_order_valid && p2p_out_room && !xchg_order_pop;
+  assign note_read_index = xchg_order_pop ? xchg_order_index : p2p_order_index;
+  assign note_read = {note_read_index, fz_port_t'(PORT), key_r[note_read_index]};
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      p2p_turn_r <= 1'b0;
+    end else if (xchg_order_pop || p2p_order_pop) begin
+      p2p_turn_r <= xchg_order_pop;
+    end
+  end
 
   fz_fifo #(
       .WIDTH(INDEX_W + NOTE_W),
@@ -469,7 +480,7 @@ module fz_ts_bank
       .i_rst_n(i_rst_n),
       .i_valid(xchg_order_pop),
       .o_ready(xchg_out_room),
-      .i_data (xchg_out_in),
+      .i_data (note_read),
       .o_valid(o_note_xchg_valid),
       .i_ready(i_note_xchg_ready),
       .o_data (xchg_out_data),
@@ -484,7 +495,7 @@ module fz_ts_bank
       .i_rst_n(i_rst_n),
       .i_valid(p2p_order_pop),
       .o_ready(p2p_out_room),
-      .i_data (p2p_out_in),
+      .i_data (note_read),
       .o_valid(o_note_p2p_valid),
       .i_ready(i_note_p2p_ready),
       .o_data (p2p_out_data),
