@@ -122,24 +122,27 @@ period as input and output delay on the unit's own ports (`make synth-units`):
 
 | unit | module | copies | cells | registers | area (um²) | worst slack (ps) |
 |---|---|---:|---:|---:|---:|---:|
-| timestamp store | `fz_ts_store` | 1 | 338,522 | 79,314 | 59,843.2 | 873.5 |
+| timestamp store | `fz_ts_store` | 1 | 379,802 | 83,246 | 65,915.3 | 963.5 |
 | TX shim | `fz_tx_shim` | 8 | 17,012 | 4,586 | 2,683.0 | 474.3 |
 | RX shim | `fz_rx_shim` | 8 | 14,524 | 4,222 | 2,318.5 | 200.6 |
 | registers | `fz_regs` | 1 | 104,420 | 24,140 | 14,165.6 | 465.0 |
 | frame generator | `fz_msg_gen` | 1 | 53,488 | 13,029 | 7,946.7 | 714.2 |
 | peer delay | `fz_p2p` | 1 | 46,543 | 12,547 | 6,957.7 | 121.0 |
 | trapped-frame path | `fz_msg_rx` | 1 | 38,589 | 10,797 | 10,047.5 | 465.3 |
-| time bases | `fz_phc` | 1 | 31,232 | 11,971 | 5,112.2 | -37.8 |
+| time bases | `fz_phc` | 1 | 32,049 | 12,231 | 5,230.2 | 111.3 |
 | exchange | `fz_xchg` | 1 | 32,105 | 10,120 | 7,476.6 | 392.4 |
-| servo | `fz_servo` | 1 | 20,324 | 4,155 | 2,922.7 | 10.9 |
+| servo | `fz_servo` | 1 | 23,421 | 4,755 | 3,372.4 | 150.7 |
 | 1PPS | `fz_pps` | 1 | 22,977 | 8,678 | 3,838.7 | 367.8 |
-| every copy of every unit | | | 940,488 | 245,215 | 158,322.8 | |
+| every copy of every unit | | | 985,682 | 250,007 | 164,962.6 | |
 
 The store's two full-key comparators per bank became one shared by inserts and lookups, which took
 the store alone from 386,887 to 326,857 cells (`make synth TOP=fz_ts_store`, measured before the
 step epoch grew to 64 bits, which the table above includes). The store's occupancy count (a
-registered population count per bank) added 1,431 cells. The time unit misses by 37.8 ps alone
-under the unit constraints above, on a path that meets the clock in the whole design. Both synthesis
+registered population count per bank) added 1,431 cells. The rows of the store, the time unit and
+the servo were measured again after notifications came to be held in the bank and software slews
+came to load the slew guard (`make synth-units SYNTH_UNITS="fz_ts_store fz_phc fz_servo"`); the
+held notifications added 41,280 cells to the store, and the total row adds these three rows to the
+earlier figures of the others. The time unit, which missed by 37.8 ps before, now meets the clock. Both synthesis
 figures were measured on the RTL before the store status read's one-port index mask, the last RTL
 change, which adds no logic at eight ports.
 
