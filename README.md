@@ -74,8 +74,8 @@ The test command, as CI runs it:
 make ci
 ```
 
-`make ci` runs `make lint`, `make test`, `make elab` and `make mutants-ci`, every step even after a
-failure, and ends with the line `N passed, M failed` of the test step. `.ci/run` installs the
+`make ci` runs `make lint`, `make test`, `make elab`, `make formal` and `make mutants-ci`, every
+step even after a failure, and ends with the line `N passed, M failed` of the test step. `.ci/run` installs the
 packages that the tests use and then runs `make ci`.
 
 | Target | What it does |
@@ -88,6 +88,7 @@ packages that the tests use and then runs `make ci`.
 | `make pps-servo` | the time unit, the 1PPS unit and the servo alone, steered from an ideal 1PPS source for four simulated seconds in the simulator and three in Verilator, against the NumPy model (long, not in `make test`) |
 | `make pps-servo-model` | the 1PPS loop in the NumPy model alone over a sweep of oscillator errors, judged against the servo chapter's bound |
 | `make elab` | synthesis lint of every build: no latch, loop, undriven or multiply driven net |
+| `make formal` | every SymbiYosys proof in `dv/formal/` at reduced sizes, one verdict line per property; `FORMAL_JOBS=`, `FORMAL_TIMEOUT=` and `FORMAL_ONLY=` |
 | `make synth` | synthesis at 312.5 MHz, ASAP7 slow corner, results and every failing endpoint in `build/synth/` |
 | `make synth-units` | each unit synthesized alone with the same script and constraints, table in `build/synth-units/units.md` |
 | `make model` | the Murphi models in `dv/model/murphi/` |
@@ -169,8 +170,14 @@ after it masks the port index of the store status read in the one-port build (`m
   needs faster evaluation of the design. The servo modes cases 5 to 7 take several minutes each in
   Verilator. On a heavily loaded host the Verilator build of the default block can pass
   `BUILD_TIMEOUT` (2,700 s), and every test of that group then fails as "build timed out".
-- Coverage is measured (`make coverage`) but is not a CI gate. Formal proofs, equivalence runs and
-  place and route (`make pnr`) are not built.
+- Coverage is measured (`make coverage`) but is not a CI gate. Equivalence runs and place and route
+  (`make pnr`) are not built.
+- The store lookup is proved (`make formal`) with one bank of four entries only. With two banks the
+  proof did not finish within six minutes, so it is not part of `make formal`.
+- `fz_fifo` is proved in its flop form only. Its RAM form (queues over 4,096 bits) maps to macros
+  under synthesis and has no model in the proofs. Queues and the merge are proved with 8-bit items.
+- The proof harnesses in `dv/formal/` read internal registers of the store bank, the store, the
+  merge and the exchange context by name, so renaming one of them breaks its proof.
 - Store notifications wait in their bank until taken, so none is lost (store chapter, Queues).
   NOTE_OVERFLOW is kept as an error count that legal traffic cannot raise, so its count and its
   interrupt bit are never seen set in any test. Entries that wait for their notification are not
