@@ -653,7 +653,31 @@ module fz_ts_bank
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !model_read_r || (o_rdata === model_read_entry_r))
   else $error("fz_ts_bank: lookup returned other data than was stored");
 
-  // every valid entry stays with its key until exactly one of a hit, aging or a flush
+  // every valid entry stays with its key until exactly one of a hit, aging or a flush. An entry
+  // with a notification does not age, and once freed it stays held until its release.
+  logic [TS_DEPTH-1:0] model_pending_r;
+  logic [TS_DEPTH-1:0] model_release;
+
+  always_comb begin
+    for (int i = 0; i < TS_DEPTH; i++) begin
+      model_release[i] = (i_release_xchg && (i_release_xchg_index == INDEX_W'(i)))
+          || (i_release_p2p && (i_release_p2p_index == INDEX_W'(i)));
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      model_pending_r <= '0;
+    end else begin
+      model_pending_r <= (model_pending_r & ~model_release)
+          | ((note_xchg_push || note_p2p_push) ? ins2_alloc_r : '0);
+    end
+  end
+
+  a_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) pending_r == model_pending_r)
+  else $error("fz_ts_bank: entry with a notification released early or reused");
+
   logic [TS_DEPTH-1:0][AGE_W-1:0] model_age_r;
   logic [TS_DEPTH-1:0] model_valid_r;
   logic [TS_DEPTH-1:0] model_hit;
@@ -682,10 +706,10 @@ module fz_ts_bank
       model_written_r <= ins2_store ? ins2_alloc_r : '0;
       for (int i = 0; i < TS_DEPTH; i++) begin
         model_gone_r[i] <= !i_enable || (i_tick && (i_age_limit != '0) && !model_hit[i]
-            && (model_age_r[i] == i_age_limit - 1'b1));
+            && !model_pending_r[i] && (model_age_r[i] == i_age_limit - 1'b1));
         if (!valid_vec[i]) begin
           model_age_r[i] <= '0;
-        end else if (i_tick && (i_age_limit != '0)) begin
+        end else if (i_tick && (i_age_limit != '0) && !model_pending_r[i]) begin
           model_age_r[i] <= model_age_r[i] + 1'b1;
         end
       end
@@ -710,59 +734,26 @@ module fz_ts_bank
   assert property (@(posedge i_clk) disable iff (!i_rst_n) owner_error == '0)
   else $error("fz_ts_bank: entry lost, duplicated or left by a wrong cause");
 
-  // a notification reaches the head of its queue only after its entry has been valid
-  localparam int NOTE_PTR_W = $clog2(NOTE_DEPTH);
-
-  logic [1:0] note_push_vec;
-  logic [1:0] note_pop_vec;
-  logic [1:0] note_head_vec;
-  logic [1:0][NOTE_PTR_W-1:0] model_note_head_r;
-  logic [1:0][NOTE_PTR_W-1:0] model_note_tail_r;
-  logic [1:0][NOTE_DEPTH-1:0] model_note_seen_r;
-  logic [1:0][NOTE_DEPTH-1:0][INDEX_W-1:0] model_note_index_r;
-  fz_ts_key_t [1:0][NOTE_DEPTH-1:0] model_note_key_r;
-  logic [1:0][NOTE_DEPTH-1:0] model_note_now;
-
-  assign note_push_vec = {note_p2p_push && note_p2p_room, note_xchg_push && note_xchg_room};
-  assign note_pop_vec = {
-    o_note_p2p_valid && i_note_p2p_ready, o_note_xchg_valid && i_note_xchg_ready
-  };
-  assign note_head_vec = {o_note_p2p_valid, o_note_xchg_valid};
-
-  always_comb begin
-    for (int queue = 0; queue < 2; queue++) begin
-      for (int slot = 0; slot < NOTE_DEPTH; slot++) begin
-        model_note_now[queue][slot] = valid_vec[model_note_index_r[queue][slot]]
-            && (key_r[model_note_index_r[queue][slot]] == model_note_key_r[queue][slot]);
-      end
-    end
-  end
+  // a notification leaves the port stage only with the key of an entry that has been valid since
+  // its write
+  logic [TS_DEPTH-1:0] model_seen_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      model_note_head_r <= '0;
-      model_note_tail_r <= '0;
+      model_seen_r <= '0;
     end else begin
-      for (int queue = 0; queue < 2; queue++) begin
-        model_note_seen_r[queue] <= model_note_seen_r[queue] | model_note_now[queue];
-        if (note_push_vec[queue]) begin
-          model_note_key_r[queue][model_note_tail_r[queue]] <= ins2_r.key;
-          model_note_index_r[queue][model_note_tail_r[queue]] <= ins2_index;
-          model_note_seen_r[queue][model_note_tail_r[queue]] <= 1'b0;
-          model_note_tail_r[queue] <= model_note_tail_r[queue] + 1'b1;
-        end
-        if (note_pop_vec[queue]) begin
-          model_note_head_r[queue] <= model_note_head_r[queue] + 1'b1;
-        end
-      end
+      model_seen_r <= (model_seen_r | valid_vec) & ~(ins2_store ? ins2_alloc_r : '0);
     end
   end
 
   a_note_after_entry :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (!note_head_vec[0] || model_note_seen_r[0][model_note_head_r[0]] || model_note_now[0][model_note_head_r[0]])
-    && (!note_head_vec[1] || model_note_seen_r[1][model_note_head_r[1]]
-    || model_note_now[1][model_note_head_r[1]]))
+    (!o_note_xchg_valid || (model_seen_r[o_note_xchg_index]
+      && (o_note_xchg == fz_ts_note_t
+'{port: fz_port_t'(PORT), key: key_r[o_note_xchg_index]}
+  ))) && (!o_note_p2p_valid || (model_seen_r[o_note_p2p_index] && (o_note_p2p == fz_ts_note_t
+'{port: fz_port_t'(PORT), key: key_r[o_note_p2p_index]}
+  ))))
   else $error("fz_ts_bank: notification ahead of its entry");
 `endif
 

@@ -483,7 +483,109 @@ module fz_ts_store
 `endif
 
 `ifndef SYNTHESIS
-  // lossless notifications
+  // lossless notifications: a reference of each port's insert order per destination, from the write
+  // of the entry to the take from the output queue, also proved at four entries
+  logic [1:0] model_take;
+  fz_port_t [1:0] model_take_port;
+  index_t [1:0] model_take_index;
+  logic [1:0][NUM_PORTS-1:0][INDEX_W:0] model_queued;
+  logic [1:0][NUM_PORTS-1:0][INDEX_W+1:0] chain_queued;
+  logic [1:0] model_balance;
+
+  assign model_take = {
+    o_note_p2p_valid && i_note_p2p_ready, o_note_xchg_valid && i_note_xchg_ready
+  };
+  assign model_take_port = {o_note_p2p.port, o_note_xchg.port};
+  assign model_take_index = {
+    index_t'(note_p2p_out[HELD_W-1:NOTE_W]), index_t'(note_xchg_out[HELD_W-1:NOTE_W])
+  };
+
+  for (genvar port = 0; port < NUM_PORTS; port++) begin : g_note_model
+    logic [1:0] push;
+    index_t push_index;
+    logic [1:0] take;
+    index_t model_index_r[2][TS_DEPTH];
+    index_t [1:0] head_r;
+    index_t [1:0] tail_r;
+    logic [1:0][INDEX_W:0] count_r;
+    logic [1:0][TS_DEPTH-1:0] member_r;
+    logic [TS_DEPTH-1:0] released;
+
+    assign push = {g_bank[port].u_bank.note_p2p_push, g_bank[port].u_bank.note_xchg_push};
+    assign push_index = g_bank[port].u_bank.ins2_index;
+    assign take[0] = model_take[0] && (model_take_port[0] == fz_port_t'(port));
+    assign take[1] = model_take[1] && (model_take_port[1] == fz_port_t'(port));
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        head_r   <= '0;
+        tail_r   <= '0;
+        count_r  <= '0;
+        member_r <= '0;
+      end else begin
+        for (int queue = 0; queue < 2; queue++) begin
+          if (push[queue]) begin
+            model_index_r[queue][tail_r[queue]] <= push_index;
+            tail_r[queue] <= (int'(tail_r[queue]) == TS_DEPTH - 1) ? '0 : tail_r[queue] + 1'b1;
+          end
+          if (take[queue]) begin
+            head_r[queue] <= (int'(head_r[queue]) == TS_DEPTH - 1) ? '0 : head_r[queue] + 1'b1;
+          end
+          count_r[queue] <= count_r[queue] + (INDEX_W + 1)'(push[queue]) - (INDEX_W + 1)'(take[queue]);
+          member_r[queue] <= (member_r[queue] & ~(take[queue] ? TS_DEPTH'(1) << model_take_index[queue] : '0))
+              | (push[queue] ? TS_DEPTH'(1) << push_index : '0);
+        end
+      end
+    end
+
+    always_comb begin
+      released = '0;
+      if (release_xchg[port]) released[release_xchg_index_r] = 1'b1;
+      if (release_p2p[port]) released[release_p2p_index_r] = 1'b1;
+    end
+
+    assign model_queued[0][port] = count_r[0];
+    assign model_queued[1][port] = count_r[1];
+    assign chain_queued[0][port] = (INDEX_W + 2)'(g_bank[port].u_bank.xchg_order_count)
+        + (INDEX_W + 2)'(g_bank[port].u_bank.xchg_out_count);
+    assign chain_queued[1][port] = (INDEX_W + 2)'(g_bank[port].u_bank.p2p_order_count)
+        + (INDEX_W + 2)'(g_bank[port].u_bank.p2p_out_count);
+
+    a_note_order :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (!take[0] || ((count_r[0] != '0) && (model_take_index[0] == model_index_r[0][head_r[0]])))
+      && (!take[1] || ((count_r[1] != '0) && (model_take_index[1] == model_index_r[1][head_r[1]]))))
+    else
+      $error("fz_ts_store: notification of port %0d out of insert order, lost or repeated", port);
+
+    a_note_place :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      ((member_r[0] & member_r[1]) == '0) && ((member_r[0] & released) == '0)
+      && ((member_r[1] & released) == '0)
+      && ((member_r[0] | member_r[1] | released) == g_bank[port].u_bank.pending_r)
+      && ((push[0] || push[1]) ? ((member_r[0] | member_r[1]) & (TS_DEPTH'(1) << push_index)) == '0 : 1'b1))
+    else $error("fz_ts_store: pending entry of port %0d without exactly one place", port);
+  end
+
+  // notifications of all ports in the order queues, port stages and output queue
+  always_comb begin
+    for (int queue = 0; queue < 2; queue++) begin
+      int model_sum;
+      int chain_sum;
+      model_sum = 0;
+      chain_sum = (queue == 0) ? int'(u_note_xchg.out_count) : int'(u_note_p2p.out_count);
+      for (int port = 0; port < NUM_PORTS; port++) begin
+        model_sum = model_sum + int'(model_queued[queue][port]);
+        chain_sum = chain_sum + int'(chain_queued[queue][port]);
+      end
+      model_balance[queue] = model_sum == chain_sum;
+    end
+  end
+
+  a_note_queued :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) model_balance == 2'b11)
+  else $error("fz_ts_store: notifications queued differ from those pending and not taken");
+
   a_no_note_overflow :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !o_note_overflow)
   else $error("fz_ts_store: notification lost");

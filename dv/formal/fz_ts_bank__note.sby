@@ -1,13 +1,13 @@
-# property: a notification reaches the head of its queue only once an entry with its key has been valid in the bank
+# property: a notification offered by the port stage or the output queue carries the port and key of an entry that has been valid in the bank since its write (four entries, output queues of four and the release as the store drives them)
 [options]
 mode prove
-depth 4
+depth 1
 
 [engines]
-smtbmc yices
+smtbmc bitwuzla
 
 [script]
-read_slang -D SYNTHESIS -D KEY_LEMMAS -D CHECK_NOTE fz_pkg.sv fz_fifo.sv fz_ram_1p.sv fz_ts_pulse.sv fz_ts_bank.sv fz_ts_bank_formal.sv --top fz_ts_bank_formal
+read_slang -D SYNTHESIS -D OUT_QUEUES -D QUEUE_LEMMAS -D CHECK_NOTE fz_pkg.sv fz_fifo.sv fz_ram_1p.sv fz_ts_pulse.sv fz_ts_merge.sv fz_ts_bank.sv fz_ts_bank_formal.sv --top fz_ts_bank_formal
 prep -top fz_ts_bank_formal
 
 [files]
@@ -15,5 +15,6 @@ rtl/fz_pkg.sv
 rtl/fz_fifo.sv
 rtl/fz_ram_1p.sv
 rtl/fz_ts_pulse.sv
+rtl/fz_ts_merge.sv
 rtl/fz_ts_bank.sv
 dv/formal/fz_ts_bank_formal.sv

@@ -1,4 +1,4 @@
-# property: the occupancy output equals the number of entries in use one cycle earlier
+# property: the occupancy output equals the number of entries stored, taken or held one cycle earlier
 [options]
 mode prove
 depth 4

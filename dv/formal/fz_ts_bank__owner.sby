@@ -1,4 +1,4 @@
-# property: every stored entry stays valid with its key and data until it leaves by exactly one of a lookup hit (then read once), aging or a flush
+# property: every stored entry stays valid with its key and data until it leaves by exactly one of a lookup hit (then read once), aging or a flush; an entry with a pending notification does not age and, once freed, is held until the one release of its index
 [options]
 mode prove
 depth 4

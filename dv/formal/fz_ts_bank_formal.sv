@@ -20,13 +20,21 @@ module fz_ts_bank_formal
     input logic          i_note_p2p_ready,
     input logic          i_sw_ready,
     input logic          i_track,
-    input logic          i_track_p2p,
+    // releases as the store drives them, used unless the output queues are modelled
+    input logic          i_release_xchg,
+    input logic    [$clog2(TS_DEPTH)-1:0] i_release_xchg_index,
+    input logic          i_release_p2p,
+    input logic    [$clog2(TS_DEPTH)-1:0] i_release_p2p_index,
     // symbolic key and the entry that every insert under it carries
     input fz_ts_key_t    i_key,
-    input fz_ts_entry_t  i_entry
+    input fz_ts_entry_t  i_entry,
+    // symbolic entry index of the notification proofs
+    input logic    [$clog2(TS_DEPTH)-1:0] i_watch
 );
 
   localparam int INDEX_W = $clog2(TS_DEPTH);
+  localparam int NOTE_W = $bits(fz_ts_note_t);
+  localparam int HELD_W = INDEX_W + NOTE_W;
 
   logic             compare_busy;
   logic             hit;
@@ -44,6 +52,14 @@ module fz_ts_bank_formal
   logic             note_overflow;
   logic             sw_overflow;
   fz_ts_occupancy_t occupancy;
+  logic             release_xchg;
+  logic [INDEX_W-1:0] release_xchg_index;
+  logic             release_p2p;
+  logic [INDEX_W-1:0] release_p2p_index;
+  logic [INDEX_W-1:0] note_xchg_index;
+  logic [INDEX_W-1:0] note_p2p_index;
+  logic             stage_xchg_ready;
+  logic             stage_p2p_ready;
 
   fz_ts_bank #(
       .PORT    (0),
@@ -65,14 +81,20 @@ module fz_ts_bank_formal
       .i_read           (read),
       .o_rdata          (rdata),
       .o_note_xchg_valid(note_xchg_valid),
-      .i_note_xchg_ready,
+      .i_note_xchg_ready(stage_xchg_ready),
       .o_note_xchg      (note_xchg),
       .o_note_p2p_valid (note_p2p_valid),
-      .i_note_p2p_ready,
+      .i_note_p2p_ready (stage_p2p_ready),
       .o_note_p2p       (note_p2p),
       .o_sw_valid       (sw_valid),
       .i_sw_ready,
       .o_sw             (sw),
+      .i_release_xchg      (release_xchg),
+      .i_release_xchg_index(release_xchg_index),
+      .i_release_p2p       (release_p2p),
+      .i_release_p2p_index (release_p2p_index),
+      .o_note_xchg_index   (note_xchg_index),
+      .o_note_p2p_index    (note_p2p_index),
       .o_duplicate      (duplicate),
       .o_overflow       (overflow),
       .o_aged           (aged),
@@ -149,6 +171,65 @@ module fz_ts_bank_formal
   end
 `endif
 
+`ifdef OUT_QUEUES
+  // the store at one port: an output queue of four per destination after the port stage, and the
+  // release of an entry in the cycle after its notification is taken
+  logic [1:0] stage_valid;
+  logic [1:0] stage_ready;
+  logic [1:0][HELD_W-1:0] stage_data;
+  logic [1:0] out_valid;
+  logic [1:0] out_ready;
+  logic [1:0][HELD_W-1:0] out_data;
+  logic [1:0] take;
+  logic [1:0] release_r;
+  logic [1:0][INDEX_W-1:0] release_index_r;
+
+  assign stage_valid = {note_p2p_valid, note_xchg_valid};
+  assign stage_data = {{note_p2p_index, note_p2p}, {note_xchg_index, note_xchg}};
+  assign stage_xchg_ready = stage_ready[0];
+  assign stage_p2p_ready = stage_ready[1];
+  assign out_ready = {i_note_p2p_ready, i_note_xchg_ready};
+  assign take = out_valid & out_ready;
+
+  for (genvar queue = 0; queue < 2; queue++) begin : g_out
+    fz_ts_merge #(
+        .NUM_PORTS(1),
+        .WIDTH    (HELD_W),
+        .DEPTH    (4)
+    ) u_merge (
+        .i_clk,
+        .i_rst_n,
+        .i_valid(stage_valid[queue]),
+        .o_ready(stage_ready[queue]),
+        .i_data (stage_data[queue]),
+        .o_valid(out_valid[queue]),
+        .i_ready(out_ready[queue]),
+        .o_data (out_data[queue])
+    );
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      release_r <= '0;
+    end else begin
+      release_r <= take;
+    end
+    release_index_r <= {out_data[1][HELD_W-1:NOTE_W], out_data[0][HELD_W-1:NOTE_W]};
+  end
+
+  assign release_xchg = release_r[0];
+  assign release_xchg_index = release_index_r[0];
+  assign release_p2p = release_r[1];
+  assign release_p2p_index = release_index_r[1];
+`else
+  assign stage_xchg_ready = i_note_xchg_ready;
+  assign stage_p2p_ready = i_note_p2p_ready;
+  assign release_xchg = i_release_xchg;
+  assign release_xchg_index = i_release_xchg_index;
+  assign release_p2p = i_release_p2p;
+  assign release_p2p_index = i_release_p2p_index;
+`endif
+
   // lemmas shared by the checks: the entry written is free, and a lookup's read never meets a write
   logic [TS_DEPTH-1:0] free_now;
   assign free_now = dut.free_vec;
@@ -186,12 +267,14 @@ module fz_ts_bank_formal
 `endif
 
 `ifdef CHECK_OWNER
-  // one tracked entry from its store until it leaves by a hit, by aging or by a flush
-  typedef enum logic [1:0] {
+  // one tracked entry from its store until it leaves by a hit, by aging or by a flush, and when its
+  // notification is pending, held after that until the release of its index
+  typedef enum logic [2:0] {
     OWN_NONE,
     OWN_LIVE,
     OWN_TAKEN,
-    OWN_READ
+    OWN_READ,
+    OWN_HELD
   } own_e;
 
   own_e own_r;
@@ -200,12 +283,18 @@ module fz_ts_bank_formal
   fz_ts_key_t own_key_r;
   fz_ts_entry_t own_entry_r;
   logic [3:0] own_age_r;
+  logic own_pending_r;
+  logic own_release;
+  logic own_pending;
   logic leave_hit;
   logic leave_age;
   logic leave_flush;
 
+  assign own_release = (release_xchg && release_xchg_index == own_index_r)
+      || (release_p2p && release_p2p_index == own_index_r);
+  assign own_pending = own_pending_r && !own_release;
   assign leave_hit = i_compare && i_enable && i_compare_key == own_key_r;
-  assign leave_age = i_enable && i_tick && i_age_limit != '0 && !leave_hit
+  assign leave_age = i_enable && i_tick && i_age_limit != '0 && !leave_hit && !own_pending_r
       && own_age_r == i_age_limit - 1'b1;
   assign leave_flush = !i_enable;
 
@@ -214,28 +303,31 @@ module fz_ts_bank_formal
       own_r     <= OWN_NONE;
       tracked_r <= 1'b0;
     end else begin
+      own_pending_r <= own_pending;
       unique case (own_r)
         OWN_NONE: begin
           if (i_track && !tracked_r && dut.ins2_store) begin
-            own_r       <= OWN_LIVE;
-            tracked_r   <= 1'b1;
-            own_index_r <= dut.ins2_index;
-            own_key_r   <= dut.ins2_r.key;
-            own_entry_r <= dut.ins2_r.entry;
-            own_age_r   <= '0;
+            own_r         <= OWN_LIVE;
+            tracked_r     <= 1'b1;
+            own_index_r   <= dut.ins2_index;
+            own_key_r     <= dut.ins2_r.key;
+            own_entry_r   <= dut.ins2_r.entry;
+            own_age_r     <= '0;
+            own_pending_r <= dut.ins2_r.consumer == CONS_XCHG || dut.ins2_r.consumer == CONS_P2P;
           end
         end
         OWN_LIVE: begin
           if (leave_hit) begin
             own_r <= OWN_TAKEN;
           end else if (leave_age || leave_flush) begin
-            own_r <= OWN_NONE;
-          end else if (i_tick && i_age_limit != '0) begin
+            own_r <= own_pending ? OWN_HELD : OWN_NONE;
+          end else if (i_tick && i_age_limit != '0 && !own_pending_r) begin
             own_age_r <= own_age_r + 1'b1;
           end
         end
         OWN_TAKEN: own_r <= OWN_READ;
-        default:   own_r <= OWN_NONE;
+        OWN_READ:  own_r <= own_pending ? OWN_HELD : OWN_NONE;
+        default:   if (!own_pending) own_r <= OWN_NONE;
       endcase
     end
   end
@@ -256,6 +348,10 @@ module fz_ts_bank_formal
         assert (dut.state_r[own_index_r] == 2'd2 && dut.read_r && dut.read_index_r == own_index_r);
         assert (rdata == own_entry_r);
       end
+      // a held entry is neither compared nor free until its release
+      if (own_r == OWN_HELD) assert (dut.state_r[own_index_r] == 2'd0 && !dut.free_vec[own_index_r]);
+      if (own_r != OWN_NONE) assert (dut.pending_r[own_index_r] == own_pending_r);
+      if (own_r == OWN_NONE && tracked_r) assert (!own_pending_r);
       if (compare_r) assert (!dut.ins2_valid_r);
       if (dut.ins2_valid_r) assert ((dut.ins2_alloc_r & (dut.ins2_alloc_r - 1'b1)) == '0 && (dut.ins2_alloc_r & ~free_now) == '0);
       for (int i = 0; i < TS_DEPTH; i++) begin
@@ -266,80 +362,227 @@ module fz_ts_bank_formal
   end
 `endif
 
-`ifdef CHECK_NOTE
-  // one tracked notification: when it first shows at the head of its queue, an entry with its key
-  // has been valid in the table
-  logic note_tracked_r;
-  logic note_live_r;
-  logic note_p2p_r;
-  fz_ts_key_t note_key_r;
-  logic [2:0] note_ahead_r;
-  logic entry_seen_r;
-  logic entry_now;
-  logic note_push;
-  logic note_pop;
-  logic [2:0] note_count;
+`ifdef QUEUE_LEMMAS
+  // reference order of the notifications of each destination, from the insert that writes the
+  // entry to the take from the output queue, against the chain of order queue, port stage and output
+  // queue. The chain holds indexes; the port stage and the output queue also hold the key.
+  localparam int COUNT_W = $clog2(TS_DEPTH + 1);
 
-  // a push into a full queue is dropped and counted, so only a taken push is tracked
-  assign note_push = note_p2p_r ? (dut.note_p2p_push && dut.note_p2p_room)
-                                : (dut.note_xchg_push && dut.note_xchg_room);
-  assign note_pop = note_p2p_r ? (note_p2p_valid && i_note_p2p_ready)
-                               : (note_xchg_valid && i_note_xchg_ready);
-  assign note_count = note_p2p_r ? dut.note_p2p_count : dut.note_xchg_count;
+  logic [1:0][TS_DEPTH-1:0][INDEX_W-1:0] ref_index_r;
+  logic [1:0][COUNT_W-1:0] ref_count_r;
+  logic [1:0] ref_push;
+  logic [TS_DEPTH-1:0] seen_r;
+  logic [INDEX_W-1:0] watch_r;
+  fz_ts_note_t watch_note;
+
+  // one symbolic entry whose key the notifications are checked against
+  always_ff @(posedge i_clk) begin
+    watch_r <= i_watch;
+  end
 
   always_comb begin
-    entry_now = 1'b0;
-    for (int i = 0; i < TS_DEPTH; i++) begin
-      if (dut.state_r[i] == 2'd1 && dut.key_r[i] == note_key_r) entry_now = 1'b1;
-    end
+    if (!start_r) assume (i_watch == watch_r);
   end
+
+  assign watch_note = '{port: fz_port_t'(0), key: dut.key_r[watch_r]};
+
+  assign ref_push = {dut.note_p2p_push, dut.note_xchg_push};
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      note_tracked_r <= 1'b0;
-      note_live_r    <= 1'b0;
-    end else if (!note_tracked_r) begin
-      // the queue is chosen a cycle ahead and kept once a push of it is tracked
-      if (!(i_track && note_push && dut.note_data.key == i_key)) note_p2p_r <= i_track_p2p;
-      if (i_track && note_push && dut.note_data.key == i_key) begin
-        note_tracked_r <= 1'b1;
-        note_live_r    <= 1'b1;
-        note_key_r     <= i_key;
-        note_ahead_r   <= note_count - 3'(note_pop);
-        entry_seen_r   <= 1'b0;
+      ref_count_r <= '0;
+      seen_r <= '0;
+    end else begin
+      for (int queue = 0; queue < 2; queue++) begin
+        for (int slot = 0; slot < TS_DEPTH; slot++) begin
+          if (take[queue] && slot + 1 < TS_DEPTH) ref_index_r[queue][slot] <= ref_index_r[queue][slot+1];
+          if (ref_push[queue] && int'(ref_count_r[queue]) - int'(take[queue]) == slot) begin
+            ref_index_r[queue][slot] <= dut.ins2_index;
+          end
+        end
+        ref_count_r[queue] <= ref_count_r[queue] + COUNT_W'(ref_push[queue]) - COUNT_W'(take[queue]);
       end
-    end else if (note_live_r) begin
-      entry_seen_r <= entry_seen_r || entry_now;
-      if (note_pop) begin
-        if (note_ahead_r == '0) note_live_r <= 1'b0;
-        else note_ahead_r <= note_ahead_r - 1'b1;
+      // an entry has been seen valid since its last write
+      for (int i = 0; i < TS_DEPTH; i++) begin
+        if (dut.ins2_store && dut.ins2_alloc_r[i]) seen_r[i] <= 1'b0;
+        else if (dut.valid_vec[i]) seen_r[i] <= 1'b1;
       end
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    if (i_rst_n && !start_r && note_live_r) begin
-      if (note_ahead_r == '0) begin
-        assert (note_p2p_r ? note_p2p_valid : note_xchg_valid);
-        assert (entry_seen_r || entry_now);
-      end
-      assert (note_ahead_r < note_count);
+  // the three queues of the chain, output queue first
+  logic [1:0][3:0][HELD_W-1:0] out_mem;
+  logic [1:0][1:0] out_rd;
+  logic [1:0][2:0] out_count;
+  logic [1:0][1:0] out_wr;
+  logic [1:0][1:0][HELD_W-1:0] stage_mem;
+  logic [1:0] stage_rd;
+  logic [1:0][1:0] stage_count;
+  logic [1:0] stage_wr;
+  logic [1:0][3:0][INDEX_W-1:0] order_mem;
+  logic [1:0][1:0] order_rd;
+  logic [1:0][2:0] order_count;
+  logic [1:0][1:0] order_wr;
+
+  for (genvar queue = 0; queue < 2; queue++) begin : g_chain
+    for (genvar slot = 0; slot < 4; slot++) begin : g_slot
+      assign out_mem[queue][slot] = g_out[queue].u_merge.u_out.g_flops.mem[slot];
     end
-    if (i_rst_n && !start_r) assert (dut.note_xchg_count <= 3'd4 && dut.note_p2p_count <= 3'd4);
-    if (i_rst_n && !start_r) assert (!note_live_r || note_tracked_r);
-    if (i_rst_n && !start_r && note_live_r && !entry_seen_r) assert (entry_now);
+    assign out_rd[queue] = g_out[queue].u_merge.u_out.g_flops.rd_ptr_r;
+    assign out_wr[queue] = g_out[queue].u_merge.u_out.g_flops.wr_ptr_r;
+    assign out_count[queue] = g_out[queue].u_merge.u_out.count_r;
+  end
+
+  for (genvar slot = 0; slot < 2; slot++) begin : g_stage_slot
+    assign stage_mem[0][slot] = dut.u_note_xchg.g_flops.mem[slot];
+    assign stage_mem[1][slot] = dut.u_note_p2p.g_flops.mem[slot];
+  end
+
+  for (genvar slot = 0; slot < 4; slot++) begin : g_order_slot
+    assign order_mem[0][slot] = dut.u_xchg_order.g_flops.mem[slot];
+    assign order_mem[1][slot] = dut.u_p2p_order.g_flops.mem[slot];
+  end
+
+  assign stage_rd = {dut.u_note_p2p.g_flops.rd_ptr_r, dut.u_note_xchg.g_flops.rd_ptr_r};
+  assign stage_wr = {dut.u_note_p2p.g_flops.wr_ptr_r, dut.u_note_xchg.g_flops.wr_ptr_r};
+  assign stage_count = {dut.u_note_p2p.count_r, dut.u_note_xchg.count_r};
+  assign order_rd = {dut.u_p2p_order.g_flops.rd_ptr_r, dut.u_xchg_order.g_flops.rd_ptr_r};
+  assign order_wr = {dut.u_p2p_order.g_flops.wr_ptr_r, dut.u_xchg_order.g_flops.wr_ptr_r};
+  assign order_count = {dut.u_p2p_order.count_r, dut.u_xchg_order.count_r};
+
+  // place k of the chain of each destination
+  logic [1:0][TS_DEPTH-1:0][INDEX_W-1:0] chain_index;
+  logic [TS_DEPTH-1:0][2:0] places;
+  int pending_count;
+
+  for (genvar queue = 0; queue < 2; queue++) begin : g_place
+    for (genvar k = 0; k < TS_DEPTH; k++) begin : g_k
+      logic [2:0] stage_k;
+      logic [2:0] order_k;
+      logic [HELD_W-1:0] held;
+
+      assign stage_k = 3'(k) - out_count[queue];
+      assign order_k = stage_k - 3'(stage_count[queue]);
+
+      always_comb begin
+        if (3'(k) < out_count[queue]) begin
+          held = out_mem[queue][out_rd[queue]+2'(k)];
+        end else if (stage_k < 3'(stage_count[queue])) begin
+          held = stage_mem[queue][stage_rd[queue]+stage_k[0]];
+        end else begin
+          held = {order_mem[queue][order_rd[queue]+order_k[1:0]], NOTE_W'(0)};
+        end
+      end
+
+      assign chain_index[queue][k] = held[HELD_W-1:NOTE_W];
+    end
+  end
+
+  always_comb begin
+    for (int i = 0; i < TS_DEPTH; i++) begin
+      places[i] = '0;
+      for (int queue = 0; queue < 2; queue++) begin
+        for (int k = 0; k < TS_DEPTH; k++) begin
+          if (k < int'(ref_count_r[queue]) && ref_index_r[queue][k] == INDEX_W'(i)) places[i] = places[i] + 1'b1;
+        end
+        if (release_r[queue] && release_index_r[queue] == INDEX_W'(i)) places[i] = places[i] + 1'b1;
+      end
+    end
+    pending_count = 0;
+    for (int i = 0; i < TS_DEPTH; i++) begin
+      pending_count = pending_count + int'(dut.pending_r[i]);
+    end
+  end
+
+  // checked on the values of the current step, so that a proof of depth 1 is a plain induction
+  always_comb begin
+    if (i_rst_n && !start_r) begin
+      for (int queue = 0; queue < 2; queue++) begin
+        assert (out_count[queue] <= 3'd4 && out_wr[queue] == 2'(int'(out_rd[queue]) + int'(out_count[queue])));
+        assert (stage_count[queue] <= 2'd2 && stage_wr[queue] == 1'(int'(stage_rd[queue]) + int'(stage_count[queue])));
+        assert (order_count[queue] <= 3'd4 && order_wr[queue] == 2'(int'(order_rd[queue]) + int'(order_count[queue])));
+        assert (int'(ref_count_r[queue]) <= TS_DEPTH);
+        for (int k = 0; k < TS_DEPTH; k++) begin
+
+        end
+      end
+      assert (int'(ref_count_r[0]) + int'(ref_count_r[1]) + int'(release_r[0]) + int'(release_r[1]) == pending_count);
+`ifdef CHECK_NOTE
+      // slot by slot rather than by place in the chain, and for one symbolic entry, which keeps the
+      // key compares few
+      for (int i = 0; i < TS_DEPTH; i++) begin
+        if (dut.pending_r[i]) assert (seen_r[i] || dut.valid_vec[i]);
+      end
+      for (int queue = 0; queue < 2; queue++) begin
+        for (int slot = 0; slot < 4; slot++) begin
+          if (2'(slot - int'(out_rd[queue])) < 3'(out_count[queue])) begin
+            assert (seen_r[out_mem[queue][slot][HELD_W-1:NOTE_W]]);
+            if (out_mem[queue][slot][HELD_W-1:NOTE_W] == watch_r) assert (out_mem[queue][slot][NOTE_W-1:0] == watch_note);
+          end
+        end
+        for (int slot = 0; slot < 2; slot++) begin
+          if (1'(slot - int'(stage_rd[queue])) < 2'(stage_count[queue])) begin
+            assert (seen_r[stage_mem[queue][slot][HELD_W-1:NOTE_W]]);
+            if (stage_mem[queue][slot][HELD_W-1:NOTE_W] == watch_r) assert (stage_mem[queue][slot][NOTE_W-1:0] == watch_note);
+          end
+        end
+      end
+`endif
+      if (dut.ins2_valid_r) assert ((dut.ins2_alloc_r & (dut.ins2_alloc_r - 1'b1)) == '0 && (dut.ins2_alloc_r & ~free_now) == '0);
+      // every pending entry has exactly one place, and the chain holds the reference order
+      for (int queue = 0; queue < 2; queue++) begin
+        assert (int'(ref_count_r[queue]) == int'(out_count[queue]) + int'(stage_count[queue]) + int'(order_count[queue]));
+        for (int k = 0; k < TS_DEPTH; k++) begin
+          if (k < int'(ref_count_r[queue])) assert (chain_index[queue][k] == ref_index_r[queue][k]);
+        end
+      end
+      for (int i = 0; i < TS_DEPTH; i++) begin
+        assert (places[i] == 3'(dut.pending_r[i]));
+      end
+    end
+  end
+
+  always_comb begin
+    if (i_rst_n && !start_r) begin
+`ifdef CHECK_PLACE
+      for (int queue = 0; queue < 2; queue++) begin
+        if (take[queue]) assert (out_data[queue][HELD_W-1:NOTE_W] == ref_index_r[queue][0]);
+      end
+`endif
+`ifdef CHECK_ROOM
+      assert (!dut.note_xchg_push || dut.note_xchg_room);
+      assert (!dut.note_p2p_push || dut.note_p2p_room);
+`endif
+`ifdef CHECK_NOTE_OVERFLOW
+      assert (!note_overflow);
+`endif
+`ifdef CHECK_NOTE
+      // a notification offered by the port stage or the output queue names an entry that has been
+      // valid under its key since its write
+      for (int queue = 0; queue < 2; queue++) begin
+        if (out_valid[queue]) begin
+          assert (seen_r[out_data[queue][HELD_W-1:NOTE_W]]);
+          if (out_data[queue][HELD_W-1:NOTE_W] == watch_r) assert (out_data[queue][NOTE_W-1:0] == watch_note);
+        end
+        if (stage_valid[queue]) begin
+          assert (seen_r[stage_data[queue][HELD_W-1:NOTE_W]]);
+          if (stage_data[queue][HELD_W-1:NOTE_W] == watch_r) assert (stage_data[queue][NOTE_W-1:0] == watch_note);
+        end
+      end
+`endif
+    end
   end
 `endif
 
 `ifdef CHECK_OCCUPANCY
-  // occupancy is the number of entries in use one cycle earlier
+  // occupancy is the number of entries stored, taken or held one cycle earlier
   fz_ts_occupancy_t in_use;
   fz_ts_occupancy_t in_use_r;
 
   always_comb begin
     in_use = '0;
     for (int i = 0; i < TS_DEPTH; i++) begin
-      in_use = in_use + fz_ts_occupancy_t'(dut.state_r[i] != 2'd0);
+      in_use = in_use + fz_ts_occupancy_t'(dut.state_r[i] != 2'd0 || dut.pending_r[i]);
     end
   end
 
