@@ -126,13 +126,13 @@ Formal proofs
 
 SymbiYosys proves, at small sizes, the properties of the store, the queues and the exchange context pipeline that random simulation reaches least often. Each property is proved on the unit's own RTL, wrapped in a harness that sets the reduced parameters, drives every input freely within the unit's input rules, and holds symbolic values and the reference state of the property. The same property is written as a concurrent assertion at the end of the unit, with its own reference state, and runs in every simulation of the unit, unit benches and top-level tests alike.
 
-Each proof is one file ``dv/formal/<unit>__<property>.sby`` with a ``# property:`` line, and a bounded proof also has a ``# depth: N`` line giving the depth and why it covers the unit's longest path. The harness of a unit is ``dv/formal/<unit>_formal.sv``, and one define per property selects its assertions. Yosys reads the RTL and the harness with ``read_slang`` and ``SYNTHESIS`` defined, so the units' simulation assertions are left out. The harness reaches the unit's registers by hierarchical name and states each property as immediate assertions in a clocked block. The paths in ``[files]`` are relative to the project root, from which every proof runs. Assertions that an induction needs besides the property (lemmas) are proved in the same run.
+Each proof is one file ``dv/formal/<unit>__<property>.sby`` with a ``# property:`` line, and a bounded proof also has a ``# depth: N`` line giving the depth and why it covers the unit's longest path. The harness of a unit is ``dv/formal/<unit>_formal.sv``, and one define per property selects its assertions. Yosys reads the RTL and the harness with ``read_slang`` and ``SYNTHESIS`` defined, so the units' simulation assertions are left out. The harness reaches the unit's registers by hierarchical name and states each property as immediate assertions, in a clocked block or, for the bank's notification proofs, in a combinational block. Yosys checks a clocked assertion one step late, so a k-induction of depth 1 assumes nothing of it, and these proofs check the values of the current step to make depth 1 a plain induction. The paths in ``[files]`` are relative to the project root, from which every proof runs. Assertions that an induction needs besides the property (lemmas) are proved in the same run.
 
 ``make formal`` (``scripts/formal.py``) runs every file in ``build/formal/<name>/``, ``FORMAL_JOBS`` at a time (all cores by default) and each for at most ``FORMAL_TIMEOUT`` seconds of wall-clock time (300). It prints one line per property, ``proved`` for a full proof (``mode prove``), ``bounded at depth N`` for a bounded one (``mode bmc``) or ``failed`` with the reason, and then the processor time of all proofs and the counts. Anything but a pass of SymbiYosys is a failure: a counterexample, a failed induction step, a time-out, a parse error, a missing tool or a file without its ``# property:`` line or with a depth line that differs from its options. ``FORMAL_ONLY="names or globs"`` runs a few. ``build/formal/summary.tsv`` holds the verdicts and processor seconds.
 
-Unbounded proofs use k-induction of depth 4 with the SMT solver yices, or property-directed reachability (abc pdr) where the state is narrow. The harnesses assume what the units' own input assertions state:
+Unbounded proofs use k-induction of depth 4 (depth 1 for the bank's notification proofs) with the SMT solver yices, or property-directed reachability (abc pdr) where the state is narrow. The harnesses assume what the units' own input assertions state:
 
-* timestamp bank: inserts of one shim at least three cycles apart, the direction bit clear on RX inserts and set on TX inserts, a lookup compare only while insert stage 1 is empty, and the read in the cycle after the compare when it hit, as the store drives it
+* timestamp bank: inserts of one shim at least three cycles apart, the direction bit clear on RX inserts and set on TX inserts, a lookup compare only while insert stage 1 is empty, and the read in the cycle after the compare when it hit, as the store drives it. The proofs of key uniqueness, lookup data, entry ownership and occupancy let the releases of held entries arrive at any time for any index. The notification proofs put the store's output queue of four (``fz_ts_merge`` at one port) after each port stage and release an entry in the cycle after its notification is taken, as the store does
 * timestamp store: the same insert rules for every port, and a lookup request stays offered, unchanged, until it is taken
 * store queue merge: an offered item stays offered, unchanged, until it is taken
 * exchange context: the port field of a request names a port of the build, and the servo takes only measurements that were sent
@@ -161,7 +161,7 @@ With one port the exchange context RAM holds four rows of 963 bits, which stay i
      - ``a_ready_full``
    * - fz_ts_bank
      - no two valid entries hold the same full key
-     - TS_DEPTH 4, notification queues of 4, software queue of 2
+     - TS_DEPTH 4, order queues of 4, port stages of 2, software queue of 2
      - proved, k-induction 4
      - ``a_key_unique`` checks every insert write against the valid entries, which with the keys held by ``a_owner`` is the same property
    * - fz_ts_bank
@@ -170,18 +170,33 @@ With one port the exchange context RAM holds four rows of 963 bits, which stay i
      - proved, k-induction 4
      - ``a_hit_key``, ``a_hit_data``
    * - fz_ts_bank
-     - a stored entry stays valid with its key and data until exactly one of a lookup hit (after which it is read once and freed), aging or a flush
+     - a stored entry stays valid with its key and data until exactly one of a lookup hit (after which it is read once), aging or a flush. An entry with a pending notification does not age, and once freed it is held, neither compared nor free, until the one release of its index
      - as above
      - proved, k-induction 4
-     - ``a_owner``, ``a_consume_once``
+     - ``a_owner``, ``a_consume_once``, ``a_held``
    * - fz_ts_bank
-     - a notification reaches the head of its queue (exchange or peer delay) only once an entry with its key has been valid
-     - as above
-     - proved, k-induction 4
-     - ``a_note_after_entry``, on the entry written with the notification
+     - a notification offered by the port stage or the output queue names an entry that has been valid since its write, with the port and the key of that entry (one symbolic entry)
+     - as above, with an output queue of 4 per destination
+     - proved, k-induction 1 (bitwuzla)
+     - ``a_note_after_entry`` at the port stage
    * - fz_ts_bank
-     - the occupancy output equals the number of entries in use one cycle earlier
+     - every pending entry has exactly one place in its order queue, its port stage or the output queue, or is being released in the cycle after its notification was taken, and each destination takes the notifications in insert order (nothing lost, nothing repeated)
      - as above
+     - proved, k-induction 1
+     - ``a_note_order``, ``a_note_place`` and ``a_note_queued`` in fz_ts_store
+   * - fz_ts_bank
+     - an order queue is never full when a notification is pushed into it
+     - as above
+     - proved, k-induction 1
+     - ``a_order_room``
+   * - fz_ts_bank
+     - ``o_note_overflow`` of the bank never pulses
+     - as above
+     - proved, k-induction 1
+     - ``a_no_note_overflow`` in fz_ts_store, on the store's output
+   * - fz_ts_bank
+     - the occupancy output equals the number of entries stored, taken or held one cycle earlier
+     - TS_DEPTH 4
      - proved, k-induction 4
      - ``a_occupancy``
    * - fz_ts_store
@@ -220,12 +235,12 @@ With one port the exchange context RAM holds four rows of 963 bits, which stay i
      - proved, abc pdr
      - ``a_fifo_room``, ``a_owed_matches``
 
-The bank's notification and software queue depths, the measurement queue depth, the descriptor queue depth and the number of Follow_Up credits are package constants or local parameters, so they are proved at their real values. Bank depth, port count, queue depth and width are module parameters and take the reduced values above. No parameter was added to the RTL. The properties of the bank on notifications (``a_note_after_entry`` and its proof) depend on the rule that a notification is pushed in the cycle its entry is written (Store chapter, Queues).
+The bank's port stage and software queue depths, the store's output queue depth, the measurement queue depth, the descriptor queue depth and the number of Follow_Up credits are package constants or local parameters, so they are proved at their real values. Bank depth (and with it the order queues), port count, queue depth and width are module parameters and take the reduced values above. No parameter was added to the RTL. The notification proofs of the bank compare the chain of order queue, port stage and output queue of each destination with a reference queue of entry indexes in insert order, and count the places of every entry. The four of them share these lemmas, so each proves the place property too.
 
 Results of the proofs
 ~~~~~~~~~~~~~~~~~~~~~
 
-``make formal FORMAL_JOBS=2`` proved all 17 properties of the table on a shared eight-core host, in 194 s of processor time and about four minutes of wall-clock time, and again in 182 s after the last change to the assertions in the units. The longest were the store lookup (61 s) and the bank's lookup data (48 s), and every other proof took 20 s or less. No proof found a counterexample in the design. The counterexamples seen while the harnesses were written came from the harnesses. To show that the assertions in the units run, the new assertions were negated in the units, and in the simulator ``tb_ts_store_ports1`` then failed on each one of the bank and the merge, ``tb_xchg_ctx`` on both of the context, and ``tb_fifo`` on the queue's ``a_order`` (the queue's ``a_ready_full`` was not tried). Unchanged, the unit benches of the store (``tb_ts_store``, ``tb_ts_store_ports1``, ``tb_ts_store_ports4``, ``tb_p2p_store``), ``tb_fifo``, ``tb_xchg_ctx``, and the top-level tests ``tb_burst`` and ``tb_follow_up`` passed in the simulator with seed 1, and ``tb_fifo``, ``tb_ts_store_ports1`` and ``tb_xchg_ctx`` passed in Verilator. The top-level tests were not run in Verilator with the new assertions. The assertions compare keys only in the cycles that need them, and in the simulator ``tb_burst`` then took 35 s against 32 s without them, and ``tb_ts_store`` 24 s against 14 s (one run each, seed 1, on the shared host). A first form that compared every pair of valid keys in every cycle took 120 s for ``tb_burst``.
+``make formal FORMAL_JOBS=2`` proved all 20 properties of the table on a shared eight-core host, in 229 s of processor time and about three minutes of wall-clock time, after the store's notifications were made lossless. The longest were the store lookup (66 s) and the bank's lookup data (41 s), and every other proof took 20 s or less. No proof found a counterexample in the design. The counterexamples seen while the harnesses were written came from the harnesses. With yices the notification proof timed out at 300 s in an earlier form and had not finished after a minute in its final form, which bitwuzla proves in 15 s, so it runs on bitwuzla. To show that the assertions in the units run, the new assertions were negated in the units, and in the simulator ``tb_ts_store_ports1`` then failed on each one of the bank and the merge, ``tb_xchg_ctx`` on both of the context, and ``tb_fifo`` on the queue's ``a_order`` (the queue's ``a_ready_full`` was not tried). The notification assertions (``a_held``, ``a_note_after_entry``, ``a_note_order``, ``a_note_place`` and ``a_note_queued``) were negated together in a copy of the RTL, and ``tb_ts_store_ports1`` reported each of them. Unchanged, the unit benches of the store (``tb_ts_store``, ``tb_ts_store_ports1``, ``tb_ts_store_ports4``, ``tb_p2p_store``) and the top-level tests ``tb_note_overflow``, ``tb_burst`` and ``tb_follow_up`` passed in the simulator with seed 1, and ``make lint`` passed. These runs were not repeated in Verilator with the notification assertions. Before that change, ``tb_fifo`` and ``tb_xchg_ctx`` passed in the simulator, and ``tb_fifo``, ``tb_ts_store_ports1`` and ``tb_xchg_ctx`` in Verilator. The assertions compare keys only in the cycles that need them, and in the simulator ``tb_burst`` then took 35 s against 32 s without them, and ``tb_ts_store`` 24 s against 14 s (one run each, seed 1, on the shared host, before the notification assertions). A first form that compared every pair of valid keys in every cycle took 120 s for ``tb_burst``.
 
 Limits of the proofs
 ~~~~~~~~~~~~~~~~~~~~
@@ -235,6 +250,8 @@ Limits of the proofs
 * Queues and the merge are proved with 8-bit items. Their logic moves data without looking at it, so the width does not change the argument, but the proofs do not cover other widths.
 * Every proof starts from reset. Behaviour from an arbitrary state before the first reset is not covered.
 * The harnesses read the units' internal registers by name. A renamed register makes its proof fail to parse, which ``make formal`` reports as a failure.
+* The notification proofs cover one bank with the store's output queue at one port. The merge of several ports is proved on its own, and the store's ``a_note_order``, ``a_note_place`` and ``a_note_queued`` check the whole chain of every port in simulation only. The store's ``o_note_overflow`` pulse counter is not in a proof, and its ``a_no_note_overflow`` runs in simulation.
+* The bank proofs other than those on notifications let the release of a held entry arrive at any time, which covers more than the store can do but does not tie a release to a taken notification. The place proof ties them.
 * The store lookup's assertion in simulation is split: ``a_compare_wait_bound`` bounds the wait that makes the six cycles, ``a_result_one_client`` the routing, and the bank's ``a_read_taken`` and ``a_hit_data`` the read and its data. The client of a result and its six-cycle bound are not checked in one assertion.
 
 Test plan

@@ -178,6 +178,11 @@ after it masks the port index of the store status read in the one-port build (`m
   under synthesis and has no model in the proofs. Queues and the merge are proved with 8-bit items.
 - The proof harnesses in `dv/formal/` read internal registers of the store bank, the store, the
   merge and the exchange context by name, so renaming one of them breaks its proof.
+- The lossless notification rule is proved (`make formal`) for one bank of four entries, with the
+  store's output queue of four and the release of held entries modelled at one port. Merging
+  several ports is covered by the merge proofs and, in simulation, by the store's `a_note_order`,
+  `a_note_place` and `a_note_queued` assertions. The store's own `o_note_overflow` pulse counter is
+  not in a proof. Only the bank's signal that feeds it is proved never to pulse.
 - Store notifications wait in their bank until taken, so none is lost (store chapter, Queues).
   NOTE_OVERFLOW is kept as an error count that legal traffic cannot raise, so its count and its
   interrupt bit are never seen set in any test. Entries that wait for their notification are not
