@@ -155,13 +155,13 @@ Formal proofs
 
 SymbiYosys proves, at small sizes, the properties of the store, the queues and the exchange context pipeline that random simulation reaches least often. Each property is proved on the unit's own RTL, wrapped in a harness that sets the reduced parameters, drives every input freely within the unit's input rules, and holds symbolic values and the reference state of the property. The same property is written as a concurrent assertion at the end of the unit, with its own reference state, and runs in every simulation of the unit, unit benches and top-level tests alike.
 
-Each proof is one file ``dv/formal/<unit>__<property>.sby`` with a ``# property:`` line, and a bounded proof also has a ``# depth: N`` line giving the depth and why it covers the unit's longest path. The harness of a unit is ``dv/formal/<unit>_formal.sv``, and one define per property selects its assertions. Yosys reads the RTL and the harness with ``read_slang`` and ``SYNTHESIS`` defined, so the units' simulation assertions are left out. The harness reaches the unit's registers by hierarchical name and states each property as immediate assertions in a clocked block. The paths in ``[files]`` are relative to the project root, from which every proof runs. Assertions that an induction needs besides the property (lemmas) are proved in the same run.
+Each proof is one file ``dv/formal/<unit>__<property>.sby`` with a ``# property:`` line, and a bounded proof also has a ``# depth: N`` line giving the depth and why it covers the unit's longest path. The harness of a unit is ``dv/formal/<unit>_formal.sv``, and one define per property selects its assertions. Yosys reads the RTL and the harness with ``read_slang`` and ``SYNTHESIS`` defined, so the units' simulation assertions are left out. The harness reaches the unit's registers by hierarchical name and states each property as immediate assertions, in a clocked block or, for the bank's notification proofs, in a combinational block. Yosys checks a clocked assertion one step late, so a k-induction of depth 1 assumes nothing of it, and these proofs check the values of the current step to make depth 1 a plain induction. The paths in ``[files]`` are relative to the project root, from which every proof runs. Assertions that an induction needs besides the property (lemmas) are proved in the same run.
 
 ``make formal`` (``scripts/formal.py``) runs every file in ``build/formal/<name>/``, ``FORMAL_JOBS`` at a time (all cores by default) and each for at most ``FORMAL_TIMEOUT`` seconds of wall-clock time (300). It prints one line per property, ``proved`` for a full proof (``mode prove``), ``bounded at depth N`` for a bounded one (``mode bmc``) or ``failed`` with the reason, and then the processor time of all proofs and the counts. Anything but a pass of SymbiYosys is a failure: a counterexample, a failed induction step, a time-out, a parse error, a missing tool or a file without its ``# property:`` line or with a depth line that differs from its options. ``FORMAL_ONLY="names or globs"`` runs a few. ``build/formal/summary.tsv`` holds the verdicts and processor seconds.
 
-Unbounded proofs use k-induction of depth 4 with the SMT solver yices, or property-directed reachability (abc pdr) where the state is narrow. The harnesses assume what the units' own input assertions state:
+Unbounded proofs use k-induction of depth 4 (depth 1 for the bank's notification proofs) with the SMT solver yices, or property-directed reachability (abc pdr) where the state is narrow. The harnesses assume what the units' own input assertions state:
 
-* timestamp bank: inserts of one shim at least three cycles apart, the direction bit clear on RX inserts and set on TX inserts, a lookup compare only while insert stage 1 is empty, and the read in the cycle after the compare when it hit, as the store drives it
+* timestamp bank: inserts of one shim at least three cycles apart, the direction bit clear on RX inserts and set on TX inserts, a lookup compare only while insert stage 1 is empty, and the read in the cycle after the compare when it hit, as the store drives it. The proofs of key uniqueness, lookup data, entry ownership and occupancy let the releases of held entries arrive at any time for any index. The notification proofs put the store's output queue of four (``fz_ts_merge`` at one port) after each port stage and release an entry in the cycle after its notification is taken, as the store does
 * timestamp store: the same insert rules for every port, and a lookup request stays offered, unchanged, until it is taken
 * store queue merge: an offered item stays offered, unchanged, until it is taken
 * exchange context: the port field of a request names a port of the build, and the servo takes only measurements that were sent
@@ -190,7 +190,7 @@ With one port the exchange context RAM holds four rows of 963 bits, which stay i
      - ``a_ready_full``
    * - fz_ts_bank
      - no two valid entries hold the same full key
-     - TS_DEPTH 4, notification queues of 4, software queue of 2
+     - TS_DEPTH 4, order queues of 4, port stages of 2, software queue of 2
      - proved, k-induction 4
      - ``a_key_unique`` checks every insert write against the valid entries, which with the keys held by ``a_owner`` is the same property
    * - fz_ts_bank
@@ -199,18 +199,33 @@ With one port the exchange context RAM holds four rows of 963 bits, which stay i
      - proved, k-induction 4
      - ``a_hit_key``, ``a_hit_data``
    * - fz_ts_bank
-     - a stored entry stays valid with its key and data until exactly one of a lookup hit (after which it is read once and freed), aging or a flush
+     - a stored entry stays valid with its key and data until exactly one of a lookup hit (after which it is read once), aging or a flush. An entry with a pending notification does not age, and once freed it is held, neither compared nor free, until the one release of its index
      - as above
      - proved, k-induction 4
-     - ``a_owner``, ``a_consume_once``
+     - ``a_owner``, ``a_consume_once``, ``a_held``
    * - fz_ts_bank
-     - a notification reaches the head of its queue (exchange or peer delay) only once an entry with its key has been valid
-     - as above
-     - proved, k-induction 4
-     - ``a_note_after_entry``, on the entry written with the notification
+     - a notification offered by the port stage or the output queue names an entry that has been valid since its write, with the port and the key of that entry (one symbolic entry)
+     - as above, with an output queue of 4 per destination
+     - proved, k-induction 1 (bitwuzla)
+     - ``a_note_after_entry`` at the port stage
    * - fz_ts_bank
-     - the occupancy output equals the number of entries in use one cycle earlier
+     - every pending entry has exactly one place in its order queue, its port stage or the output queue, or is being released in the cycle after its notification was taken, and each destination takes the notifications in insert order (nothing lost, nothing repeated)
      - as above
+     - proved, k-induction 1
+     - ``a_note_order``, ``a_note_place`` and ``a_note_queued`` in fz_ts_store
+   * - fz_ts_bank
+     - an order queue is never full when a notification is pushed into it
+     - as above
+     - proved, k-induction 1
+     - ``a_order_room``
+   * - fz_ts_bank
+     - ``o_note_overflow`` of the bank never pulses
+     - as above
+     - proved, k-induction 1
+     - ``a_no_note_overflow`` in fz_ts_store, on the store's output
+   * - fz_ts_bank
+     - the occupancy output equals the number of entries stored, taken or held one cycle earlier
+     - TS_DEPTH 4
      - proved, k-induction 4
      - ``a_occupancy``
    * - fz_ts_store
@@ -249,12 +264,12 @@ With one port the exchange context RAM holds four rows of 963 bits, which stay i
      - proved, abc pdr
      - ``a_fifo_room``, ``a_owed_matches``
 
-The bank's notification and software queue depths, the measurement queue depth, the descriptor queue depth and the number of Follow_Up credits are package constants or local parameters, so they are proved at their real values. Bank depth, port count, queue depth and width are module parameters and take the reduced values above. No parameter was added to the RTL. The properties of the bank on notifications (``a_note_after_entry`` and its proof) depend on the rule that a notification is pushed in the cycle its entry is written (Store chapter, Queues).
+The bank's port stage and software queue depths, the store's output queue depth, the measurement queue depth, the descriptor queue depth and the number of Follow_Up credits are package constants or local parameters, so they are proved at their real values. Bank depth (and with it the order queues), port count, queue depth and width are module parameters and take the reduced values above. No parameter was added to the RTL. The notification proofs of the bank compare the chain of order queue, port stage and output queue of each destination with a reference queue of entry indexes in insert order, and count the places of every entry. The four of them share these lemmas, so each proves the place property too.
 
 Results of the proofs
 ~~~~~~~~~~~~~~~~~~~~~
 
-``make formal FORMAL_JOBS=2`` proved all 17 properties of the table on a shared eight-core host, in 194 s of processor time and about four minutes of wall-clock time, and again in 182 s after the last change to the assertions in the units. The longest were the store lookup (61 s) and the bank's lookup data (48 s), and every other proof took 20 s or less. No proof found a counterexample in the design. The counterexamples seen while the harnesses were written came from the harnesses. To show that the assertions in the units run, the new assertions were negated in the units, and in the simulator ``tb_ts_store_ports1`` then failed on each one of the bank and the merge, ``tb_xchg_ctx`` on both of the context, and ``tb_fifo`` on the queue's ``a_order`` (the queue's ``a_ready_full`` was not tried). Unchanged, the unit benches of the store (``tb_ts_store``, ``tb_ts_store_ports1``, ``tb_ts_store_ports4``, ``tb_p2p_store``), ``tb_fifo``, ``tb_xchg_ctx``, and the top-level tests ``tb_burst`` and ``tb_follow_up`` passed in the simulator with seed 1, and ``tb_fifo``, ``tb_ts_store_ports1`` and ``tb_xchg_ctx`` passed in Verilator. The top-level tests were not run in Verilator with the new assertions. The assertions compare keys only in the cycles that need them, and in the simulator ``tb_burst`` then took 35 s against 32 s without them, and ``tb_ts_store`` 24 s against 14 s (one run each, seed 1, on the shared host). A first form that compared every pair of valid keys in every cycle took 120 s for ``tb_burst``.
+``make formal FORMAL_JOBS=2`` proved all 20 properties of the table on a shared eight-core host, in 229 s of processor time and about three minutes of wall-clock time, after the store's notifications were made lossless. The longest were the store lookup (66 s) and the bank's lookup data (41 s), and every other proof took 20 s or less. No proof found a counterexample in the design. The counterexamples seen while the harnesses were written came from the harnesses. With yices the notification proof timed out at 300 s in an earlier form and had not finished after a minute in its final form, which bitwuzla proves in 15 s, so it runs on bitwuzla. To show that the assertions in the units run, the new assertions were negated in the units, and in the simulator ``tb_ts_store_ports1`` then failed on each one of the bank and the merge, ``tb_xchg_ctx`` on both of the context, and ``tb_fifo`` on the queue's ``a_order`` (the queue's ``a_ready_full`` was not tried). The notification assertions (``a_held``, ``a_note_after_entry``, ``a_note_order``, ``a_note_place`` and ``a_note_queued``) were negated together in a copy of the RTL, and ``tb_ts_store_ports1`` reported each of them. Unchanged, the unit benches of the store (``tb_ts_store``, ``tb_ts_store_ports1``, ``tb_ts_store_ports4``, ``tb_p2p_store``) and the top-level tests ``tb_note_overflow``, ``tb_burst`` and ``tb_follow_up`` passed in the simulator with seed 1, and ``make lint`` passed. These runs were not repeated in Verilator with the notification assertions. Before that change, ``tb_fifo`` and ``tb_xchg_ctx`` passed in the simulator, and ``tb_fifo``, ``tb_ts_store_ports1`` and ``tb_xchg_ctx`` in Verilator. The assertions compare keys only in the cycles that need them, and in the simulator ``tb_burst`` then took 35 s against 32 s without them, and ``tb_ts_store`` 24 s against 14 s (one run each, seed 1, on the shared host, before the notification assertions). A first form that compared every pair of valid keys in every cycle took 120 s for ``tb_burst``.
 
 Limits of the proofs
 ~~~~~~~~~~~~~~~~~~~~
@@ -264,6 +279,8 @@ Limits of the proofs
 * Queues and the merge are proved with 8-bit items. Their logic moves data without looking at it, so the width does not change the argument, but the proofs do not cover other widths.
 * Every proof starts from reset. Behaviour from an arbitrary state before the first reset is not covered.
 * The harnesses read the units' internal registers by name. A renamed register makes its proof fail to parse, which ``make formal`` reports as a failure.
+* The notification proofs cover one bank with the store's output queue at one port. The merge of several ports is proved on its own, and the store's ``a_note_order``, ``a_note_place`` and ``a_note_queued`` check the whole chain of every port in simulation only. The store's ``o_note_overflow`` pulse counter is not in a proof, and its ``a_no_note_overflow`` runs in simulation.
+* The bank proofs other than those on notifications let the release of a held entry arrive at any time, which covers more than the store can do but does not tie a release to a taken notification. The place proof ties them.
 * The store lookup's assertion in simulation is split: ``a_compare_wait_bound`` bounds the wait that makes the six cycles, ``a_result_one_client`` the routing, and the bank's ``a_read_taken`` and ``a_hit_data`` the read and its data. The client of a result and its six-cycle bound are not checked in one assertion.
 
 Test plan
@@ -643,12 +660,12 @@ Four top-level tests cover the environment's faulty links, resets in mid-traffic
 
 The frames that the token bucket admits are predicted exactly from their decision cycles and the period counter's phase since reset, as the CPU path chapter gives them. Port counter 0 counts good PTP frames, as the Receive parsing and Registers chapters give.
 
-Every port counter and every global counter is read over AXI4-Lite and compared with the model in at least one top-level test. SERVO_CMD_DROPPED is provoked and compared in ``tb_pps_edges_4`` and EVENT_REJECTED in ``tb_pps_edges_3``. NOTE_OVERFLOW is compared with a lost count in ``tb_note_overflow`` and must read zero under legal load in ``tb_note_load`` (see Store notifications and occupancy). The interrupt bits SERVO_CMD_DROPPED, EVENT_REJECTED and STEPPED (time base 2) are raised, masked and cleared by those two tests, and NOTE_OVERFLOW by ``tb_note_overflow``. The LOCKED, LOCK_LOST and HOLDOVER bits are checked for time base 0 in ``tb_corner_negative`` and for time bases 1 to 3 in ``tb_corner_negative_tb1`` to ``tb_corner_negative_tb3``.
+Every port counter and every global counter is read over AXI4-Lite and compared with the model in at least one top-level test. SERVO_CMD_DROPPED is provoked and compared in ``tb_pps_edges_4`` and EVENT_REJECTED in ``tb_pps_edges_3``. NOTE_OVERFLOW must read zero in ``tb_note_overflow`` and equal the notifications never taken under load in ``tb_note_load`` (see Store notifications and occupancy). Legal traffic cannot make it count, so its count and its interrupt bit are never seen set at the top level. The interrupt bits SERVO_CMD_DROPPED, EVENT_REJECTED and STEPPED (time base 2) are raised, masked and cleared by the two 1PPS edge tests. The LOCKED, LOCK_LOST and HOLDOVER bits are checked for time base 0 in ``tb_corner_negative`` and for time bases 1 to 3 in ``tb_corner_negative_tb1`` to ``tb_corner_negative_tb3``.
 
 Store notifications and occupancy
 =================================
 
-Only an own event message that leaves a transmit shim makes a store notification: a two-step Sync or a Delay_Req for fz_xchg, and a Pdelay_Req or a two-step Pdelay_Resp for fz_p2p (Transmit shim, Timestamp insertion). Every receive timestamp is stored for the receive unit, which looks it up itself, so a Delay_Req received for a master context makes none. Own frames are built by the frame generator, one frame of at least eight beats at a time on one stream for all ports, and the switch holds each for at most 385 cycles. All ports together therefore see at most one own event message per eight cycles on average, in bursts that the switch's delay allows. Legal traffic must lose no notification, however long the switch holds the generated stream, and NOTE_OVERFLOW is an error count that such traffic never moves. ``tb_note_load`` drives legal traffic with long holds and requires every notification to be taken, and ``tb_note_overflow`` holds fz_xchg back from the testbench so that the loss count, its interrupt and the recovery are met at the top level.
+Only an own event message that leaves a transmit shim makes a store notification: a two-step Sync or a Delay_Req for fz_xchg, and a Pdelay_Req or a two-step Pdelay_Resp for fz_p2p (Transmit shim, Timestamp insertion). Every receive timestamp is stored for the receive unit, which looks it up itself, so a Delay_Req received for a master context makes none. Own frames are built by the frame generator, one frame of at least eight beats at a time on one stream for all ports, and the switch holds each for at most 385 cycles. All ports together therefore see at most one own event message per eight cycles on average, in bursts that the switch's delay allows. The chapters give no intake rate of the two destinations from which a loss could be predicted for such traffic, only that each takes a notification while fewer than four of its lookups are outstanding. A notification waits in its bank until its destination takes it, so none can be lost (Timestamp store, Queues). ``tb_note_load`` measures how many notifications legal traffic keeps waiting and checks that none is lost, and ``tb_note_overflow`` holds fz_xchg back for longer than the queues outside the bank could cover.
 
 The tests watch the notification handshakes between the store and its destinations inside ``fz_top`` (``note_xchg_valid``, ``note_xchg_ready`` and ``note_xchg``, and the same for ``note_p2p``). Every expected notification comes from the transmit model's insert and consumer for each frame on the link.
 
@@ -663,12 +680,12 @@ The tests watch the notification handshakes between the store and its destinatio
      - One source (``dv/top/tb_note_load.sv``), the case from ``NOTE_LOAD_CASE``, and each case draws its traffic from a seed of its own. All 32 contexts are busy at the shortest interval (256 cycles): on every port time bases 0 and 1 are two-step masters and 2 and 3 are slaves. Ports 4 to 7 run peer delay with two-step answers and an own Pdelay_Req every 1,024 cycles, and their slaves launch no Delay_Req. Peer delay is turned on after the interval has been written, since the launch timer reads the interval only when it restarts. A peer on each of these ports sends a Pdelay_Req 300 to 1,000 cycles after the follow-up of its previous one, because the responder keeps two records of two-step requests and drops the follow-up of an overwritten one. A partner sends a Delay_Req for a master context on each of ports 0 to 3 every 900 to 1,100 cycles. The templates give the shortest frames (untagged Ethernet). The switch holds one generated frame in four for a random time of up to 385 cycles, and keeps every frame of the last 385 cycles before a hold until the hold starts, so that the own event messages of each port reach its link in one burst while the stream is held. The stream is held three times for 10,000 cycles (39 Sync intervals), with 3,000 cycles of flow before each hold and 6,000 after the last. Partner requests stop 3,000 cycles before the end. Every notification queued before the stop must be taken by its destination, which counts when a transfer on the handshake carries its port and key. NOTE_OVERFLOW, FOLLOW_UP_TIMEOUT and the TS_OVERFLOW counter of every port must read zero, and IRQ_STATUS must show neither NOTE_OVERFLOW nor TS_OVERFLOW. Every two-step Sync sent before the stop must have a Follow_Up equal to the model, every partner Delay_Req a Delay_Resp equal to the model, and every peer's Pdelay_Req a Pdelay_Resp on its link and a Pdelay_Resp_Follow_Up on the stream, both equal to the model. The test reports the most notifications of one port that waited at once.
      - Timestamp store (Queues), Exchange protocol (Follow_Up path), Peer delay (Launch, Responder, Store traffic)
    * - ``tb_note_overflow``
-     - A two-step master context on port 5 launches nothing of its own. The test forces ``note_xchg_ready`` (as the store sees it) and ``note_xchg_valid`` (as fz_xchg sees it) low, so neither side sees a transfer, and sends 13 own two-step Syncs on the port's transmit input. The port queue and the output queue hold four each, so NOTE_OVERFLOW must read 5 while held and after the release, no notification may be taken while held and exactly eight after. The eight held Syncs must get Follow_Ups equal to the model after the release and the five others none. STORE_OCCUPANCY must read 13 for the port while held, 5 once the held notifications have been taken and zero once aging (limit 1, tick 1,000) has removed the entries of the lost ones, which must count 5 in TS_AGED. The NOTE_OVERFLOW interrupt is raised, masked and cleared. Then the context launches Syncs every 3,000 cycles and a partner's Delay_Reqs arrive, and every generated Sync, Follow_Up and Delay_Resp must equal the model, NOTE_OVERFLOW must stay at 5 and every bank must end empty.
+     - A two-step master context on port 5 launches nothing of its own. The test forces ``note_xchg_ready`` (as the store sees it) and ``note_xchg_valid`` (as fz_xchg sees it) low, so neither side sees a transfer, and sends 13 own two-step Syncs on the port's transmit input, more than the six places of the port stage and the output queue. NOTE_OVERFLOW must read zero while held and after the release, no notification may be taken while held and exactly 13 after. STORE_OCCUPANCY must read 13 for the port while held, also after 2,500 cycles of aging (limit 1, tick 1,000) during the hold, since pending entries do not age, and zero once the notifications have been taken. All 13 Syncs must get Follow_Ups equal to the model after the release, with no TS_AGED count and no Follow_Up credit timed out. Then the context launches Syncs every 3,000 cycles and a partner's Delay_Reqs arrive, and every generated Sync, Follow_Up and Delay_Resp must equal the model, NOTE_OVERFLOW must stay at zero and every bank must end empty.
      - Timestamp store (Queues, Occupancy), Registers (Global counters, Interrupts, Store status)
 
 Both tests run in Verilator and in the simulator. The force and release of the two internal nets are made on a falling clock edge, and both simulators must give the same counts.
 
-In the simulator (``make test TESTS="tb_note_load tb_note_load_2 tb_note_load_3" SIMS=simulator``), ``tb_note_load`` and ``tb_note_load_3`` failed. In ``tb_note_load`` one notification of port 0 for fz_xchg was never taken and NOTE_OVERFLOW read 1 (462 checks passed, 3 failed). In ``tb_note_load_3`` one of port 1 and one of port 3 were never taken and NOTE_OVERFLOW read 2 (491 passed, 4 failed). Both are listed in ``dv/known_issues.txt`` until the store's notification path is lossless. ``tb_note_load_2`` lost none and passed with 475 checks. About 820 to 860 notifications were queued for fz_xchg and 120 for fz_p2p over 45,000 cycles, and at most five or six of one port waited at once for fz_xchg and one for fz_p2p. In Verilator (``make test TESTS="..." SIMS=verilator``) the three cases passed with 469 checks each and lost nothing, but that run predates the extra draws with which each case now moves its random stream, so there the three cases drew the same traffic.
+The waits come from the held stream: a Follow_Up result of fz_xchg cannot leave while the generator is stopped, its four lookups stay outstanding, and Syncs and Delay_Reqs that the switch still holds keep arriving. Before notifications were held in the bank, seed 2 of ``tb_note_load`` lost one of them to a full port queue.
 
 Generator order, simultaneous inserts and epoch bits
 ===================================================

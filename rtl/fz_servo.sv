@@ -1,30 +1,32 @@
 module fz_servo
   import fz_pkg::*;
 (
-    input  logic                               i_clk,
-    input  logic                               i_rst_n,
+    input  logic                                     i_clk,
+    input  logic                                     i_rst_n,
     // only the servo settings and the step epochs are read
     /* verilator lint_off UNUSEDSIGNAL */
-    input  fz_cfg_t                            i_cfg,
-    input  fz_time_bus_t                       i_time_bus,
+    input  fz_cfg_t                                  i_cfg,
+    input  fz_time_bus_t                             i_time_bus,
     /* verilator lint_on UNUSEDSIGNAL */
     // a measurement is used through its time base, epoch and two one-way terms
-    input  logic                               i_meas_valid,
-    output logic                               o_meas_ready,
+    input  logic                                     i_meas_valid,
+    output logic                                     o_meas_ready,
     /* verilator lint_off UNUSEDSIGNAL */
-    input  fz_meas_t                           i_meas,
+    input  fz_meas_t                                 i_meas,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic                               i_pps_meas_valid,
-    output logic                               o_pps_meas_ready,
+    input  logic                                     i_pps_meas_valid,
+    output logic                                     o_pps_meas_ready,
     /* verilator lint_off UNUSEDSIGNAL */
-    input  fz_meas_t                           i_pps_meas,
+    input  fz_meas_t                                 i_pps_meas,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic             [NUM_DOMAINS-1:0] i_phase_change,
-    output fz_servo_cmd_t                      o_cmd,
-    input  logic                               i_cmd_done,
-    input  logic                               i_cmd_dropped,
-    output fz_servo_status_t                   o_status,
-    output logic                               o_epoch_discard
+    input  logic             [NUM_DOMAINS-1:0]       i_phase_change,
+    input  logic             [NUM_DOMAINS-1:0]       i_sw_slew_done,
+    input  logic             [NUM_DOMAINS-1:0][63:0] i_sw_slew_amount,
+    output fz_servo_cmd_t                            o_cmd,
+    input  logic                                     i_cmd_done,
+    input  logic                                     i_cmd_dropped,
+    output fz_servo_status_t                         o_status,
+    output logic                                     o_epoch_discard
 );
 
   localparam int SUBS = 3;
@@ -153,6 +155,10 @@ module fz_servo
     return x[47:0];
   endfunction
 
+  function automatic logic [4:0] limited_log2(input logic [4:0] value);
+    return (value < 5'(MIN_LOG2)) ? 5'(MIN_LOG2) : value;
+  endfunction
+
   // guard less one slew bound, zero once the bound covers what is left
   function automatic logic [63:0] guard_next(input logic [63:0] guard, input logic [30:0] bound);
     logic [32:0] low;
@@ -187,6 +193,14 @@ module fz_servo
   logic [NUM_DOMAINS-1:0] fresh_r;
   logic [NUM_DOMAINS-1:0][63:0] guard_r;
   logic [NUM_DOMAINS-1:0][30:0] guard_bound_r;
+  logic [NUM_DOMAINS-1:0][63:0] guard_span_r;
+
+  // guard of a software slew, |A| + span in two 32-bit pieces, the low one with the negation
+  logic [NUM_DOMAINS-1:0] sw_load_r;
+  logic [NUM_DOMAINS-1:0][31:0] sw_low_r;
+  logic [NUM_DOMAINS-1:0] sw_carry_r;
+  logic [NUM_DOMAINS-1:0][31:0] sw_high_r;
+  logic [NUM_DOMAINS-1:0][31:0] sw_span_high_r;
 
   // measurement in flight
   stage_e stage_r;
@@ -241,7 +255,7 @@ module fz_servo
   logic take_meas;
 
   assign sub_size = (cfg_window_r[6:2] == '0) ? 5'd1 : cfg_window_r[6:2];
-  assign log2     = (cfg_interval_log2_r < 5'(MIN_LOG2)) ? 5'(MIN_LOG2) : cfg_interval_log2_r;
+  assign log2     = limited_log2(cfg_interval_log2_r);
 
   // configuration of the time base in flight, registered off the datapath
   always_ff @(posedge i_clk) begin
@@ -557,6 +571,32 @@ module fz_servo
     end
   end
 
+  // first piece of a software slew's guard, |A| taken as (A xor s) + s with s the sign
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      sw_load_r <= '0;
+    end else begin
+      sw_load_r <= i_sw_slew_done;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int tb = 0; tb < NUM_DOMAINS; tb++) begin
+      logic sign;
+      logic [63:0] flipped;
+      logic [32:0] low;
+      sign = i_sw_slew_amount[tb][63];
+      flipped = i_sw_slew_amount[tb] ^ {64{sign}};
+      low = {1'b0, flipped[31:0]} + {1'b0, guard_span_r[tb][31:0]} + 33'(sign);
+      if (i_sw_slew_done[tb]) begin
+        sw_low_r[tb]       <= low[31:0];
+        sw_carry_r[tb]     <= low[32];
+        sw_high_r[tb]      <= flipped[63:32];
+        sw_span_high_r[tb] <= guard_span_r[tb][63:32];
+      end
+    end
+  end
+
   // gate
   assign gate_reject = window_r.valid && cfg_gate_r != '0 && (!diff_a_r[63] && at_least64(
       diff_a_r, gate_bound
@@ -582,11 +622,15 @@ module fz_servo
       fresh_r         <= '1;
       guard_r         <= '0;
       guard_bound_r   <= '0;
+      guard_span_r    <= '0;
     end else begin
       for (int tb = 0; tb < NUM_DOMAINS; tb++) begin
         logic here;
         here = tb_r == TB_W'(tb);
         guard_bound_r[tb] <= i_cfg.tb[tb].slew_bound;
+        guard_span_r[tb] <= 64'(i_cfg.tb[tb].slew_bound) << (6'(limited_log2(
+            i_cfg.tb[tb].servo.interval_log2
+        )) + 6'd1);
 
         if (!i_cfg.tb[tb].servo_enable || holdover_r[tb] || !tracking_r[tb] || guard_r[tb] != '0) begin
           idle_cycles_r[tb] <= '0;
@@ -606,7 +650,12 @@ module fz_servo
           end else if (here && stage_r == ST_ISSUE && commit_pi_r) begin
             fresh_r[tb] <= 1'b0;
           end
-          if (guard_r[tb] != '0) guard_r[tb] <= guard_next(guard_r[tb], guard_bound_r[tb]);
+          // a software slew loads the guard like the servo's own, a cycle after its answer
+          if (sw_load_r[tb]) begin
+            guard_r[tb] <= {sw_high_r[tb] + sw_span_high_r[tb] + 32'(sw_carry_r[tb]), sw_low_r[tb]};
+          end else if (guard_r[tb] != '0) begin
+            guard_r[tb] <= guard_next(guard_r[tb], guard_bound_r[tb]);
+          end
         end
 
         if (i_phase_change[tb]) begin
@@ -702,6 +751,34 @@ module fz_servo
   a_take_one :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(take_pps && take_meas))
   else $error("fz_servo: two measurements taken at once");
+`endif
+
+`ifndef SYNTHESIS
+  // slew guard of software slews
+  logic [NUM_DOMAINS-1:0][64:0] sw_expected_r;
+  logic [NUM_DOMAINS-1:0] own_load;
+
+  always_ff @(posedge i_clk) begin
+    for (int tb = 0; tb < NUM_DOMAINS; tb++) begin
+      if (i_sw_slew_done[tb]) begin
+        sw_expected_r[tb] <= (i_sw_slew_amount[tb][63] ? 65'd0 - 65'(i_sw_slew_amount[tb])
+            : 65'(i_sw_slew_amount[tb])) + 65'(guard_span_r[tb]);
+      end
+    end
+  end
+
+  for (genvar tb = 0; tb < NUM_DOMAINS; tb++) begin : g_guard_check
+    assign own_load[tb] = (tb_r == TB_W'(tb)) && stage_r == ST_WAIT && i_cmd_done && slew_sent_r;
+
+    a_sw_guard_load :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      sw_load_r[tb] && !own_load[tb] |=> guard_r[tb] == $past(
+        sw_expected_r[tb][63:0]
+    ) && !$past(
+        sw_expected_r[tb][64]
+    ))
+    else $error("fz_servo: guard of a software slew on time base %0d", tb);
+  end
 `endif
 
 endmodule

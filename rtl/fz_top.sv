@@ -83,6 +83,8 @@ module fz_top
   logic                                              servo_cmd_done;
   logic                                              servo_cmd_dropped;
   logic              [NUM_DOMAINS-1:0]               phase_change;
+  logic              [NUM_DOMAINS-1:0]               sw_slew_done;
+  logic              [NUM_DOMAINS-1:0][        63:0] sw_slew_amount;
 
   // timestamp inserts
   logic              [  NUM_PORTS-1:0]               rx_ins_valid;
@@ -207,6 +209,8 @@ module fz_top
       .o_servo_cmd_done   (servo_cmd_done),
       .o_servo_cmd_dropped(servo_cmd_dropped),
       .o_phase_change     (phase_change),
+      .o_sw_slew_done     (sw_slew_done),
+      .o_sw_slew_amount   (sw_slew_amount),
       .o_time_bus         (time_bus),
       .o_snapshot         (snapshot)
   );
@@ -508,6 +512,8 @@ module fz_top
       .o_pps_meas_ready(pps_meas_ready),
       .i_pps_meas      (pps_meas),
       .i_phase_change  (phase_change),
+      .i_sw_slew_done  (sw_slew_done),
+      .i_sw_slew_amount(sw_slew_amount),
       .o_cmd           (servo_cmd),
       .i_cmd_done      (servo_cmd_done),
       .i_cmd_dropped   (servo_cmd_dropped),

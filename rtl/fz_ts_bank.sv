@@ -36,6 +36,14 @@ module fz_ts_bank
     input  logic        i_sw_ready,
     output fz_ts_sw_t   o_sw,
 
+    // entries whose notification its destination took
+    input  logic               i_release_xchg,
+    input  logic [INDEX_W-1:0] i_release_xchg_index,
+    input  logic               i_release_p2p,
+    input  logic [INDEX_W-1:0] i_release_p2p_index,
+    output logic [INDEX_W-1:0] o_note_xchg_index,
+    output logic [INDEX_W-1:0] o_note_p2p_index,
+
     // events
     output logic o_duplicate,
     output logic o_overflow,
@@ -48,7 +56,7 @@ module fz_ts_bank
 );
 
   localparam int AGE_W = 4;
-  localparam int NOTE_DEPTH = 4;
+  localparam int NOTE_OUT_DEPTH = 2;
   localparam int SW_DEPTH = 2;
   localparam int NOTE_W = $bits(fz_ts_note_t);
   localparam int SW_W = $bits(fz_ts_sw_t);
@@ -96,73 +104,90 @@ module fz_ts_bank
   endfunction
 
   // entry table
-  entry_state_e  [            TS_DEPTH-1:0]            state_r;
-  fz_ts_key_t    [            TS_DEPTH-1:0]            key_r;
-  logic          [            TS_DEPTH-1:0][AGE_W-1:0] age_r;
-  logic          [            TS_DEPTH-1:0]            valid_vec;
-  logic          [            TS_DEPTH-1:0]            free_vec;
-  logic          [            TS_DEPTH-1:0]            expired;
+  entry_state_e  [                TS_DEPTH-1:0]            state_r;
+  fz_ts_key_t    [                TS_DEPTH-1:0]            key_r;
+  logic          [                TS_DEPTH-1:0][AGE_W-1:0] age_r;
+  logic          [                TS_DEPTH-1:0]            valid_vec;
+  logic          [                TS_DEPTH-1:0]            free_vec;
+  logic          [                TS_DEPTH-1:0]            expired;
+  logic          [                TS_DEPTH-1:0]            pending_r;
+  logic          [                TS_DEPTH-1:0]            release_vec;
 
   // key compare
-  fz_ts_key_t                                          compare_key;
-  logic          [            TS_DEPTH-1:0]            key_equal;
+  fz_ts_key_t                                              compare_key;
+  logic          [                TS_DEPTH-1:0]            key_equal;
 
   // insert pipeline
-  logic                                                skid_valid_r;
-  fz_ts_insert_t                                       skid_r;
-  logic                                                select_valid;
-  fz_ts_insert_t                                       select_ins;
-  logic                                                ins1_valid_r;
-  fz_ts_insert_t                                       ins1_r;
-  logic          [            TS_DEPTH-1:0]            ins1_dup;
-  logic          [            TS_DEPTH-1:0]            ins1_alloc;
-  logic          [            TS_DEPTH-1:0]            free_first;
-  logic          [            TS_DEPTH-1:0]            free_second;
-  logic                                                ins2_valid_r;
-  fz_ts_insert_t                                       ins2_r;
-  logic          [            TS_DEPTH-1:0]            ins2_dup_r;
-  logic          [            TS_DEPTH-1:0]            ins2_alloc_r;
-  logic                                                ins2_accept;
-  logic                                                ins2_sw;
-  logic                                                ins2_dup;
-  logic                                                ins2_full;
-  logic                                                ins2_store;
-  logic          [             INDEX_W-1:0]            ins2_index;
+  logic                                                    skid_valid_r;
+  fz_ts_insert_t                                           skid_r;
+  logic                                                    select_valid;
+  fz_ts_insert_t                                           select_ins;
+  logic                                                    ins1_valid_r;
+  fz_ts_insert_t                                           ins1_r;
+  logic          [                TS_DEPTH-1:0]            ins1_dup;
+  logic          [                TS_DEPTH-1:0]            ins1_alloc;
+  logic          [                TS_DEPTH-1:0]            free_first;
+  logic          [                TS_DEPTH-1:0]            free_second;
+  logic                                                    ins2_valid_r;
+  fz_ts_insert_t                                           ins2_r;
+  logic          [                TS_DEPTH-1:0]            ins2_dup_r;
+  logic          [                TS_DEPTH-1:0]            ins2_alloc_r;
+  logic                                                    ins2_accept;
+  logic                                                    ins2_sw;
+  logic                                                    ins2_dup;
+  logic                                                    ins2_full;
+  logic                                                    ins2_store;
+  logic          [                 INDEX_W-1:0]            ins2_index;
 
   // lookup
-  logic          [            TS_DEPTH-1:0]            match_vec;
-  logic          [            TS_DEPTH-1:0]            match_r;
-  logic          [             INDEX_W-1:0]            match_index;
-  logic                                                read_r;
-  logic          [             INDEX_W-1:0]            read_index_r;
+  logic          [                TS_DEPTH-1:0]            match_vec;
+  logic          [                TS_DEPTH-1:0]            match_r;
+  logic          [                 INDEX_W-1:0]            match_index;
+  logic                                                    read_r;
+  logic          [                 INDEX_W-1:0]            read_index_r;
 
   // ram
-  logic                                                ram_en;
-  logic          [             INDEX_W-1:0]            ram_addr;
-  logic          [             ENTRY_W-1:0]            ram_rdata;
+  logic                                                    ram_en;
+  logic          [                 INDEX_W-1:0]            ram_addr;
+  logic          [                 ENTRY_W-1:0]            ram_rdata;
 
-  // queues
-  logic                                                note_xchg_push;
-  logic                                                note_xchg_room;
-  logic                                                note_p2p_push;
-  logic                                                note_p2p_room;
-  logic                                                sw_push;
-  logic                                                sw_room;
-  fz_ts_note_t                                         note_data;
-  fz_ts_sw_t                                           sw_data;
+  // notification order and output stages
+  logic                                                    note_xchg_push;
+  logic                                                    note_xchg_room;
+  logic                                                    note_p2p_push;
+  logic                                                    note_p2p_room;
+  logic                                                    xchg_order_valid;
+  logic                                                    xchg_order_pop;
+  logic          [                 INDEX_W-1:0]            xchg_order_index;
+  logic                                                    p2p_order_valid;
+  logic                                                    p2p_order_pop;
+  logic          [                 INDEX_W-1:0]            p2p_order_index;
+  logic                                                    xchg_out_room;
+  logic                                                    p2p_out_room;
+  logic                                                    p2p_turn_r;
+  logic          [                 INDEX_W-1:0]            note_read_index;
+  logic          [          INDEX_W+NOTE_W-1:0]            note_read;
+  logic          [          INDEX_W+NOTE_W-1:0]            xchg_out_data;
+  logic          [          INDEX_W+NOTE_W-1:0]            p2p_out_data;
+
+  // software queue
+  logic                                                    sw_push;
+  logic                                                    sw_room;
+  fz_ts_sw_t                                               sw_data;
+  logic          [                    SW_W-1:0]            sw_out_data;
+
   /* verilator lint_off UNUSEDSIGNAL */
-  logic          [$clog2(NOTE_DEPTH+1)-1:0]            note_xchg_count;
-  logic          [$clog2(NOTE_DEPTH+1)-1:0]            note_p2p_count;
-  logic          [  $clog2(SW_DEPTH+1)-1:0]            sw_count;
+  logic          [      $clog2(TS_DEPTH+1)-1:0]            xchg_order_count;
+  logic          [      $clog2(TS_DEPTH+1)-1:0]            p2p_order_count;
+  logic          [$clog2(NOTE_OUT_DEPTH+1)-1:0]            xchg_out_count;
+  logic          [$clog2(NOTE_OUT_DEPTH+1)-1:0]            p2p_out_count;
+  logic          [      $clog2(SW_DEPTH+1)-1:0]            sw_count;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic          [              NOTE_W-1:0]            note_xchg_data;
-  logic          [              NOTE_W-1:0]            note_p2p_data;
-  logic          [                SW_W-1:0]            sw_out_data;
 
   always_comb begin
     for (int i = 0; i < TS_DEPTH; i++) begin
       valid_vec[i] = state_r[i] == ENTRY_VALID;
-      free_vec[i]  = state_r[i] == ENTRY_FREE;
+      free_vec[i]  = (state_r[i] == ENTRY_FREE) && !pending_r[i];
     end
   end
 
@@ -304,7 +329,7 @@ module fz_ts_bank
               state_r[i] <= ENTRY_READING;
             end else if (!i_enable || expired[i]) begin
               state_r[i] <= ENTRY_FREE;
-            end else if (i_tick && (i_age_limit != '0)) begin
+            end else if (i_tick && (i_age_limit != '0) && !pending_r[i]) begin
               age_r[i] <= age_r[i] + 1'b1;
             end
           end
@@ -335,7 +360,7 @@ module fz_ts_bank
   // aging, a lookup in the same cycle takes precedence
   always_comb begin
     for (int i = 0; i < TS_DEPTH; i++) begin
-      expired[i] = i_enable && i_tick && (i_age_limit != '0) && valid_vec[i]
+      expired[i] = i_enable && i_tick && (i_age_limit != '0) && valid_vec[i] && !pending_r[i]
           && !(i_compare && match_vec[i]) && (age_r[i] == i_age_limit - 1'b1);
     end
   end
@@ -371,40 +396,110 @@ module fz_ts_bank
   assign o_rdata = ram_rdata;
 
   // notification and software queues
-  assign note_data = '{port: fz_port_t'(PORT), key: ins2_r.key};
   assign sw_data = '{port: fz_port_t'(PORT), key: ins2_r.key, entry: ins2_r.entry};
   assign note_xchg_push = ins2_store && (ins2_r.consumer == CONS_XCHG);
   assign note_p2p_push = ins2_store && (ins2_r.consumer == CONS_P2P);
   assign sw_push = ins2_accept && ins2_sw;
 
+  // An entry with a notification not yet taken by its destination stays pending. It does not age
+  // and is not reused, even when a lookup or a port disable frees it, so the order queues, which
+  // hold only pending entries, cannot fill.
+  always_comb begin
+    for (int i = 0; i < TS_DEPTH; i++) begin
+      release_vec[i] = (i_release_xchg && (i_release_xchg_index == INDEX_W'(i)))
+          || (i_release_p2p && (i_release_p2p_index == INDEX_W'(i)));
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pending_r <= '0;
+    end else begin
+      for (int i = 0; i < TS_DEPTH; i++) begin
+        if ((note_xchg_push || note_p2p_push) && ins2_alloc_r[i]) begin
+          pending_r[i] <= 1'b1;
+        end else if (release_vec[i]) begin
+          pending_r[i] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // insert order of pending entries, one queue per destination
   fz_fifo #(
-      .WIDTH(NOTE_W),
-      .DEPTH(NOTE_DEPTH)
-  ) u_note_xchg (
+      .WIDTH(INDEX_W),
+      .DEPTH(TS_DEPTH)
+  ) u_xchg_order (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_valid(note_xchg_push),
       .o_ready(note_xchg_room),
-      .i_data (note_data),
-      .o_valid(o_note_xchg_valid),
-      .i_ready(i_note_xchg_ready),
-      .o_data (note_xchg_data),
-      .o_count(note_xchg_count)
+      .i_data (ins2_index),
+      .o_valid(xchg_order_valid),
+      .i_ready(xchg_order_pop),
+      .o_data (xchg_order_index),
+      .o_count(xchg_order_count)
   );
 
   fz_fifo #(
-      .WIDTH(NOTE_W),
-      .DEPTH(NOTE_DEPTH)
-  ) u_note_p2p (
+      .WIDTH(INDEX_W),
+      .DEPTH(TS_DEPTH)
+  ) u_p2p_order (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_valid(note_p2p_push),
       .o_ready(note_p2p_room),
-      .i_data (note_data),
+      .i_data (ins2_index),
+      .o_valid(p2p_order_valid),
+      .i_ready(p2p_order_pop),
+      .o_data (p2p_order_index),
+      .o_count(p2p_order_count)
+  );
+
+  // The key of a pending entry stays in place, so it is read when the entry leaves its queue. The
+  // two queues share one key read and take turns, since a bank stores at most one entry a cycle.
+  assign xchg_order_pop = xchg_order_valid && xchg_out_room
+      && !(p2p_turn_r && p2p_order_valid && p2p_out_room);
+  assign p2p_order_pop = p2p_order_valid && p2p_out_room && !xchg_order_pop;
+  assign note_read_index = xchg_order_pop ? xchg_order_index : p2p_order_index;
+  assign note_read = {note_read_index, fz_port_t'(PORT), key_r[note_read_index]};
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      p2p_turn_r <= 1'b0;
+    end else if (xchg_order_pop || p2p_order_pop) begin
+      p2p_turn_r <= xchg_order_pop;
+    end
+  end
+
+  fz_fifo #(
+      .WIDTH(INDEX_W + NOTE_W),
+      .DEPTH(NOTE_OUT_DEPTH)
+  ) u_note_xchg (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(xchg_order_pop),
+      .o_ready(xchg_out_room),
+      .i_data (note_read),
+      .o_valid(o_note_xchg_valid),
+      .i_ready(i_note_xchg_ready),
+      .o_data (xchg_out_data),
+      .o_count(xchg_out_count)
+  );
+
+  fz_fifo #(
+      .WIDTH(INDEX_W + NOTE_W),
+      .DEPTH(NOTE_OUT_DEPTH)
+  ) u_note_p2p (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(p2p_order_pop),
+      .o_ready(p2p_out_room),
+      .i_data (note_read),
       .o_valid(o_note_p2p_valid),
       .i_ready(i_note_p2p_ready),
-      .o_data (note_p2p_data),
-      .o_count(note_p2p_count)
+      .o_data (p2p_out_data),
+      .o_count(p2p_out_count)
   );
 
   fz_fifo #(
@@ -422,8 +517,8 @@ module fz_ts_bank
       .o_count(sw_count)
   );
 
-  assign o_note_xchg = fz_ts_note_t'(note_xchg_data);
-  assign o_note_p2p = fz_ts_note_t'(note_p2p_data);
+  assign {o_note_xchg_index, o_note_xchg} = xchg_out_data;
+  assign {o_note_p2p_index, o_note_p2p} = p2p_out_data;
   assign o_sw = fz_ts_sw_t'(sw_out_data);
 
   always_ff @(posedge i_clk) begin
@@ -558,7 +653,31 @@ module fz_ts_bank
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !model_read_r || (o_rdata === model_read_entry_r))
   else $error("fz_ts_bank: lookup returned other data than was stored");
 
-  // every valid entry stays with its key until exactly one of a hit, aging or a flush
+  // every valid entry stays with its key until exactly one of a hit, aging or a flush. An entry
+  // with a notification does not age, and once freed it stays held until its release.
+  logic [TS_DEPTH-1:0] model_pending_r;
+  logic [TS_DEPTH-1:0] model_release;
+
+  always_comb begin
+    for (int i = 0; i < TS_DEPTH; i++) begin
+      model_release[i] = (i_release_xchg && (i_release_xchg_index == INDEX_W'(i)))
+          || (i_release_p2p && (i_release_p2p_index == INDEX_W'(i)));
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      model_pending_r <= '0;
+    end else begin
+      model_pending_r <= (model_pending_r & ~model_release)
+          | ((note_xchg_push || note_p2p_push) ? ins2_alloc_r : '0);
+    end
+  end
+
+  a_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) pending_r == model_pending_r)
+  else $error("fz_ts_bank: entry with a notification released early or reused");
+
   logic [TS_DEPTH-1:0][AGE_W-1:0] model_age_r;
   logic [TS_DEPTH-1:0] model_valid_r;
   logic [TS_DEPTH-1:0] model_hit;
@@ -587,10 +706,10 @@ module fz_ts_bank
       model_written_r <= ins2_store ? ins2_alloc_r : '0;
       for (int i = 0; i < TS_DEPTH; i++) begin
         model_gone_r[i] <= !i_enable || (i_tick && (i_age_limit != '0) && !model_hit[i]
-            && (model_age_r[i] == i_age_limit - 1'b1));
+            && !model_pending_r[i] && (model_age_r[i] == i_age_limit - 1'b1));
         if (!valid_vec[i]) begin
           model_age_r[i] <= '0;
-        end else if (i_tick && (i_age_limit != '0)) begin
+        end else if (i_tick && (i_age_limit != '0) && !model_pending_r[i]) begin
           model_age_r[i] <= model_age_r[i] + 1'b1;
         end
       end
@@ -615,60 +734,54 @@ module fz_ts_bank
   assert property (@(posedge i_clk) disable iff (!i_rst_n) owner_error == '0)
   else $error("fz_ts_bank: entry lost, duplicated or left by a wrong cause");
 
-  // a notification reaches the head of its queue only after its entry has been valid
-  localparam int NOTE_PTR_W = $clog2(NOTE_DEPTH);
-
-  logic [1:0] note_push_vec;
-  logic [1:0] note_pop_vec;
-  logic [1:0] note_head_vec;
-  logic [1:0][NOTE_PTR_W-1:0] model_note_head_r;
-  logic [1:0][NOTE_PTR_W-1:0] model_note_tail_r;
-  logic [1:0][NOTE_DEPTH-1:0] model_note_seen_r;
-  logic [1:0][NOTE_DEPTH-1:0][INDEX_W-1:0] model_note_index_r;
-  fz_ts_key_t [1:0][NOTE_DEPTH-1:0] model_note_key_r;
-  logic [1:0][NOTE_DEPTH-1:0] model_note_now;
-
-  assign note_push_vec = {note_p2p_push && note_p2p_room, note_xchg_push && note_xchg_room};
-  assign note_pop_vec = {
-    o_note_p2p_valid && i_note_p2p_ready, o_note_xchg_valid && i_note_xchg_ready
-  };
-  assign note_head_vec = {o_note_p2p_valid, o_note_xchg_valid};
-
-  always_comb begin
-    for (int queue = 0; queue < 2; queue++) begin
-      for (int slot = 0; slot < NOTE_DEPTH; slot++) begin
-        model_note_now[queue][slot] = valid_vec[model_note_index_r[queue][slot]]
-            && (key_r[model_note_index_r[queue][slot]] == model_note_key_r[queue][slot]);
-      end
-    end
-  end
+  // a notification leaves the port stage only with the key of an entry that has been valid since
+  // its write
+  logic [TS_DEPTH-1:0] model_seen_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      model_note_head_r <= '0;
-      model_note_tail_r <= '0;
+      model_seen_r <= '0;
     end else begin
-      for (int queue = 0; queue < 2; queue++) begin
-        model_note_seen_r[queue] <= model_note_seen_r[queue] | model_note_now[queue];
-        if (note_push_vec[queue]) begin
-          model_note_key_r[queue][model_note_tail_r[queue]] <= ins2_r.key;
-          model_note_index_r[queue][model_note_tail_r[queue]] <= ins2_index;
-          model_note_seen_r[queue][model_note_tail_r[queue]] <= 1'b0;
-          model_note_tail_r[queue] <= model_note_tail_r[queue] + 1'b1;
-        end
-        if (note_pop_vec[queue]) begin
-          model_note_head_r[queue] <= model_note_head_r[queue] + 1'b1;
-        end
-      end
+      model_seen_r <= (model_seen_r | valid_vec) & ~(ins2_store ? ins2_alloc_r : '0);
     end
   end
 
   a_note_after_entry :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (!note_head_vec[0] || model_note_seen_r[0][model_note_head_r[0]] || model_note_now[0][model_note_head_r[0]])
-    && (!note_head_vec[1] || model_note_seen_r[1][model_note_head_r[1]]
-    || model_note_now[1][model_note_head_r[1]]))
+    (!o_note_xchg_valid || (model_seen_r[o_note_xchg_index]
+      && (o_note_xchg == fz_ts_note_t
+'{port: fz_port_t'(PORT), key: key_r[o_note_xchg_index]}
+  ))) && (!o_note_p2p_valid || (model_seen_r[o_note_p2p_index] && (o_note_p2p == fz_ts_note_t
+'{port: fz_port_t'(PORT), key: key_r[o_note_p2p_index]}
+  ))))
   else $error("fz_ts_bank: notification ahead of its entry");
+`endif
+
+`ifndef SYNTHESIS
+  // notifications held in the bank
+  a_order_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (!note_xchg_push || note_xchg_room) && (!note_p2p_push || note_p2p_room))
+  else $error("fz_ts_bank: notification order queue full");
+
+  a_order_pending :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    int'(xchg_order_count) + int'(p2p_order_count) + int'(xchg_out_count) + int'(p2p_out_count)
+      <= $countones(
+      pending_r
+  ))
+  else $error("fz_ts_bank: more notifications queued than entries pending");
+
+  a_release_pending :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (!i_release_xchg || pending_r[i_release_xchg_index])
+      && (!i_release_p2p || pending_r[i_release_p2p_index]))
+  else $error("fz_ts_bank: release of an entry without a notification");
+
+  a_pending_not_written :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    ins2_store |-> (ins2_alloc_r & pending_r) == '0)
+  else $error("fz_ts_bank: insert into an entry whose notification is pending");
 `endif
 
 endmodule

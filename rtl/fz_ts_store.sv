@@ -50,10 +50,13 @@ module fz_ts_store
   localparam int BANK_W = (NUM_PORTS > 1) ? $clog2(NUM_PORTS) : 1;
   localparam int OUT_DEPTH = 4;
   localparam int NOTE_W = $bits(fz_ts_note_t);
+  localparam int INDEX_W = (TS_DEPTH > 1) ? $clog2(TS_DEPTH) : 1;
+  localparam int HELD_W = INDEX_W + NOTE_W;
   localparam int SW_W = $bits(fz_ts_sw_t);
 
   typedef logic [CLIENT_W-1:0] client_t;
   typedef logic [BANK_W-1:0] bank_t;
+  typedef logic [INDEX_W-1:0] index_t;
 
   // age tick
   logic          [         15:0]             tick_count_r;
@@ -113,12 +116,24 @@ module fz_ts_store
   fz_ts_sw_t     [NUM_PORTS-1:0]             sw;
   logic          [NUM_PORTS-1:0]             note_overflow;
   logic          [NUM_PORTS-1:0]             sw_overflow;
-  logic          [NUM_PORTS-1:0][NOTE_W-1:0] note_xchg_bits;
-  logic          [NUM_PORTS-1:0][NOTE_W-1:0] note_p2p_bits;
+  index_t        [NUM_PORTS-1:0]             note_xchg_index;
+  index_t        [NUM_PORTS-1:0]             note_p2p_index;
+  logic          [NUM_PORTS-1:0][HELD_W-1:0] note_xchg_bits;
+  logic          [NUM_PORTS-1:0][HELD_W-1:0] note_p2p_bits;
   logic          [NUM_PORTS-1:0][  SW_W-1:0] sw_bits;
-  logic          [   NOTE_W-1:0]             note_xchg_out;
-  logic          [   NOTE_W-1:0]             note_p2p_out;
+  logic          [   HELD_W-1:0]             note_xchg_out;
+  logic          [   HELD_W-1:0]             note_p2p_out;
   logic          [     SW_W-1:0]             sw_out;
+
+  // release of a notified entry, the cycle after its destination took the notification
+  logic                                      release_xchg_r;
+  fz_port_t                                  release_xchg_port_r;
+  index_t                                    release_xchg_index_r;
+  logic                                      release_p2p_r;
+  fz_port_t                                  release_p2p_port_r;
+  index_t                                    release_p2p_index_r;
+  logic          [NUM_PORTS-1:0]             release_xchg;
+  logic          [NUM_PORTS-1:0]             release_p2p;
 
   // one tick every age_tick cycles
   always_ff @(posedge i_clk) begin
@@ -293,47 +308,55 @@ module fz_ts_store
         .PORT    (port),
         .TS_DEPTH(TS_DEPTH)
     ) u_bank (
-        .i_clk            (i_clk),
-        .i_rst_n          (i_rst_n),
-        .i_enable         (i_cfg.port[port].enable),
-        .i_tick           (tick_r),
-        .i_age_limit      (i_cfg.global_cfg.age_limit),
-        .i_rx_valid       (i_rx_ins_valid[port]),
-        .i_rx             (i_rx_ins[port]),
-        .i_tx_valid       (i_tx_ins_valid[port]),
-        .i_tx             (i_tx_ins[port]),
-        .o_compare_busy   (bank_busy[port]),
-        .i_compare        (bank_compare[port]),
-        .i_compare_key    (compare_key_r),
-        .o_hit            (bank_hit[port]),
-        .i_read           (bank_read[port]),
-        .o_rdata          (bank_rdata[port]),
-        .o_note_xchg_valid(note_xchg_valid[port]),
-        .i_note_xchg_ready(note_xchg_ready[port]),
-        .o_note_xchg      (note_xchg[port]),
-        .o_note_p2p_valid (note_p2p_valid[port]),
-        .i_note_p2p_ready (note_p2p_ready[port]),
-        .o_note_p2p       (note_p2p[port]),
-        .o_sw_valid       (sw_valid[port]),
-        .i_sw_ready       (sw_ready[port]),
-        .o_sw             (sw[port]),
-        .o_duplicate      (o_duplicate[port]),
-        .o_overflow       (o_overflow[port]),
-        .o_aged           (o_aged[port]),
-        .o_note_overflow  (note_overflow[port]),
-        .o_sw_overflow    (sw_overflow[port]),
-        .o_occupancy      (o_occupancy[port])
+        .i_clk               (i_clk),
+        .i_rst_n             (i_rst_n),
+        .i_enable            (i_cfg.port[port].enable),
+        .i_tick              (tick_r),
+        .i_age_limit         (i_cfg.global_cfg.age_limit),
+        .i_rx_valid          (i_rx_ins_valid[port]),
+        .i_rx                (i_rx_ins[port]),
+        .i_tx_valid          (i_tx_ins_valid[port]),
+        .i_tx                (i_tx_ins[port]),
+        .o_compare_busy      (bank_busy[port]),
+        .i_compare           (bank_compare[port]),
+        .i_compare_key       (compare_key_r),
+        .o_hit               (bank_hit[port]),
+        .i_read              (bank_read[port]),
+        .o_rdata             (bank_rdata[port]),
+        .o_note_xchg_valid   (note_xchg_valid[port]),
+        .i_note_xchg_ready   (note_xchg_ready[port]),
+        .o_note_xchg         (note_xchg[port]),
+        .o_note_p2p_valid    (note_p2p_valid[port]),
+        .i_note_p2p_ready    (note_p2p_ready[port]),
+        .o_note_p2p          (note_p2p[port]),
+        .o_sw_valid          (sw_valid[port]),
+        .i_sw_ready          (sw_ready[port]),
+        .o_sw                (sw[port]),
+        .i_release_xchg      (release_xchg[port]),
+        .i_release_xchg_index(release_xchg_index_r),
+        .i_release_p2p       (release_p2p[port]),
+        .i_release_p2p_index (release_p2p_index_r),
+        .o_note_xchg_index   (note_xchg_index[port]),
+        .o_note_p2p_index    (note_p2p_index[port]),
+        .o_duplicate         (o_duplicate[port]),
+        .o_overflow          (o_overflow[port]),
+        .o_aged              (o_aged[port]),
+        .o_note_overflow     (note_overflow[port]),
+        .o_sw_overflow       (sw_overflow[port]),
+        .o_occupancy         (o_occupancy[port])
     );
 
-    assign note_xchg_bits[port] = note_xchg[port];
-    assign note_p2p_bits[port] = note_p2p[port];
+    assign note_xchg_bits[port] = {note_xchg_index[port], note_xchg[port]};
+    assign note_p2p_bits[port] = {note_p2p_index[port], note_p2p[port]};
+    assign release_xchg[port] = release_xchg_r && (release_xchg_port_r == fz_port_t'(port));
+    assign release_p2p[port] = release_p2p_r && (release_p2p_port_r == fz_port_t'(port));
     assign sw_bits[port] = sw[port];
   end
 
   // merge the port queues
   fz_ts_merge #(
       .NUM_PORTS(NUM_PORTS),
-      .WIDTH    (NOTE_W),
+      .WIDTH    (HELD_W),
       .DEPTH    (OUT_DEPTH)
   ) u_note_xchg (
       .i_clk  (i_clk),
@@ -348,7 +371,7 @@ module fz_ts_store
 
   fz_ts_merge #(
       .NUM_PORTS(NUM_PORTS),
-      .WIDTH    (NOTE_W),
+      .WIDTH    (HELD_W),
       .DEPTH    (OUT_DEPTH)
   ) u_note_p2p (
       .i_clk  (i_clk),
@@ -377,8 +400,26 @@ module fz_ts_store
   );
 
   // queue storage is not reset, so outputs read zero while their valid is low
-  assign o_note_xchg = o_note_xchg_valid ? fz_ts_note_t'(note_xchg_out) : '0;
-  assign o_note_p2p = o_note_p2p_valid ? fz_ts_note_t'(note_p2p_out) : '0;
+  assign o_note_xchg = o_note_xchg_valid ? fz_ts_note_t'(note_xchg_out[NOTE_W-1:0]) : '0;
+  assign o_note_p2p  = o_note_p2p_valid ? fz_ts_note_t'(note_p2p_out[NOTE_W-1:0]) : '0;
+
+  // a taken notification frees its entry for aging and reuse
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      release_xchg_r <= 1'b0;
+      release_p2p_r  <= 1'b0;
+    end else begin
+      release_xchg_r <= o_note_xchg_valid && i_note_xchg_ready;
+      release_p2p_r  <= o_note_p2p_valid && i_note_p2p_ready;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    release_xchg_port_r  <= o_note_xchg.port;
+    release_xchg_index_r <= index_t'(note_xchg_out[HELD_W-1:NOTE_W]);
+    release_p2p_port_r   <= o_note_p2p.port;
+    release_p2p_index_r  <= index_t'(note_p2p_out[HELD_W-1:NOTE_W]);
+  end
   assign o_sw = o_sw_valid ? fz_ts_sw_t'(sw_out) : '0;
 
   // losses in several ports in one cycle leave as separate pulses
@@ -439,6 +480,115 @@ module fz_ts_store
       data_bank_rdata
   ))
   else $error("fz_ts_store: lookup read undefined data");
+`endif
+
+`ifndef SYNTHESIS
+  // lossless notifications: a reference of each port's insert order per destination, from the write
+  // of the entry to the take from the output queue, also proved at four entries
+  logic [1:0] model_take;
+  fz_port_t [1:0] model_take_port;
+  index_t [1:0] model_take_index;
+  logic [1:0][NUM_PORTS-1:0][INDEX_W:0] model_queued;
+  logic [1:0][NUM_PORTS-1:0][INDEX_W+1:0] chain_queued;
+  logic [1:0] model_balance;
+
+  assign model_take = {
+    o_note_p2p_valid && i_note_p2p_ready, o_note_xchg_valid && i_note_xchg_ready
+  };
+  assign model_take_port = {o_note_p2p.port, o_note_xchg.port};
+  assign model_take_index = {
+    index_t'(note_p2p_out[HELD_W-1:NOTE_W]), index_t'(note_xchg_out[HELD_W-1:NOTE_W])
+  };
+
+  for (genvar port = 0; port < NUM_PORTS; port++) begin : g_note_model
+    logic [1:0] push;
+    index_t push_index;
+    logic [1:0] take;
+    index_t model_index_r[2][TS_DEPTH];
+    index_t [1:0] head_r;
+    index_t [1:0] tail_r;
+    logic [1:0][INDEX_W:0] count_r;
+    logic [1:0][TS_DEPTH-1:0] member_r;
+    logic [TS_DEPTH-1:0] released;
+
+    assign push = {g_bank[port].u_bank.note_p2p_push, g_bank[port].u_bank.note_xchg_push};
+    assign push_index = g_bank[port].u_bank.ins2_index;
+    assign take[0] = model_take[0] && (model_take_port[0] == fz_port_t'(port));
+    assign take[1] = model_take[1] && (model_take_port[1] == fz_port_t'(port));
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        head_r   <= '0;
+        tail_r   <= '0;
+        count_r  <= '0;
+        member_r <= '0;
+      end else begin
+        for (int queue = 0; queue < 2; queue++) begin
+          if (push[queue]) begin
+            model_index_r[queue][tail_r[queue]] <= push_index;
+            tail_r[queue] <= (int'(tail_r[queue]) == TS_DEPTH - 1) ? '0 : tail_r[queue] + 1'b1;
+          end
+          if (take[queue]) begin
+            head_r[queue] <= (int'(head_r[queue]) == TS_DEPTH - 1) ? '0 : head_r[queue] + 1'b1;
+          end
+          count_r[queue] <= count_r[queue] + (INDEX_W + 1)'(push[queue]) - (INDEX_W + 1)'(take[queue]);
+          member_r[queue] <= (member_r[queue] & ~(take[queue] ? TS_DEPTH'(1) << model_take_index[queue] : '0))
+              | (push[queue] ? TS_DEPTH'(1) << push_index : '0);
+        end
+      end
+    end
+
+    always_comb begin
+      released = '0;
+      if (release_xchg[port]) released[release_xchg_index_r] = 1'b1;
+      if (release_p2p[port]) released[release_p2p_index_r] = 1'b1;
+    end
+
+    assign model_queued[0][port] = count_r[0];
+    assign model_queued[1][port] = count_r[1];
+    assign chain_queued[0][port] = (INDEX_W + 2)'(g_bank[port].u_bank.xchg_order_count)
+        + (INDEX_W + 2)'(g_bank[port].u_bank.xchg_out_count);
+    assign chain_queued[1][port] = (INDEX_W + 2)'(g_bank[port].u_bank.p2p_order_count)
+        + (INDEX_W + 2)'(g_bank[port].u_bank.p2p_out_count);
+
+    a_note_order :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (!take[0] || ((count_r[0] != '0) && (model_take_index[0] == model_index_r[0][head_r[0]])))
+      && (!take[1] || ((count_r[1] != '0) && (model_take_index[1] == model_index_r[1][head_r[1]]))))
+    else
+      $error("fz_ts_store: notification of port %0d out of insert order, lost or repeated", port);
+
+    a_note_place :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      ((member_r[0] & member_r[1]) == '0) && ((member_r[0] & released) == '0)
+      && ((member_r[1] & released) == '0)
+      && ((member_r[0] | member_r[1] | released) == g_bank[port].u_bank.pending_r)
+      && ((push[0] || push[1]) ? ((member_r[0] | member_r[1]) & (TS_DEPTH'(1) << push_index)) == '0 : 1'b1))
+    else $error("fz_ts_store: pending entry of port %0d without exactly one place", port);
+  end
+
+  // notifications of all ports in the order queues, port stages and output queue
+  always_comb begin
+    for (int queue = 0; queue < 2; queue++) begin
+      int model_sum;
+      int chain_sum;
+      model_sum = 0;
+      chain_sum = (queue == 0) ? int'(u_note_xchg.out_count) : int'(u_note_p2p.out_count);
+      for (int port = 0; port < NUM_PORTS; port++) begin
+        model_sum = model_sum + int'(model_queued[queue][port]);
+        chain_sum = chain_sum + int'(chain_queued[queue][port]);
+      end
+      model_balance[queue] = model_sum == chain_sum;
+    end
+  end
+
+  a_note_queued :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) model_balance == 2'b11)
+  else $error("fz_ts_store: notifications queued differ from those pending and not taken");
+
+  a_no_note_overflow :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !o_note_overflow)
+  else $error("fz_ts_store: notification lost");
 `endif
 
 endmodule

@@ -124,24 +124,27 @@ period as input and output delay on the unit's own ports (`make synth-units`):
 
 | unit | module | copies | cells | registers | area (um²) | worst slack (ps) |
 |---|---|---:|---:|---:|---:|---:|
-| timestamp store | `fz_ts_store` | 1 | 338,522 | 79,314 | 59,843.2 | 873.5 |
+| timestamp store | `fz_ts_store` | 1 | 379,802 | 83,246 | 65,915.3 | 963.5 |
 | TX shim | `fz_tx_shim` | 8 | 17,012 | 4,586 | 2,683.0 | 474.3 |
 | RX shim | `fz_rx_shim` | 8 | 14,524 | 4,222 | 2,318.5 | 200.6 |
 | registers | `fz_regs` | 1 | 104,420 | 24,140 | 14,165.6 | 465.0 |
 | frame generator | `fz_msg_gen` | 1 | 53,488 | 13,029 | 7,946.7 | 714.2 |
 | peer delay | `fz_p2p` | 1 | 46,543 | 12,547 | 6,957.7 | 121.0 |
 | trapped-frame path | `fz_msg_rx` | 1 | 38,589 | 10,797 | 10,047.5 | 465.3 |
-| time bases | `fz_phc` | 1 | 31,232 | 11,971 | 5,112.2 | -37.8 |
+| time bases | `fz_phc` | 1 | 32,049 | 12,231 | 5,230.2 | 111.3 |
 | exchange | `fz_xchg` | 1 | 32,105 | 10,120 | 7,476.6 | 392.4 |
-| servo | `fz_servo` | 1 | 20,324 | 4,155 | 2,922.7 | 10.9 |
+| servo | `fz_servo` | 1 | 23,421 | 4,755 | 3,372.4 | 150.7 |
 | 1PPS | `fz_pps` | 1 | 22,977 | 8,678 | 3,838.7 | 367.8 |
-| every copy of every unit | | | 940,488 | 245,215 | 158,322.8 | |
+| every copy of every unit | | | 985,682 | 250,007 | 164,962.6 | |
 
 The store's two full-key comparators per bank became one shared by inserts and lookups, which took
 the store alone from 386,887 to 326,857 cells (`make synth TOP=fz_ts_store`, measured before the
 step epoch grew to 64 bits, which the table above includes). The store's occupancy count (a
-registered population count per bank) added 1,431 cells. The time unit misses by 37.8 ps alone
-under the unit constraints above, on a path that meets the clock in the whole design. Both synthesis
+registered population count per bank) added 1,431 cells. The rows of the store, the time unit and
+the servo were measured again after notifications came to be held in the bank and software slews
+came to load the slew guard (`make synth-units SYNTH_UNITS="fz_ts_store fz_phc fz_servo"`); the
+held notifications added 41,280 cells to the store, and the total row adds these three rows to the
+earlier figures of the others. The time unit, which missed by 37.8 ps before, now meets the clock. Both synthesis
 figures were measured on the RTL before the store status read's one-port index mask, the last RTL
 change, which adds no logic at eight ports.
 
@@ -182,13 +185,6 @@ after it masks the port index of the store status read in the one-port build (`m
   under synthesis and has no model in the proofs. Queues and the merge are proved with 8-bit items.
 - The proof harnesses in `dv/formal/` read internal registers of the store bank, the store, the
   merge and the exchange context by name, so renaming one of them breaks its proof.
-- The store loses notifications under legal traffic: `tb_note_load` (known issue) holds the
-  generated stream for 10,000 cycles after a burst of own event messages and loses one fz_xchg
-  notification on port 0 (NOTE_OVERFLOW reads 1), which legal traffic must never do, and
-  `tb_note_load_3` (known issue) loses two; `tb_note_load_2` loses none. The Timestamp store
-  chapter (Queues) still describes such a loss as allowed. NOTE_OVERFLOW's count, interrupt and
-  recovery are tested by holding the store's notification handshake from the testbench
-  (`tb_note_overflow`, a forced internal net).
 - Formal proofs of the registers, time base, edit engine and generator (verification chapter,
   Formal proofs) leave these properties unproved: `rdata` held with `rvalid` in `fz_regs` (the
   read multiplexer's model was not built within five minutes, so `a_rvalid_stable` checks it in
@@ -210,6 +206,15 @@ after it masks the port index of the store status read in the one-port build (`m
   `fz_edit__unrequested_kept` without its spacing assumption). The Edit engine chapter only makes
   a frame's edits certain when the frame and its gap last 12 words, so the proof assumes starts 13
   words apart. No directed test reproduces it yet.
+- The lossless notification rule is proved (`make formal`) for one bank of four entries, with the
+  store's output queue of four and the release of held entries modelled at one port. Merging
+  several ports is covered by the merge proofs and, in simulation, by the store's `a_note_order`,
+  `a_note_place` and `a_note_queued` assertions. The store's own `o_note_overflow` pulse counter is
+  not in a proof. Only the bank's signal that feeds it is proved never to pulse.
+- Store notifications wait in their bank until taken, so none is lost (store chapter, Queues).
+  NOTE_OVERFLOW is kept as an error count that legal traffic cannot raise, so its count and its
+  interrupt bit are never seen set in any test. Entries that wait for their notification are not
+  free for inserts, so a long hold of the generated stream narrows the room left in the port's bank.
 - A time base steered by the servo from the 1PPS input is simulated at the top level only through
   its first decisions (`tb_pps_servo`). The three-unit slice `tb_pps_loop` (`make pps-servo`) runs
   four simulated seconds in the simulator and three in Verilator at an oscillator error of 0.1 ppb.
