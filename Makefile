@@ -113,11 +113,15 @@ test:
 	  --build-timeout $(BUILD_TIMEOUT) $(if $(ALL_SIMS),--all-sims) $(if $(LONG),--long) \
 	  --sim '$(VERILATOR_SIM)' --sim '$(SIMULATOR_RUN)' --shared '$(VERILATOR_SHARED)'
 
-# line and branch coverage of rtl/ over every test in Verilator, a summary per unit (not a gate)
+# judges the coverage files of the Verilator runs that make test left, and runs nothing itself
+COVERAGE_LINE_TARGET := 90
+COVERAGE_BRANCH_TARGET := 90
+COVERAGE_EXCLUSIONS := dv/coverage_exclusions.tsv
+
 coverage:
-	@find $(BUILD)/test/verilator -name 'coverage_*.dat' -delete 2>/dev/null || true
-	-@$(MAKE) --no-print-directory test SIMS=verilator
-	$(PYTHON) scripts/coverage.py $(BUILD)/test/verilator --out $(BUILD)/coverage/summary.txt
+	@$(PYTHON) scripts/coverage.py $(BUILD)/test/verilator --out $(BUILD)/coverage/summary.txt \
+	  --exclusions $(COVERAGE_EXCLUSIONS) --known $(KNOWN_ISSUES) --testbench dv \
+	  --line-target $(COVERAGE_LINE_TARGET) --branch-target $(COVERAGE_BRANCH_TARGET)
 
 check-platform:
 	@test -n "$(FLOW_HOME)" && test -d $(LIB_DIR) || (echo "FLOW_HOME does not hold the asap7 platform"; false)
