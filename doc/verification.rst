@@ -119,7 +119,22 @@ A test passes only when the simulation exits normally, reports no error and prin
 
 ``make ci`` runs ``make lint`` (Verilator and slang on the five builds, and the format check), ``make test``, ``make elab`` (design rules of synthesis on the five builds) and ``make mutants-ci``, each even after an earlier one has failed.
 
-``make coverage`` runs every test in Verilator, which builds with line coverage (its points include both arms of every ``if`` and ``case``), merges the points of all unit and top-level runs over every instance, and writes the share of line and branch points hit per unit of ``rtl/`` to ``build/coverage/summary.txt``. Coverage is reported and is not a gate.
+Coverage
+========
+
+Verilator builds every test with line coverage, and each of its runs writes ``coverage_<seed>.dat`` beside the run's log in ``build/test/verilator/<test>/``. A line point is a block of statements and a branch point is one arm of an ``if``, ``case`` or conditional operator, so the figures count blocks and arms rather than source lines. ``make coverage`` runs no simulation. ``scripts/coverage.py`` reads the files that ``make test`` left, merges every point of ``rtl/`` over all instances, builds and runs (a point is hit when any of them counted it), and writes the share hit per unit, every excluded point per reason, every unhit point and every cover point to ``build/coverage/summary.txt``. A file older than the log of its run was left by an earlier run and is left out, and the summary lists it.
+
+The gate passes when at least 90 % of the line points and 90 % of the branch points of ``rtl/`` are hit (``COVERAGE_LINE_TARGET`` and ``COVERAGE_BRANCH_TARGET`` in the Makefile) and every cover point of the testbench is hit or listed as a known issue. It fails when any of these holds:
+
+- no coverage file is found, or a file does not begin with Verilator's header line, ends inside a line or holds a line that cannot be parsed
+- a row of the exclusion file is malformed, its line no longer holds the text that the row gives, it matches no point, or it excludes a point that a run hit
+- a covergroup declared under ``dv/`` left no points, because the build lacked ``--coverage-user`` or no test constructed it
+- a build log holds Verilator's ``COVERIGN`` warning, which marks a cover construct that Verilator ignored
+- an illegal bin was hit, a cover point was not hit and is not listed as a known issue, or a ``cover:`` line of the known issues names no cover point
+
+Every excluded point is listed in ``dv/coverage_exclusions.tsv``, one row per line or range of lines, with the file, the kind of point (line, branch or both), a piece of the line's text and the reason. Only points that no legal stimulus can reach are excluded.
+
+Verilator counts the bins of every covergroup when it builds with ``--coverage-user``, but ``get_coverage()`` returns 0 there, so the script reads the bins from the coverage files. A bin is named ``<group>.<coverpoint>.<bin>``, a cross bin ``<group>.<cross>.<bin>_x_<bin>`` and a cover statement ``<module>.<label>``. Bins of one covergroup are merged over its instances, and ignore, illegal and default bins are not counted. An unhit bin listed in ``dv/known_issues.txt`` as ``cover:<name> <reason>`` is printed as a known issue and does not fail the gate. A bin that no legal stimulus reaches is taken out of its covergroup, with the reason in the test plan, so the script keeps no waivers of its own.
 
 Test plan
 =========

@@ -19,6 +19,7 @@ UNITS = ['fz_top', 'fz_phc', 'fz_rx', 'fz_tx', 'fz_edit', 'fz_hdr_walk', 'fz_ts'
 HEADER = '# SystemC::Coverage-3'
 POINT = re.compile(r"^C '(.*)' (\d+)$")
 KINDS = {'line': 'v_line', 'branch': 'v_branch'}
+STALE_SECONDS = 60
 
 
 class GateError(Exception):
@@ -178,18 +179,19 @@ def judge(args):
     if not paths:
         raise GateError('no coverage files under ' + ' '.join(args.folders))
 
-    # a run that wrote no new file leaves the file of an earlier run, which is left out
+    # a run that wrote no new file leaves the file of an earlier run, which is left out; a run writes
+    # its coverage file just before the last lines of its log, so only a wide gap marks an old file
     stale = []
     current = []
     for path in paths:
         seed = re.search(r'coverage_(\w+)\.dat$', path).group(1)
         log = os.path.join(os.path.dirname(path), f'seed{seed}.log')
-        if os.path.exists(log) and os.path.getmtime(path) < os.path.getmtime(log):
+        if os.path.exists(log) and os.path.getmtime(path) < os.path.getmtime(log) - STALE_SECONDS:
             stale.append(path)
         else:
             current.append(path)
     if not current:
-        raise GateError('every coverage file is older than its run log')
+        raise GateError('every coverage file is older than the log of its run')
     rtl = {}
     cover = {}
     for path in current:
@@ -222,7 +224,7 @@ def judge(args):
         count[1] += entry['hits'] > 0
     out.append(f'coverage of rtl/ merged over {len(current)} Verilator runs')
     if stale:
-        out.append(f'left out, older than their run logs: {len(stale)} files')
+        out.append(f'left out, older than the logs of their runs: {len(stale)} files')
         out += [f'  {path}' for path in stale]
     out += ['', f"{'unit':14} {'line points':>22} {'branch points':>22}"]
     overall = {'v_line': [0, 0], 'v_branch': [0, 0]}
@@ -251,8 +253,13 @@ def judge(args):
 
     holes = sorted(key for key, entry in rtl.items() if not entry['hits'] and key not in excluded)
     out += ['', f'unhit points: {len(holes)}']
+    texts = {}
     for source, line, _, kind, arm in holes:
-        out.append(f"  {source}:{line} {kind[2:]}{' ' + arm if arm and kind == 'v_branch' else ''}")
+        if source not in texts:
+            texts[source] = open(source, errors='replace').read().split('\n') if os.path.exists(source) else []
+        text = texts[source][line - 1].strip() if line <= len(texts[source]) else ''
+        where = f"{source}:{line} {kind[2:]}{' ' + arm if kind == 'v_branch' else ''}"
+        out.append(f'  {where:40} {text[:70]}')
 
     # cover points of the testbench
     known = read_known(args.known)
