@@ -122,11 +122,12 @@ A test passes only when the simulation exits normally, reports no error and prin
 Coverage
 ========
 
-Verilator builds every test with line coverage, and each of its runs writes ``coverage_<seed>.dat`` beside the run's log in ``build/test/verilator/<test>/``. A line point is a block of statements and a branch point is one arm of an ``if``, ``case`` or conditional operator, so the figures count blocks and arms rather than source lines. ``make coverage`` runs no simulation. ``scripts/coverage.py`` reads the files that ``make test`` left, merges every point of ``rtl/`` over all instances, builds and runs (a point is hit when any of them counted it), and writes the share hit per unit, every excluded point per reason, every unhit point and every cover point to ``build/coverage/summary.txt``. A file older than the log of its run was left by an earlier run and is left out, and the summary lists it.
+Verilator builds every test with line coverage, and each of its runs writes ``coverage_<seed>.dat`` beside the run's log in ``build/test/verilator/<test>/``. A line point is a block of statements and a branch point is one arm of an ``if``, ``case`` or conditional operator, so the figures count blocks and arms rather than source lines. ``make coverage`` runs no simulation. ``scripts/coverage.py`` reads the files that ``make test`` left, merges every point of ``rtl/`` over all instances, builds and runs (a point is hit when any of them counted it), and writes the share hit per unit, every excluded point per reason, every unhit point and every cover point to ``build/coverage/summary.txt``. A coverage file more than a minute older than the log of its run was left by an earlier run (Verilator writes the file just before the last lines of the log). It is left out, and the summary lists it.
 
 The gate passes when at least 90 % of the line points and 90 % of the branch points of ``rtl/`` are hit (``COVERAGE_LINE_TARGET`` and ``COVERAGE_BRANCH_TARGET`` in the Makefile) and every cover point of the testbench is hit or listed as a known issue. It fails when any of these holds:
 
 - no coverage file is found, or a file does not begin with Verilator's header line, ends inside a line or holds a line that cannot be parsed
+- a file under ``rtl/`` changed after the oldest run that wrote a coverage file, since its points then name the old lines
 - a row of the exclusion file is malformed, its line no longer holds the text that the row gives, it matches no point, or it excludes a point that a run hit
 - a covergroup declared under ``dv/`` left no points, because the build lacked ``--coverage-user`` or no test constructed it
 - a build log holds Verilator's ``COVERIGN`` warning, which marks a cover construct that Verilator ignored

@@ -192,6 +192,11 @@ def judge(args):
             current.append(path)
     if not current:
         raise GateError('every coverage file is older than the log of its run')
+    # points of an older design no longer name the right lines
+    oldest = min(current, key=os.path.getmtime)
+    for source in sorted(glob.glob('rtl/*.sv')):
+        if os.path.getmtime(source) > os.path.getmtime(oldest):
+            failures.append(f'{source} changed after the run that wrote {oldest}, so make test must run again')
     rtl = {}
     cover = {}
     for path in current:

@@ -83,7 +83,7 @@ packages that the tests use and then runs `make ci`.
 | `make lint` | Verilator `-Wall` and slang on every build, and a check that every RTL file is in Verible's format |
 | `make lint-unit UNIT=fz_name` | the same on one module and the modules it instantiates |
 | `make test` | unit and top-level benches in Verilator and the simulator, from random initial state; in Verilator the top-level benches of one build share one binary and the test is chosen by `+test=`; `TESTS=`, `SIMS=` and `SEEDS=` select |
-| `make coverage` | every bench in Verilator with line and branch coverage, summary per unit in `build/coverage/summary.txt` (not a gate) |
+| `make coverage` | merges the Verilator coverage files that `make test` left and fails below 90 % of line or branch points of `rtl/` or on an unhit cover point not listed as a known issue; summary in `build/coverage/summary.txt` |
 | `make servo-target` | the servo target test alone in the simulator (6.7 million cycles; `make test` runs it too) |
 | `make pps-servo` | the time unit, the 1PPS unit and the servo alone, steered from an ideal 1PPS source for four simulated seconds in the simulator and three in Verilator, against the NumPy model (long, not in `make test`) |
 | `make pps-servo-model` | the 1PPS loop in the NumPy model alone over a sweep of oscillator errors, judged against the servo chapter's bound |
