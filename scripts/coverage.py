@@ -1,9 +1,7 @@
 #!/usr/bin/env python3
-"""Coverage gate over the Verilator coverage files that make test left.
-
-Line and branch points of rtl/ are merged over every instance, build and run. Cover points are the
-covergroup bins and cover statements of the testbench. The rules are in the verification chapter
-(Coverage).
+"""Coverage gate over the files that the Verilator runs of make test left: line and branch points of
+rtl/ against their targets, less the listed exclusions, and every covergroup bin and cover statement
+of the testbench, which must be hit unless the known issues list it.
 """
 import argparse
 import collections
