@@ -115,7 +115,7 @@ figures are pre-layout, at the ASAP7 slow corner.
 | synthesis, 312.5 MHz, whole default design | no negative slack | 920,974 cells, 229,580 registers, 153,993 um2, worst slack +169.9 ps, no failing endpoint | `make synth` |
 | 1PPS-steered time base | within the servo chapter's bound once settled (-1.1 ns to +4.3 ns) | three-unit slice, 4 simulated seconds at 0.1 ppb, every measurement and command equal to the NumPy model, time error 0.1 to 0.3 ns at the settled edges | `make pps-servo` (simulator) |
 | every test in both simulators | self-checking tests pass | 186 of 186 runs pass (93 benches, each in Verilator and the simulator), none listed as a known issue | `make test` |
-| coverage | 90 % of line points and 90 % of branch points of `rtl/`, every exclusion with its reason, every cover point of the test plan hit | not yet judged on a whole run: 874 of 960 line points (91.0 %) and 1,027 of 1,156 branch points (88.8 %) over 22 Verilator runs of a `make test` that was cut off (servo, peer-delay and unit tests); the last whole run gave 97.8 % and 96.8 % without exclusions | `make coverage` |
+| coverage | 90 % of line points and 90 % of branch points of `rtl/`, every exclusion with its reason, every cover point of the test plan hit | not yet judged on a whole run: 905 of 960 line points (94.3 %) and 1,066 of 1,156 branch points (92.2 %) over 33 Verilator runs of a `make test` that was cut off (listed in the verification chapter); the last whole run gave 97.8 % and 96.8 % without exclusions | `make coverage` |
 
 Per unit, each synthesized alone with the same script and constraints, and a fifth of the clock
 period as input and output delay on the unit's own ports (`make synth-units`):
