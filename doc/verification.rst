@@ -1126,6 +1126,6 @@ The four target tests passed in both simulators. ``tb_burst`` and ``tb_follow_up
 
 Line and branch coverage of ``rtl/``, merged over the 93 Verilator runs of this run by the coverage script of that time, which reported without exclusions or a target, is 944 of 965 line points (97.8 %) and 1,123 of 1,160 branch points (96.8 %). Verilator counts a line point per block of statements, so the figure is of blocks and not of source lines. The lowest units are the RAM wrappers (50.0 % and 83.3 %), the header walker (95.5 % and 89.1 %) and the servo (98.5 % and 90.2 %).
 
-The coverage gate has not yet judged a whole run of the suite. ``make test SIMS=verilator`` on the current design was cut off after 33 of its Verilator runs had ended, on a host shared with other work (about five times as many runnable processes as cores), and ``make coverage`` then merged those 33 runs: the top-level tests ``tb_burst``, ``tb_corner_epoch4``, ``tb_corner_epoch5``, ``tb_corner_negative``, ``tb_corner_negative_tb1``, ``tb_corner_negative_tb2``, ``tb_corner_negative_tb3``, ``tb_corner_negative_tlv``, ``tb_corner_overflow``, ``tb_p2p_6``, ``tb_servo_modes_1``, ``tb_servo_modes_2``, ``tb_servo_modes_3``, ``tb_servo_modes_4``, ``tb_servo_modes_5``, ``tb_servo_modes_6``, ``tb_servo_modes_7``, ``tb_servo_target`` and the unit tests ``tb_edit``, ``tb_edit_no_ipv6``, ``tb_fifo``, ``tb_p2p``, ``tb_p2p_store``, ``tb_phc``, ``tb_ram``, ``tb_regs``, ``tb_regs_lean``, ``tb_sync``, ``tb_ts_store``, ``tb_ts_store_ports1``, ``tb_ts_store_ports4``, ``tb_util``, ``tb_xchg_ctx``. They hit 905 of 960 line points (94.3 %) and 1,066 of 1,156 branch points (92.2 %) of ``rtl/``, after the 9 excluded points, above both targets, so the gate passed on these runs. Most of the unhit points are in the header walker, the 1PPS unit and the servo. Whether the tests that did not run reach them is not known. The testbench held no covergroups, so no cover point was judged. No test was added for a hole, because the holes of the whole suite are not known.
+The coverage gate has not yet judged a whole run of the suite. ``make test SIMS=verilator`` on the current design was cut off after 33 of its Verilator runs had ended, on a host shared with other work (about five times as many runnable processes as cores), and ``make coverage`` then merged those 33 runs, all of which passed: the top-level tests ``tb_burst``, ``tb_corner_epoch4``, ``tb_corner_epoch5``, ``tb_corner_negative``, ``tb_corner_negative_tb1``, ``tb_corner_negative_tb2``, ``tb_corner_negative_tb3``, ``tb_corner_negative_tlv``, ``tb_corner_overflow``, ``tb_p2p_6``, ``tb_servo_modes_1``, ``tb_servo_modes_2``, ``tb_servo_modes_3``, ``tb_servo_modes_4``, ``tb_servo_modes_5``, ``tb_servo_modes_6``, ``tb_servo_modes_7``, ``tb_servo_target`` and the unit tests ``tb_edit``, ``tb_edit_no_ipv6``, ``tb_fifo``, ``tb_p2p``, ``tb_p2p_store``, ``tb_phc``, ``tb_ram``, ``tb_regs``, ``tb_regs_lean``, ``tb_sync``, ``tb_ts_store``, ``tb_ts_store_ports1``, ``tb_ts_store_ports4``, ``tb_util``, ``tb_xchg_ctx``. They hit 905 of 960 line points (94.3 %) and 1,066 of 1,156 branch points (92.2 %) of ``rtl/``, after the 9 excluded points, above both targets, so the gate passed on these runs. Most of the unhit points are in the header walker, the 1PPS unit and the servo. Whether the tests that did not run reach them is not known. The testbench held no covergroups, so no cover point was judged. No test was added for a hole, because the holes of the whole suite are not known.
 
 Not run for these results: seeds other than 1, ``make model``, synthesis (run separately, see the README), ``make pps-servo`` and ``make pps-servo-model`` (see their own results), the stand-in benches under ``dv/top/selfcheck``, and ``servo_model.py closed-loop``.
