@@ -148,7 +148,23 @@ Faster C++ does not pay for this model: the larger code at ``-O2`` ran no faster
 
 CI must stay near 7,200 processor seconds for the six steps, half an hour on eight cores and an hour on two. The last full run of ``.ci/run``, before ``make coverage`` and ``make formal`` joined it, used about 16,500, of which ``make test`` spent 11,072 s in Verilator's runs, 3,014 s in its builds and 2,223 s in the simulator (``build/test/times.tsv``). About half of the Verilator run time is the post-reset drain window, which 49 of the 78 top-level tests wait out before their traffic: 49 windows of 524,288 cycles at the 4,350 cycles per processor second of that run's ``tb_servo_target`` come to about 5,900 s. The simulator runs such idle cycles at about 16,600 per processor second (``tb_corner_epoch4``, which is mostly the window, ``make test TESTS=tb_corner_epoch4 SIMS=simulator``). No full run of the six steps has been made since, so their processor time is not measured.
 
-``make coverage`` runs every test in Verilator, which builds with line coverage (its points include both arms of every ``if`` and ``case``), merges the points of all unit and top-level runs over every instance, and writes the share of line and branch points hit per unit of ``rtl/`` to ``build/coverage/summary.txt``. Coverage is reported and is not a gate.
+Coverage
+========
+
+Verilator builds every test with line coverage, and each of its runs writes ``coverage_<seed>.dat`` beside the run's log in ``build/test/verilator/<test>/``. A line point is a block of statements and a branch point is one arm of an ``if``, ``case`` or conditional operator, so the figures count blocks and arms rather than source lines. ``make coverage`` runs no simulation. ``scripts/coverage.py`` reads the files that ``make test`` left, merges every point of ``rtl/`` over all instances, builds and runs (a point is hit when any of them counted it), and writes the share hit per unit, every excluded point per reason, every unhit point and every cover point to ``build/coverage/summary.txt``. A coverage file more than a minute older than the log of its run was left by an earlier run (Verilator writes the file just before the last lines of the log). It is left out, and the summary lists it.
+
+The gate passes when at least 90 % of the line points and 90 % of the branch points of ``rtl/`` are hit (``COVERAGE_LINE_TARGET`` and ``COVERAGE_BRANCH_TARGET`` in the Makefile) and every cover point of the testbench is hit or listed as a known issue. It fails when any of these holds:
+
+- no coverage file is found, or a file does not begin with Verilator's header line, ends inside a line or holds a line that cannot be parsed
+- a file under ``rtl/`` changed after the oldest run that wrote a coverage file, since its points then name the old lines
+- a row of the exclusion file is malformed, its line no longer holds the text that the row gives, it matches no point, or it excludes a point that a run hit
+- a covergroup declared under ``dv/`` left no points, because the build lacked ``--coverage-user`` or no test constructed it
+- a build log holds Verilator's ``COVERIGN`` warning, which marks a cover construct that Verilator ignored
+- an illegal bin was hit, a cover point was not hit and is not listed as a known issue, or a ``cover:`` line of the known issues names no cover point
+
+Every excluded point is listed in ``dv/coverage_exclusions.tsv``, one row per line or range of lines, with the file, the kind of point (line, branch or both), a piece of the line's text and the reason. Only points that no legal stimulus can reach are excluded.
+
+Verilator counts the bins of every covergroup when it builds with ``--coverage-user``, but ``get_coverage()`` returns 0 there, so the script reads the bins from the coverage files. A bin is named ``<group>.<coverpoint>.<bin>``, a cross bin ``<group>.<cross>.<bin>_x_<bin>`` and a cover statement ``<module>.<label>``. Bins of one covergroup are merged over its instances, and ignore, illegal and default bins are not counted. An unhit bin listed in ``dv/known_issues.txt`` as ``cover:<name> <reason>`` is printed as a known issue and does not fail the gate. A bin that no legal stimulus reaches is taken out of its covergroup, with the reason in the test plan, so the script keeps no waivers of its own.
 
 Formal proofs
 =============
@@ -1514,7 +1530,9 @@ The four target tests passed in both simulators. ``tb_burst`` and ``tb_follow_up
 
 ``tb_follow_up_peer`` gave a worst of 111 cycles for the Follow_Ups and 173 cycles from a Pdelay_Resp's start character to the last beat of its follow-up in the simulator, and 126 and 169 cycles in Verilator. ``tb_servo_target`` gave 1,000 of 1,000 exchanges within ±16 ns in both, with every servo command equal to the double model: a 99th percentile of 5.75 ns and a worst of 6.00 ns in the simulator (``make servo-target``), and 9.52 ns and 10.17 ns in Verilator, whose random start state and stimulus differ. It ran for 184 s in the simulator and 1,894 s in Verilator, which runs the whole block at about 3,500 cycles a second. The servo modes tests took 290 to 540 s each in Verilator.
 
-Line and branch coverage of ``rtl/``, merged by ``scripts/coverage.py`` (as ``make coverage`` does) over the 93 Verilator runs of this run, is 944 of 965 line points (97.8 %) and 1,123 of 1,160 branch points (96.8 %). Verilator counts a line point per block of statements, so the figure is of blocks and not of source lines. The lowest units are the RAM wrappers (50.0 % and 83.3 %), the header walker (95.5 % and 89.1 %) and the servo (98.5 % and 90.2 %).
+Line and branch coverage of ``rtl/``, merged over the 93 Verilator runs of this run by the coverage script of that time, which reported without exclusions or a target, is 944 of 965 line points (97.8 %) and 1,123 of 1,160 branch points (96.8 %). Verilator counts a line point per block of statements, so the figure is of blocks and not of source lines. The lowest units are the RAM wrappers (50.0 % and 83.3 %), the header walker (95.5 % and 89.1 %) and the servo (98.5 % and 90.2 %).
+
+The coverage gate has not yet judged a whole run of the suite. ``make test SIMS=verilator`` on the current design was cut off after 33 of its Verilator runs had ended, on a host shared with other work (about five times as many runnable processes as cores), and ``make coverage`` then merged those 33 runs, all of which passed: the top-level tests ``tb_burst``, ``tb_corner_epoch4``, ``tb_corner_epoch5``, ``tb_corner_negative``, ``tb_corner_negative_tb1``, ``tb_corner_negative_tb2``, ``tb_corner_negative_tb3``, ``tb_corner_negative_tlv``, ``tb_corner_overflow``, ``tb_p2p_6``, ``tb_servo_modes_1``, ``tb_servo_modes_2``, ``tb_servo_modes_3``, ``tb_servo_modes_4``, ``tb_servo_modes_5``, ``tb_servo_modes_6``, ``tb_servo_modes_7``, ``tb_servo_target`` and the unit tests ``tb_edit``, ``tb_edit_no_ipv6``, ``tb_fifo``, ``tb_p2p``, ``tb_p2p_store``, ``tb_phc``, ``tb_ram``, ``tb_regs``, ``tb_regs_lean``, ``tb_sync``, ``tb_ts_store``, ``tb_ts_store_ports1``, ``tb_ts_store_ports4``, ``tb_util``, ``tb_xchg_ctx``. They hit 905 of 960 line points (94.3 %) and 1,066 of 1,156 branch points (92.2 %) of ``rtl/``, after the 9 excluded points, above both targets, so the gate passed on these runs. Most of the unhit points are in the header walker, the 1PPS unit and the servo. Whether the tests that did not run reach them is not known. The testbench held no covergroups, so no cover point was judged. No test was added for a hole, because the holes of the whole suite are not known.
 
 Not run for these results: seeds other than 1, ``make model``, synthesis (run separately, see the README), ``make pps-servo`` and ``make pps-servo-model`` (see their own results), the stand-in benches under ``dv/top/selfcheck``, and ``servo_model.py closed-loop``.
 

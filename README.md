@@ -84,7 +84,7 @@ installs the packages that the tests use and then runs `make ci`.
 | `make lint` | Verilator `-Wall` and slang on every build, and a check that every RTL file is in Verible's format |
 | `make lint-unit UNIT=fz_name` | the same on one module and the modules it instantiates |
 | `make test` | unit and top-level benches in Verilator and the simulator, from random initial state; in Verilator the top-level benches of one build share one binary and the test is chosen by `+test=`; `TESTS=`, `SIMS=` and `SEEDS=` select |
-| `make coverage` | every bench in Verilator with line and branch coverage, summary per unit in `build/coverage/summary.txt` (not a gate) |
+| `make coverage` | merges the Verilator coverage files that `make test` left and fails below 90 % of line or branch points of `rtl/` or on an unhit cover point not listed as a known issue; summary in `build/coverage/summary.txt` |
 | `make servo-target` | the servo target test alone in the simulator (6.7 million cycles; `make test` runs it too) |
 | `make pps-servo` | the time unit, the 1PPS unit and the servo alone, steered from an ideal 1PPS source for four simulated seconds in the simulator and three in Verilator, against the NumPy model (long, not in `make test`) |
 | `make pps-servo-model` | the 1PPS loop in the NumPy model alone over a sweep of oscillator errors, judged against the servo chapter's bound |
@@ -117,7 +117,7 @@ figures are pre-layout, at the ASAP7 slow corner.
 | synthesis, 312.5 MHz, whole default design | no negative slack | 920,974 cells, 229,580 registers, 153,993 um2, worst slack +169.9 ps, no failing endpoint | `make synth` |
 | 1PPS-steered time base | within the servo chapter's bound once settled (-1.1 ns to +4.3 ns) | three-unit slice, 4 simulated seconds at 0.1 ppb, every measurement and command equal to the NumPy model, time error 0.1 to 0.3 ns at the settled edges | `make pps-servo` (simulator) |
 | every test in both simulators | self-checking tests pass | 186 of 186 runs pass (93 benches, each in Verilator and the simulator), none listed as a known issue | `make test` |
-| coverage | not yet a gate | 97.8 % of line points (944 of 965) and 96.8 % of branch points (1,123 of 1,160) of `rtl/`, merged over the 93 Verilator runs of the CI run below | `make coverage` |
+| coverage | 90 % of line points and 90 % of branch points of `rtl/`, every exclusion with its reason, every cover point of the test plan hit | not yet judged on a whole run: 905 of 960 line points (94.3 %) and 1,066 of 1,156 branch points (92.2 %) over 33 Verilator runs of a `make test` that was cut off (listed in the verification chapter); the last whole run gave 97.8 % and 96.8 % without exclusions | `make coverage` |
 
 Per unit, each synthesized alone with the same script and constraints, and a fifth of the clock
 period as input and output delay on the unit's own ports (`make synth-units`):
