@@ -192,6 +192,8 @@ module fz_phc_base
   // slew pending amount
   // the high word takes the borrow of the low word a cycle late, so the magnitude
   // is {pending_hi_r - pending_borrow_r, pending_lo_r}
+  // Below the bound the high word already counts down to zero, so it takes the same decrement on
+  // both sides of the compare with the bound, which is then off the high word's input path.
   logic [31:0] pending_lo_r;
   logic [31:0] pending_hi_r;
   logic pending_borrow_r;
@@ -229,7 +231,7 @@ module fz_phc_base
       pending_borrow_r <= pending_less_bound[32];
     end else if (slew_consume) begin
       pending_lo_r     <= '0;
-      pending_hi_r     <= '0;
+      pending_hi_r     <= pending_hi_r - 32'(pending_borrow_r);
       pending_borrow_r <= 1'b0;
     end else begin
       pending_hi_r     <= pending_hi_r - 32'(pending_borrow_r);
