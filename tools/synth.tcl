@@ -52,7 +52,13 @@ read_rtl -top $top {*}$options {*}$files
 set_design_rules -same_polarity
 set_reset_inputs i_rst_n
 read_sdc $sdc
-synthesize
+
+# inner stages for the equivalence checker, when asked for
+set synth_options {}
+if {[info exists ::env(SYNTH_STAGES)]} {
+  lappend synth_options -stages $::env(SYNTH_STAGES)
+}
+synthesize {*}$synth_options
 write_netlist $netlist
 
 puts "==== results"

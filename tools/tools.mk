@@ -22,3 +22,9 @@ TOOL_VERSIONS = $(POPPY) --version; $(GATESYN) --version; $(LAYPNR) -version; $(
 
 # what the synthesis report prints in its failing-endpoint list when no endpoint fails
 SYNTH_NONE_FAILING := no path is found
+
+# layout: the stock flow runs on the layout tool, which takes OpenROAD's commands and variables
+LAYOUT_FLOW_TOOLS = OPENROAD_EXE=$(shell command -v $(LAYPNR))
+
+# equivalence of a routed netlist with the source, from the synthesis run's inner stages
+EQUIV_RUN = $(PYTHON) $(CURDIR)/tools/equiv.py --synthesis $(GATESYN) --checker $(EQCHECK)
