@@ -1,0 +1,32 @@
+export PLATFORM = asap7
+
+# make pnr gives the unit (DESIGN_NAME), its synthesized netlist (SYNTH_NETLIST_FILES) and a die
+# (DIE_AREA, CORE_AREA) sized for the unit's pins
+export DESIGN_NICKNAME = $(DESIGN_NAME)
+export VERILOG_FILES = $(SYNTH_NETLIST_FILES)
+export SDC_FILE = $(DESIGN_DIR)/layout.sdc
+
+# slow corner for optimization, both corners for signoff
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# memory macros that the RAM wrapper can pick
+MACRO_NAMES = fakeram7_64x256 fakeram7_128x64 fakeram_256x64 fakeram7_256x32 fakeram7_2048x39 \
+  fakeregfile_32x46 fakeregfile_64x64 fakeregfile_128x64
+export ADDITIONAL_LEFS = $(foreach macro,$(MACRO_NAMES),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS = $(foreach macro,$(MACRO_NAMES),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+export MACRO_PLACE_HALO = 2 2
+export GDS_ALLOW_EMPTY = fake.*
+
+# The configuration bus reaches every unit whole, so a unit has thousands of pins and its die is
+# sized by their count, not by its cells. Pins sit one track apart to keep the die small.
+export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
+export PLACE_DENSITY = 0.60
+
+export HOLD_SLACK_MARGIN = 20
+export TNS_END_PERCENT = 100
+
+# figures for the layout table, after the flow's own final report
+export POST_FINAL_REPORT_TCL = $(DESIGN_DIR)/layout_report.tcl
