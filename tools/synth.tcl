@@ -47,8 +47,19 @@ proc read_file_list {path} {
   return [list $options $files]
 }
 
+# modules left as boxes, for a gate-level run that simulates their source in their place
 lassign [read_file_list $file_list] options files
+if {[info exists ::env(SYNTH_BLACKBOXES)]} {
+  foreach module $::env(SYNTH_BLACKBOXES) {
+    lappend options -blackbox $module
+  }
+}
 read_rtl -top $top {*}$options {*}$files
+
+# modules kept whole, so that a testbench can reach their ports
+if {[info exists ::env(SYNTH_KEEP_MODULES)]} {
+  set_keep_hierarchy -ports {*}$::env(SYNTH_KEEP_MODULES)
+}
 set_design_rules -same_polarity
 set_reset_inputs i_rst_n
 read_sdc $sdc

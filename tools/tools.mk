@@ -28,3 +28,8 @@ LAYOUT_FLOW_TOOLS = OPENROAD_EXE=$(shell command -v $(LAYPNR))
 
 # equivalence of a routed netlist with the source, from the synthesis run's inner stages
 EQUIV_RUN = $(PYTHON) $(CURDIR)/tools/equiv.py --synthesis $(GATESYN) --checker $(EQCHECK)
+
+# gate-level runs: the netlist with the kit's cell models and timing checks off, from unknown state
+# unless a random start is asked for
+GATE_SIM = $(POPPY) sim -nospecify --seed 1
+GATE_SIM_RANDOM = --two-state=random:1 --two-state-module fz_top
