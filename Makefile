@@ -61,7 +61,7 @@ MACROS := fakeram7_64x256 fakeram7_128x64 fakeram_256x64 fakeram7_256x32 fakeram
 MACRO_LIBS := $(foreach macro,$(MACROS),$(LIB_DIR)/$(macro).lib)
 MACRO_STUBS := $(BUILD)/macros/fz_macros.sv
 
-.PHONY: ci lint lint-unit test coverage elab synth synth-units pnr pnr-synth pnr-unit-synth pnr-unit-layout pnr-unit-equiv model mutants mutants-ci pcap-check versions clean check-platform
+.PHONY: ci lint lint-unit test coverage elab synth synth-units pnr pnr-synth pnr-unit-synth pnr-unit-layout pnr-unit-equiv pnr-gates model mutants mutants-ci pcap-check versions clean check-platform
 
 CI_STEPS := lint test elab mutants-ci
 
@@ -218,6 +218,36 @@ pnr-unit-equiv:
 	  --libs $(STD_LIBS) $(MACRO_LIBS) > $$dir/equiv.log 2>&1 || \
 	  { echo "pnr: $(PNR_UNIT) equivalence FAILED"; tail -20 $$dir/equiv.log; false; }
 
+# gate-level runs of the one-port block, with the RAM wrappers' behavioural model in place of their
+# macros and the time unit and servo kept whole for the testbench's probes
+GATE_DIR := $(BUILD)/pnr/gates
+GATE_CELLS := $(sort $(wildcard $(PLATFORM)/verilog/stdcell/asap7sc7p5t_*_RVT_*.v)) \
+  $(PLATFORM)/verilog/stdcell/empty.v
+GATE_TB_FILES := $(filter-out -f rtl/fz_ports1.f,$(shell sed -e 's|//.*||' dv/top/tb_ports1_e2e.f))
+GATE_PARAMETERS := parameter int NUM_PORTS = 1, parameter int TS_DEPTH = 64, parameter bit USE_TC = 1, \
+  parameter bit USE_P2P = 1, parameter bit USE_IPV6 = 1
+
+pnr-gates: check-platform
+	@mkdir -p $(GATE_DIR); echo "pnr: one-port block synthesis for the gate-level runs"; \
+	TMPDIR=/tmp SYNTH_BLACKBOXES="fz_ram_1p fz_ram_1r1w" SYNTH_KEEP_MODULES="fz_phc fz_servo" \
+	  $(SYNTH_RUN) $(TOP) rtl/fz_ports1.f syn/fz_top.sdc $(GATE_DIR)/netlist.v $(STD_LIBS) \
+	  > $(GATE_DIR)/synth.log 2>&1 || { echo "pnr: gate-level synthesis FAILED"; tail -5 $(GATE_DIR)/synth.log; false; }
+	@sed -E '0,/^module $(TOP) ?\(/s//module $(TOP) #($(GATE_PARAMETERS)) (/' $(GATE_DIR)/netlist.v \
+	  > $(GATE_DIR)/netlist_tb.v
+	@printf '%s\n' $(SYNTH_UNIT_PACKAGES) rtl/fz_ram_1p.sv rtl/fz_ram_1r1w.sv $(GATE_CELLS) > $(GATE_DIR)/design.f
+	@{ cat $(GATE_DIR)/design.f; echo $(GATE_DIR)/netlist.v; echo dv/gate/tb_gate_reset.sv; } > $(GATE_DIR)/reset.f
+	@{ cat $(GATE_DIR)/design.f; echo $(GATE_DIR)/netlist_tb.v; echo -GNUM_PORTS=1; \
+	  printf '%s\n' $(GATE_TB_FILES); } > $(GATE_DIR)/e2e.f
+	@status=0; \
+	echo "pnr: gate-level reset from unknown state"; \
+	$(GATE_SIM) -f $(GATE_DIR)/reset.f --top tb_gate_reset > $(GATE_DIR)/reset.log 2>&1 || status=1; \
+	grep -E '^tb_gate_reset:|[Ee]rror' $(GATE_DIR)/reset.log | head -20; \
+	echo "pnr: gate-level tb_e2e, one port"; \
+	$(GATE_SIM) -f $(GATE_DIR)/e2e.f --top tb_e2e +seed=1 $(GATE_SIM_RANDOM) > $(GATE_DIR)/e2e.log 2>&1 || status=1; \
+	tail -5 $(GATE_DIR)/e2e.log; \
+	if [ $$status = 0 ]; then echo "pnr: gate-level runs passed"; else echo "pnr: gate-level runs FAILED"; fi; \
+	exit $$status
+
 # every unit runs to the end even after a failure, and the table reads whatever reports exist
 pnr: check-platform
 	@status=0; \
@@ -227,6 +257,7 @@ pnr: check-platform
 	  $(MAKE) --no-print-directory pnr-unit-equiv PNR_UNIT=$$unit || status=1; \
 	done; \
 	$(PYTHON) scripts/pnr_report.py --dir $(PNR_DIR) $(PNR_UNITS) | tee $(PNR_DIR)/summary.txt || status=1; \
+	$(MAKE) --no-print-directory pnr-gates || status=1; \
 	if [ $$status = 0 ]; then echo "pnr passed"; else echo "pnr FAILED"; fi; \
 	exit $$status
 
