@@ -172,11 +172,11 @@ PNR_UNITS ?= fz_rx_shim fz_tx_shim fz_servo fz_pps fz_phc fz_xchg fz_msg_rx fz_p
 PNR_DIR := $(BUILD)/pnr
 PNR_CORES ?= 3
 
-# units past 40,000 cells are laid out at fewer ports (README, Layout)
+# units past 40,000 cells are laid out at a reduced size (README, Layout)
 PNR_PARAMETERS_fz_p2p := -GNUM_PORTS=4
-PNR_PARAMETERS_fz_msg_gen := -GNUM_PORTS=4
-PNR_PARAMETERS_fz_regs := -GNUM_PORTS=2
-PNR_PARAMETERS_fz_ts_store := -GNUM_PORTS=1
+PNR_PARAMETERS_fz_msg_gen := -GNUM_PORTS=1 -GUSE_IPV6=0
+PNR_PARAMETERS_fz_regs := -GNUM_PORTS=1
+PNR_PARAMETERS_fz_ts_store := -GNUM_PORTS=1 -GTS_DEPTH=32
 
 # pins sit one 48 nm track apart on the four edges, with a fifth spare and 20 um for the corners
 PNR_PIN_PITCH := 0.048

@@ -570,6 +570,24 @@ Three further tests (``dv/top/tb_lean.sv``, case from ``LEAN_CASE``) check what 
    * - ``tb_lean_p2p``
      - PORT_CTRL bits 2 and 3 must read zero after writes of one, PORT_PDELAY_INTERVAL and the peer template registers must keep their values, and BUILD must read the port count with bits 8 to 10 clear. Pdelay_Req, Pdelay_Resp and Pdelay_Resp_Follow_Up into a port must reach software with the looked-up timestamp and produce no generated frame. An own Pdelay_Req sent through the software transmit buffer must leave untouched with a software transmit timestamp equal to the model, and counters 19 to 25 must read zero.
 
+Gate level
+==========
+
+``make pnr`` ends with two runs of the synthesized one-port block (``rtl/fz_ports1.f``) in the simulator, with the ASAP7 cell models and no timing checks. The whole default block (920,974 cells) is too large for a gate-level run in reasonable time, so the one-port build stands in for it. The RAM wrappers ``fz_ram_1p`` and ``fz_ram_1r1w`` are left as boxes in this synthesis and run as their behavioural model, since the macros have no simulation model. The time unit and the servo are kept whole, so that the testbench's probes of their ports still reach them. Everything else is the flat netlist.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - test
+     - stimulus and checks
+   * - ``tb_gate_reset`` (``dv/gate``)
+     - The netlist starts from unknown state, with no random start, and every input idle (XGMII idle on every lane, no valid on any stream or AXI channel, every ready high). Reset is held for 16 cycles. In each of the 2,000 cycles after reset ends, every valid, ready and last output, ``o_irq``, every ``o_pps`` bit and every XGMII control lane (``o_mac_rx`` and ``o_pcs_tx``) must be 0 or 1. Any X or Z fails the test, which names the first outputs found.
+   * - ``tb_e2e`` on the netlist
+     - The one-port run of ``tb_e2e`` (``dv/top/tb_ports1_e2e.f``) with the netlist in place of the source, from a random start as ``make test`` runs it. The netlist's top module gets the block's parameters as unused declarations, so that the testbench instantiates it unchanged.
+
+The gate-level runs are not part of CI and run only in the simulator, not in Verilator.
+
 Mutants
 =======
 
