@@ -90,6 +90,7 @@ packages that the tests use and then runs `make ci`.
 | `make elab` | synthesis lint of every build: no latch, loop, undriven or multiply driven net |
 | `make synth` | synthesis at 312.5 MHz, ASAP7 slow corner, results and every failing endpoint in `build/synth/` |
 | `make synth-units` | each unit synthesized alone with the same script and constraints, table in `build/synth-units/units.md` |
+| `make pnr` | each unit synthesized alone, placed and routed at both ASAP7 corners, its routed netlist proved equal to the source, then the gate-level runs of the one-port block; `PNR_UNITS=` selects units, table in `build/pnr/summary.txt` (not in CI) |
 | `make model` | the Murphi models in `dv/model/murphi/` |
 | `make mutants` | the mutants of `dv/mutants/mutants.tsv` (deliberate test bugs) against their tests; `MUTANT_UNIT=` selects units |
 | `make mutants-ci` | the mutant rows of the units listed in `CI_MUTANT_UNITS` (`dv/tests.mk`), as CI runs them |
@@ -129,19 +130,23 @@ period as input and output delay on the unit's own ports (`make synth-units`):
 | frame generator | `fz_msg_gen` | 1 | 53,488 | 13,029 | 7,946.7 | 714.2 |
 | peer delay | `fz_p2p` | 1 | 46,543 | 12,547 | 6,957.7 | 121.0 |
 | trapped-frame path | `fz_msg_rx` | 1 | 38,589 | 10,797 | 10,047.5 | 465.3 |
-| time bases | `fz_phc` | 1 | 31,232 | 11,971 | 5,112.2 | -37.8 |
+| time bases | `fz_phc` | 1 | 31,292 | 11,971 | 5,112.5 | 346.8 |
 | exchange | `fz_xchg` | 1 | 32,105 | 10,120 | 7,476.6 | 392.4 |
 | servo | `fz_servo` | 1 | 20,324 | 4,155 | 2,922.7 | 10.9 |
 | 1PPS | `fz_pps` | 1 | 22,977 | 8,678 | 3,838.7 | 367.8 |
-| every copy of every unit | | | 940,488 | 245,215 | 158,322.8 | |
+| every copy of every unit | | | 940,548 | 245,215 | 158,323.2 | |
 
 The store's two full-key comparators per bank became one shared by inserts and lookups, which took
 the store alone from 386,887 to 326,857 cells (`make synth TOP=fz_ts_store`, measured before the
 step epoch grew to 64 bits, which the table above includes). The store's occupancy count (a
-registered population count per bank) added 1,431 cells. The time unit misses by 37.8 ps alone
-under the unit constraints above, on a path that meets the clock in the whole design. Both synthesis
-figures were measured on the RTL before the store status read's one-port index mask, the last RTL
-change, which adds no logic at eight ports.
+registered population count per bank) added 1,431 cells. The time unit missed by 37.8 ps alone
+under the unit constraints above, on the path from the slew bound input through the compare with the
+pending slew to the pending amount's high word. That word now takes the same decrement on both sides
+of the compare, which leaves the slew bound off its path and the unit's port timing unchanged, and
+the unit alone meets the clock with 346.8 ps to spare (its row above, `make synth-units
+SYNTH_UNITS=fz_phc`, measured after the change). The other synthesis figures were measured on the
+RTL before the store status read's one-port index mask, which adds no logic at eight ports, and
+before the time unit's change, so the whole-design row does not include it.
 
 `make elab` passes on all five builds with no warning. `make lint` passes on all five builds with the format check.
 
@@ -156,7 +161,71 @@ of 186 test runs, elab on the five builds and the 30 mutant rows all passed. The
 after it masks the port index of the store status read in the one-port build (`make lint`,
 `tb_regs` and `tb_ports1_e2e` passed on it).
 
-## Known issues
+## Layout
+
+`make pnr` takes each unit of `syn/units.tsv` alone through synthesis and the stock
+OpenROAD-flow-scripts flow on ASAP7 at 312.5 MHz, with the slow corner (WC) for optimization and
+both corners (WC and BC) for the figures. The settings are in `syn/config.mk` and the constraints in
+`syn/layout.sdc`. `syn/layout_report.tcl` runs after the flow's final report and writes the cells,
+area, utilization, the worst setup and hold slack at each corner and the unrouted nets, and
+`scripts/pnr_report.py` reads these with the router's DRC report and the equivalence result into
+`build/pnr/summary.txt`. The routed netlist of every unit is proved equal to its source at the same
+parameters, and a non-equivalent or undecided result fails `make pnr`. The tools of each step are
+named in `tools/`.
+
+The default design holds 920,974 cells, and a layout run here takes about 40,000, so the units are
+laid out one at a time. A unit past 40,000 cells is laid out at a smaller size that its parameters
+give:
+
+| unit | module | laid out at | cells at that size | why |
+|---|---|---|---:|---|
+| RX shim | `fz_rx_shim` | as in the design | 14,524 | |
+| TX shim | `fz_tx_shim` | as in the design | 17,012 | |
+| servo | `fz_servo` | as in the design | 20,324 | |
+| 1PPS | `fz_pps` | as in the design | 22,977 | |
+| time bases | `fz_phc` | as in the design | 31,292 | |
+| exchange | `fz_xchg` | as in the design | 32,105 | |
+| trapped-frame path | `fz_msg_rx` | as in the design | 38,589 | |
+| peer delay | `fz_p2p` | `NUM_PORTS` 4 | 29,371 | 46,543 cells at eight ports |
+| frame generator | `fz_msg_gen` | `NUM_PORTS` 1, `USE_IPV6` 0 | 41,532 | 53,488 cells at eight ports, and again at four, since little of it scales with the ports. This is the smallest size its parameters give, still 4 % past the limit |
+| registers | `fz_regs` | `NUM_PORTS` 1 | 39,746 | 104,420 cells at eight ports and 49,333 at two |
+| timestamp store | `fz_ts_store` | `NUM_PORTS` 1, `TS_DEPTH` 32 | 33,838 | 338,522 cells at eight ports and 49,856 at one port with 64 entries per bank |
+
+The cell counts are those of the synthesis that `make pnr` runs before the layout (slow corner,
+no layout). The configuration bus reaches every unit whole (14,613 bits), so every unit has about
+16,000 pins, most of which have no load. The die is sized by the pins, one 48 nm track apart on its
+four edges with a quarter spare and 20 µm for the corners (259 µm square for the RX shim), which
+leaves the cells at about 5 % of the core. That utilization says nothing of the density that the
+units would have in the whole design.
+
+The layout constraints time every input and output against the clock, with a maximum delay of
+640 ps (a fifth of the period) on every input and output, a minimum of 0 on every output and a
+minimum of 250 ps on every input. The inputs come from registers of neighbouring units on the same
+clock tree, so they cannot change before that tree's insertion delay (about 220 ps at the slow
+corner in these layouts) plus a clock-to-output delay. With a minimum of 0, hold repair on the RX
+shim ran out of its buffer limit after 4,494 buffers and left -246 ps at the slow corner. The reset
+is buffered at placement, so the layout constraints time it as data. Synthesis before the layout
+uses `syn/fz_top.sdc`, where it is not timed. The only exception in the layout constraints is a
+false path from `i_pps` and `i_event`, which enter the 1PPS unit through a two-flop synchronizer.
+
+Results of `make pnr PNR_UNITS=...` (every unit run separately, the table from
+`scripts/pnr_report.py`; slack in ps):
+
+| unit | cells | area (µm²) | utilization | setup WC | hold WC | setup BC | hold BC | DRC | unrouted | equivalence |
+|---|---:|---:|---:|---:|---:|---:|---:|---:|---:|---|
+| `fz_rx_shim` | 25,942 | 3,303.0 | 5.3 % | +556.9 | +75.9 | +1,568.6 | +15.2 | 0 | 0 | equivalent |
+| `fz_tx_shim` | 25,717 | 3,424.5 | 5.6 % | +838.1 | +50.9 | +1,698.8 | +13.2 | 0 | 0 | equivalent |
+
+The cells after layout include the input buffers, the clock tree and the hold buffers, and leave
+out fill and tap cells.
+
+### Gate level
+
+The synthesized one-port block (`rtl/fz_ports1.f`, 279,276 cells with the RAM wrappers as boxes)
+runs in the simulator with the ASAP7 cell models, since the default block is too large for a
+gate-level run in reasonable time. The RAM wrappers run as their behavioural model, and the time
+unit and the servo are kept whole for the testbench's probes (verification chapter, Gate level).
+
 
 - CI takes far longer than the ten minutes it aims at: 2,916 s (49 minutes) for `.ci/run` on an
   eight-core host, against 2,741 s for the previous landing on the CI machine; the suite has grown
