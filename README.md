@@ -235,8 +235,25 @@ unit and the servo are kept whole for the testbench's probes (verification chapt
   needs faster evaluation of the design. The servo modes cases 5 to 7 take several minutes each in
   Verilator. On a heavily loaded host the Verilator build of the default block can pass
   `BUILD_TIMEOUT` (2,700 s), and every test of that group then fails as "build timed out".
-- Coverage is measured (`make coverage`) but is not a CI gate. Formal proofs, equivalence runs and
-  place and route (`make pnr`) are not built.
+- Coverage is measured (`make coverage`) but is not a CI gate. Formal proofs are not built.
+- The layout (`make pnr`) is run unit by unit, each unit alone in a die sized for its 16,000 pins
+  (about 5 % utilization), so no layout of the whole block exists, and the wiring between units and
+  the block's density are not measured. Units not yet laid out are listed under Layout.
+- The frame generator is laid out at 41,532 cells (`NUM_PORTS` 1, `USE_IPV6` 0), past the 40,000
+  that a layout run here takes, because its parameters give nothing smaller.
+- The minimum input delay of the layout constraints (250 ps) stands for the insertion delay of a
+  neighbouring unit's clock tree plus a clock-to-output delay. It is an estimate from the units'
+  own trees, not a figure from a layout of the whole block.
+- The gate-level reset test (`tb_gate_reset`, in `make pnr`) fails: on the one-port netlist started
+  from unknown state, `o_cpu_out_tlast` is X in 1,999 of the 2,000 cycles after reset, because it
+  is read from the generator's output FIFO, whose array has no reset. The RAM wrapper's
+  known-enable assertion also fires at the first clock edge of reset in the generator's software
+  transmit buffers, whose enable comes from registers that the reset has not yet set.
+- The gate-level runs use the synthesized netlist, not the routed one, with no delays, and the RAM
+  wrappers run as their behavioural model.
+- The equivalence proofs run in mode `replace` with registers free. The checker's control rule is a
+  best-effort guard and gives no clock-crossing sign-off. The servo's reference holds an x constant,
+  so its proof lets that x take any value (`golden_x: dont_care`).
 - A long hold of the generated stream by the switch can lose store notifications, which
   NOTE_OVERFLOW counts (store chapter, Queues). The Sync of a lost notification gets no Follow_Up
   and its credit returns by timeout. `tb_note_load` lost one on seed 2 with the stream held 1,200 of
