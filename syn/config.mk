@@ -27,6 +27,7 @@ export PLACE_DENSITY = 0.60
 
 export HOLD_SLACK_MARGIN = 20
 export TNS_END_PERCENT = 100
+export POST_CTS_TCL = $(DESIGN_DIR)/hold_repair.tcl
 
 # figures for the layout table, after the flow's own final report
 export POST_FINAL_REPORT_TCL = $(DESIGN_DIR)/layout_report.tcl
