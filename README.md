@@ -216,6 +216,7 @@ Results of `make pnr PNR_UNITS=...` (every unit run separately, the table from
 | `fz_rx_shim` | 25,942 | 3,303.0 | 5.3 % | +556.9 | +75.9 | +1,568.6 | +15.2 | 0 | 0 | equivalent |
 | `fz_tx_shim` | 25,717 | 3,424.5 | 5.6 % | +838.1 | +50.9 | +1,698.8 | +13.2 | 0 | 0 | equivalent |
 | `fz_servo` | 30,853 | 3,785.9 | 5.8 % | +584.1 | +61.9 | +1,287.2 | +16.3 | 0 | 0 | equivalent |
+| `fz_pps` | 40,534 | 5,227.3 | 8.2 % | +773.5 | +60.9 | +1,676.8 | +12.1 | 0 | 0 | equivalent |
 | `fz_phc` | 71,512 | 8,559.2 | 11.4 % | +803.5 | +62.0 | +1,692.4 | +8.3 | 0 | 0 | equivalent |
 
 The cells after layout include the input buffers, the clock tree and the hold buffers, and leave
@@ -226,11 +227,9 @@ fifth of the cells. A second repair with a larger budget (`syn/hold_repair.tcl`)
 the 1PPS unit's first run missed hold at the fast corner by 7.8 ps (reg-to-reg, 37,273 cells,
 every other figure met). The RX shim, the TX shim and the servo ran before it and the time unit
 with it, where the two repairs inserted 8,561 and 27,178 buffers, so the time unit's layout holds
-71,512 cells.
+71,512 cells. The 1PPS unit's row is its second run, with the second repair.
 
-Not laid out for lack of time, each with the command that runs it: the 1PPS unit's second attempt
-and the exchange if their rows are missing above (`make pnr PNR_UNITS=fz_pps`, `make pnr
-PNR_UNITS=fz_xchg`), the trapped-frame path (`make pnr PNR_UNITS=fz_msg_rx`), the peer delay
+Not laid out for lack of time, each with the command that runs it: the trapped-frame path (`make pnr PNR_UNITS=fz_msg_rx`), the peer delay
 (`make pnr PNR_UNITS=fz_p2p`), the frame generator (`make pnr PNR_UNITS=fz_msg_gen`), the
 registers (`make pnr PNR_UNITS=fz_regs`) and the store (`make pnr PNR_UNITS=fz_ts_store`). Their
 sizes above come from the synthesis step alone (`make pnr-synth PNR_UNITS=...`).
