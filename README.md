@@ -218,6 +218,7 @@ Results of `make pnr PNR_UNITS=...` (every unit run separately, the table from
 | `fz_servo` | 30,853 | 3,785.9 | 5.8 % | +584.1 | +61.9 | +1,287.2 | +16.3 | 0 | 0 | equivalent |
 | `fz_pps` | 40,534 | 5,227.3 | 8.2 % | +773.5 | +60.9 | +1,676.8 | +12.1 | 0 | 0 | equivalent |
 | `fz_phc` | 71,512 | 8,559.2 | 11.4 % | +803.5 | +62.0 | +1,692.4 | +8.3 | 0 | 0 | equivalent |
+| `fz_xchg` | 72,463 | 11,367.7 | 13.0 % | +702.1 | +30.8 | +1,563.3 | -0.6 | 0 | 0 | equivalent |
 
 The cells after layout include the input buffers, the clock tree and the hold buffers, and leave
 out fill and tap cells. Hold buffers are most of what the layout adds, because the hold checks keep
@@ -228,6 +229,9 @@ the 1PPS unit's first run missed hold at the fast corner by 7.8 ps (reg-to-reg, 
 every other figure met). The RX shim, the TX shim and the servo ran before it and the time unit
 with it, where the two repairs inserted 8,561 and 27,178 buffers, so the time unit's layout holds
 71,512 cells. The 1PPS unit's row is its second run, with the second repair.
+
+The exchange misses hold at the fast corner by 0.6 ps on its first run, with every other figure
+met (`make pnr PNR_UNITS=fz_xchg`). Its second attempt was not run for lack of time.
 
 Not laid out for lack of time, each with the command that runs it: the trapped-frame path (`make pnr PNR_UNITS=fz_msg_rx`), the peer delay
 (`make pnr PNR_UNITS=fz_p2p`), the frame generator (`make pnr PNR_UNITS=fz_msg_gen`), the
@@ -241,6 +245,14 @@ runs in the simulator with the ASAP7 cell models, since the default block is too
 gate-level run in reasonable time. The RAM wrappers run as their behavioural model, and the time
 unit and the servo are kept whole for the testbench's probes (verification chapter, Gate level).
 
+| test | requirement | measured | make target |
+|---|---|---|---|
+| `tb_gate_reset` | every valid, ready, last, irq, 1PPS output and XGMII control lane known after reset, from unknown state | fails: `o_cpu_out_tlast` is X in 1,999 of the 2,000 cycles after reset, every other checked output is known in every cycle | `make pnr-gates` |
+| `tb_e2e` on the one-port netlist | passes as on the source | E2E_RESULT | `make pnr-gates` |
+
+The reset test and `tb_e2e` were run by hand with the commands of `make pnr-gates` on the netlist
+that its synthesis writes, from the same sources and options.
+
 
 - CI takes far longer than the ten minutes it aims at: 2,916 s (49 minutes) for `.ci/run` on an
   eight-core host, against 2,741 s for the previous landing on the CI machine; the suite has grown
@@ -251,6 +263,8 @@ unit and the servo are kept whole for the testbench's probes (verification chapt
   Verilator. On a heavily loaded host the Verilator build of the default block can pass
   `BUILD_TIMEOUT` (2,700 s), and every test of that group then fails as "build timed out".
 - Coverage is measured (`make coverage`) but is not a CI gate. Formal proofs are not built.
+- The exchange misses hold at the fast corner by 0.6 ps after layout (`make pnr PNR_UNITS=fz_xchg`,
+  first run, second attempt not run), so `make pnr` fails on it.
 - The layout (`make pnr`) is run unit by unit, each unit alone in a die sized for its 16,000 pins
   (about 5 % utilization), so no layout of the whole block exists, and the wiring between units and
   the block's density are not measured. Units not yet laid out are listed under Layout.
