@@ -270,6 +270,10 @@ that its synthesis writes, from the same sources and options.
   the block's density are not measured. Units not yet laid out are listed under Layout.
 - The frame generator is laid out at 41,532 cells (`NUM_PORTS` 1, `USE_IPV6` 0), past the 40,000
   that a layout run here takes, because its parameters give nothing smaller.
+- Hold buffers are most of the cells that layout adds (27,178 in the time unit's second repair
+  alone), because the hold checks keep the full 50 ps clock uncertainty and the inputs' minimum
+  delay is close to the units' clock insertion delay. The time unit and the exchange hold about
+  72,000 cells after layout, past the 40,000 that a run here is sized for.
 - The minimum input delay of the layout constraints (250 ps) stands for the insertion delay of a
   neighbouring unit's clock tree plus a clock-to-output delay. It is an estimate from the units'
   own trees, not a figure from a layout of the whole block.
