@@ -233,8 +233,8 @@ with it, where the two repairs inserted 8,561 and 27,178 buffers, so the time un
 The exchange misses hold at the fast corner by 0.6 ps on its first run, with every other figure
 met (`make pnr PNR_UNITS=fz_xchg`). Its second attempt was not run for lack of time.
 
-Not laid out for lack of time, each with the command that runs it: the trapped-frame path (`make pnr PNR_UNITS=fz_msg_rx`), the peer delay
-(`make pnr PNR_UNITS=fz_p2p`), the frame generator (`make pnr PNR_UNITS=fz_msg_gen`), the
+Not laid out for lack of time, each with the command that runs it: the trapped-frame path
+(`make pnr PNR_UNITS=fz_msg_rx`), the peer delay (`make pnr PNR_UNITS=fz_p2p`), the frame generator (`make pnr PNR_UNITS=fz_msg_gen`), the
 registers (`make pnr PNR_UNITS=fz_regs`) and the store (`make pnr PNR_UNITS=fz_ts_store`). Their
 sizes above come from the synthesis step alone (`make pnr-synth PNR_UNITS=...`).
 
@@ -253,6 +253,7 @@ unit and the servo are kept whole for the testbench's probes (verification chapt
 The reset test and `tb_e2e` were run by hand with the commands of `make pnr-gates` on the netlist
 that its synthesis writes, from the same sources and options.
 
+## Known issues
 
 - CI takes far longer than the ten minutes it aims at: 2,916 s (49 minutes) for `.ci/run` on an
   eight-core host, against 2,741 s for the previous landing on the CI machine; the suite has grown
