@@ -918,7 +918,7 @@ Three further tests (``dv/top/tb_lean.sv``, case from ``LEAN_CASE``) check what 
      - PORT_CTRL bits 2 and 3 must read zero after writes of one, PORT_PDELAY_INTERVAL and the peer template registers must keep their values, and BUILD must read the port count with bits 8 to 10 clear. Pdelay_Req, Pdelay_Resp and Pdelay_Resp_Follow_Up into a port must reach software with the looked-up timestamp and produce no generated frame. An own Pdelay_Req sent through the software transmit buffer must leave untouched with a software transmit timestamp equal to the model, and counters 19 to 25 must read zero.
 
 Formal proofs
-=============
+======
 
 Properties of the edit engine, time unit, generator, registers and software queue
 -----------------------------------------------------------------------------------
@@ -991,6 +991,26 @@ The following properties of this group are not proved, and each is listed in the
 * every frame on the generated-frame stream ending with ``tlast`` within 64 beats (``fz_msg_gen``). abc pdr had not finished after six minutes, so ``a_frame_ends`` checks it in simulation only.
 * the service of a waiting software request within 64 frames of other classes (``fz_msg_gen``). The generator's send-request queue (two entries) and its output queue (four entries) are ``fz_fifo`` instances in flops, whose order and ready properties are proved on ``fz_fifo`` itself at these depths. The descriptor slots of the generator have no proof of their own.
 * the token bucket that limits each port's frames for software, which is part of ``fz_msg_rx`` rather than ``fz_msg_rx_swq``, and the order, loss and duplication of records in the software queue. The queue's output buffer is an ``fz_fifo`` in flops (four entries), but its metadata queue is built on a memory, which ``read_slang`` elaborates with the macro branch of ``fz_ram_1r1w``, and its frame data sit in a memory of 1,024 words addressed by pointers of the unit.
+=======
+Gate level
+==========
+
+``make pnr`` ends with two runs of the synthesized one-port block (``rtl/fz_ports1.f``) in the simulator, with the ASAP7 cell models and no timing checks. The whole default block (920,974 cells) is too large for a gate-level run in reasonable time, so the one-port build stands in for it. The RAM wrappers ``fz_ram_1p`` and ``fz_ram_1r1w`` are left as boxes in this synthesis and run as their behavioural model, since the macros have no simulation model. The time unit and the servo are kept whole, so that the testbench's probes of their ports still reach them. Everything else is the flat netlist.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - test
+     - stimulus and checks
+   * - ``tb_gate_reset`` (``dv/gate``)
+     - The netlist starts from unknown state, with no random start, and every input idle (XGMII idle on every lane, no valid on any stream or AXI channel, every ready high). Reset is held for 16 cycles. In each of the 2,000 cycles after reset ends, every valid, ready and last output, ``o_irq``, every ``o_pps`` bit and every XGMII control lane (``o_mac_rx`` and ``o_pcs_tx``) must be 0 or 1. Any X or Z fails the test, which names the first outputs found.
+   * - ``tb_e2e`` on the netlist
+     - The one-port run of ``tb_e2e`` (``dv/top/tb_ports1_e2e.f``) with the netlist in place of the source, from a random start as ``make test`` runs it. The netlist's top module gets the block's parameters as unused declarations, so that the testbench instantiates it unchanged.
+
+The gate-level runs are not part of CI and run only in the simulator, not in Verilator.
+
+In the last run ``tb_gate_reset`` failed. ``o_cpu_out_tlast`` was X in 1,999 of the 2,000 cycles after reset, because the generated stream's last flag is read from the generator's output FIFO, whose array has no reset. Every other checked output was known in every cycle. The RAM wrapper's assertion on a known enable also fired at the first clock edge of reset, in the two software transmit buffers of the generator, whose enable then still comes from registers that the reset has not set. The test stays as it is and is listed as a known issue in the README.
 
 Mutants
 =======

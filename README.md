@@ -92,6 +92,7 @@ installs the packages that the tests use and then runs `make ci`.
 | `make formal` | every SymbiYosys proof in `dv/formal/` at reduced sizes, one verdict line per property; `FORMAL_JOBS=`, `FORMAL_TIMEOUT=` and `FORMAL_ONLY=` |
 | `make synth` | synthesis at 312.5 MHz, ASAP7 slow corner, results and every failing endpoint in `build/synth/` |
 | `make synth-units` | each unit synthesized alone with the same script and constraints, table in `build/synth-units/units.md` |
+| `make pnr` | each unit synthesized alone, placed and routed at both ASAP7 corners, its routed netlist proved equal to the source, then the gate-level runs of the one-port block; `PNR_UNITS=` selects units, table in `build/pnr/summary.txt` (not in CI) |
 | `make model` | the Murphi models in `dv/model/murphi/` |
 | `make mutants` | the mutants of `dv/mutants/mutants.tsv` (deliberate test bugs) against their tests; `MUTANT_UNIT=` selects units |
 | `make mutants-ci` | the mutant rows of the units listed in `CI_MUTANT_UNITS` (`dv/tests.mk`), as CI runs them |
@@ -144,7 +145,7 @@ registered population count per bank) added 1,431 cells. The rows of the store, 
 the servo were measured again after notifications came to be held in the bank and software slews
 came to load the slew guard (`make synth-units SYNTH_UNITS="fz_ts_store fz_phc fz_servo"`); the
 held notifications added 41,280 cells to the store, and the total row adds these three rows to the
-earlier figures of the others. The time unit, which missed by 37.8 ps before, now meets the clock. Both synthesis
+earlier figures of the others. The time unit missed by 37.8 ps alone under the unit constraints above, on the path from the slew bound input through the compare with the pending slew to the pending amount's high word. That word now takes the same decrement on both sides of the compare, which leaves the slew bound off its path and the unit's port timing unchanged. Measured after that change alone, the unit met the clock with 346.8 ps to spare (`make synth-units SYNTH_UNITS=fz_phc`), and with the software slew answer alone with 111.3 ps (the row above); the two changes together were not synthesized alone. Both synthesis
 figures were measured on the RTL before the store status read's one-port index mask, the last RTL
 change, which adds no logic at eight ports.
 
@@ -160,6 +161,98 @@ The last full `.ci/run` (clean clone, empty home folder, eight-core host) took 2
 of 186 test runs, elab on the five builds and the 30 mutant rows all passed. The only RTL change
 after it masks the port index of the store status read in the one-port build (`make lint`,
 `tb_regs` and `tb_ports1_e2e` passed on it).
+
+## Layout
+
+`make pnr` takes each unit of `syn/units.tsv` alone through synthesis and the stock
+OpenROAD-flow-scripts flow on ASAP7 at 312.5 MHz, with the slow corner (WC) for optimization and
+both corners (WC and BC) for the figures. The settings are in `syn/config.mk` and the constraints in
+`syn/layout.sdc`. `syn/layout_report.tcl` runs after the flow's final report and writes the cells,
+area, utilization, the worst setup and hold slack at each corner and the unrouted nets, and
+`scripts/pnr_report.py` reads these with the router's DRC report and the equivalence result into
+`build/pnr/summary.txt`. The routed netlist of every unit is proved equal to its source at the same
+parameters, and a non-equivalent or undecided result fails `make pnr`. The tools of each step are
+named in `tools/`.
+
+The default design holds 920,974 cells, and a layout run here takes about 40,000, so the units are
+laid out one at a time. A unit past 40,000 cells is laid out at a smaller size that its parameters
+give:
+
+| unit | module | laid out at | cells at that size | why |
+|---|---|---|---:|---|
+| RX shim | `fz_rx_shim` | as in the design | 14,524 | |
+| TX shim | `fz_tx_shim` | as in the design | 17,012 | |
+| servo | `fz_servo` | as in the design | 20,324 | |
+| 1PPS | `fz_pps` | as in the design | 22,977 | |
+| time bases | `fz_phc` | as in the design | 31,292 | |
+| exchange | `fz_xchg` | as in the design | 32,105 | |
+| trapped-frame path | `fz_msg_rx` | as in the design | 38,589 | |
+| peer delay | `fz_p2p` | `NUM_PORTS` 4 | 29,371 | 46,543 cells at eight ports |
+| frame generator | `fz_msg_gen` | `NUM_PORTS` 1, `USE_IPV6` 0 | 41,532 | 53,488 cells at eight ports, and again at four, since little of it scales with the ports. This is the smallest size its parameters give, still 4 % past the limit |
+| registers | `fz_regs` | `NUM_PORTS` 1 | 39,746 | 104,420 cells at eight ports and 49,333 at two |
+| timestamp store | `fz_ts_store` | `NUM_PORTS` 1, `TS_DEPTH` 32 | 33,838 | 338,522 cells at eight ports and 49,856 at one port with 64 entries per bank |
+
+The cell counts are those of the synthesis that `make pnr` runs before the layout (slow corner,
+no layout). The configuration bus reaches every unit whole (14,613 bits), so every unit has about
+16,000 pins, most of which have no load. The die is sized by the pins, one 48 nm track apart on its
+four edges with a quarter spare and 20 µm for the corners (259 µm square for the RX shim), which
+leaves the cells at about 5 % of the core. That utilization says nothing of the density that the
+units would have in the whole design.
+
+The layout constraints time every input and output against the clock, with a maximum delay of
+640 ps (a fifth of the period) on every input and output, a minimum of 0 on every output and a
+minimum of 250 ps on every input. The inputs come from registers of neighbouring units on the same
+clock tree, so they cannot change before that tree's insertion delay (about 220 ps at the slow
+corner in these layouts) plus a clock-to-output delay. With a minimum of 0, hold repair on the RX
+shim ran out of its buffer limit after 4,494 buffers and left -246 ps at the slow corner. The reset
+is buffered at placement, so the layout constraints time it as data. Synthesis before the layout
+uses `syn/fz_top.sdc`, where it is not timed. The only exception in the layout constraints is a
+false path from `i_pps` and `i_event`, which enter the 1PPS unit through a two-flop synchronizer.
+
+Results of `make pnr PNR_UNITS=...` (every unit run separately, the table from
+`scripts/pnr_report.py`; slack in ps):
+
+| unit | cells | area (µm²) | utilization | setup WC | hold WC | setup BC | hold BC | DRC | unrouted | equivalence |
+|---|---:|---:|---:|---:|---:|---:|---:|---:|---:|---|
+| `fz_rx_shim` | 25,942 | 3,303.0 | 5.3 % | +556.9 | +75.9 | +1,568.6 | +15.2 | 0 | 0 | equivalent |
+| `fz_tx_shim` | 25,717 | 3,424.5 | 5.6 % | +838.1 | +50.9 | +1,698.8 | +13.2 | 0 | 0 | equivalent |
+| `fz_servo` | 30,853 | 3,785.9 | 5.8 % | +584.1 | +61.9 | +1,287.2 | +16.3 | 0 | 0 | equivalent |
+| `fz_pps` | 40,534 | 5,227.3 | 8.2 % | +773.5 | +60.9 | +1,676.8 | +12.1 | 0 | 0 | equivalent |
+| `fz_phc` | 71,512 | 8,559.2 | 11.4 % | +803.5 | +62.0 | +1,692.4 | +8.3 | 0 | 0 | equivalent |
+| `fz_xchg` | 72,463 | 11,367.7 | 13.0 % | +702.1 | +30.8 | +1,563.3 | -0.6 | 0 | 0 | equivalent |
+
+The cells after layout include the input buffers, the clock tree and the hold buffers, and leave
+out fill and tap cells. Hold buffers are most of what the layout adds, because the hold checks keep
+the 50 ps clock uncertainty and the inputs' minimum delay is close to the trees' insertion delay.
+The flow's repair after the clock tree inserted 4,499 in the RX shim and stopped at its limit of a
+fifth of the cells. A second repair with a larger budget (`syn/hold_repair.tcl`) was added after
+the 1PPS unit's first run missed hold at the fast corner by 7.8 ps (reg-to-reg, 37,273 cells,
+every other figure met). The RX shim, the TX shim and the servo ran before it and the time unit
+with it, where the two repairs inserted 8,561 and 27,178 buffers, so the time unit's layout holds
+71,512 cells. The 1PPS unit's row is its second run, with the second repair.
+
+The exchange misses hold at the fast corner by 0.6 ps on its first run, with every other figure
+met (`make pnr PNR_UNITS=fz_xchg`). Its second attempt was not run for lack of time.
+
+Not laid out for lack of time, each with the command that runs it: the trapped-frame path
+(`make pnr PNR_UNITS=fz_msg_rx`), the peer delay (`make pnr PNR_UNITS=fz_p2p`), the frame generator (`make pnr PNR_UNITS=fz_msg_gen`), the
+registers (`make pnr PNR_UNITS=fz_regs`) and the store (`make pnr PNR_UNITS=fz_ts_store`). Their
+sizes above come from the synthesis step alone (`make pnr-synth PNR_UNITS=...`).
+
+### Gate level
+
+The synthesized one-port block (`rtl/fz_ports1.f`, 279,276 cells with the RAM wrappers as boxes)
+runs in the simulator with the ASAP7 cell models, since the default block is too large for a
+gate-level run in reasonable time. The RAM wrappers run as their behavioural model, and the time
+unit and the servo are kept whole for the testbench's probes (verification chapter, Gate level).
+
+| test | requirement | measured | make target |
+|---|---|---|---|
+| `tb_gate_reset` | every valid, ready, last, irq, 1PPS output and XGMII control lane known after reset, from unknown state | fails: `o_cpu_out_tlast` is X in 1,999 of the 2,000 cycles after reset, every other checked output is known in every cycle | `make pnr-gates` |
+| `tb_e2e` on the one-port netlist | passes as on the source | E2E_RESULT | `make pnr-gates` |
+
+The reset test and `tb_e2e` were run by hand with the commands of `make pnr-gates` on the netlist
+that its synthesis writes, from the same sources and options.
 
 ## Known issues
 
@@ -215,6 +308,30 @@ after it masks the port index of the store status read in the one-port build (`m
   NOTE_OVERFLOW is kept as an error count that legal traffic cannot raise, so its count and its
   interrupt bit are never seen set in any test. Entries that wait for their notification are not
   free for inserts, so a long hold of the generated stream narrows the room left in the port's bank.
+- The exchange misses hold at the fast corner by 0.6 ps after layout (`make pnr PNR_UNITS=fz_xchg`,
+  first run, second attempt not run), so `make pnr` fails on it.
+- The layout (`make pnr`) is run unit by unit, each unit alone in a die sized for its 16,000 pins
+  (about 5 % utilization), so no layout of the whole block exists, and the wiring between units and
+  the block's density are not measured. Units not yet laid out are listed under Layout.
+- The frame generator is laid out at 41,532 cells (`NUM_PORTS` 1, `USE_IPV6` 0), past the 40,000
+  that a layout run here takes, because its parameters give nothing smaller.
+- Hold buffers are most of the cells that layout adds (27,178 in the time unit's second repair
+  alone), because the hold checks keep the full 50 ps clock uncertainty and the inputs' minimum
+  delay is close to the units' clock insertion delay. The time unit and the exchange hold about
+  72,000 cells after layout, past the 40,000 that a run here is sized for.
+- The minimum input delay of the layout constraints (250 ps) stands for the insertion delay of a
+  neighbouring unit's clock tree plus a clock-to-output delay. It is an estimate from the units'
+  own trees, not a figure from a layout of the whole block.
+- The gate-level reset test (`tb_gate_reset`, in `make pnr`) fails: on the one-port netlist started
+  from unknown state, `o_cpu_out_tlast` is X in 1,999 of the 2,000 cycles after reset, because it
+  is read from the generator's output FIFO, whose array has no reset. The RAM wrapper's
+  known-enable assertion also fires at the first clock edge of reset in the generator's software
+  transmit buffers, whose enable comes from registers that the reset has not yet set.
+- The gate-level runs use the synthesized netlist, not the routed one, with no delays, and the RAM
+  wrappers run as their behavioural model.
+- The equivalence proofs run in mode `replace` with registers free. The checker's control rule is a
+  best-effort guard and gives no clock-crossing sign-off. The servo's reference holds an x constant,
+  so its proof lets that x take any value (`golden_x: dont_care`).
 - A time base steered by the servo from the 1PPS input is simulated at the top level only through
   its first decisions (`tb_pps_servo`). The three-unit slice `tb_pps_loop` (`make pps-servo`) runs
   four simulated seconds in the simulator and three in Verilator at an oscillator error of 0.1 ppb.
