@@ -563,7 +563,7 @@ module fz_msg_gen
   assign o_follow_up_sent = i_rst_n && follow_up_sent_r;
   assign o_cpu_out_tdata  = out_beat.data;
   assign o_cpu_out_tkeep  = out_beat.keep;
-  assign o_cpu_out_tlast  = out_beat.last;
+  assign o_cpu_out_tlast  = out_valid && out_beat.last;
   assign o_cpu_out_tuser  = out_beat.user;
 
   always_ff @(posedge i_clk) begin
