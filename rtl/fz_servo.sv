@@ -760,9 +760,10 @@ module fz_servo
 
   always_ff @(posedge i_clk) begin
     for (int tb = 0; tb < NUM_DOMAINS; tb++) begin
+      logic [63:0] magnitude;
+      magnitude = i_sw_slew_amount[tb][63] ? 64'd0 - i_sw_slew_amount[tb] : i_sw_slew_amount[tb];
       if (i_sw_slew_done[tb]) begin
-        sw_expected_r[tb] <= 65'(i_sw_slew_amount[tb][63] ? 64'd0 - i_sw_slew_amount[tb]
-            : i_sw_slew_amount[tb]) + 65'(guard_span_r[tb]);
+        sw_expected_r[tb] <= {1'b0, magnitude} + {1'b0, guard_span_r[tb]};
       end
     end
   end
