@@ -219,6 +219,7 @@ Results of `make pnr PNR_UNITS=...` (every unit run separately, the table from
 | `fz_pps` | 40,534 | 5,227.3 | 8.2 % | +773.5 | +60.9 | +1,676.8 | +12.1 | 0 | 0 | equivalent |
 | `fz_phc` | 71,512 | 8,559.2 | 11.4 % | +803.5 | +62.0 | +1,692.4 | +8.3 | 0 | 0 | equivalent |
 | `fz_xchg` | 72,463 | 11,367.7 | 13.0 % | +702.1 | +30.8 | +1,563.3 | -0.6 | 0 | 0 | equivalent |
+| `fz_msg_rx` | 66,155 | 12,498.8 | 18.2 % | +890.2 | +54.3 | +1,672.0 | +10.6 | 0 | 0 | equivalent |
 
 The cells after layout include the input buffers, the clock tree and the hold buffers, and leave
 out fill and tap cells. Hold buffers are most of what the layout adds, because the hold checks keep
@@ -233,8 +234,8 @@ with it, where the two repairs inserted 8,561 and 27,178 buffers, so the time un
 The exchange misses hold at the fast corner by 0.6 ps on its first run, with every other figure
 met (`make pnr PNR_UNITS=fz_xchg`). Its second attempt was not run for lack of time.
 
-Not laid out for lack of time, each with the command that runs it: the trapped-frame path
-(`make pnr PNR_UNITS=fz_msg_rx`), the peer delay (`make pnr PNR_UNITS=fz_p2p`), the frame generator (`make pnr PNR_UNITS=fz_msg_gen`), the
+Not laid out for lack of time, each with the command that runs it: the peer delay (`make pnr
+PNR_UNITS=fz_p2p`), the frame generator (`make pnr PNR_UNITS=fz_msg_gen`), the
 registers (`make pnr PNR_UNITS=fz_regs`) and the store (`make pnr PNR_UNITS=fz_ts_store`). Their
 sizes above come from the synthesis step alone (`make pnr-synth PNR_UNITS=...`).
 
@@ -248,7 +249,7 @@ unit and the servo are kept whole for the testbench's probes (verification chapt
 | test | requirement | measured | make target |
 |---|---|---|---|
 | `tb_gate_reset` | every valid, ready, last, irq, 1PPS output and XGMII control lane known after reset, from unknown state | fails: `o_cpu_out_tlast` is X in 1,999 of the 2,000 cycles after reset, every other checked output is known in every cycle | `make pnr-gates` |
-| `tb_e2e` on the one-port netlist | passes as on the source | E2E_RESULT | `make pnr-gates` |
+| `tb_e2e` on the one-port netlist | passes as on the source | not finished: stopped after 81 minutes of wall time (29 minutes of processor time) on a heavily loaded host, with no check reported by then | `make pnr-gates` |
 
 The reset test and `tb_e2e` were run by hand with the commands of `make pnr-gates` on the netlist
 that its synthesis writes, from the same sources and options.
@@ -283,6 +284,9 @@ that its synthesis writes, from the same sources and options.
   is read from the generator's output FIFO, whose array has no reset. The RAM wrapper's
   known-enable assertion also fires at the first clock edge of reset in the generator's software
   transmit buffers, whose enable comes from registers that the reset has not yet set.
+- The gate-level `tb_e2e` on the one-port netlist has not finished: it was stopped after 81
+  minutes (29 minutes of processor time) on a loaded host, so no functional test has passed on a
+  netlist yet.
 - The gate-level runs use the synthesized netlist, not the routed one, with no delays, and the RAM
   wrappers run as their behavioural model.
 - The equivalence proofs run in mode `replace` with registers free. The checker's control rule is a
