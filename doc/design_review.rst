@@ -136,3 +136,38 @@ The exchange messages and one store bank with the exchange context pipeline are 
      - medium
      - The exchange chapter requires the pending limit to cover the longest message lifetime. The rule cannot be enforced in hardware.
      - exchange model, and ``tb_wrap`` (a held Follow_Up released after the pending limit has cleared the context) and ``tb_corner_wrap`` (late Follow_Ups and late one-step Sync copies across the sequenceId wrap with a pending limit of 0), which hold every measurement to the model. ``tb_corner_wrap`` passes in both simulators.
+
+Later changes
+=============
+
+The rows below were found after the design was built, by directed tests, formal proofs and the gate-level run, and each changed the design or its specification. The lossless notification path was checked again with the store model and with the proofs of the store bank before it was merged.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 36 8 30 22
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - covering test or run
+   * - L1
+     - The switch holds the generated stream for several frames while a port's own two-step Syncs and Delay_Reqs still leave. Their notifications fill the port's queue of four, one is lost, and its Sync gets no Follow_Up although the timestamp is in the store (``tb_note_load``, seed 2).
+     - high
+     - A notification is held in its bank as a pending flag on its entry, with the insert order kept in an order queue of ``TS_DEPTH`` places per destination. A pending entry is never written again and never ages, so a bank has at most ``TS_DEPTH`` notifications not yet taken and no queue can overflow (Timestamp store, Queues). NOTE_OVERFLOW stays as an error count.
+     - ``tb_note_load``, ``tb_note_load_2`` and ``tb_note_load_3`` (three holds of 10,000 cycles with every context busy), ``tb_note_overflow``, ``tb_ts_store``, the store model, and the proofs ``fz_ts_bank__note``, ``__place``, ``__order_room`` and ``__note_overflow`` (all pass)
+   * - L2
+     - Software slews a time base that the servo steers. Measurements taken while the slew moves the time base enter the window with part of the slew in them, because only the servo's own slews loaded the slew guard.
+     - medium
+     - Every slew of a time base loads the guard, the servo's own and those written through the time-base commands (Servo, Slew guard).
+     - ``tb_servo_sw_slew`` against the servo model (passes)
+   * - L3
+     - The generated stream's ``tlast`` is read from the output queue's array, which has no reset, so a netlist started from unknown state shows ``tlast`` unknown after reset while ``tvalid`` is low.
+     - low
+     - ``tlast`` is low while ``tvalid`` is low.
+     - ``tb_gate_reset`` on the one-port netlist (``make pnr-gates``)
+   * - L4
+     - Frames whose start characters are fewer than 13 words apart share one set of edit requests in the edit engine, so a request for the fifth of five such frames changed the FCS of the first (counterexample of the proof ``fz_edit__unrequested_kept`` without its spacing assumption).
+     - low
+     - None. Legal XGMII traffic has frames and gaps of at least 21 words, and the Edit engine chapter makes edits certain only when a frame and its gap last 12 words. The proof assumes starts 13 words apart.
+     - ``fz_edit__unrequested_kept`` (bounded, depth 40)
