@@ -581,7 +581,9 @@ module fz_msg_gen
   logic                    swtx_re;
   logic [SWTX_INDEX_W-1:0] swtx_raddr;
 
-  assign swtx_we = {i_swtx_write && i_swtx_addr[0], i_swtx_write && !i_swtx_addr[0]};
+  assign swtx_we = {
+    i_rst_n && i_swtx_write && i_swtx_addr[0], i_rst_n && i_swtx_write && !i_swtx_addr[0]
+  };
   assign swtx_re = i_rst_n && issue && emit_sw;
   assign swtx_raddr = {emit_request.buffer, beat_r};
 
