@@ -1010,7 +1010,7 @@ Gate level
 
 The gate-level runs are not part of CI and run only in the simulator, not in Verilator.
 
-In the last run ``tb_gate_reset`` failed. ``o_cpu_out_tlast`` was X in 1,999 of the 2,000 cycles after reset, because the generated stream's last flag is read from the generator's output FIFO, whose array has no reset. Every other checked output was known in every cycle. The RAM wrapper's assertion on a known enable also fired at the first clock edge of reset, in the two software transmit buffers of the generator, whose enable then still comes from registers that the reset has not set. The test stays as it is and is listed as a known issue in the README. The gate-level ``tb_e2e`` did not finish: it was stopped after 81 minutes of wall time (29 minutes of processor time) on a heavily loaded host, before it reported any check.
+A first run of ``tb_gate_reset`` failed. ``o_cpu_out_tlast`` was X in 1,999 of the 2,000 cycles after reset, because the generated stream's last flag was read from the generator's output queue, whose array has no reset, and the RAM wrapper's assertion on a known enable fired at the first clock edge of reset in the two software transmit buffers of the generator, whose write enable came from registers that the reset had not yet set. The generator now holds ``tlast`` low while ``tvalid`` is low and keeps the buffers' write enables low in reset. With these changes the synthesis and the reset run of ``make pnr-gates``, run by hand without ``tb_e2e``, passed: 21 control outputs were known in each of the 2,000 cycles after reset and no assertion fired. The gate-level ``tb_e2e`` did not finish: it was stopped after 81 minutes of wall time (29 minutes of processor time) on a heavily loaded host, before it reported any check.
 
 Mutants
 =======

@@ -249,7 +249,7 @@ unit and the servo are kept whole for the testbench's probes (verification chapt
 
 | test | requirement | measured | make target |
 |---|---|---|---|
-| `tb_gate_reset` | every valid, ready, last, irq, 1PPS output and XGMII control lane known after reset, from unknown state | fails: `o_cpu_out_tlast` is X in 1,999 of the 2,000 cycles after reset, every other checked output is known in every cycle | `make pnr-gates` |
+| `tb_gate_reset` | every valid, ready, last, irq, 1PPS output and XGMII control lane known after reset, from unknown state | passes: 21 control outputs known in each of the 2,000 cycles after reset, no assertion fired | commands of `make pnr-gates`, run by hand without `tb_e2e` |
 | `tb_e2e` on the one-port netlist | passes as on the source | not finished: stopped after 81 minutes of wall time (29 minutes of processor time) on a heavily loaded host, with no check reported by then | `make pnr-gates` |
 
 The reset test and `tb_e2e` were run by hand with the commands of `make pnr-gates` on the netlist
@@ -308,7 +308,12 @@ that its synthesis writes, from the same sources and options.
 - Store notifications wait in their bank until taken, so none is lost (store chapter, Queues).
   NOTE_OVERFLOW is kept as an error count that legal traffic cannot raise, so its count and its
   interrupt bit are never seen set in any test. Entries that wait for their notification are not
-  free for inserts, so a long hold of the generated stream narrows the room left in the port's bank.
+  free for inserts, so a long hold of the generated stream narrows the room left in the port's bank,
+  and a full bank refuses inserts (TS_OVERFLOW). No top-level test measures that room. A hold
+  longer than `follow_up_timeout` still returns Follow_Up credits by timeout (counted), and the
+  Follow_Ups then leave later, so more than eight can be owed for a while.
+- A software slew loads the slew guard in the second cycle after its answer, one cycle later than
+  the servo's own slew (Servo, Slew guard).
 - The exchange misses hold at the fast corner by 0.6 ps after layout (`make pnr PNR_UNITS=fz_xchg`,
   first run, second attempt not run), so `make pnr` fails on it.
 - The layout (`make pnr`) is run unit by unit, each unit alone in a die sized for its 16,000 pins
@@ -323,11 +328,8 @@ that its synthesis writes, from the same sources and options.
 - The minimum input delay of the layout constraints (250 ps) stands for the insertion delay of a
   neighbouring unit's clock tree plus a clock-to-output delay. It is an estimate from the units'
   own trees, not a figure from a layout of the whole block.
-- The gate-level reset test (`tb_gate_reset`, in `make pnr`) fails: on the one-port netlist started
-  from unknown state, `o_cpu_out_tlast` is X in 1,999 of the 2,000 cycles after reset, because it
-  is read from the generator's output FIFO, whose array has no reset. The RAM wrapper's
-  known-enable assertion also fires at the first clock edge of reset in the generator's software
-  transmit buffers, whose enable comes from registers that the reset has not yet set.
+- The gate-level reset test (`tb_gate_reset`) has passed only in a run by hand of the commands of
+  `make pnr-gates` (the synthesis and the reset run, without `tb_e2e`), not through the make target.
 - The gate-level `tb_e2e` on the one-port netlist has not finished: it was stopped after 81
   minutes (29 minutes of processor time) on a loaded host, so no functional test has passed on a
   netlist yet.
@@ -344,11 +346,6 @@ that its synthesis writes, from the same sources and options.
   -1.1 ns to +4.3 ns comes from that model sweep. A time base steered from 1PPS sits 0 to 3.2 ns
   ahead, because the synchronizer compensation removes the largest synchronizer delay rather than
   the mean.
-- The slew guard is loaded only for the servo's own slews, while it must cover every slew of a
-  time base: `tb_servo_sw_slew` (known issue) sees the servo take measurements during a software
-  slew and answer with a rate command where the model slews. The test takes the done answer of a
-  software slew as the cycle of its phase change, and the Servo chapter does not yet state the rule
-  for software slews.
 - Links of about 1 ms are simulated only at the positive end (`tb_p2p_6`). The -1 ms end of the
   link delay range is reached only through the peers' turnaround. A saturated link delay is wrong by
   the excess and is flagged in PORT_PEER_STATUS.
