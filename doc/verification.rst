@@ -466,9 +466,9 @@ Verilator counts the bins with ``--coverage-user`` in each run's coverage file, 
      - ``tb_swq``, ``tb_swq_tlv``
    * - interrupts
      - ``cg_irq.x_bit_action``
-     - bits 0 to 11 and the four per-time-base groups (LOCKED, LOCK_LOST, HOLDOVER, STEPPED) by raised and cleared (32)
+     - bits 0 to 11 except NOTE_OVERFLOW (bit 7), and the four per-time-base groups (LOCKED, LOCK_LOST, HOLDOVER, STEPPED), by raised and cleared (30)
      - IRQ_STATUS reads and writes of one
-     - SWQ, SWTX_DONE, SW_QUEUE_DROP, SW_TS_OVERFLOW: ``tb_swq``. SW_TS and INPUT_TS cleared: ``tb_cov_irq``. TS_OVERFLOW: ``tb_cov_store``, ``tb_corner_overflow``. NOTE_OVERFLOW: ``tb_note_overflow``. SERVO_CMD_DROPPED: ``tb_pps_edges_4``. PPS_REJECTED: ``tb_corner_pps``. EVENT_REJECTED: ``tb_pps_edges_3``. DRAIN_DONE, LOCKED, LOCK_LOST, HOLDOVER: ``tb_corner_negative_tb1`` to ``tb_corner_negative_tb3``. STEPPED: ``tb_servo_modes_1``, ``tb_pps_edges_4``
+     - SWQ, SWTX_DONE, SW_QUEUE_DROP, SW_TS_OVERFLOW: ``tb_swq``. SW_TS and INPUT_TS cleared: ``tb_cov_irq``. TS_OVERFLOW: ``tb_cov_store``, ``tb_corner_overflow``. SERVO_CMD_DROPPED: ``tb_pps_edges_4``. PPS_REJECTED: ``tb_corner_pps``. EVENT_REJECTED: ``tb_pps_edges_3``. DRAIN_DONE, LOCKED, LOCK_LOST, HOLDOVER: ``tb_corner_negative_tb1`` to ``tb_corner_negative_tb3``. STEPPED: ``tb_servo_modes_1``, ``tb_pps_edges_4``
    * - interrupts
      - ``cg_irq_pin.cp_level``
      - ``o_irq`` rising and falling (2)
@@ -520,7 +520,7 @@ Some events of the table have no sign of their own at the block's ports. Each is
    * - interrupt ``cleared``
      - a read that finds the bit low after a read that found it high and a write of one to it in between
 
-The drop reasons that an encapsulation cannot carry are left out of ``cg_rx_drop``: IPv4 options and fragments exist only in UDP/IPv4, a UDP length only in UDP/IPv4 and UDP/IPv6, and extension headers only in UDP/IPv6. The block's own sequenceIds (Sync, Delay_Req, Pdelay_Req) wrap only after 65,536 launches of one context. At the fastest schedule, one visit every 256 cycles, that is 16.8 million cycles (2.1 million on the one-port build), which no test of the suite runs, so the wrap bin is taken on the requester's sequenceId that a master's Delay_Resp carries, and on a Sync received at a slave.
+NOTE_OVERFLOW (interrupt bit 7) is left out of ``cg_irq``, because a notification waits in its bank until it is taken and no stimulus, legal or forced at the store's handshake, makes the count move (Timestamp store, Queues, and the proofs ``fz_ts_bank__note_overflow`` and ``fz_ts_bank__order_room``). The drop reasons that an encapsulation cannot carry are left out of ``cg_rx_drop``: IPv4 options and fragments exist only in UDP/IPv4, a UDP length only in UDP/IPv4 and UDP/IPv6, and extension headers only in UDP/IPv6. The block's own sequenceIds (Sync, Delay_Req, Pdelay_Req) wrap only after 65,536 launches of one context. At the fastest schedule, one visit every 256 cycles, that is 16.8 million cycles (2.1 million on the one-port build), which no test of the suite runs, so the wrap bin is taken on the requester's sequenceId that a master's Delay_Resp carries, and on a Sync received at a slave.
 
 Targets and the servo model
 ===========================

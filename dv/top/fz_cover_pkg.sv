@@ -267,7 +267,6 @@ package fz_cover_pkg;
         bins ts_overflow = {4};
         bins sw_queue_drop = {5};
         bins servo_cmd_dropped = {6};
-        bins note_overflow = {7};
         bins sw_ts_overflow = {8};
         bins pps_rejected = {9};
         bins event_rejected = {10};
