@@ -1022,35 +1022,30 @@ Rows 11 to 30 were drawn across the exchange, servo, frame generator, trapped-fr
 Results
 =======
 
-The results below come from one run of ``.ci/run`` (``make lint``, ``make test`` in both simulators, ``make elab`` and ``make mutants-ci``) on a clean copy of the design with an empty home folder, with seed 1 on an eight-core host. ``make lint`` passed on the five builds with the format check. ``make test`` ended with 186 passed and 0 failed (93 benches, each in Verilator and the simulator), no failure listed as a known issue. ``make elab`` passed on every build. ``make mutants-ci`` ran all 30 rows, since every unit is now in ``CI_MUTANT_UNITS``: 29 were killed, and row 22, which survives, is waived as proved equivalent. Fourteen of the mutant baselines were judged from the logs of ``make test``. The whole run took 2,916 s (49 minutes). A niced synthesis of the units ran on the same host during part of it. The only RTL change after this run masks the port index of the store status read in the one-port build, and ``make lint``, ``tb_regs`` and ``tb_ports1_e2e`` (simulator) passed on it.
+The results below come from one run of ``.ci/run`` (``make lint``, ``make test`` in both simulators, ``make elab``, ``make coverage``, ``make formal`` and ``make mutants-ci``) on a clean copy of the design with an empty home folder, with seed 1 on an eight-core host. ``make lint`` passed on the five builds with the format check (101 s). ``make test`` ended with 210 passed and 0 failed (105 benches, each in Verilator and the simulator), no failure listed as a known issue, in 4,052 s of wall time and 29,439 s of processor time: 20,281 s in Verilator's runs, 5,163 s in its builds and 3,976 s in the simulator's runs. ``make elab`` passed on every build. ``make formal`` proved 26 properties and bounded 3, in 481 s of processor time. ``make mutants-ci`` ran all 30 rows: 29 were killed, and row 22, which survives, is waived as proved equivalent. ``make coverage`` failed: a row of ``dv/coverage_exclusions.tsv`` named line 467 of ``rtl/fz_servo.sv``, which had moved to line 481 with the slew guard of software slews. With the row corrected, ``make coverage`` over the coverage files of the same run gave 1,008 of 1,025 line points (98.3 %) and 1,234 of 1,268 branch points (97.3 %) of ``rtl/``, 9 points excluded, and 321 of 324 cover points hit. The three unhit bins were the NOTE_OVERFLOW interrupt bins, which no stimulus reaches once notifications wait in the bank, and they were then removed from ``cg_irq`` (see Cover points). The whole run took 4,382 s of wall time and 30,764 s of processor time.
+
+After this run the generator's software transmit buffers took write enables that are low in reset (gate-level run, see Gate level), and mutant row 16 followed its moved line. ``make mutants MUTANT_UNIT=fz_msg_gen`` killed both rows of the generator, and ``tb_swtx``, ``tb_swtx_order``, ``tb_lean_master`` and ``tb_ports1_e2e`` passed in the simulator on that RTL. ``tb_cov_irq`` and ``tb_swtx`` were run in both simulators after the cover point change.
 
 The runner shares the host's cores between builds and runs. The build holding the longest test (the default block, with ``tb_servo_target``) goes first with every core, and the other builds take the cores that runs leave free.
 
 .. list-table::
    :header-rows: 1
-   :widths: 50 20 30
+   :widths: 60 40
 
    * - Verilator build
-     - tests
      - wall time
    * - shared build of the default block
-     - 63
-     - 233 s
+     - 446 s
    * - shared build without options (``rtl/fz_lean.f``)
-     - 8
-     - 461 s
+     - 671 s
    * - shared build with 1 port
-     - 2
-     - 198 s
+     - 292 s
    * - shared build with 2 ports
-     - 2
-     - 229 s
+     - 329 s
    * - shared build with 4 ports
-     - 2
-     - 313 s
+     - 443 s
    * - ``tb_env`` and the 15 unit tests, each on its own
-     - 16
-     - 3 to 504 s (``tb_ts_store`` the longest)
+     - 5 to 730 s (``tb_ts_store`` the longest)
 
 The check count of a test can differ between the simulators, since each draws its random stimulus from the seed with its own generator.
 
@@ -1115,19 +1110,19 @@ The check count of a test can differ between the simulators, since each draws it
      - 2,654,618
    * - ``tb_ts_store``
      - passed
-     - 994,684
+     - 994,811
      - passed
-     - 994,524
+     - 994,662
    * - ``tb_ts_store_ports1``
      - passed
-     - 248,711
+     - 248,748
      - passed
-     - 248,631
+     - 248,509
    * - ``tb_ts_store_ports4``
      - passed
-     - 569,626
+     - 569,587
      - passed
-     - 569,850
+     - 569,843
    * - ``tb_xchg_ctx``
      - passed
      - 246
@@ -1215,9 +1210,9 @@ The check count of a test can differ between the simulators, since each draws it
      - 11,179
    * - ``tb_env_link``
      - passed
-     - 555
+     - 618
      - passed
-     - 554
+     - 617
    * - ``tb_env_reset``
      - passed
      - 80
@@ -1450,14 +1445,14 @@ The check count of a test can differ between the simulators, since each draws it
      - 79
    * - ``tb_swtx``
      - passed
-     - 1,759
+     - 1,701
      - passed
-     - 1,784
+     - 1,777
    * - ``tb_swtx_order``
      - passed
-     - 2,143
+     - 2,090
      - passed
-     - 2,171
+     - 2,163
    * - ``tb_tc``
      - passed
      - 1,266
@@ -1485,14 +1480,14 @@ The check count of a test can differ between the simulators, since each draws it
      - 49
    * - ``tb_note_load``
      - passed
-     - 245
+     - 493
      - passed
-     - 250
+     - 473
    * - ``tb_note_overflow``
      - passed
-     - 92
+     - 90
      - passed
-     - 92
+     - 90
    * - ``tb_overflow_same_cycle``
      - passed
      - 163
@@ -1528,6 +1523,66 @@ The check count of a test can differ between the simulators, since each draws it
      - 434,267
      - passed
      - 434,267
+   * - ``tb_cov_exchange``
+     - passed
+     - 16
+     - passed
+     - 16
+   * - ``tb_cov_irq``
+     - passed
+     - 43
+     - passed
+     - 43
+   * - ``tb_cov_roles``
+     - passed
+     - 1,531
+     - passed
+     - 1,531
+   * - ``tb_cov_servo_tb1``
+     - passed
+     - 556,717
+     - passed
+     - 556,727
+   * - ``tb_cov_servo_tb2``
+     - passed
+     - 556,987
+     - passed
+     - 556,735
+   * - ``tb_cov_servo_tb3``
+     - passed
+     - 556,889
+     - passed
+     - 556,743
+   * - ``tb_cov_store``
+     - passed
+     - 28
+     - passed
+     - 28
+   * - ``tb_cov_tags``
+     - passed
+     - 114
+     - passed
+     - 114
+   * - ``tb_gen_order_wait``
+     - passed
+     - 16
+     - passed
+     - 16
+   * - ``tb_note_load_2``
+     - passed
+     - 493
+     - passed
+     - 470
+   * - ``tb_note_load_3``
+     - passed
+     - 493
+     - passed
+     - 470
+   * - ``tb_servo_sw_slew``
+     - passed
+     - 22
+     - passed
+     - 22
 
 The four target tests passed in both simulators. ``tb_burst`` and ``tb_follow_up`` gave the same figures in each, shown below.
 
@@ -1548,12 +1603,9 @@ The four target tests passed in both simulators. ``tb_burst`` and ``tb_follow_up
      - worst 108 cycles, 33 software frames requested among them
      - ``make test TESTS=tb_follow_up``
 
-``tb_follow_up_peer`` gave a worst of 111 cycles for the Follow_Ups and 173 cycles from a Pdelay_Resp's start character to the last beat of its follow-up in the simulator, and 126 and 169 cycles in Verilator. ``tb_servo_target`` gave 1,000 of 1,000 exchanges within ±16 ns in both, with every servo command equal to the double model: a 99th percentile of 5.75 ns and a worst of 6.00 ns in the simulator (``make servo-target``), and 9.52 ns and 10.17 ns in Verilator, whose random start state and stimulus differ. It ran for 184 s in the simulator and 1,894 s in Verilator, which runs the whole block at about 3,500 cycles a second. The servo modes tests took 290 to 540 s each in Verilator.
+``tb_follow_up_peer`` gave a worst of 111 cycles for the Follow_Ups and 173 cycles from a Pdelay_Resp's start character to the last beat of its follow-up in the simulator, and 126 and 154 cycles in Verilator. ``tb_servo_target`` gave 1,000 of 1,000 exchanges within ±16 ns in both, with every servo command equal to the double model: a 99th percentile of 5.75 ns and a worst of 6.00 ns in the simulator, and 9.52 ns and 10.17 ns in Verilator, whose random start state and stimulus differ. It took 228 s of processor time in the simulator and 2,679 s in Verilator.
 
-Line and branch coverage of ``rtl/``, merged over the 93 Verilator runs of this run by the coverage script of that time, which reported without exclusions or a target, is 944 of 965 line points (97.8 %) and 1,123 of 1,160 branch points (96.8 %). Verilator counts a line point per block of statements, so the figure is of blocks and not of source lines. The lowest units are the RAM wrappers (50.0 % and 83.3 %), the header walker (95.5 % and 89.1 %) and the servo (98.5 % and 90.2 %).
-
-The coverage gate has not yet judged a whole run of the suite. ``make test SIMS=verilator`` on the current design was cut off after 33 of its Verilator runs had ended, on a host shared with other work (about five times as many runnable processes as cores), and ``make coverage`` then merged those 33 runs, all of which passed: the top-level tests ``tb_burst``, ``tb_corner_epoch4``, ``tb_corner_epoch5``, ``tb_corner_negative``, ``tb_corner_negative_tb1``, ``tb_corner_negative_tb2``, ``tb_corner_negative_tb3``, ``tb_corner_negative_tlv``, ``tb_corner_overflow``, ``tb_p2p_6``, ``tb_servo_modes_1``, ``tb_servo_modes_2``, ``tb_servo_modes_3``, ``tb_servo_modes_4``, ``tb_servo_modes_5``, ``tb_servo_modes_6``, ``tb_servo_modes_7``, ``tb_servo_target`` and the unit tests ``tb_edit``, ``tb_edit_no_ipv6``, ``tb_fifo``, ``tb_p2p``, ``tb_p2p_store``, ``tb_phc``, ``tb_ram``, ``tb_regs``, ``tb_regs_lean``, ``tb_sync``, ``tb_ts_store``, ``tb_ts_store_ports1``, ``tb_ts_store_ports4``, ``tb_util``, ``tb_xchg_ctx``. They hit 905 of 960 line points (94.3 %) and 1,066 of 1,156 branch points (92.2 %) of ``rtl/``, after the 9 excluded points, above both targets, so the gate passed on these runs. Most of the unhit points are in the header walker, the 1PPS unit and the servo. Whether the tests that did not run reach them is not known. The testbench held no covergroups, so no cover point was judged. No test was added for a hole, because the holes of the whole suite are not known.
+The coverage of the run is given above, per unit in ``build/coverage/summary.txt``. The lowest units are the header walker (95.5 % of line points and 89.1 % of branch points) and the servo (100 % and 90.8 %), whose unhit branches are saturation arms (the measurement limit, the PI terms and the rate word) that no test drives to their limits.
 
 Not run for these results: seeds other than 1, ``make model``, synthesis (run separately, see the README), ``make pps-servo`` and ``make pps-servo-model`` (see their own results), the stand-in benches under ``dv/top/selfcheck``, and ``servo_model.py closed-loop``.
 
-Tests changed or added after this run were run on their own, in the simulator with ``make test TESTS="<tests>" SIMS=simulator`` and seed 1. The tests whose helpers moved into ``fz_tb_tasks.svh`` kept their check counts: ``tb_gen_order`` 49, ``tb_overflow_same_cycle`` 163, ``tb_epoch_bits`` 61, ``tb_note_overflow`` 92, ``tb_slaves`` 2,030, ``tb_regs`` 2,662,110 and ``tb_regs_lean`` 2,654,618. ``tb_env_link`` passed with 617 checks, ``tb_gen_order_wait`` with 16, ``tb_note_load_2`` with 475. ``tb_note_load``, ``tb_note_load_3`` and ``tb_servo_sw_slew`` failed as listed in ``dv/known_issues.txt`` (see Store notifications and occupancy, and Software slews). In Verilator (``make test TESTS="<tests>" SIMS=verilator VERILATOR_JOBS=2 TEST_JOBS=2``, one shared build of the default block in 2,292 s on a loaded host) the same tests gave the same counts as in the last full run, ``tb_regs`` 2,661,898 and ``tb_regs_lean`` 2,654,550 included. ``tb_env_link`` passed with 618 checks, ``tb_gen_order_wait`` with 16, and ``tb_servo_sw_slew`` failed as listed. The three ``tb_note_load`` cases passed there with 469 checks each, on the revision before each case moved its random stream (see Store notifications and occupancy). They have not been run in Verilator since.

@@ -115,10 +115,12 @@ figures are pre-layout, at the ASAP7 slow corner.
 | Follow_Up latency with peer responders | as above, for Follow_Up and Pdelay_Resp_Follow_Up | worst 111 cycles (Follow_Up) and 173 cycles (Pdelay_Resp_Follow_Up) with two-step peer responders on all eight ports (126 and 169 cycles in Verilator) | `make test TESTS=tb_follow_up_peer` |
 | many slaves | every Delay_Req answered within 20 us | 32 slaves behind one port with equal sequenceIds, each answered once, worst 92 cycles | `make test TESTS=tb_slaves` |
 | servo | within +-16 ns on at least 99 % of exchanges 513 to 1,512 | 1,000 of 1,000 within +-16 ns, 99th percentile 5.75 ns, worst 6.00 ns, commands equal to the NumPy model (in Verilator, with its own start state: 1,000 of 1,000, 9.52 ns, 10.17 ns) | `make servo-target` |
-| synthesis, 312.5 MHz, whole default design | no negative slack | 920,974 cells, 229,580 registers, 153,993 um2, worst slack +169.9 ps, no failing endpoint | `make synth` |
+| synthesis, 312.5 MHz, whole default design | no negative slack | 920,974 cells, 229,580 registers, 153,993 um2, worst slack +169.9 ps, no failing endpoint, on the RTL before notifications were held in the bank (not rerun since) | `make synth` |
 | 1PPS-steered time base | within the servo chapter's bound once settled (-1.1 ns to +4.3 ns) | three-unit slice, 4 simulated seconds at 0.1 ppb, every measurement and command equal to the NumPy model, time error 0.1 to 0.3 ns at the settled edges | `make pps-servo` (simulator) |
-| every test in both simulators | self-checking tests pass | 186 of 186 runs pass (93 benches, each in Verilator and the simulator), none listed as a known issue | `make test` |
-| coverage | 90 % of line points and 90 % of branch points of `rtl/`, every exclusion with its reason, every cover point of the test plan hit | not yet judged on a whole run: 905 of 960 line points (94.3 %) and 1,066 of 1,156 branch points (92.2 %) over 33 Verilator runs of a `make test` that was cut off (listed in the verification chapter); the last whole run gave 97.8 % and 96.8 % without exclusions | `make coverage` |
+| every test in both simulators | self-checking tests pass | 210 of 210 runs pass (105 benches, each in Verilator and the simulator), none listed as a known issue | `make test` |
+| coverage | 90 % of line points and 90 % of branch points of `rtl/`, every exclusion with its reason, every cover point of the test plan hit | 1,008 of 1,025 line points (98.3 %) and 1,234 of 1,268 branch points (97.3 %) over the 105 Verilator runs of the CI run below, 9 points excluded for 2 reasons; 321 of 324 cover points hit, the other three being the NOTE_OVERFLOW interrupt bins, since removed because no stimulus reaches them (the gate itself failed in that run, see below) | `make coverage` |
+| formal proofs | each property proved, or bounded with its depth stated | 26 proved, 3 bounded (depths 28, 30 and 40), none failed, 481 s of processor time | `make formal` |
+| CI time | about half an hour on eight cores, about 7,200 processor seconds | missed: 4,382 s (73 minutes) of wall time and 30,764 s of processor time on eight cores, of which `make test` took 4,052 s and 29,439 s | `.ci/run` |
 
 Per unit, each synthesized alone with the same script and constraints, and a fifth of the clock
 period as input and output delay on the unit's own ports (`make synth-units`):
@@ -157,10 +159,18 @@ the 30 rows. Row 22 survives and is waived, because it is proved equivalent. Row
 `tb_swq`, which reads the rate-drop counters, and row 20 (the peer-delay unit's store lookups) by
 the unit bench `tb_p2p_store`, which drives the store traffic that no top-level test reaches.
 
-The last full `.ci/run` (clean clone, empty home folder, eight-core host) took 2,916 s: lint, 186
-of 186 test runs, elab on the five builds and the 30 mutant rows all passed. The only RTL change
-after it masks the port index of the store status read in the one-port build (`make lint`,
-`tb_regs` and `tb_ports1_e2e` passed on it).
+The last full `.ci/run` (clean clone, empty home folder, eight-core host, seed 1) took 4,382 s of
+wall time and 30,764 s of processor time. Lint (101 s), 210 of 210 test runs (4,052 s of wall time;
+20,281 s of processor time in Verilator runs, 5,163 s in Verilator builds and 3,976 s in simulator
+runs), elab on the five builds (3 s), `make formal` (109 s) and the 30 mutant rows (100 s, 29 killed
+and row 22 waived) passed. `make coverage` failed, because one row of `dv/coverage_exclusions.tsv`
+named a line of the servo that had moved, and the gate would then have failed on the three
+NOTE_OVERFLOW interrupt bins. The row was corrected and the bins removed (verification chapter,
+Cover points), and `make coverage` over the same coverage files with the corrected row gave the
+figures above. After that run the generator's software transmit buffers took write enables that are
+low in reset, and mutant row 16 followed its moved line (`make mutants MUTANT_UNIT=fz_msg_gen`,
+both rows killed; `tb_swtx`, `tb_swtx_order`, `tb_lean_master` and `tb_ports1_e2e` passed in the
+simulator). `make ci` was not run on two cores.
 
 ## Layout
 
@@ -257,22 +267,28 @@ that its synthesis writes, from the same sources and options.
 
 ## Known issues
 
-- CI is far over its budget of about 7,200 processor seconds, which a two-core machine runs in an
-  hour, well inside the hard limit of 120 minutes. The last full `.ci/run` (lint, test, elab, mutants-ci) took 2,916 s (49 minutes) on
-  eight cores and used about 16,500 processor seconds, of which `make test` spent 11,072 s in
-  Verilator runs, 3,014 s in Verilator builds and 2,223 s in the simulator. `make coverage` and
-  `make formal` now join CI. No full run has been made since, so the total processor time of the
-  six steps is not measured. About half of the Verilator run time is idle: 49 of the 78 top-level
-  benches first wait out the post-reset drain window of 524,288 cycles, and Verilator evaluates the
-  whole block in every cycle, at about 4,350 cycles per processor second in that run's servo target
-  test, so the windows alone come to about 5,900 s. The simulator ran `tb_corner_epoch4`, which is
-  mostly that window, at about 16,600 cycles per processor second
-  (`make test TESTS=tb_corner_epoch4 SIMS=simulator`). Faster C++ (`OPT_FAST=-O2`) did not run
-  faster and doubled the build, and coverage costs 38 % of a build. `tb_servo_target` can stop after
-  its first exchanges in Verilator (`+exchanges=N`), but `make test` still runs it in full there,
-  because a full and a shortened Verilator run have not been compared for coverage.
-  On a heavily loaded host the Verilator build of the default block can pass `BUILD_TIMEOUT`
-  (2,700 s), and every test of that group then fails as "build timed out".
+- CI is far over its budget: `.ci/run` took 4,382 s (73 minutes) and 30,764 s of processor time on
+  eight cores, against half an hour and about 7,200 s. Two cores were not measured, and at this
+  processor time a two-core machine would pass the hard limit of 120 minutes. Verilator runs took
+  20,281 s, about twice the last landing's, because the suite grew from 93 to 105 benches (the
+  cover tests, three notification load cases, the software slew and generator order tests), every
+  top-level test now samples the cover points, and the store's and queues' new assertions run in
+  every cycle. About 5,900 s of the earlier Verilator figure was the post-reset drain window of
+  524,288 cycles that 49 top-level benches wait out, which Verilator evaluates in full. Faster C++
+  (`OPT_FAST=-O2`) did not run faster and doubled the build. `tb_servo_target` can stop after its
+  first exchanges in Verilator (`+exchanges=N`), but `make test` still runs it in full there (2,679 s
+  of processor time), because the merged coverage of a full and a shortened Verilator run has not
+  been compared. On a loaded host the Verilator build of the default block can pass
+  `BUILD_TIMEOUT` (2,700 s), and every test of that group then fails as "build timed out".
+- The coverage gate failed in the last `.ci/run` on an exclusion row whose servo line had moved.
+  With the row corrected, `make coverage` over that run's coverage files met both targets and left
+  only the three NOTE_OVERFLOW interrupt bins unhit, which were then removed from the covergroup.
+  The gate has not judged a whole run since those two changes.
+- Several cover points are proxies, because no port shows the event itself: a lookup waiting behind
+  an insert, an outlier rejected by the servo, a window cleared by rejects, a filtered 1PPS glitch,
+  class preemption, and a late or lost Follow_Up (verification chapter, Cover points). The block's
+  own sequenceId wrap needs 65,536 launches of one context (16.8 million cycles) and is not covered.
+  Verilator names bins by covergroup, not by instance, so bins are merged over ports.
 - The store lookup is proved (`make formal`) with one bank of four entries only. With two banks the
   proof did not finish within six minutes, so it is not part of `make formal`.
 - `fz_fifo` is proved in its flop form only. Its RAM form (queues over 4,096 bits) maps to macros
