@@ -330,6 +330,13 @@ that its synthesis writes, from the same sources and options.
   Follow_Ups then leave later, so more than eight can be owed for a while.
 - A software slew loads the slew guard in the second cycle after its answer, one cycle later than
   the servo's own slew (Servo, Slew guard).
+- `make synth` of the whole default design was not rerun after notifications came to be held in the
+  bank (41,280 more store cells in unit synthesis), after the time unit's and the servo's changes and
+  after the generator's reset changes, so its row in the results is of the earlier RTL. The units
+  that changed were synthesized alone (`make synth-units`) and meet the clock.
+- The edit engine's assertions `a_no_edit_delay` and `a_unrequested_kept` stop checking in
+  simulation after the first request since reset and after two starts fewer than 13 words apart, and
+  how often they check in the testbenches was not measured.
 - The exchange misses hold at the fast corner by 0.6 ps after layout (`make pnr PNR_UNITS=fz_xchg`,
   first run, second attempt not run), so `make pnr` fails on it.
 - The layout (`make pnr`) is run unit by unit, each unit alone in a die sized for its 16,000 pins
