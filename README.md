@@ -112,7 +112,7 @@ figures are pre-layout, at the ASAP7 slow corner.
 | shim latency and gaps | exactly 12 cycles, gaps unchanged, back-to-back minimum frames | 4,800 frames on all ports both ways, every one 12 cycles, no gap changed | `make test TESTS=tb_line_rate` |
 | Delay_Req burst | 32 per port on 8 ports, each response within 20 us | 256 of 256 answered, worst 3,109 cycles (9.95 us), also on seed 2 | `make test TESTS=tb_burst` |
 | Follow_Up latency | last beat within 312 cycles (1 us) of the Sync's egress | worst 108 cycles over 32 two-step master contexts | `make test TESTS=tb_follow_up` |
-| Follow_Up latency with peer responders | as above, for Follow_Up and Pdelay_Resp_Follow_Up | worst 111 cycles (Follow_Up) and 173 cycles (Pdelay_Resp_Follow_Up) with two-step peer responders on all eight ports (126 and 169 cycles in Verilator) | `make test TESTS=tb_follow_up_peer` |
+| Follow_Up latency with peer responders | as above, for Follow_Up and Pdelay_Resp_Follow_Up | worst 111 cycles (Follow_Up) and 173 cycles (Pdelay_Resp_Follow_Up) with two-step peer responders on all eight ports (126 and 154 cycles in Verilator) | `make test TESTS=tb_follow_up_peer` |
 | many slaves | every Delay_Req answered within 20 us | 32 slaves behind one port with equal sequenceIds, each answered once, worst 92 cycles | `make test TESTS=tb_slaves` |
 | servo | within +-16 ns on at least 99 % of exchanges 513 to 1,512 | 1,000 of 1,000 within +-16 ns, 99th percentile 5.75 ns, worst 6.00 ns, commands equal to the NumPy model (in Verilator, with its own start state: 1,000 of 1,000, 9.52 ns, 10.17 ns) | `make servo-target` |
 | synthesis, 312.5 MHz, whole default design | no negative slack | 920,974 cells, 229,580 registers, 153,993 um2, worst slack +169.9 ps, no failing endpoint, on the RTL before notifications were held in the bank (not rerun since) | `make synth` |
