@@ -148,6 +148,21 @@ module `PROTO_TOP;
 
   fz_bytes_t software_data[2];
 
+  // both software frames, numbered from the source address, into the transmit buffers
+  task automatic fill_software_frames(int length, logic [47:0] source);
+    foreach (software_data[k]) begin
+      push_be(software_data[k], 48'h0200_0000_00EE, 6);
+      push_be(software_data[k], 48'(source + k), 6);
+      push_be(software_data[k], 16'h88B5, 2);
+      while (software_data[k].size() < length) software_data[k].push_back(8'($urandom));
+      for (int w = 0; w < length / 4; w++) begin
+        logic [31:0] word = 0;
+        for (int b = 0; b < 4; b++) word[8*b+:8] = software_data[k][4*w+b];
+        env.host.write(16'(16'h8000 + 16'h200 * k + 4 * w), word);
+      end
+    end
+  endtask
+
   function automatic string frame_name(fz_stream_frame frame);
     fz_bytes_t body = frame.data;
     fz_parsed  parsed = parse_frame(body);
@@ -223,17 +238,7 @@ module `PROTO_TOP;
     env.switch_model.generated_delay = SWITCH_HOLD;
 
     // two software frames in the transmit buffers, sent later
-    foreach (software_data[k]) begin
-      push_be(software_data[k], 48'h0200_0000_00EE, 6);
-      push_be(software_data[k], 48'(48'h0200_0000_3300 + k), 6);
-      push_be(software_data[k], 16'h88B5, 2);
-      while (software_data[k].size() < SOFTWARE_LENGTH) software_data[k].push_back(8'($urandom));
-      for (int w = 0; w < SOFTWARE_LENGTH / 4; w++) begin
-        logic [31:0] word = 0;
-        for (int b = 0; b < 4; b++) word[8*b+:8] = software_data[k][4*w+b];
-        env.host.write(16'(16'h8000 + 16'h200 * k + 4 * w), word);
-      end
-    end
+    fill_software_frames(SOFTWARE_LENGTH, 48'h0200_0000_3300);
 
     // peer delay on the port, masters of time bases 0 and 1 on it, slaves of 2 and 3 on the next port
     cfg.port[ORDER_PORT].peer_enable = 1;
@@ -459,17 +464,7 @@ module `PROTO_TOP;
       end
     configure_and_wait_drain();
 
-    foreach (software_data[k]) begin
-      push_be(software_data[k], 48'h0200_0000_00EE, 6);
-      push_be(software_data[k], 48'(48'h0200_0000_3400 + k), 6);
-      push_be(software_data[k], 16'h88B5, 2);
-      while (software_data[k].size() < SOFTWARE_LENGTH) software_data[k].push_back(8'($urandom));
-      for (int w = 0; w < SOFTWARE_LENGTH / 4; w++) begin
-        logic [31:0] word = 0;
-        for (int b = 0; b < 4; b++) word[8*b+:8] = software_data[k][4*w+b];
-        env.host.write(16'(16'h8000 + 16'h200 * k + 4 * w), word);
-      end
-    end
+    fill_software_frames(SOFTWARE_LENGTH, 48'h0200_0000_3400);
     run_until_idle(5_000);
 
     // With the stream held and nothing else offered, the first request is taken at once and the
