@@ -105,6 +105,9 @@ Parameters
    * - ``USE_IPV6``
      - 1
      - UDP/IPv6 encapsulation
+   * - ``RESET_DRAIN_CYCLES``
+     - 2^19
+     - length of the post-reset drain window in cycles (Registers, Drain windows). The product keeps the default. The testbench builds the block with a short window, except for the tests of the window itself.
 
 The number of domain time bases is fixed at four. The build with ``USE_TC``, ``USE_P2P`` and ``USE_IPV6`` all 0 is linted and tested beside the default build.
 

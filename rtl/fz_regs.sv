@@ -5,7 +5,8 @@ module fz_regs
     parameter int NUM_PORTS = 8,
     parameter bit USE_TC    = 1'b1,
     parameter bit USE_P2P   = 1'b1,
-    parameter bit USE_IPV6  = 1'b1
+    parameter bit USE_IPV6  = 1'b1,
+    parameter int unsigned RESET_DRAIN_CYCLES = 32'h0008_0000
 ) (
     input  logic                                i_clk,
     input  logic                                i_rst_n,
@@ -430,7 +431,7 @@ module fz_regs
   // drain windows, a load wins over the count
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      drain_all_count_r <= DRAIN_RESET_CYCLES;
+      drain_all_count_r <= 32'(RESET_DRAIN_CYCLES);
       drain_tb_count_r  <= '0;
     end else begin
       if (drain_all_count_r != '0) begin

@@ -5,7 +5,8 @@ module fz_top
     parameter int TS_DEPTH = 64,
     parameter bit USE_TC = 1'b1,
     parameter bit USE_P2P = 1'b1,
-    parameter bit USE_IPV6 = 1'b1
+    parameter bit USE_IPV6 = 1'b1,
+    parameter int unsigned RESET_DRAIN_CYCLES = 32'h0008_0000
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -556,10 +557,11 @@ module fz_top
 
   // registers
   fz_regs #(
-      .NUM_PORTS(NUM_PORTS),
-      .USE_TC   (USE_TC),
-      .USE_P2P  (USE_P2P),
-      .USE_IPV6 (USE_IPV6)
+      .NUM_PORTS         (NUM_PORTS),
+      .USE_TC            (USE_TC),
+      .USE_P2P           (USE_P2P),
+      .USE_IPV6          (USE_IPV6),
+      .RESET_DRAIN_CYCLES(RESET_DRAIN_CYCLES)
   ) u_regs (
       .i_clk             (i_clk),
       .i_rst_n           (i_rst_n),

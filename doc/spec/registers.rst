@@ -272,8 +272,11 @@ across a change are dropped by the receiver rather than delivered with a wrong t
 post-reset window for the whole block and one window per time base, shown on ``o_drain`` and in
 DRAIN_STATUS.
 
-Each window is a down-counter. The post-reset counter is loaded with 2^19 by reset, so
-``o_drain.all`` is high during reset and for exactly 2^19 cycles after it. The counter of time
+Each window is a down-counter. The post-reset counter is loaded by reset with the parameter
+``RESET_DRAIN_CYCLES`` of ``fz_top`` (2^19 by default), so ``o_drain.all`` is high during reset and
+for exactly ``RESET_DRAIN_CYCLES`` cycles after it. The product is built with the default. A
+shorter window exists for simulation only and must not be taped out, because the post-reset window
+must exceed the switch's maximum residence as DRAIN_CYCLES does. The counter of time
 base *t* is zero after reset and is loaded with the value of DRAIN_CYCLES in the cycle in which a
 write to TB_TC_MODE of *t* (only when ``USE_TC`` is 1), or to CTX_ROLE of any context of *t*,
 executes, whatever value is written. ``o_drain.tb[t]`` is high from the next cycle for DRAIN_CYCLES cycles. A write during a
@@ -498,5 +501,5 @@ Reset
 -----
 
 ``i_rst_n`` resets every register of this chapter to the value in its table, empties both record
-buffers, drops a held send request, loads the post-reset drain counter with 2^19 and clears the
+buffers, drops a held send request, loads the post-reset drain counter with ``RESET_DRAIN_CYCLES`` and clears the
 time-base drain counters. The shadow registers are zero after reset.
