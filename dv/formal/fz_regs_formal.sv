@@ -39,6 +39,7 @@ module fz_regs_formal
   localparam int CHECK_ONE_RESPONSE = 0;
   localparam int CHECK_RESPONSE_HELD = 1;
   localparam int CHECK_NO_UNREQUESTED = 2;
+  localparam int CHECK_RDATA_HELD = 3;
 
   logic awready;
   logic wready;
@@ -165,9 +166,11 @@ module fz_regs_formal
   logic r_waiting_r;
   logic [1:0] bresp_r;
   logic [1:0] rresp_r;
+  logic [31:0] rdata_r;
 
   always_ff @(posedge i_clk) begin
     past_rst_n_r <= i_rst_n;
+    rdata_r      <= rdata;
     b_waiting_r  <= bvalid && !i_axil_bready;
     r_waiting_r  <= rvalid && !i_axil_rready;
     bresp_r      <= bresp;
@@ -198,6 +201,13 @@ module fz_regs_formal
         assert (!bvalid || (aw_open_r != '0 && w_open_r != '0));
         assert (!rvalid || ar_open_r != '0);
       end
+    end
+  end
+
+  // the read multiplexer is cut in the proof script, so exec_data is free in every cycle
+  if (CHECK == CHECK_RDATA_HELD) begin : g_rdata_held
+    always_comb begin
+      if (i_rst_n && past_rst_n_r && r_waiting_r) assert (rvalid && rdata == rdata_r && rresp == rresp_r);
     end
   end
 
