@@ -618,6 +618,40 @@ module fz_msg_rx
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (send_valid_r && send_copy_r) |-> ((send_dest_r != DEST_SW) && send_frame_r.tlvs))
   else $error("fz_msg_rx: software copy of a message without tlvs");
+
+  // frames through each bucket against rate and burst, over every window since the burst was lowered
+  for (genvar port = 0; port < NUM_PORTS; port++) begin : g_bucket_check
+    logic [PERIOD_W-1:0] check_count_r;
+    logic [ TOKEN_W-1:0] check_burst_r;
+    logic [ TOKEN_W-1:0] check_excess_r;
+    logic [ TOKEN_W-1:0] check_excess;
+    logic [   TOKEN_W:0] check_next;
+    logic                check_tick;
+    logic                check_pass;
+
+    assign check_tick = (i_cfg.port[port].rate_period != '0)
+        && ({1'b0, check_count_r} + 1'b1 >= {1'b0, i_cfg.port[port].rate_period});
+    assign check_pass = commit && (dport == fz_port_t'(port)) && (i_cfg.port[port].rate_period != '0);
+    assign check_excess = (i_cfg.port[port].rate_burst < check_burst_r) ? '0 : check_excess_r;
+    // the top bit marks a step below zero, since a step past the burst has already failed the assertion
+    assign check_next = (TOKEN_W + 1)'(check_excess) + (TOKEN_W + 1)'(check_pass) - (TOKEN_W + 1)'(check_tick);
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        check_count_r  <= '0;
+        check_excess_r <= '0;
+      end else begin
+        check_count_r  <= check_tick ? '0 : check_count_r + 1'b1;
+        check_excess_r <= check_next[TOKEN_W] ? '0 : check_next[TOKEN_W-1:0];
+      end
+      check_burst_r <= i_cfg.port[port].rate_burst;
+    end
+
+    a_bucket_bound :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      check_pass |-> (check_excess < i_cfg.port[port].rate_burst))
+    else $error("fz_msg_rx: port %0d passed more frames than its rate and burst allow", port);
+  end
 `endif
 
 endmodule
