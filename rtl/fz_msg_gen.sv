@@ -724,6 +724,29 @@ module fz_msg_gen
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_cpu_out_tvalid |-> frame_beats_r < 7'd64 && (o_cpu_out_tlast || frame_beats_r < 7'd63))
   else $error("fz_msg_gen: frame of more than 64 beats");
+
+  // frames of other classes taken while a software request waits at the head of its queue
+  logic       take_other;
+  logic       take_second_third;
+  logic [6:0] other_frames_r;
+
+  assign take_second_third = o_pdelay_resp_fu_ready || o_delay_resp_ready || o_pdelay_resp_ready
+      || o_sync_ready || o_delay_req_ready || o_pdelay_req_ready;
+  assign take_other = take_second_third || o_follow_up_ready;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || !request_valid || request_pop) begin
+      other_frames_r <= '0;
+    end else if (take_other && other_frames_r != '1) begin
+      other_frames_r <= other_frames_r + 7'd1;
+    end
+  end
+
+  a_sw_served :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (request_valid && other_frames_r >= 7'd64) |->
+      !take_second_third && (request_pop || i_follow_up_valid || !slots_idle))
+  else $error("fz_msg_gen: software request passed over after 64 frames of other classes");
 `endif
 
 endmodule
