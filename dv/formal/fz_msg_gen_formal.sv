@@ -103,41 +103,41 @@ module fz_msg_gen_formal
     end
   end
 
-  // beats taken since the last one with tlast
-  logic [6:0] frame_beats_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      frame_beats_r <= '0;
-    end else if (tvalid && i_cpu_out_tready) begin
-      frame_beats_r <= tlast ? '0 : frame_beats_r + 7'd1;
-    end
-  end
-
-  // beats written into the output queue since the last one with tlast
-  logic push;
-  logic push_last;
-  logic [6:0] pushed_beats_r;
-
-  assign push = u_dut.out_in_valid && u_dut.out_in_ready;
-  assign push_last = u_dut.out_in.last;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      pushed_beats_r <= '0;
-    end else if (push) begin
-      pushed_beats_r <= push_last ? '0 : pushed_beats_r + 7'd1;
-    end
-  end
-
-  // place in its frame of every beat in the output queue, kept beside the queue's own entries
-  logic [3:0][6:0] queue_index_r;
-
-  always_ff @(posedge i_clk) begin
-    if (push) queue_index_r[u_dut.u_out.g_flops.wr_ptr_r] <= pushed_beats_r;
-  end
-
   if (CHECK == CHECK_FRAME_ENDS) begin : g_frame_ends
+    // beats taken since the last one with tlast
+    logic [6:0] frame_beats_r;
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        frame_beats_r <= '0;
+      end else if (tvalid && i_cpu_out_tready) begin
+        frame_beats_r <= tlast ? '0 : frame_beats_r + 7'd1;
+      end
+    end
+
+    // beats written into the output queue since the last one with tlast
+    logic push;
+    logic push_last;
+    logic [6:0] pushed_beats_r;
+
+    assign push = u_dut.out_in_valid && u_dut.out_in_ready;
+    assign push_last = u_dut.out_in.last;
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        pushed_beats_r <= '0;
+      end else if (push) begin
+        pushed_beats_r <= push_last ? '0 : pushed_beats_r + 7'd1;
+      end
+    end
+
+    // place in its frame of every beat in the output queue, kept beside the queue's own entries
+    logic [3:0][6:0] queue_index_r;
+
+    always_ff @(posedge i_clk) begin
+      if (push) queue_index_r[u_dut.u_out.g_flops.wr_ptr_r] <= pushed_beats_r;
+    end
+
     logic [2:0] count;
     logic [1:0] slot;
     logic [6:0] expected;
@@ -181,25 +181,25 @@ module fz_msg_gen_formal
     end
   end
 
-  // frames of other classes taken while the same software request waits at the head of its queue
-  logic pending;
-  logic take_other;
-  logic take_second_third;
-  logic [6:0] other_frames_r;
-
-  assign pending = u_dut.request_valid;
-  assign take_other = |desc_ready;
-  assign take_second_third = |(desc_ready & 7'b1111101);
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || !pending || u_dut.request_pop) begin
-      other_frames_r <= '0;
-    end else if (take_other && other_frames_r != '1) begin
-      other_frames_r <= other_frames_r + 7'd1;
-    end
-  end
-
   if (CHECK == CHECK_SW_SERVED) begin : g_sw_served
+    // frames of other classes taken while the same software request waits at the head of its queue
+    logic pending;
+    logic take_other;
+    logic take_second_third;
+    logic [6:0] other_frames_r;
+
+    assign pending = u_dut.request_valid;
+    assign take_other = |desc_ready;
+    assign take_second_third = |(desc_ready & 7'b1111101);
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n || !pending || u_dut.request_pop) begin
+        other_frames_r <= '0;
+      end else if (take_other && other_frames_r != '1) begin
+        other_frames_r <= other_frames_r + 7'd1;
+      end
+    end
+
     always_comb begin
       if (i_rst_n && !first_r) begin
         if (pending && other_frames_r >= 7'd64) begin
