@@ -4,7 +4,7 @@ mode prove
 depth 4
 
 [engines]
-smtbmc yices
+smtbmc bitwuzla
 
 [script]
 read_slang -G NUM_PORTS=1 -D SYNTHESIS -D CHECK_LOOKUP fz_pkg.sv fz_fifo.sv fz_ram_1p.sv fz_ts_pulse.sv fz_ts_merge.sv fz_ts_bank.sv fz_ts_store.sv fz_ts_store_formal.sv --top fz_ts_store_formal
