@@ -175,7 +175,7 @@ Each proof is one file ``dv/formal/<unit>__<property>.sby`` with a ``# property:
 
 ``make formal`` (``scripts/formal.py``) runs every file in ``build/formal/<name>/``, ``FORMAL_JOBS`` at a time (all cores by default) and each for at most ``FORMAL_TIMEOUT`` seconds of wall-clock time (300). It prints one line per property, ``proved`` for a full proof (``mode prove``), ``bounded at depth N`` for a bounded one (``mode bmc``) or ``failed`` with the reason, and then the processor time of all proofs and the counts. Anything but a pass of SymbiYosys is a failure: a counterexample, a failed induction step, a time-out, a parse error, a missing tool or a file without its ``# property:`` line or with a depth line that differs from its options. ``FORMAL_ONLY="names or globs"`` runs a few. ``build/formal/summary.tsv`` holds the verdicts and processor seconds.
 
-Unbounded proofs use k-induction of depth 4 (depth 1 for the bank's notification proofs) with the SMT solver yices, or property-directed reachability (abc pdr) where the state is narrow. The harnesses assume what the units' own input assertions state:
+Unbounded proofs use k-induction of depth 4 (depth 1 for the bank's notification proofs) with the SMT solver yices (bitwuzla where the table names it), or property-directed reachability (abc pdr) where the state is narrow. The harnesses assume what the units' own input assertions state:
 
 * timestamp bank: inserts of one shim at least three cycles apart, the direction bit clear on RX inserts and set on TX inserts, a lookup compare only while insert stage 1 is empty, and the read in the cycle after the compare when it hit, as the store drives it. The proofs of key uniqueness, lookup data, entry ownership and occupancy let the releases of held entries arrive at any time for any index. The notification proofs put the store's output queue of four (``fz_ts_merge`` at one port) after each port stage and release an entry in the cycle after its notification is taken, as the store does
 * timestamp store: the same insert rules for every port, and a lookup request stays offered, unchanged, until it is taken
@@ -246,8 +246,8 @@ With one port the exchange context RAM holds four rows of 963 bits, which stay i
      - ``a_occupancy``
    * - fz_ts_store
      - a lookup's result reaches its own client by the sixth cycle after the lookup is taken, a hit carries the entry stored under the looked-up port and key (symbolic port, key and entry), and the RAM read of a hit never meets an insert write of its bank
-     - NUM_PORTS 1, TS_DEPTH 4
-     - proved, k-induction 4
+     - NUM_PORTS 1 and 2 (one and two banks), TS_DEPTH 4
+     - proved, k-induction 4 (bitwuzla)
      - in parts: ``a_compare_wait_bound`` and ``a_result_one_client`` in fz_ts_store, ``a_read_taken`` and ``a_hit_data`` in fz_ts_bank
    * - fz_ts_merge
      - items leave the merged queue once each, with their data, in the order they were taken, and at most one port is served per cycle
@@ -285,12 +285,159 @@ The bank's port stage and software queue depths, the store's output queue depth,
 Results of the proofs
 ~~~~~~~~~~~~~~~~~~~~~
 
-``make formal FORMAL_JOBS=2`` proved all 20 properties of the table on a shared eight-core host, in 229 s of processor time and about three minutes of wall-clock time, after the store's notifications were made lossless. The longest were the store lookup (66 s) and the bank's lookup data (41 s), and every other proof took 20 s or less. No proof found a counterexample in the design. The counterexamples seen while the harnesses were written came from the harnesses. With yices the notification proof timed out at 300 s in an earlier form and had not finished after a minute in its final form, which bitwuzla proves in 15 s, so it runs on bitwuzla. To show that the assertions in the units run, the new assertions were negated in the units, and in the simulator ``tb_ts_store_ports1`` then failed on each one of the bank and the merge, ``tb_xchg_ctx`` on both of the context, and ``tb_fifo`` on the queue's ``a_order`` (the queue's ``a_ready_full`` was not tried). The notification assertions (``a_held``, ``a_note_after_entry``, ``a_note_order``, ``a_note_place`` and ``a_note_queued``) were negated together in a copy of the RTL, and ``tb_ts_store_ports1`` reported each of them. Unchanged, the unit benches of the store (``tb_ts_store``, ``tb_ts_store_ports1``, ``tb_ts_store_ports4``, ``tb_p2p_store``) and the top-level tests ``tb_note_overflow``, ``tb_burst`` and ``tb_follow_up`` passed in the simulator with seed 1, and ``make lint`` passed. These runs were not repeated in Verilator with the notification assertions. Before that change, ``tb_fifo`` and ``tb_xchg_ctx`` passed in the simulator, and ``tb_fifo``, ``tb_ts_store_ports1`` and ``tb_xchg_ctx`` in Verilator. The assertions compare keys only in the cycles that need them, and in the simulator ``tb_burst`` then took 35 s against 32 s without them, and ``tb_ts_store`` 24 s against 14 s (one run each, seed 1, on the shared host, before the notification assertions). A first form that compared every pair of valid keys in every cycle took 120 s for ``tb_burst``.
+The last complete run, ``make formal FORMAL_JOBS=2`` with the 34 proofs of this section and the next, was made on a shared eight-core host whose load average stood between 32 and 49. It proved 30 properties, bounded 3 and failed 1, in 775 s of processor time. The failure is ``fz_xchg_ctx__one_in_flight``, which the 300 s wall-clock limit stopped after 64 s of processor time, and which proved in 22 s when run alone (``make formal FORMAL_ONLY=fz_xchg_ctx__one_in_flight FORMAL_JOBS=1``). The run before it failed ``fz_edit__unrequested_kept`` in the same way, after 112 s of processor time, and that proof was bounded at depth 40 in 116 s when run alone. A third run, at load averages above 80, was stopped after 12 proofs, six of which had timed out, among them ``fz_fifo__order_depth2`` after 38 s of processor time against 1 s in the run before and ``fz_msg_rx__bucket`` after 33 s against 2 s. The limit counts wall-clock time, so a host this heavily shared fails proofs that finish well within it on free cores, and even the processor seconds of one proof rise with the load. The table gives the processor seconds of every proof in the last complete run, from ``build/formal/summary.tsv``. The five proofs of the register read data, the generator's ``tlast`` and software service, the token bucket and the two-bank lookup took 91 s together in it. After that run the one-bank store lookup was moved from yices to bitwuzla.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 30 18 18
+
+   * - proof
+     - size
+     - result
+     - processor seconds
+   * - ``fz_edit__framing_kept``
+     - USE_IPV6 0
+     - proved
+     - 37
+   * - ``fz_edit__no_edit_delay``
+     - USE_IPV6 0
+     - bounded at depth 28
+     - 15
+   * - ``fz_edit__unrequested_kept``
+     - USE_IPV6 0
+     - bounded at depth 40
+     - 118
+   * - ``fz_fifo__order``
+     - WIDTH 8, DEPTH 4
+     - proved
+     - 2
+   * - ``fz_fifo__order_depth2``
+     - WIDTH 8, DEPTH 2
+     - proved
+     - 1
+   * - ``fz_fifo__order_depth3``
+     - WIDTH 8, DEPTH 3
+     - proved
+     - 8
+   * - ``fz_fifo__ready``
+     - WIDTH 8, DEPTH 4
+     - proved
+     - 1
+   * - ``fz_msg_gen__frame_ends``
+     - NUM_PORTS 2, USE_IPV6 0
+     - proved
+     - 11
+   * - ``fz_msg_gen__stream_held``
+     - NUM_PORTS 2, USE_IPV6 0
+     - proved
+     - 58
+   * - ``fz_msg_gen__sw_served``
+     - NUM_PORTS 2, USE_IPV6 0
+     - proved
+     - 9
+   * - ``fz_msg_rx__bucket``
+     - NUM_PORTS 2, parser and software queue cut
+     - proved
+     - 2
+   * - ``fz_phc_base__forward``
+     - one time base
+     - bounded at depth 30
+     - 28
+   * - ``fz_phc_base__ns_range``
+     - one time base
+     - proved
+     - 14
+   * - ``fz_regs__no_unrequested``
+     - NUM_PORTS 2
+     - proved
+     - 23
+   * - ``fz_regs__one_response``
+     - NUM_PORTS 2
+     - proved
+     - 24
+   * - ``fz_regs__rdata_held``
+     - NUM_PORTS 2, read multiplexer cut
+     - proved
+     - 26
+   * - ``fz_regs__response_held``
+     - NUM_PORTS 2
+     - proved
+     - 24
+   * - ``fz_ts_bank__data``
+     - TS_DEPTH 4
+     - proved
+     - 42
+   * - ``fz_ts_bank__key_unique``
+     - TS_DEPTH 4
+     - proved
+     - 4
+   * - ``fz_ts_bank__note``
+     - TS_DEPTH 4
+     - proved
+     - 14
+   * - ``fz_ts_bank__note_overflow``
+     - TS_DEPTH 4
+     - proved
+     - 11
+   * - ``fz_ts_bank__occupancy``
+     - TS_DEPTH 4
+     - proved
+     - 2
+   * - ``fz_ts_bank__order_room``
+     - TS_DEPTH 4
+     - proved
+     - 10
+   * - ``fz_ts_bank__owner``
+     - TS_DEPTH 4
+     - proved
+     - 19
+   * - ``fz_ts_bank__place``
+     - TS_DEPTH 4
+     - proved
+     - 9
+   * - ``fz_ts_merge__order``
+     - NUM_PORTS 2, WIDTH 8, DEPTH 4
+     - proved
+     - 3
+   * - ``fz_ts_merge__serve``
+     - NUM_PORTS 2, DEPTH 4
+     - proved
+     - 1
+   * - ``fz_ts_merge__serve_ports3``
+     - NUM_PORTS 3, DEPTH 4
+     - proved
+     - 1
+   * - ``fz_ts_store__lookup``
+     - NUM_PORTS 1, TS_DEPTH 4
+     - proved
+     - 99 (yices, since moved to bitwuzla, 27 s alone)
+   * - ``fz_ts_store__lookup_banks2``
+     - NUM_PORTS 2, TS_DEPTH 4
+     - proved
+     - 43
+   * - ``fz_xchg_credit__room``
+     - FOLLOW_UP_CREDITS 8
+     - proved
+     - 45
+   * - ``fz_xchg_ctx__applied_once``
+     - NUM_PORTS 1
+     - proved
+     - 5
+   * - ``fz_xchg_ctx__meas_room``
+     - NUM_PORTS 1, MEAS_DEPTH 16
+     - proved
+     - 5
+   * - ``fz_xchg_ctx__one_in_flight``
+     - NUM_PORTS 1
+     - failed (time-out after 300 s)
+     - 64 (proved in 22 s when run alone)
+
+An earlier run of ``make formal FORMAL_JOBS=2`` proved all 20 properties of the table above on a shared eight-core host, in 229 s of processor time and about three minutes of wall-clock time, after the store's notifications were made lossless. The longest were the store lookup (66 s) and the bank's lookup data (41 s), and every other proof took 20 s or less. No proof found a counterexample in the design. The counterexamples seen while the harnesses were written came from the harnesses. With yices the notification proof timed out at 300 s in an earlier form and had not finished after a minute in its final form, which bitwuzla proves in 15 s, so it runs on bitwuzla. To show that the assertions in the units run, the new assertions were negated in the units, and in the simulator ``tb_ts_store_ports1`` then failed on each one of the bank and the merge, ``tb_xchg_ctx`` on both of the context, and ``tb_fifo`` on the queue's ``a_order`` (the queue's ``a_ready_full`` was not tried). The notification assertions (``a_held``, ``a_note_after_entry``, ``a_note_order``, ``a_note_place`` and ``a_note_queued``) were negated together in a copy of the RTL, and ``tb_ts_store_ports1`` reported each of them. Unchanged, the unit benches of the store (``tb_ts_store``, ``tb_ts_store_ports1``, ``tb_ts_store_ports4``, ``tb_p2p_store``) and the top-level tests ``tb_note_overflow``, ``tb_burst`` and ``tb_follow_up`` passed in the simulator with seed 1, and ``make lint`` passed. These runs were not repeated in Verilator with the notification assertions. Before that change, ``tb_fifo`` and ``tb_xchg_ctx`` passed in the simulator, and ``tb_fifo``, ``tb_ts_store_ports1`` and ``tb_xchg_ctx`` in Verilator. The assertions compare keys only in the cycles that need them, and in the simulator ``tb_burst`` then took 35 s against 32 s without them, and ``tb_ts_store`` 24 s against 14 s (one run each, seed 1, on the shared host, before the notification assertions). A first form that compared every pair of valid keys in every cycle took 120 s for ``tb_burst``.
 
 Limits of the proofs
 ~~~~~~~~~~~~~~~~~~~~
 
-* The store lookup is proved with one bank only. With two banks of four entries the induction did not finish within 360 s of wall-clock time (210 s of processor time), and a bounded run of depth 12 did not finish within ten minutes, so the proof at two banks is not part of ``make formal``. The banks themselves are independent, and each is proved alone at four entries.
+* The store lookup is proved with one and two banks of four entries, not with the eight banks of the default build. With yices the two-bank induction did not finish within 360 s of wall-clock time and the one-bank proof took 58 to 99 s, against 43 s and 27 s with bitwuzla, so both run on bitwuzla.
 * ``fz_fifo`` is proved in its flop form. Its RAM form, which a queue of more than 4,096 bits takes, maps to macros under synthesis and has no model in the proofs. Its ``a_order`` and ``a_ready_full`` assertions run in simulation in both forms, and ``tb_fifo`` has one configuration in the RAM form.
 * Queues and the merge are proved with 8-bit items. Their logic moves data without looking at it, so the width does not change the argument, but the proofs do not cover other widths.
 * Every proof starts from reset. Behaviour from an arbitrary state before the first reset is not covered.
@@ -918,7 +1065,7 @@ Three further tests (``dv/top/tb_lean.sv``, case from ``LEAN_CASE``) check what 
      - PORT_CTRL bits 2 and 3 must read zero after writes of one, PORT_PDELAY_INTERVAL and the peer template registers must keep their values, and BUILD must read the port count with bits 8 to 10 clear. Pdelay_Req, Pdelay_Resp and Pdelay_Resp_Follow_Up into a port must reach software with the looked-up timestamp and produce no generated frame. An own Pdelay_Req sent through the software transmit buffer must leave untouched with a software transmit timestamp equal to the model, and counters 19 to 25 must read zero.
 
 Formal proofs
-======
+=============
 
 Properties of the edit engine, time unit, generator, registers and software queue
 -----------------------------------------------------------------------------------
@@ -940,10 +1087,15 @@ Each property below is proved by SymbiYosys on the unit's own RTL, read with ``r
      - unbounded (abc pdr)
      - ``a_one_response``
    * - ``fz_regs``
-     - ``bvalid`` and ``rvalid`` stay high with ``bresp`` and ``rresp`` unchanged until taken (``fz_regs__response_held``). ``rdata`` held is checked in simulation only (see below).
+     - ``bvalid`` and ``rvalid`` stay high with ``bresp`` and ``rresp`` unchanged until taken (``fz_regs__response_held``).
      - ``NUM_PORTS`` = 2
      - unbounded (abc pdr)
      - ``a_bvalid_stable``, ``a_rvalid_stable`` (with ``rdata``)
+   * - ``fz_regs``
+     - ``rdata`` and ``rresp`` stay unchanged while ``rvalid`` is high and ``rready`` low (``fz_regs__rdata_held``).
+     - ``NUM_PORTS`` = 2, read multiplexer output cut
+     - unbounded (abc pdr)
+     - ``a_rvalid_stable``
    * - ``fz_regs``
      - ``bvalid`` is high only while a write address and its data are taken and not yet answered, and ``rvalid`` only while a read address is (``fz_regs__no_unrequested``).
      - ``NUM_PORTS`` = 2
@@ -964,6 +1116,21 @@ Each property below is proved by SymbiYosys on the unit's own RTL, read with ``r
      - ``NUM_PORTS`` = 2, ``USE_IPV6`` = 0
      - unbounded (abc pdr)
      - ``a_stream_stable``
+   * - ``fz_msg_gen``
+     - Every frame on the generated-frame stream ends with ``tlast`` within 64 beats: a beat offered after 63 beats of its frame were taken carries ``tlast`` (``fz_msg_gen__frame_ends``).
+     - ``NUM_PORTS`` = 2, ``USE_IPV6`` = 0
+     - unbounded (k-induction 2, yices)
+     - ``a_frame_ends``
+   * - ``fz_msg_gen``
+     - While a software request waits at the head of its queue and 64 frames of other classes have been taken since it got there, no descriptor of the second or third class is taken, and the request is taken in every cycle in which no frame is taken and unsent and no Follow_Up descriptor is offered (``fz_msg_gen__sw_served``).
+     - ``NUM_PORTS`` = 2, ``USE_IPV6`` = 0
+     - unbounded (k-induction 2, yices)
+     - ``a_sw_served``
+   * - ``fz_msg_rx``
+     - On every port whose bucket is on, the frames that pass the bucket in any window of cycles are at most ``rate_burst`` plus the tokens that the period counter gives in the window's earlier cycles. Lowering ``rate_burst`` starts every window again (``fz_msg_rx__bucket``).
+     - ``NUM_PORTS`` = 2, tokens of 8 bits and period counters of 24 bits as in the unit, parser and software queue cut
+     - unbounded (k-induction 2, yices)
+     - ``a_bucket_bound``
    * - ``fz_edit``
      - Under any requests, the control bits of every output word and the characters on its control lanes, starts and terminates included, are those of the word taken 12 cycles earlier (``fz_edit__framing_kept``).
      - ``USE_IPV6`` = 0
@@ -984,13 +1151,44 @@ The word taken is the input word, or an idle word up to the first start after re
 
 The depth of the time base proof covers a set-time in cycle 1 to any value, which reaches ``o_time`` by cycle 11 (four command stages, the offset stage, four load stages and the skew), followed by 16 checked cycles in which every rate and slew command given from cycle 2 reaches the output. The depth of the edit engine proof without requests covers two passes of the 12-word line after reset. Without requests the RTL loads no slot, select, difference or CRC register, so the output depends only on the words in the line. Both are bounded because abc pdr did not finish on them within the five to seven minutes of wall-clock time tried on a shared host. The proof of frames without requests assumes starts at least 13 words apart, one more than the line, so that no frame shares its set of requests with a frame still in the line. With starts 13 words apart the third frame takes the first frame's set by cycle 27, so depth 40 checks the first frame, the second beside it and the third after the set was reused. It took 163 s of processor time, and the nine proofs of this group 445 s together, on a shared host. Without the assumption the proof failed: after four starts within 12 cycles, a spoil request for the fifth frame inverted an FCS byte of the first frame, which had no request and shares the fifth frame's set. The Edit engine chapter makes a frame's edits certain only when the frame and its gap last 12 words, and this case lies outside that rule.
 
+Cut points and lemmas
+~~~~~~~~~~~~~~~~~~~~~
+
+Two proofs of this group cut part of the unit. A cut signal is free in every cycle, so the proof covers more behaviour than the unit has, and a pass still holds for the unit. The proof of ``rdata`` held cuts ``exec_data``, the output of the register read multiplexer, in the proof script (``cutpoint``) before ``prep``. The property does not depend on the value read, and with the whole multiplexer the model took 4.5 minutes to build, most of it in Yosys' ``check`` pass. The bucket proof reads ``fz_msg_rx_parse``, ``fz_msg_rx_swq`` and ``fz_ram_1r1w`` as black boxes and cuts their outputs (``cutpoint -blackbox``), so a decided frame of any port, type, tag and queue room may come in any cycle. It assumes only that a good decided frame names a port of the build, which the parser guarantees. ``dv/formal/fz_macro_boxes.sv`` holds port-only modules of the register file macros, so that the RAM wrapper's macro branch elaborates before it is cut.
+
+The three k-inductions state their lemmas in the harness, and every lemma is proved with the property. The tlast proof keeps, beside each entry of the output queue, the place in its frame of the beat in that entry, and ties these places to the frame count at the stream, the beat counter, the stage register and the queue's pointers. It therefore covers the whole path from the slot to the stream and does not rest on the proofs of ``fz_fifo``. The service proof ties the generator's own count to the harness count, and the round-robin pointers to their three legal values. The bucket proof keeps the largest excess of passed frames over tokens of any window ending in the current cycle, and proves that this excess plus the tokens in the bucket never exceeds ``rate_burst`` and that the harness's period counter equals the unit's. The bound is a limit, not the exact behaviour: the unit also loses a token that comes while the bucket is full and a frame takes one in the same cycle, which the bound allows. The exact admissions are checked in simulation by ``tb_swq`` against the model's bucket.
+
+Each new proof was shown able to fail, in a scratch copy of the tree that was not committed:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 52 24
+
+   * - proof
+     - change in the copy
+     - result
+   * - ``fz_regs__rdata_held``
+     - ``rdata_r`` loaded from the read multiplexer in every cycle
+     - counterexample at step 4 (abc pdr)
+   * - ``fz_msg_gen__frame_ends``
+     - software frames never end (no ``tlast`` and no end of the slot), lemmas removed, bounded run of depth 80 with abc bmc3
+     - counterexample at step 68, a software frame of 64 beats without ``tlast``
+   * - ``fz_msg_gen__sw_served``
+     - replies taken ahead of a forced software request, with the count of 64 lowered to 2 in the package and the harness, bounded run of depth 20
+     - counterexample at step 4, a reply taken after two frames
+   * - ``fz_msg_rx__bucket``
+     - a frame takes no token while the bucket holds one token only, lemmas removed, bounded run of depth 10
+     - counterexample at step 2, two frames through a bucket of one token
+   * - ``fz_ts_store__lookup_banks2``
+     - a hit's data read from bank 0 whatever its bank
+     - induction step failed at depth 4, and a bounded run of depth 11 gave a hit with the wrong entry at step 8
+
+The concurrent assertions ``a_bucket_bound`` and ``a_sw_served`` were negated in a copy of the RTL, and in the simulator ``tb_swq`` then failed on ``a_bucket_bound`` (ports 1, 3 and 4) and ``tb_gen_order_wait`` on ``a_sw_served``. ``a_rvalid_stable`` and ``a_frame_ends`` were in the units before these proofs and were not negated again. Unchanged, ``tb_gen_order``, ``tb_gen_order_wait``, ``tb_master``, ``tb_swtx``, ``tb_swq``, ``tb_swq_tlv`` and ``tb_corner_negative_tlv`` passed in the simulator with seed 1, the last three with the final form of ``a_bucket_bound`` and the others with a form that differed only in how the excess saturates, and ``make lint`` passed. The new assertions were not run in Verilator, because the shared build of ``tb_swq`` and ``tb_gen_order_wait`` reached its 2,700 s limit on the loaded host.
+
 The following properties of this group are not proved, and each is listed in the known issues:
 
-* ``rdata`` held with ``rvalid`` (``fz_regs``). The model of the whole read multiplexer was not built within five minutes, so the property is checked by ``a_rvalid_stable`` in simulation only.
 * every byte outside the requested fields unchanged within a frame that has requests (``fz_edit``), which needs a model of the frame offsets. The control lanes, the frames without requests and the exact delay without requests are proved.
-* every frame on the generated-frame stream ending with ``tlast`` within 64 beats (``fz_msg_gen``). abc pdr had not finished after six minutes, so ``a_frame_ends`` checks it in simulation only.
-* the service of a waiting software request within 64 frames of other classes (``fz_msg_gen``). The generator's send-request queue (two entries) and its output queue (four entries) are ``fz_fifo`` instances in flops, whose order and ready properties are proved on ``fz_fifo`` itself at these depths. The descriptor slots of the generator have no proof of their own.
-* the token bucket that limits each port's frames for software, which is part of ``fz_msg_rx`` rather than ``fz_msg_rx_swq``, and the order, loss and duplication of records in the software queue. The queue's output buffer is an ``fz_fifo`` in flops (four entries), but its metadata queue is built on a memory, which ``read_slang`` elaborates with the macro branch of ``fz_ram_1r1w``, and its frame data sit in a memory of 1,024 words addressed by pointers of the unit.
+* the order, loss and duplication of records in the software queue (``fz_msg_rx_swq``). The queue's output buffer is an ``fz_fifo`` in flops (four entries), but its metadata queue is built on a memory, which ``read_slang`` elaborates with the macro branch of ``fz_ram_1r1w``, and its frame data sit in a memory of 1,024 words addressed by pointers of the unit.
 =======
 Gate level
 ==========
