@@ -283,7 +283,7 @@ With one port the exchange context RAM holds four rows of 963 bits, which stay i
 The bank's port stage and software queue depths, the store's output queue depth, the measurement queue depth, the descriptor queue depth and the number of Follow_Up credits are package constants or local parameters, so they are proved at their real values. Bank depth (and with it the order queues), port count, queue depth and width are module parameters and take the reduced values above. No parameter was added to the RTL. The notification proofs of the bank compare the chain of order queue, port stage and output queue of each destination with a reference queue of entry indexes in insert order, and count the places of every entry. The four of them share these lemmas, so each proves the place property too.
 
 Results of the proofs
-~~~~~~~~~~~~~~~~~~~~~
+---------------------
 
 The last complete run, ``make formal FORMAL_JOBS=2`` with the 34 proofs of this section and the next, was made on a shared eight-core host whose load average stood between 32 and 49. It proved 30 properties, bounded 3 and failed 1, in 775 s of processor time. The failure is ``fz_xchg_ctx__one_in_flight``, which the 300 s wall-clock limit stopped after 64 s of processor time, and which proved in 22 s when run alone (``make formal FORMAL_ONLY=fz_xchg_ctx__one_in_flight FORMAL_JOBS=1``). The run before it failed ``fz_edit__unrequested_kept`` in the same way, after 112 s of processor time, and that proof was bounded at depth 40 in 116 s when run alone. A third run, at load averages above 80, was stopped after 12 proofs, six of which had timed out, among them ``fz_fifo__order_depth2`` after 38 s of processor time against 1 s in the run before and ``fz_msg_rx__bucket`` after 33 s against 2 s. The limit counts wall-clock time, so a host this heavily shared fails proofs that finish well within it on free cores, and even the processor seconds of one proof rise with the load. The table gives the processor seconds of every proof in the last complete run, from ``build/formal/summary.tsv``. The five proofs of the register read data, the generator's ``tlast`` and software service, the token bucket and the two-bank lookup took 91 s together in it. After that run the one-bank store lookup was moved from yices to bitwuzla.
 
@@ -435,7 +435,7 @@ The last complete run, ``make formal FORMAL_JOBS=2`` with the 34 proofs of this 
 An earlier run of ``make formal FORMAL_JOBS=2`` proved all 20 properties of the table above on a shared eight-core host, in 229 s of processor time and about three minutes of wall-clock time, after the store's notifications were made lossless. The longest were the store lookup (66 s) and the bank's lookup data (41 s), and every other proof took 20 s or less. No proof found a counterexample in the design. The counterexamples seen while the harnesses were written came from the harnesses. With yices the notification proof timed out at 300 s in an earlier form and had not finished after a minute in its final form, which bitwuzla proves in 15 s, so it runs on bitwuzla. To show that the assertions in the units run, the new assertions were negated in the units, and in the simulator ``tb_ts_store_ports1`` then failed on each one of the bank and the merge, ``tb_xchg_ctx`` on both of the context, and ``tb_fifo`` on the queue's ``a_order`` (the queue's ``a_ready_full`` was not tried). The notification assertions (``a_held``, ``a_note_after_entry``, ``a_note_order``, ``a_note_place`` and ``a_note_queued``) were negated together in a copy of the RTL, and ``tb_ts_store_ports1`` reported each of them. Unchanged, the unit benches of the store (``tb_ts_store``, ``tb_ts_store_ports1``, ``tb_ts_store_ports4``, ``tb_p2p_store``) and the top-level tests ``tb_note_overflow``, ``tb_burst`` and ``tb_follow_up`` passed in the simulator with seed 1, and ``make lint`` passed. These runs were not repeated in Verilator with the notification assertions. Before that change, ``tb_fifo`` and ``tb_xchg_ctx`` passed in the simulator, and ``tb_fifo``, ``tb_ts_store_ports1`` and ``tb_xchg_ctx`` in Verilator. The assertions compare keys only in the cycles that need them, and in the simulator ``tb_burst`` then took 35 s against 32 s without them, and ``tb_ts_store`` 24 s against 14 s (one run each, seed 1, on the shared host, before the notification assertions). A first form that compared every pair of valid keys in every cycle took 120 s for ``tb_burst``.
 
 Limits of the proofs
-~~~~~~~~~~~~~~~~~~~~
+--------------------
 
 * The store lookup is proved with one and two banks of four entries, not with the eight banks of the default build. With yices the two-bank induction did not finish within 360 s of wall-clock time and the one-bank proof took 58 to 99 s, against 43 s and 27 s with bitwuzla, so both run on bitwuzla.
 * ``fz_fifo`` is proved in its flop form. Its RAM form, which a queue of more than 4,096 bits takes, maps to macros under synthesis and has no model in the proofs. Its ``a_order`` and ``a_ready_full`` assertions run in simulation in both forms, and ``tb_fifo`` has one configuration in the RAM form.
@@ -1189,7 +1189,7 @@ The following properties of this group are not proved, and each is listed in the
 
 * every byte outside the requested fields unchanged within a frame that has requests (``fz_edit``), which needs a model of the frame offsets. The control lanes, the frames without requests and the exact delay without requests are proved.
 * the order, loss and duplication of records in the software queue (``fz_msg_rx_swq``). The queue's output buffer is an ``fz_fifo`` in flops (four entries), but its metadata queue is built on a memory, which ``read_slang`` elaborates with the macro branch of ``fz_ram_1r1w``, and its frame data sit in a memory of 1,024 words addressed by pointers of the unit.
-=======
+
 Gate level
 ==========
 
