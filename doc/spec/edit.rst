@@ -86,9 +86,13 @@ Ports
    * - ``o_spoiled``
      - out
      - 1
-     - one-cycle pulse for each frame whose FCS was inverted, in the cycle in which its first FCS byte is on ``o_word``
+     - one-cycle pulse for each frame with a request set whose FCS was inverted by ``i_spoil``, in the cycle in which its first FCS byte is on ``o_word``
+   * - ``o_refused``
+     - out
+     - 1
+     - one-cycle pulse for each frame without a request set that had an edit request, in the cycle in which its first FCS byte is on ``o_word``
 
-The head frame is the frame whose start character was at ``i_word`` most recently, the current cycle included. Every request applies to the head frame, so a request made in a cycle with a start character at ``i_word`` applies to that new frame. A request must be made while its frame is the head frame and no later than its deadline below. A start character at the input clears every request of the frame that held the same slot two frames earlier.
+The head frame is the frame whose start character was at ``i_word`` most recently, the current cycle included. Every request applies to the head frame, so a request made in a cycle with a start character at ``i_word`` applies to that new frame. A request must be made while its frame is the head frame and no later than its deadline below. The requests of a frame are kept in its request set, described under Request sets.
 
 .. list-table:: ``fz_edit_layout_t``
    :header-rows: 1
@@ -160,7 +164,7 @@ When a timestamp overwrite occurs on IPv6, the checksum field keeps its value an
 FCS
 ~~~
 
-The engine runs CRC-32 over the difference between the edited and the arriving data bytes (their bitwise exclusive or, zero where nothing changed), with initial value zero, the reflected Ethernet polynomial and no final inversion, and exclusive-ors the result into the FCS bytes, least significant byte into the first FCS byte. By the linearity of the CRC, a correct FCS becomes the FCS of the edited frame, and a wrong FCS stays wrong by the same pattern. A frame with ``i_spoil`` requested has its resulting FCS inverted (exclusive or with 0xFFFFFFFF) and causes one ``o_spoiled`` pulse.
+The engine runs CRC-32 over the difference between the edited and the arriving data bytes (their bitwise exclusive or, zero where nothing changed), with initial value zero, the reflected Ethernet polynomial and no final inversion, and exclusive-ors the result into the FCS bytes, least significant byte into the first FCS byte. By the linearity of the CRC, a correct FCS becomes the FCS of the edited frame, and a wrong FCS stays wrong by the same pattern. A frame with ``i_spoil`` requested has its resulting FCS inverted (exclusive or with 0xFFFFFFFF) and causes one ``o_spoiled`` pulse. The FCS bytes that are changed or inverted are those in word 2 or later, and only in lanes that carry a data character.
 
 Request deadlines
 ~~~~~~~~~~~~~~~~~
@@ -184,7 +188,21 @@ Each request must be made no later than the cycle given below, measured from the
    * - ``i_spoil``
      - ``n_f + 10``
 
-The engine keeps two sets of requests, used by alternate frames, so a frame's edits are certain only when the frame and the gap after it together last at least 12 words. Every PTP event frame does.
+Request sets
+~~~~~~~~~~~~
+
+A frame runs from a word with a start character in lane 0 up to and including the first word that holds a terminate character in any lane, which may be the start word itself. When another start character comes first, the frame ends with the word before it. Words between frames are gap words. The edit requests are ``i_corr_apply``, ``i_ovr_valid`` and ``i_spoil``. A layout or an addend alone changes nothing and is not an edit request.
+
+The engine keeps two request sets. Each frame takes a set in the cycle in which its start character is at ``i_word``, and the set then holds every request made for the frame. A set stays held by its frame as follows:
+
+* A frame that has had no edit request by the next start character gives its set back in the cycle of that start character, and its words from then on are treated as words of a frame without a set. Because such a frame has no edit, its output does not change.
+* A frame with an edit request holds its set through cycle ``e + 10``, where ``e`` is the cycle in which its last word was at ``i_word``, because the select stage reads the set until then.
+
+A start character in cycle ``m`` takes a set that no frame holds in cycle ``m``, after the set of the previous frame has been given back if it is given back in that cycle. When neither set is free, the new frame has no set. The previous frame's last word is at ``i_word`` no later than cycle ``m - 1``, so a frame whose start character comes at least 10 cycles after the previous one always has a set. Every frame that can carry a PTP event message is longer than that, so legal traffic never meets a frame without a set.
+
+All requests made for a frame without a set are ignored, and none of its bytes is edited. When such a frame has an edit request while it is the head frame, its FCS bytes are inverted where ``i_spoil`` would invert them, ``o_refused`` pulses once in the cycle in which its first FCS byte is on ``o_word``, and ``o_spoiled`` does not pulse. The receiver then drops the frame, so it cannot leave with a wrong time or with another frame's edit. A frame whose terminate character is in word 2 or earlier, or which has no terminate character, has no FCS byte in a word without a terminate and gives no pulse. The shims count the pulses in the port counters ``RX_EDIT_REFUSED`` and ``TX_EDIT_REFUSED`` (Registers, Counters).
+
+Starts one cycle apart can put a frame's word at every stage from 0 to 10 while each of those frames still needs its set, so a line that never refused would need eleven sets. Each set holds the layout, the addend, the timestamp and the checksum and trailer arithmetic of a frame, and the engine is instantiated in both shims of each of the eight ports. Two sets and a refusal cost far fewer cells and keep a single rule for verification.
 
 Short frames
 ~~~~~~~~~~~~
