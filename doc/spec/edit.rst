@@ -200,7 +200,7 @@ The engine keeps two request sets. Each frame takes a set in the cycle in which 
 
 A start character in cycle ``m`` takes a set that no frame holds in cycle ``m``, after the set of the previous frame has been given back if it is given back in that cycle. When neither set is free, the new frame has no set. The previous frame's last word is at ``i_word`` no later than cycle ``m - 1``, so a frame whose start character comes at least 10 cycles after the previous one always has a set. Every frame that can carry a PTP event message is longer than that, so legal traffic never meets a frame without a set.
 
-All requests made for a frame without a set are ignored, and none of its bytes is edited. When such a frame has an edit request while it is the head frame, its FCS bytes are inverted where ``i_spoil`` would invert them, ``o_refused`` pulses once in the cycle in which its first FCS byte is on ``o_word``, and ``o_spoiled`` does not pulse. The receiver then drops the frame, so it cannot leave with a wrong time or with another frame's edit. A frame whose terminate character is in word 2 or earlier, or which has no terminate character, has no FCS byte in a word without a terminate and gives no pulse. The shims count the pulses in the port counters ``RX_EDIT_REFUSED`` and ``TX_EDIT_REFUSED`` (Registers, Counters).
+All requests made for a frame without a set are ignored, and none of its bytes is edited. When such a frame has an edit request while it is the head frame, its FCS bytes are inverted where ``i_spoil`` would invert them, ``o_refused`` pulses once in the cycle in which its first FCS byte is on ``o_word``, and ``o_spoiled`` does not pulse. The receiver then drops the frame, so it cannot leave with a wrong time or with another frame's edit. A frame whose terminate character is in word 2 still has the bytes before it in word 2 inverted, but gives no pulse, because the pulse needs an FCS byte in a word without a terminate. A frame with its terminate in word 0 or 1, or with no terminate, has nothing inverted and gives no pulse. The shims count the pulses in the port counters ``RX_EDIT_REFUSED`` and ``TX_EDIT_REFUSED`` (Registers, Counters).
 
 Starts one cycle apart can put a frame's word at every stage from 0 to 10 while each of those frames still needs its set, so a line that never refused would need eleven sets. Each set holds the layout, the addend, the timestamp and the checksum and trailer arithmetic of a frame, and the engine is instantiated in both shims of each of the eight ports. Two sets and a refusal cost far fewer cells and keep a single rule for verification.
 
@@ -208,6 +208,8 @@ Short frames
 ~~~~~~~~~~~~
 
 Only data bytes are changed. When a frame's data bytes end before the end of correctionField, of the timestamp field or of the compensation octets, that field keeps its arriving bytes, and a correction left out this way causes no checksum change. The engine learns the frame end only after it has decided the checksum of an overwrite request, so an IPv4 checksum is still set to 0x0000 (which is always valid), and an IPv6 checksum is still left unchanged with no trailer written, which leaves it wrong if correctionField was changed. A field byte that arrives as a control character is not changed either, and the UDP checksum of such a frame is not kept valid. The FCS is updated for the bytes that did change, so a correct FCS stays correct.
+
+A frame that the next start character ends has no FCS, and its data bytes run to the end of its last word. It is treated as a short frame whose data bytes end there: a field that runs past its last word keeps its arriving bytes, with the checksum consequences above, and the fields before that are edited as usual. Error, idle and other control characters inside a frame do not end it, and only their lanes are left unchanged.
 
 Reset
 ~~~~~

@@ -34,6 +34,9 @@ Ports
    * - ``o_drop``
      - out
      - one pulse per PTP frame at the index of its drop reason (see Receive parsing)
+   * - ``o_refused``
+     - out
+     - one pulse per frame that needed an edit and had no request set in the edit engine
 
 Delay line
 ~~~~~~~~~~
@@ -84,6 +87,26 @@ The port's ``enable`` bit and the contexts' roles do not matter, because the egr
 
 so correctionField gains the asymmetry (and the link delay in P2P mode) and loses the ingress time, which the TX shim adds back at egress. The reserved header bytes and every other byte keep their values. The UDP checksum and the FCS are updated as the edit engine chapter describes, so a frame with a bad FCS keeps a bad FCS. A frame that fails a check decided after domainNumber (XGMII error, FCS, the IP packet against the frame, messageLength against an Ethernet frame, or a frame shorter than the header) still leaves with the edit, and it is counted as dropped and not timestamped.
 
+Request timing
+~~~~~~~~~~~~~~
+
+The shim gives its requests to the edit engine for the frame whose start character was last on ``i_pcs``, which the engine calls the head frame. The walker takes ``i_pcs`` registered once and its frame ends at the first control character, so a decision can still be about the previous frame in the cycle in which the next start character is on ``i_pcs`` and in the two cycles after it. Every request that would fall in those three cycles is dropped. With the walker's pulses counted on its own output, the requests are:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - request
+     - cycle
+   * - layout
+     - with ``o_encap_valid``
+   * - addend
+     - the cycle after ``o_type_valid``
+   * - correction apply
+     - the cycle after ``o_corr_room``
+
+A frame for which the engine has no request set (Edit engine, Request sets) is not edited. When it had a correction apply, it leaves with its FCS inverted, and the engine's ``o_refused`` pulse is counted as ``RX_EDIT_REFUSED`` (Registers, Counters). The walker read the frame before the engine, so its drop pulse and its insertion are made as for an edited frame, and an inserted entry of a frame that the MAC then drops ages out. Frames of legal spacing always have a set.
+
 Timestamp insertion
 ~~~~~~~~~~~~~~~~~~~
 
@@ -130,7 +153,7 @@ With n the cycle of the start character on ``i_pcs``, ``rx_latency`` and ``asymm
 Reset
 ~~~~~
 
-While ``i_rst_n`` is low, ``o_ins_valid`` and ``o_drop`` are zero and nothing is latched. ``o_mac`` is idle, except that in the first reset cycle it carries an error column (0xFE in all four lanes, control 0xF) when the word it carried in the cycle before was inside a frame. The output is inside a frame from a word with a start character up to the word before the one holding its terminate. The line is cleared, so ``o_mac`` is also idle for the 12 cycles after reset.
+While ``i_rst_n`` is low, ``o_ins_valid``, ``o_drop`` and ``o_refused`` are zero and nothing is latched. ``o_mac`` is idle, except that in the first reset cycle it carries an error column (0xFE in all four lanes, control 0xF) when the word it carried in the cycle before was inside a frame. The output is inside a frame from a word with a start character up to the word before the one holding its terminate. The line is cleared, so ``o_mac`` is also idle for the 12 cycles after reset.
 
 When reset ends, every input word is replaced by idle until the first word with a start character in lane 0. That word passes, and frames pass normally from then on. So a frame that was in progress when reset ended reaches the MAC as idle up to and including its terminate, error or sequence words in the gap reach it as idle, and a frame that starts in the first cycle after reset is carried, parsed and timestamped normally. A frame that was in progress when reset ended is neither parsed, edited, timestamped nor counted. A frame gives its drop pulse and its insertion only when ``i_rst_n`` is high from the cycle of its start character through the third cycle after its terminate.
 

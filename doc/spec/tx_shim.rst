@@ -36,7 +36,10 @@ Ports
      - one pulse per IPv6 one-step frame sent without compensation octets
    * - ``o_drained``
      - out
-     - one pulse per frame whose FCS was spoiled
+     - one pulse per frame whose FCS was spoiled in a drain window
+   * - ``o_refused``
+     - out
+     - one pulse per frame that needed an edit and had no request set in the edit engine
 
 Delay line
 ~~~~~~~~~~
@@ -91,6 +94,30 @@ Edits
 correctionField is changed modulo 2^64. The UDP checksum, the IPv6 compensation octets and the FCS follow the rules of the edit engine chapter: a correction-only edit keeps the UDP checksum valid incrementally, an IPv4 checksum that arrives as zero stays zero, the checksum of an IPv4 one-step Sync becomes zero, an IPv6 one-step Sync keeps its checksum and has the two octets after the PTP message adjusted, and a bad FCS stays bad.
 
 An IPv6 frame carries the compensation octets when its UDP length is at least messageLength + 10. They are the two bytes at PTP offset messageLength. An own one-step Sync over IPv6 without them is sent with its timestamp and a wrong checksum, and ``o_no_trailer`` pulses once.
+
+Request timing
+~~~~~~~~~~~~~~
+
+The shim gives its requests to the edit engine for the frame whose start character was last on ``i_mac``, which the engine calls the head frame. With the walker on ``i_mac`` and its frame ending at the first control character, each decision below is about the head frame, except in the cycle in which the next start character is on ``i_mac``. Every request that would fall in that cycle is dropped, and a timestamp or an addend still waiting for its cycle is dropped at that start character. Cycles are counted from the start character on ``i_mac`` in cycle 0.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - request
+     - cycle
+   * - layout
+     - with ``o_encap_valid``, and again with ``o_type_valid``, which adds the trailer when there is one
+   * - spoil (drain)
+     - with ``o_type_valid``
+   * - addend
+     - the first cycle after ``o_type_valid`` that is at least cycle 15. For a one-step Sync that may be own, the first cycle that is at least cycle 14 and two cycles after ``o_type_valid``. A transparent Sync found to be own at ``o_hdr_valid`` sends the fraction again, in that cycle or the first one ready after it
+   * - correction apply
+     - with ``o_hdr_valid``
+   * - timestamp overwrite
+     - the first cycle that is at least cycle 16, at least four cycles after ``o_type_valid`` and no earlier than ``o_hdr_valid``
+
+A frame for which the engine has no request set (Edit engine, Request sets) is not edited. When it had an edit request, it leaves with its FCS inverted, and the engine's ``o_refused`` pulse is counted as ``TX_EDIT_REFUSED`` (Registers, Counters). Such a frame gives no ``o_drained`` pulse. Its insertion is made as usual. Frames of legal spacing always have a set.
 
 Timestamp insertion
 ~~~~~~~~~~~~~~~~~~~
@@ -150,7 +177,7 @@ A PTP event message has its FCS spoiled (inverted) when ``i_drain.all`` is set, 
 Reset
 ~~~~~
 
-While ``i_rst_n`` is low, ``o_pcs`` is idle and ``o_ins_valid``, ``o_no_trailer`` and ``o_drained`` are zero. A frame cut by reset ends with an error column in the first reset cycle, and after reset every word from ``i_mac`` leaves as idle until the first start character, as the edit engine chapter specifies. A frame in progress when reset ends is therefore neither sent, edited, inserted nor counted, because the walker also waits for a start character.
+While ``i_rst_n`` is low, ``o_pcs`` is idle and ``o_ins_valid``, ``o_no_trailer``, ``o_drained`` and ``o_refused`` are zero. A frame cut by reset ends with an error column in the first reset cycle, and after reset every word from ``i_mac`` leaves as idle until the first start character, as the edit engine chapter specifies. A frame in progress when reset ends is therefore neither sent, edited, inserted nor counted, because the walker also waits for a start character.
 
 Build options
 ~~~~~~~~~~~~~
