@@ -23,7 +23,8 @@ module fz_edit
 
     // events
     output logic o_no_trailer,
-    output logic o_spoiled
+    output logic o_spoiled,
+    output logic o_refused
 );
 
   localparam int DEPTH = SHIM_LATENCY;
@@ -98,28 +99,49 @@ module fz_edit
     end
   end
 
-  // head frame
-  logic   head_tag_r;
-  logic   head_tag;
-  index_t head_index_r;
-  index_t head_index;
+  // head frame and its request set
+  logic               head_own_r;
+  logic               head_own;
+  logic               head_tag_r;
+  logic               head_tag;
+  logic               head_edited_r;
+  logic               head_edited;
+  index_t             head_index_r;
+  index_t             head_index;
+  logic               edit_request;
+  logic               release_set;
+  logic   [SLOTS-1:0] older_held_r;
+  logic   [SLOTS-1:0] member_held_r;
+  logic   [SLOTS-1:0] held;
 
-  assign head_tag   = in_start ? ~head_tag_r : head_tag_r;
+  assign edit_request = i_corr_apply || i_ovr_valid || i_spoil;
+
+  // a set stays held while its frame has a word at stages 1 to 10, unless the frame is the head
+  // and has no edit request, which gives the set back at the next start
+  assign release_set = in_start && head_own_r && !head_edited_r;
+  assign held = older_held_r | (member_held_r & {SLOTS{head_edited_r}});
+
+  assign head_own = in_start ? held != '1 : head_own_r;
+  assign head_tag = in_start ? held[0] : head_tag_r;
+  assign head_edited = edit_request || (head_edited_r && !in_start);
   assign head_index = in_start ? '0 : next_index(head_index_r);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      head_tag_r   <= 1'b0;
-      head_index_r <= '1;
+      head_own_r    <= 1'b0;
+      head_tag_r    <= 1'b0;
+      head_edited_r <= 1'b0;
+      head_index_r  <= '1;
     end else begin
-      head_tag_r   <= head_tag;
-      head_index_r <= head_index;
+      head_own_r    <= head_own;
+      head_tag_r    <= head_tag;
+      head_edited_r <= head_edited;
+      head_index_r  <= head_index;
     end
   end
 
   // delay line, output register last
   fz_xgmii_t [DEPTH:1] line_r;
-  logic      [DEPTH:1] tag_r;
   fz_xgmii_t           edited;
   logic                out_open_r;
   logic                out_open;
@@ -134,16 +156,80 @@ module fz_edit
     if (!i_rst_n) begin
       line_r[DEPTH-1:1] <= {(DEPTH - 1) {XGMII_IDLE_WORD}};
       line_r[DEPTH]     <= out_open ? XGMII_ERROR_WORD : XGMII_IDLE_WORD;
-      tag_r             <= '0;
       out_open_r        <= 1'b0;
     end else begin
       line_r     <= {edited, line_r[DEPTH-2:1], in_word};
-      tag_r      <= {tag_r[DEPTH-1:1], head_tag};
       out_open_r <= out_open;
     end
   end
 
   assign o_word = line_r[DEPTH];
+
+  // set of each word up to the select stage, and the words of the head frame
+  // frame words only, so gap words never hold a set
+  logic                  input_open_r;
+  logic                  input_in_frame;
+  logic [SELECT_STAGE:1] own_r;
+  logic [SELECT_STAGE:1] own;
+  logic [SELECT_STAGE:1] tag_r;
+  logic [SELECT_STAGE:1] member_r;
+  logic [     SLOTS-1:0] older_held;
+  logic [     SLOTS-1:0] member_held;
+  logic [  EDIT_STAGE:1] mark_r;
+  logic                  mark_in;
+
+  assign input_in_frame = in_start || input_open_r;
+
+  always_comb begin
+    for (int stage = 1; stage <= SELECT_STAGE; stage++) begin
+      own[stage] = own_r[stage] && !(release_set && member_r[stage]);
+    end
+  end
+
+  // sets with a word at stages 1 to 10 in the next cycle, split by whether the word's frame
+  // will then be the head
+  always_comb begin
+    older_held  = '0;
+    member_held = '0;
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      member_held[slot] = head_own && input_in_frame && head_tag == 1'(slot);
+      for (int stage = 1; stage < SELECT_STAGE; stage++) begin
+        if (own[stage] && tag_r[stage] == 1'(slot)) begin
+          if (in_start || !member_r[stage]) begin
+            older_held[slot] = 1'b1;
+          end else begin
+            member_held[slot] = 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  // a frame without a set marks its words once it has an edit request, so its fcs is inverted
+  assign mark_in = !head_own && head_edited;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      input_open_r  <= 1'b0;
+      own_r         <= '0;
+      tag_r         <= '0;
+      member_r      <= '0;
+      older_held_r  <= '0;
+      member_held_r <= '0;
+      mark_r        <= '0;
+    end else begin
+      input_open_r  <= input_in_frame && term_lanes(in_word) == '0;
+      own_r         <= {own[SELECT_STAGE-1:1], head_own && input_in_frame};
+      tag_r         <= {tag_r[SELECT_STAGE-1:1], head_tag};
+      member_r      <= {member_r[SELECT_STAGE-1:1] & {(SELECT_STAGE - 1) {!in_start}}, 1'b1};
+      older_held_r  <= older_held;
+      member_held_r <= member_held;
+      for (int stage = 1; stage < EDIT_STAGE; stage++) begin
+        mark_r[stage+1] <= mark_r[stage] || (!head_own && edit_request && !in_start && member_r[stage]);
+      end
+      mark_r[1] <= mark_in;
+    end
+  end
 
   // frame positions at the capture and select stages
   logic   capture_open_r;
@@ -185,17 +271,25 @@ module fz_edit
   logic            [   SLOTS-1:0]       slot_spoil;
   logic            [OFFSET_W-1:0]       capture_offset;
   logic            [   LANES-1:0]       capture_term;
+  logic                                 capture_cut;
   logic                                 capture_end;
   logic            [OFFSET_W-1:0]       capture_end_offset;
 
+  // a frame that the next start cuts ends with its word, as though an fcs followed
   assign capture_offset = {capture_index_r, 2'b00} - OFFSET_W'(8);
   assign capture_term = term_lanes(line_r[CAPTURE_STAGE]);
-  assign capture_end = capture_term != '0 && capture_index_r >= index_t'(2);
-  assign capture_end_offset = capture_offset + OFFSET_W'($countones(before_term(capture_term)));
+  assign capture_cut = capture_term == '0 && is_start(line_r[CAPTURE_STAGE-1]);
+  assign capture_end = (capture_term != '0 || capture_cut) && capture_index_r >= index_t'(2);
+  assign capture_end_offset = capture_cut ? capture_offset + OFFSET_W'(2 * LANES)
+      : capture_offset + OFFSET_W'($countones(
+      before_term(capture_term)
+  ));
 
   for (genvar slot = 0; slot < SLOTS; slot++) begin : g_slot
     logic head;
-    assign head = head_tag == 1'(slot);
+    logic capture;
+    assign head = head_own && head_tag == 1'(slot);
+    assign capture = capture_in_frame && own[CAPTURE_STAGE] && tag_r[CAPTURE_STAGE] == 1'(slot);
 
     fz_edit_frame #(
         .USE_IPV6(USE_IPV6)
@@ -211,7 +305,7 @@ module fz_edit
         .i_ovr_valid         (head && i_ovr_valid),
         .i_ovr_value         (i_ovr_value),
         .i_spoil             (head && i_spoil),
-        .i_capture           (capture_in_frame && tag_r[CAPTURE_STAGE] == 1'(slot)),
+        .i_capture           (capture),
         .i_capture_offset    (capture_offset),
         .i_capture_data      (line_r[CAPTURE_STAGE].data),
         .i_capture_end       (capture_end),
@@ -260,14 +354,14 @@ module fz_edit
   assign decode_ovr_off = slot_layout[decode_tag].ovr_off;
   assign decode_csum_off = slot_layout[decode_tag].csum_off;
   assign decode_trailer_off = slot_layout[decode_tag].trailer_off;
-  assign decode_layout_valid = slot_layout_valid[decode_tag];
+  assign decode_layout_valid = own[DECODE_STAGE] && slot_layout_valid[decode_tag];
   assign decode_start = is_start(decode_word);
   assign decode_in_frame = decode_start || (select_in_frame && term_lanes(
       line_r[SELECT_STAGE]
   ) == '0);
   assign decode_index = decode_start ? '0 : next_index(select_index_r);
   assign decode_term = term_lanes(decode_word);
-  assign after_term = term_lanes(line_r[DECODE_STAGE-1]);
+  assign after_term = is_start(line_r[DECODE_STAGE-1]) ? '0 : term_lanes(line_r[DECODE_STAGE-1]);
   assign decode_offset = {decode_index, 2'b00} - OFFSET_W'(8);
 
   // the fcs is the four bytes before the terminate, which is in this word or the one after
@@ -313,17 +407,17 @@ module fz_edit
       trailer_index = offset - OFFSET_W'(decode_trailer_off);
       open = data_lanes[lane] && !decode_word.ctrl[lane] && decode_layout_valid;
       for (int slot = 0; slot < SLOTS; slot++) begin
-        logic own;
-        own = open && decode_tag == 1'(slot);
+        logic slot_open;
+        slot_open = open && decode_tag == 1'(slot);
         for (int i = 0; i < CORR_BYTES; i++) begin
-          corr_select[lane][slot][i] = own && corr_index == OFFSET_W'(i);
+          corr_select[lane][slot][i] = slot_open && corr_index == OFFSET_W'(i);
         end
         for (int i = 0; i < EDIT_OVR_BYTES; i++) begin
-          ovr_select[lane][slot][i] = own && ovr_index == OFFSET_W'(i);
+          ovr_select[lane][slot][i] = slot_open && ovr_index == OFFSET_W'(i);
         end
         for (int i = 0; i < CSUM_BYTES; i++) begin
-          csum_select[lane][slot][i] = own && csum_index == OFFSET_W'(i);
-          trailer_select[lane][slot][i] = own && trailer_index == OFFSET_W'(i);
+          csum_select[lane][slot][i] = slot_open && csum_index == OFFSET_W'(i);
+          trailer_select[lane][slot][i] = slot_open && trailer_index == OFFSET_W'(i);
         end
       end
     end
@@ -373,11 +467,15 @@ module fz_edit
   // the slot select is folded into the registered lane selects, so no tag fans out here
   logic [     31:0]             select_data;
   logic                         select_tag;
+  logic                         select_own;
   logic [LANES-1:0][       7:0] difference;
   logic [LANES-1:0][FIELDS-1:0] field_hit;
 
   assign select_data = line_r[SELECT_STAGE].data;
   assign select_tag  = tag_r[SELECT_STAGE];
+
+  // the set may pass to a new frame in this very cycle, whose requests its outputs already show
+  assign select_own  = own[SELECT_STAGE];
 
   always_comb begin
     difference = '0;
@@ -425,6 +523,9 @@ module fz_edit
           value = value | trailer_byte;
         end
       end
+      if (!select_own) begin
+        field_hit[lane] = '0;
+      end
       if (field_hit[lane] != '0) begin
         difference[lane] = value ^ select_data[8*lane+:8];
       end
@@ -456,8 +557,9 @@ module fz_edit
       edit_data_lanes_r <= data_lanes_r;
       edit_fcs_lanes_r <= fcs_lanes_r;
       edit_fcs_byte_r <= fcs_byte_r;
-      edit_spoil_r <= slot_spoil[select_tag];
-      edit_no_trailer_r <= first_ovr_r && slot_ovr_write[select_tag] && slot_no_trailer[select_tag];
+      edit_spoil_r <= select_own && slot_spoil[select_tag];
+      edit_no_trailer_r <= select_own && first_ovr_r && slot_ovr_write[select_tag]
+          && slot_no_trailer[select_tag];
     end
   end
 
@@ -480,7 +582,7 @@ module fz_edit
       4'b1111: crc_nxt = fz_crc32_step(crc_r, {32'h0, difference_r}, 4'd4);
       default: crc_nxt = crc_r;
     endcase
-    fcs_mask = crc_nxt ^ (edit_spoil_r ? 32'hFFFF_FFFF : 32'h0);
+    fcs_mask = crc_nxt ^ (edit_spoil_r || mark_r[EDIT_STAGE] ? 32'hFFFF_FFFF : 32'h0);
     for (int lane = 0; lane < LANES; lane++) begin
       if (edit_fcs_lanes_r[lane] && !edit_word.ctrl[lane]) begin
         edited.data[8*lane+:8] = edit_word.data[8*lane+:8] ^ fcs_mask[8*edit_fcs_byte_r[lane]+:8];
@@ -501,6 +603,7 @@ module fz_edit
   logic first_fcs;
   logic no_trailer_r;
   logic spoiled_r;
+  logic refused_r;
 
   assign first_fcs = edit_fcs_lanes_r != '0 && term_lanes(edit_word) == '0;
 
@@ -508,14 +611,17 @@ module fz_edit
     if (!i_rst_n) begin
       no_trailer_r <= 1'b0;
       spoiled_r    <= 1'b0;
+      refused_r    <= 1'b0;
     end else begin
       no_trailer_r <= edit_no_trailer_r;
       spoiled_r    <= first_fcs && edit_spoil_r;
+      refused_r    <= first_fcs && mark_r[EDIT_STAGE];
     end
   end
 
   assign o_no_trailer = no_trailer_r;
   assign o_spoiled = spoiled_r;
+  assign o_refused = refused_r;
 
 `ifndef SYNTHESIS
   for (genvar lane = 0; lane < LANES; lane++) begin : g_lane_check
@@ -548,7 +654,7 @@ module fz_edit
   logic   apply_late;
   logic   ovr_late;
 
-  assign head_known = slot_layout_valid[head_tag] && !in_start;
+  assign head_known = head_own && slot_layout_valid[head_tag] && !in_start;
   assign head_csum = slot_layout[head_tag].csum != CSUM_NONE;
   assign head_corr_word = word_of(slot_layout[head_tag].corr_off);
   assign head_ovr_word = word_of(slot_layout[head_tag].ovr_off);
@@ -598,24 +704,16 @@ module fz_edit
 
   // words taken at the input, a line of its own cleared by reset
   fz_xgmii_t [DEPTH:1] taken_r;
-  logic requested_r;
   logic past_rst_n_r;
 
   always_ff @(posedge i_clk) begin
     past_rst_n_r <= i_rst_n;
     if (!i_rst_n) begin
       taken_r <= {DEPTH{XGMII_IDLE_WORD}};
-      requested_r <= 1'b0;
     end else begin
       taken_r <= {taken_r[DEPTH-1:1], in_word};
-      requested_r <= requested_r || i_layout_valid || i_corr_valid || i_corr_apply || i_ovr_valid
-          || i_spoil;
     end
   end
-
-  a_no_edit_delay :
-  assert property (@(posedge i_clk) past_rst_n_r && i_rst_n && !requested_r |-> o_word == taken_r[DEPTH])
-  else $error("fz_edit: word changed or moved with no request since reset");
 
   a_framing_kept :
   assert property (@(posedge i_clk) past_rst_n_r && i_rst_n |-> o_word.ctrl == taken_r[DEPTH].ctrl
@@ -625,52 +723,90 @@ module fz_edit
       o_word.ctrl
   )))
   else $error("fz_edit: control lane or character changed");
-  // frames numbered at their start, each with whether it has had a request so far
-  // with a start in every cycle, 16 numbers outlast the line
+
+  // frames numbered at their start, each with whether it has had a request and an edit request
+  // while it was the head; with a start in every cycle, 16 numbers outlast the line
   logic                request_any;
+  logic                check_open_r;
+  logic                check_in_frame;
   logic [    3:0]      frame_head_r;
   logic [    3:0]      frame_head;
   logic [   15:0]      frame_requested_r;
+  logic [   15:0]      frame_edited_r;
   logic [DEPTH:1][3:0] frame_r;
-  logic [    4:0]      since_start_r;
-  logic [    5:0]      spaced_r;
+  logic [DEPTH:1]      gap_r;
+  logic [    3:0]      out_frame_r;
+  logic                out_requested;
+  logic                out_edited;
+  int                  unrequested_frames;
+  int                  unedited_frames;
 
   assign request_any = i_layout_valid || i_corr_valid || i_corr_apply || i_ovr_valid || i_spoil;
-  assign frame_head  = in_start ? frame_head_r + 4'd1 : frame_head_r;
+  assign frame_head = in_start ? frame_head_r + 4'd1 : frame_head_r;
+  assign check_in_frame = in_start || check_open_r;
+  assign out_requested = frame_requested_r[frame_r[DEPTH]];
+  assign out_edited = frame_edited_r[frame_r[DEPTH]];
 
-  // starts closer than 13 words let a frame share its slot with one still in the line
+  // frames in the line at reset stay marked as requested, so they are not checked
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
+      check_open_r      <= 1'b0;
       frame_head_r      <= '0;
       frame_requested_r <= '1;
+      frame_edited_r    <= '1;
       frame_r           <= '0;
-      since_start_r     <= '1;
-      spaced_r          <= '1;
+      gap_r             <= '1;
+      out_frame_r       <= '0;
     end else begin
+      check_open_r <= check_in_frame && term_lanes(in_word) == '0;
       frame_head_r <= frame_head;
       for (int frame = 0; frame < 16; frame++) begin
         if (4'(frame) == frame_head) begin
           frame_requested_r[frame] <= request_any || (frame_requested_r[frame] && !in_start);
+          frame_edited_r[frame] <= edit_request || (frame_edited_r[frame] && !in_start);
         end
       end
-      frame_r <= {frame_r[DEPTH-1:1], frame_head};
-      if (in_start) begin
-        since_start_r <= '0;
-      end else if (since_start_r != '1) begin
-        since_start_r <= since_start_r + 5'd1;
+      frame_r     <= {frame_r[DEPTH-1:1], frame_head};
+      gap_r       <= {gap_r[DEPTH-1:1], !check_in_frame};
+      out_frame_r <= frame_r[DEPTH];
+    end
+  end
+
+  a_no_edit_delay :
+  assert property (@(posedge i_clk) past_rst_n_r && i_rst_n && (gap_r[DEPTH] || !out_edited)
+      |-> o_word == taken_r[DEPTH])
+  else $error("fz_edit: word of a gap or of a frame with no edit request changed or moved");
+
+  a_unrequested_kept :
+  assert property (@(posedge i_clk) past_rst_n_r && i_rst_n && !out_requested
+      |-> o_word == taken_r[DEPTH])
+  else $error("fz_edit: word of a frame with no request changed");
+
+  // frames whose every word the two checks above took, counted as the frame's number leaves
+  initial begin
+    unrequested_frames = 0;
+    unedited_frames = 0;
+  end
+
+  always @(posedge i_clk) begin
+    if (past_rst_n_r && i_rst_n && frame_r[DEPTH] != out_frame_r) begin
+      if (!frame_requested_r[out_frame_r]) begin
+        unrequested_frames <= unrequested_frames + 1;
       end
-      if (in_start && since_start_r < 5'd12) begin
-        spaced_r <= '0;
-      end else if (spaced_r != '1) begin
-        spaced_r <= spaced_r + 6'd1;
+      if (!frame_edited_r[out_frame_r]) begin
+        unedited_frames <= unedited_frames + 1;
       end
     end
   end
 
-  a_unrequested_kept :
-  assert property (@(posedge i_clk) past_rst_n_r && i_rst_n && spaced_r >= 6'd40
-      && !frame_requested_r[frame_r[DEPTH]] |-> o_word == taken_r[DEPTH])
-  else $error("fz_edit: word of a frame with no request changed");
+`ifdef FZ_EDIT_CHECK_COUNT
+  final
+    $display(
+        "fz_edit: %m checked %0d frames with no edit request and %0d frames with no request",
+        unedited_frames,
+        unrequested_frames
+    );
+`endif
 `endif
 
 endmodule

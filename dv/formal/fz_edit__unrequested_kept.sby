@@ -1,8 +1,8 @@
-# property: every word of a frame that has had no request when the word leaves is given out exactly as taken 12 cycles earlier, FCS included, while starts are at least 13 words apart
-# depth: 40 with starts 13 words apart the third frame starts by cycle 27 in the slot of the first, so the checked words include the first frame, the second beside it and the third after its slot was reused
+# property: every word of a frame that has had no request when the word leaves is given out exactly as taken 12 cycles earlier, FCS included, for every input sequence, starts in consecutive cycles among them
+# depth: 24 a word checked in step 24 entered in step 12, so every start, request and set decision it depends on (up to 11 frames started in a row, each taking, keeping, giving back or refused a set) lies inside the trace; frames sharing a set, as the two alternating sets once did, fail at step 15 in this harness, and the unbounded proof (abc pdr) had not ended after 10 minutes
 [options]
 mode bmc
-depth 40
+depth 24
 
 [engines]
 abc bmc3

@@ -40,7 +40,8 @@ module fz_edit_formal
       .i_ovr_value   (i_ovr_value),
       .i_spoil       (i_spoil),
       .o_no_trailer  (),
-      .o_spoiled     ()
+      .o_spoiled     (),
+      .o_refused     ()
   );
 
   // reset in the first cycle
@@ -109,22 +110,8 @@ module fz_edit_formal
     end
   end
 
-  // starts at least 13 words apart, one more than the line, so no frame shares its slot with one still in the line
-  logic [4:0] since_start_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      since_start_r <= '1;
-    end else if (start) begin
-      since_start_r <= '0;
-    end else if (since_start_r != '1) begin
-      since_start_r <= since_start_r + 5'd1;
-    end
-  end
-
   if (CHECK == CHECK_UNREQUESTED_KEPT) begin : g_unrequested_kept
     always_comb begin
-      if (start) assume (since_start_r >= 5'd12);
       if (past_rst_n_r && !requested_r[frame_r[DEPTH]]) assert (word_out == expect_r[DEPTH]);
     end
   end

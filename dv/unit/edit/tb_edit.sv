@@ -10,6 +10,7 @@ module tb_edit;
 
   localparam int FRAMES = 1500;
   localparam int RESET_ROUNDS = 12;
+  localparam int RUNT_BURSTS = 200;
   localparam int LATENCY = 12;
   localparam int WATCHDOG = 400000;
   localparam fz_xgmii_t IDLE_WORD = '{data: 32'h0707_0707, ctrl: 4'hF};
@@ -33,6 +34,7 @@ module tb_edit;
   fz_xgmii_t              expect_word      [$];
   logic                   expect_spoiled   [$];
   logic                   expect_no_trailer[$];
+  logic                   expect_refused   [$];
   logic                   reset_n          [$];
   request_t               requests         [$];
 
@@ -54,6 +56,7 @@ module tb_edit;
   logic                   i_spoil;
   logic                   o_no_trailer;
   logic                   o_spoiled;
+  logic                   o_refused;
 
   fz_edit #(
       .USE_IPV6(IPV6)
@@ -71,7 +74,8 @@ module tb_edit;
       .i_ovr_value   (i_ovr_value),
       .i_spoil       (i_spoil),
       .o_no_trailer  (o_no_trailer),
-      .o_spoiled     (o_spoiled)
+      .o_spoiled     (o_spoiled),
+      .o_refused     (o_refused)
   );
 
   initial clk = 1'b0;
@@ -204,7 +208,14 @@ module tb_edit;
   localparam int COUNT_TRAILER_KEPT = 15;
   localparam int COUNT_FIELD_CUT = 16;
   localparam int COUNT_FCS_ERROR = 17;
-  localparam int COUNTS = 18;
+  localparam int COUNT_REFUSED_FRAME = 18;
+  localparam int COUNT_REFUSED_RUNT = 19;
+  localparam int COUNT_RUNT_SPOILED = 20;
+  localparam int COUNT_RUNT_OPEN = 21;
+  localparam int COUNT_STARTS_ADJACENT = 22;
+  localparam int COUNT_EDITED_AFTER_RUNT = 23;
+  localparam int COUNT_RUNT_ERROR = 24;
+  localparam int COUNTS = 25;
 
   int reached[COUNTS];
   string reached_name[COUNTS] = '{
@@ -225,7 +236,14 @@ module tb_edit;
       "bad udp checksum edited",
       "zero trailer kept on a zero change",
       "requested field cut by the frame end",
-      "error character among edited fcs bytes"
+      "error character among edited fcs bytes",
+      "frame with edits refused a set",
+      "runt with spoil refused a set",
+      "runt spoiled in a set of its own",
+      "runt ended by the next start",
+      "starts one cycle apart",
+      "frame edited right after a runt",
+      "runt with error characters"
   };
 
   function automatic logic ipv6_case(input int index);
@@ -587,6 +605,7 @@ module tb_edit;
     expect_word.push_back(expected);
     expect_spoiled.push_back(1'b0);
     expect_no_trailer.push_back(1'b0);
+    expect_refused.push_back(1'b0);
     reset_n.push_back(reset_value);
     requests.push_back(no_request());
   endfunction
@@ -629,6 +648,74 @@ module tb_edit;
     if (touched && frame.csum_kind == CSUM_BAD) reached[COUNT_BAD_CSUM]++;
   endfunction
 
+  // request sets by the rule of the edit chapter, as the first cycle in which each set is free
+  // the set of a frame without a terminate is settled at the next start, which ends it
+  int set_free_from[2];
+  int open_set = -1;
+  logic open_edited;
+  logic after_runt = 1'b0;
+
+  function automatic void clear_sets();
+    set_free_from = '{0, 0};
+    open_set = -1;
+  endfunction
+
+  function automatic int take_set(input int start);
+    if (open_set >= 0) begin
+      set_free_from[open_set] = open_edited ? start + 10 : start;
+      open_set = -1;
+    end
+    for (int set = 0; set < 2; set++) begin
+      if (set_free_from[set] <= start) begin
+        set_free_from[set] = 1 << 30;
+        return set;
+      end
+    end
+    return -1;
+  endfunction
+
+  function automatic void end_frame(input int set, input logic edited, input int last_word,
+                                    input logic terminated);
+    if (set < 0) return;
+    if (terminated) begin
+      set_free_from[set] = edited ? last_word + 11 : last_word + 1;
+    end else begin
+      open_set = set;
+      open_edited = edited;
+    end
+  endfunction
+
+  // inverts the fcs bytes of a frame's words, those in data lanes of word 2 and later, and gives
+  // the word that carries the spoil or refusal pulse, or -1
+  function automatic int invert_fcs(ref fz_xgmii_t words[$]);
+    int term_word;
+    int term_lane;
+    term_word = -1;
+    term_lane = 0;
+    foreach (words[index]) begin
+      for (int lane = 3; lane >= 0; lane--) begin
+        if (words[index].ctrl[lane] && words[index].data[8*lane+:8] == 8'hFD) begin
+          term_word = index;
+          term_lane = lane;
+        end
+      end
+      if (term_word >= 0) break;
+    end
+    if (term_word < 0) return -1;
+    for (int back = 1; back <= 4; back++) begin
+      int position;
+      int word;
+      int lane;
+      position = 4 * term_word + term_lane - back;
+      word = position / 4;
+      lane = position % 4;
+      if (position >= 0 && word >= 2 && !words[word].ctrl[lane]) begin
+        words[word].data[8*lane+:8] = ~words[word].data[8*lane+:8];
+      end
+    end
+    return term_word >= 3 ? term_word - 1 : -1;
+  endfunction
+
   // place a frame at the end of the stimulus, with its requests inside their deadlines
   function automatic void place_frame(input frame_t frame, input int gap);
     fz_xgmii_t words_in[$];
@@ -645,11 +732,30 @@ module tb_edit;
     int when;
     int addend_when;
 
-    edited = edit_frame(frame, no_trailer);
-    to_words(frame.data, frame.error_at, words_in);
-    to_words(edited, frame.error_at, words_out);
-    tally(frame, edited, no_trailer, gap);
+    int set;
+    logic edits;
+    int pulse;
+
+    pulse = -1;
     start = stim.size();
+    set = take_set(start);
+    edits = frame.do_corr || frame.do_ovr || frame.do_spoil;
+    to_words(frame.data, frame.error_at, words_in);
+    if (set >= 0) begin
+      edited = edit_frame(frame, no_trailer);
+      to_words(edited, frame.error_at, words_out);
+      tally(frame, edited, no_trailer, gap);
+      if (edits && stim.size() > 0 && after_runt) reached[COUNT_EDITED_AFTER_RUNT]++;
+    end else begin
+      // no set: nothing is edited, and an edit request only inverts the fcs
+      no_trailer = 1'b0;
+      words_out = words_in;
+      if (edits) begin
+        pulse = invert_fcs(words_out);
+        reached[COUNT_REFUSED_FRAME]++;
+      end
+    end
+    after_runt = 1'b0;
     if ($test$plusargs("verbose")) begin
       $display(
           "frame at %0d: encap %0d udp %0d ptp %0d msg %0d csum %0d corr %0b ovr %0b spoil %0b fcs_bad %0b trailer %0b words %0d addend %h",
@@ -659,6 +765,7 @@ module tb_edit;
     end
     foreach (words_in[index]) push_cycle(words_in[index], words_out[index], 1'b1);
     for (int index = 0; index < gap; index++) push_cycle(IDLE_WORD, IDLE_WORD, 1'b1);
+    if (pulse >= 0) expect_refused[start+pulse] = 1'b1;
 
     n_c  = 2 + (frame.ptp_off + 8) / 4;
     n_s  = 2 + (frame.udp_off + 6) / 4;
@@ -691,8 +798,79 @@ module tb_edit;
     if (frame.do_spoil) begin
       when = start + rand_range(0, n_f + 10 < last ? n_f + 10 : last);
       requests[when].spoil = 1'b1;
-      expect_spoiled[start+n_f] = 1'b1;
+      if (set >= 0) expect_spoiled[start+n_f] = 1'b1;
     end
+    end_frame(set, edits, start + words_in.size() - 1, 1'b1);
+  endfunction
+
+  // a runt of 1 to 15 words, with or without a terminate and with error characters, that may
+  // be spoiled or given a layout; with no terminate it runs on through the gap to the next start
+  function automatic void place_runt(input int length, input logic terminated, input int gap);
+    fz_xgmii_t words_in[$];
+    fz_xgmii_t words_out[$];
+    int start;
+    int set;
+    logic spoil;
+    int pulse;
+
+    start = stim.size();
+    set = take_set(start);
+    words_in.push_back('{data: 32'h5555_55FB, ctrl: 4'h1});
+    if (length > 1) words_in.push_back('{data: 32'hD555_5555, ctrl: 4'h0});
+    for (int index = 2; index < length; index++) words_in.push_back('{data: $urandom, ctrl: 4'h0});
+    if (rand_range(0, 2) == 0 && length > 1) begin
+      int word;
+      int lane;
+      word = rand_range(1, length - 1);
+      lane = rand_range(0, 3);
+      words_in[word].data[8*lane+:8] = 8'hFE;
+      words_in[word].ctrl[lane] = 1'b1;
+      reached[COUNT_RUNT_ERROR]++;
+    end
+    if (terminated) begin
+      int lane;
+      lane = length == 1 ? rand_range(1, 3) : rand_range(0, 3);
+      words_in[length-1].data[8*lane+:8] = 8'hFD;
+      words_in[length-1].ctrl[lane] = 1'b1;
+      for (int after = lane + 1; after < 4; after++) begin
+        words_in[length-1].data[8*after+:8] = 8'h07;
+        words_in[length-1].ctrl[after] = 1'b1;
+      end
+    end else begin
+      reached[COUNT_RUNT_OPEN]++;
+    end
+    if (length == 1 && gap == 0) reached[COUNT_STARTS_ADJACENT]++;
+
+    words_out = words_in;
+    pulse = -1;
+    spoil = rand_range(0, 1) == 0;
+    if (spoil) begin
+      pulse = invert_fcs(words_out);
+      if (set >= 0) reached[COUNT_RUNT_SPOILED]++;
+      else reached[COUNT_REFUSED_RUNT]++;
+    end
+    foreach (words_in[index]) push_cycle(words_in[index], words_out[index], 1'b1);
+    for (int index = 0; index < gap; index++) push_cycle(IDLE_WORD, IDLE_WORD, 1'b1);
+    if (pulse >= 0 && set >= 0) expect_spoiled[start+pulse] = 1'b1;
+    if (pulse >= 0 && set < 0) expect_refused[start+pulse] = 1'b1;
+    if (spoil) requests[start+rand_range(0, length+gap-1)].spoil = 1'b1;
+
+    // a layout alone edits nothing; its fields lie past the cycle it is given in
+    if (rand_range(0, 3) == 0) begin
+      int when;
+      when = rand_range(0, length + gap - 1);
+      requests[start+when].layout_valid = 1'b1;
+      requests[start+when].layout = '{
+          csum: CSUM_IPV4,
+          csum_off: 11'(4 * when + 2 * rand_range(0, 20)),
+          corr_off: 11'(4 * when + 2 * rand_range(0, 20)),
+          ovr_off: 11'(4 * when + 2 * rand_range(0, 20)),
+          trailer: 1'b0,
+          trailer_off: '0
+      };
+    end
+    end_frame(set, spoil, start + length - 1, terminated);
+    after_runt = 1'b1;
   endfunction
 
   // reset in the middle of traffic, expectation per the reset rules
@@ -770,7 +948,9 @@ module tb_edit;
       expect_word[index] = IDLE_WORD;
       expect_spoiled[index] = 1'b0;
       expect_no_trailer[index] = 1'b0;
+      expect_refused[index] = 1'b0;
     end
+    clear_sets();
     if (open) begin
       expect_word[first-LATENCY+1] = ERROR_WORD;
       reached[COUNT_RESET_OPEN]++;
@@ -808,6 +988,14 @@ module tb_edit;
     for (int index = 0; index < FRAMES; index++) begin
       place_frame(make_frame(1'b1), rand_range(0, 3) == 0 ? rand_range(0, 6) : 0);
       if (index % (FRAMES / RESET_ROUNDS) == FRAMES / RESET_ROUNDS - 1) place_reset();
+      if (index % (FRAMES / RUNT_BURSTS) == 0) begin
+        int runts;
+        runts = rand_range(1, 6);
+        for (int runt = 0; runt < runts; runt++) begin
+          place_runt(rand_range(1, 15), rand_range(0, 2) != 0, rand_range(0, 2) == 0 ? rand_range(
+                     0, 3) : 0);
+        end
+      end
     end
     for (int index = 0; index < LATENCY + 4; index++) push_cycle(IDLE_WORD, IDLE_WORD, 1'b1);
 
@@ -831,10 +1019,12 @@ module tb_edit;
           $error("tb_edit: cycle %0d word %0d out %h/%h expected %h/%h", cycle, index, o_word.data,
                  o_word.ctrl, expect_word[index].data, expect_word[index].ctrl);
         end
-        if (o_spoiled !== expect_spoiled[index] || o_no_trailer !== expect_no_trailer[index]) begin
+        if (o_spoiled !== expect_spoiled[index] || o_no_trailer !== expect_no_trailer[index]
+            || o_refused !== expect_refused[index]) begin
           errors++;
-          $error("tb_edit: cycle %0d events spoiled %b no_trailer %b expected %b %b", cycle,
-                 o_spoiled, o_no_trailer, expect_spoiled[index], expect_no_trailer[index]);
+          $error("tb_edit: cycle %0d events spoiled %b no_trailer %b refused %b expected %b %b %b",
+                 cycle, o_spoiled, o_no_trailer, o_refused, expect_spoiled[index],
+                 expect_no_trailer[index], expect_refused[index]);
         end
         checks++;
       end
