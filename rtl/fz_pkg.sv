@@ -483,6 +483,8 @@ package fz_pkg;
 
   // event pulses for counters
   typedef struct packed {
+    logic                tx_edit_refused;
+    logic                rx_edit_refused;
     fz_peer_events_t     peer;
     logic [NUM_DROP-1:0] rx_drop;
     logic                ts_duplicate;

@@ -22,6 +22,8 @@ module fz_regs_counters
   // event bits in counter order
   for (genvar port = 0; port < NUM_PORTS; port++) begin : g_port_pulse
     assign port_pulse[port] = {
+      i_port_events[port].tx_edit_refused,
+      i_port_events[port].rx_edit_refused,
       i_port_events[port].peer.body_discard,
       i_port_events[port].peer.foreign,
       i_port_events[port].peer.follow_up_duplicate,

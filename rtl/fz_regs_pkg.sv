@@ -115,7 +115,7 @@ package fz_regs_pkg;
   localparam logic [4:0] CTX_PARENT_PORT = 5'h1C;
 
   // counters
-  localparam int PORT_COUNTERS = 27;
+  localparam int PORT_COUNTERS = 29;
   localparam int GLOBAL_COUNTERS = 11;
 
   // interrupt bits

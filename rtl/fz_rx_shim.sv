@@ -15,7 +15,8 @@ module fz_rx_shim
     output fz_xgmii_t                     o_mac,
     output logic                          o_ins_valid,
     output fz_ts_insert_t                 o_ins,
-    output logic           [NUM_DROP-1:0] o_drop
+    output logic           [NUM_DROP-1:0] o_drop,
+    output logic                          o_refused
 );
 
   // time bus, registered once per port
@@ -150,6 +151,21 @@ module fz_rx_shim
     layout.corr_off = ptp_off + fz_edit_off_t'(PTP_OFF_CORRECTION);
   end
 
+  // requests in the cycle of a start and the two after it may still be about the frame before,
+  // because the walker sees each word a cycle late and the edit decision is registered once more
+  logic [1:0] start_after_r;
+  logic       request_ok;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      start_after_r <= '0;
+    end else begin
+      start_after_r <= {start_after_r[0], start_char};
+    end
+  end
+
+  assign request_ok = !start_char && start_after_r == '0;
+
   // delay line and edits
   logic edit_no_trailer;
   logic edit_spoiled;
@@ -161,16 +177,17 @@ module fz_rx_shim
       .i_rst_n       (i_rst_n),
       .i_word        (i_pcs),
       .o_word        (o_mac),
-      .i_layout_valid(walk_encap_valid),
+      .i_layout_valid(walk_encap_valid && request_ok),
       .i_layout      (layout),
-      .i_corr_valid  (corr_valid),
+      .i_corr_valid  (corr_valid && request_ok),
       .i_corr_addend (corr_addend),
-      .i_corr_apply  (corr_apply),
+      .i_corr_apply  (corr_apply && request_ok),
       .i_ovr_valid   (1'b0),
       .i_ovr_value   ('0),
       .i_spoil       (1'b0),
       .o_no_trailer  (edit_no_trailer),
-      .o_spoiled     (edit_spoiled)
+      .o_spoiled     (edit_spoiled),
+      .o_refused     (o_refused)
   );
 
   // the walker's length and fcs results feed only the checks below

@@ -95,6 +95,8 @@ module fz_top
   logic              [  NUM_PORTS-1:0][NUM_DROP-1:0] rx_drop;
   logic              [  NUM_PORTS-1:0]               tx_no_trailer;
   logic              [  NUM_PORTS-1:0]               tx_drained;
+  logic              [  NUM_PORTS-1:0]               rx_edit_refused;
+  logic              [  NUM_PORTS-1:0]               tx_edit_refused;
 
   // timestamp lookups
   logic              [NUM_LOOKUPS-1:0]               lookup_valid;
@@ -233,7 +235,8 @@ module fz_top
         .o_mac       (o_mac_rx[port]),
         .o_ins_valid (rx_ins_valid[port]),
         .o_ins       (rx_ins[port]),
-        .o_drop      (rx_drop[port])
+        .o_drop      (rx_drop[port]),
+        .o_refused   (rx_edit_refused[port])
     );
 
     fz_tx_shim #(
@@ -252,7 +255,8 @@ module fz_top
         .o_ins_valid (tx_ins_valid[port]),
         .o_ins       (tx_ins[port]),
         .o_no_trailer(tx_no_trailer[port]),
-        .o_drained   (tx_drained[port])
+        .o_drained   (tx_drained[port]),
+        .o_refused   (tx_edit_refused[port])
     );
 
     assign port_events[port] = '{
@@ -265,6 +269,8 @@ module fz_top
             cpu_malformed: cpu_malformed[port],
             tx_no_trailer: tx_no_trailer[port],
             tx_drained: tx_drained[port],
+            rx_edit_refused: rx_edit_refused[port],
+            tx_edit_refused: tx_edit_refused[port],
             peer: peer_events[port]
         };
   end

@@ -274,7 +274,9 @@ module fz_tx_edit
     o_layout.trailer_off = trailer_off[EDIT_OFF_W-1:0];
   end
 
-  assign o_layout_valid = i_encap_valid || (i_type_valid && i_hdr.encap != ENCAP_NONE);
+  // a walker result in the cycle of the next start is about the frame before it
+  assign o_layout_valid = (i_encap_valid || (i_type_valid && i_hdr.encap != ENCAP_NONE))
+      && !i_start_in;
 
   // which amount correctionField may gain, decided before the owner is known
   logic    editable;
@@ -387,7 +389,8 @@ module fz_tx_edit
   assign o_ovr_value = {egress_r.sec, 2'b00, egress_r.ns};
 
   // drain
-  assign o_spoil = i_type_valid && event_msg && (i_drain.all || (mapped && i_drain.tb[tb]));
+  assign o_spoil = i_type_valid && event_msg && (i_drain.all || (mapped && i_drain.tb[tb]))
+      && !i_start_in;
 
   // insertion at the end of a good frame
   logic         insert;

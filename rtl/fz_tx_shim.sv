@@ -20,7 +20,8 @@ module fz_tx_shim
     output logic          o_ins_valid,
     output fz_ts_insert_t o_ins,
     output logic          o_no_trailer,
-    output logic          o_drained
+    output logic          o_drained,
+    output logic          o_refused
 );
 
   // header walker on the raw input
@@ -120,7 +121,8 @@ module fz_tx_shim
       .i_ovr_value   (ovr_value),
       .i_spoil       (spoil),
       .o_no_trailer  (o_no_trailer),
-      .o_spoiled     (o_drained)
+      .o_spoiled     (o_drained),
+      .o_refused     (o_refused)
   );
 
 `ifndef SYNTHESIS

@@ -23,7 +23,7 @@ package fz_regmap_pkg;
   localparam logic [15:0] REG_SWQ_DATA = 16'h0080;
   localparam logic [15:0] REG_SWQ_STATUS = 16'h0084;
 
-  localparam int PORT_COUNTERS = 27;
+  localparam int PORT_COUNTERS = 29;
   localparam int GLOBAL_COUNTERS = 11;
 
   // port counter indices after the drop reasons
@@ -43,6 +43,8 @@ package fz_regmap_pkg;
   localparam int CNT_PDELAY_FU_DUPLICATE = 24;
   localparam int CNT_PDELAY_FOREIGN = 25;
   localparam int CNT_PDELAY_BODY_DISCARD = 26;
+  localparam int CNT_RX_EDIT_REFUSED = 27;
+  localparam int CNT_TX_EDIT_REFUSED = 28;
   localparam int PORT_PEER_STATUS = 16'h78;
   localparam int PORT_LINK_DELAY = 16'h7C;
 

@@ -8,7 +8,7 @@ module tb_regs;
 
   localparam int WATCHDOG = 2_000_000;
   localparam int POST_RESET_DRAIN = 1 << 19;
-  localparam int PORT_COUNT = 27;
+  localparam int PORT_COUNT = 29;
   localparam logic [1:0] OKAY = 2'b00;
   localparam logic [1:0] SLVERR = 2'b10;
 
@@ -519,6 +519,8 @@ module tb_regs;
 
   function automatic logic [PORT_COUNT-1:0] port_pulses(input fz_port_events_t value);
     return {
+      value.tx_edit_refused,
+      value.rx_edit_refused,
       value.peer.body_discard,
       value.peer.foreign,
       value.peer.follow_up_duplicate,
