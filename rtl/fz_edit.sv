@@ -799,14 +799,12 @@ module fz_edit
     end
   end
 
-`ifdef FZ_EDIT_CHECK_COUNT
   final
     $display(
         "fz_edit: %m checked %0d frames with no edit request and %0d frames with no request",
         unedited_frames,
         unrequested_frames
     );
-`endif
 `endif
 
 endmodule
