@@ -970,9 +970,9 @@ Each property below is proved by SymbiYosys on the unit's own RTL, read with ``r
      - unbounded (abc pdr)
      - ``a_framing_kept``
    * - ``fz_edit``
-     - Every word of a frame that has had no request when the word leaves equals the word taken 12 cycles earlier, FCS included, while starts are at least 13 words apart (``fz_edit__unrequested_kept``).
+     - Every word of a frame that has had no request when the word leaves equals the word taken 12 cycles earlier, FCS included, for every input sequence, starts in consecutive cycles among them (``fz_edit__unrequested_kept``).
      - ``USE_IPV6`` = 0
-     - bounded, depth 40 (abc bmc3)
+     - bounded, depth 24 (abc bmc3)
      - ``a_unrequested_kept``
    * - ``fz_edit``
      - With no request since reset, every output word equals the word taken 12 cycles earlier (``fz_edit__no_edit_delay``).
@@ -982,7 +982,9 @@ Each property below is proved by SymbiYosys on the unit's own RTL, read with ``r
 
 The word taken is the input word, or an idle word up to the first start after reset, as the Edit engine chapter gives. ``fz_edit`` is the smallest module that holds the 12-cycle line, since ``fz_edit_frame`` only keeps the requests of one frame.
 
-The depth of the time base proof covers a set-time in cycle 1 to any value, which reaches ``o_time`` by cycle 11 (four command stages, the offset stage, four load stages and the skew), followed by 16 checked cycles in which every rate and slew command given from cycle 2 reaches the output. The depth of the edit engine proof without requests covers two passes of the 12-word line after reset. Without requests the RTL loads no slot, select, difference or CRC register, so the output depends only on the words in the line. Both are bounded because abc pdr did not finish on them within the five to seven minutes of wall-clock time tried on a shared host. The proof of frames without requests assumes starts at least 13 words apart, one more than the line, so that no frame shares its set of requests with a frame still in the line. With starts 13 words apart the third frame takes the first frame's set by cycle 27, so depth 40 checks the first frame, the second beside it and the third after the set was reused. It took 163 s of processor time, and the nine proofs of this group 445 s together, on a shared host. Without the assumption the proof failed: after four starts within 12 cycles, a spoil request for the fifth frame inverted an FCS byte of the first frame, which had no request and shares the fifth frame's set. The Edit engine chapter makes a frame's edits certain only when the frame and its gap last 12 words, and this case lies outside that rule.
+The depth of the time base proof covers a set-time in cycle 1 to any value, which reaches ``o_time`` by cycle 11 (four command stages, the offset stage, four load stages and the skew), followed by 16 checked cycles in which every rate and slew command given from cycle 2 reaches the output. The depth of the edit engine proof without requests covers two passes of the 12-word line after reset. Without requests the RTL loads no slot, select, difference or CRC register, so the output depends only on the words in the line. Both are bounded because abc pdr did not finish on them within the five to seven minutes of wall-clock time tried on a shared host. The proof of frames without requests makes no assumption on the spacing of start characters. A word checked in step 24 entered the line in step 12, so every frame that started before it, up to 11 of them one cycle apart, has taken, kept, given back or been refused a request set inside the trace. The same harness run on the earlier design, whose two sets served alternate frames, fails at step 15: after four starts within 12 cycles a spoil request for the fifth frame inverted an FCS byte of the first. abc pdr ran for 10 minutes on the property without a result, on a shared host, so the proof is bounded. It took 43 s of processor time, and the three edit engine proofs 131 s together (``make formal FORMAL_ONLY='fz_edit*' FORMAL_JOBS=2``).
+
+In simulation the engine numbers frames at their start and keeps, for each, whether it has had a request and whether it has had an edit request (``i_corr_apply``, ``i_ovr_valid`` or ``i_spoil``) while it was the head frame. ``a_no_edit_delay`` checks every gap word and every word of a frame without an edit request, and ``a_unrequested_kept`` every word of a frame without any request, for every frame of the run. Built with ``FZ_EDIT_CHECK_COUNT`` defined, each engine prints at the end of the run how many frames left with every word checked by each assertion. In ``tb_line_rate`` (``make test TESTS=tb_line_rate SIMS=simulator``, seed 1) each of the 16 engines checked 299 frames with both assertions, 4,784 in all, since that traffic carries no request. In ``tb_follow_up`` (same command, seed 1) ``a_no_edit_delay`` checked 793 frames and ``a_unrequested_kept`` 30, all in the transmit engines, and the receive engines checked none.
 
 The following properties of this group are not proved, and each is listed in the known issues:
 
@@ -1017,7 +1019,7 @@ Mutants
 
 ``dv/mutants/mutants.tsv`` holds deliberate test bugs: one-line faults from a fixed list of operators, drawn by ``scripts/mutants.py draw`` with shuf and a fixed seed, half in control logic and half in data paths. Each row names the test meant to catch it. ``make mutants`` applies each row to a copy of ``rtl/`` (never to the product), starts the design from random state as ``make test`` does, and runs the row's test in the simulator. An error, a failed assertion or the testbench's cycle watchdog kills the mutant. A build error or a wall-clock time-out is no kill. A row's run ends at its first error (the simulator's option for that is named in ``tools/``), because one error kills the mutant, while a baseline runs every check. The rows run on ``TEST_JOBS`` cores, and the run prints its processor seconds. The early end saves little where a test finds the fault only in its closing checks: ``make mutants MUTANT_UNIT=fz_msg_gen`` (the baseline ``tb_master`` and rows 12 and 16) took 109 s of processor time with it and 102 s without it (``SIMULATOR_STOP=``) on a loaded host, since both rows first fail the check ``Delay_Resp seen``, which ``tb_master`` makes at its end. A row that survives needs a test that kills it or a proof that it is equivalent, and ``scripts/mutants.py equiv --id N`` tries the proof with Yosys (``equiv_simple`` and ``equiv_induct`` on the faulty module against the original). ``make ci`` runs the rows of the units in ``CI_MUTANT_UNITS`` (``dv/tests.mk``), which are the units whose rows are all killed or waived. Before the rows, each named test must pass on the unchanged design. A test that ``make test`` ran in the simulator with seed 1 and the same command, and that passed there while ``rtl/``, ``dv/`` and ``scripts/`` held exactly the same files (a digest in ``build/test/simulator/<test>/seed1.digest``), is judged from that run's log instead of being run again.
 
-Rows 11 to 30 were drawn across the exchange, servo, frame generator, trapped-frame path, RX and TX shims, peer delay, 1PPS and register units (the servo drew no row). Earlier runs of ``make mutants`` found rows 11 and 27 killed by ``tb_peer``, row 26 by ``tb_pps_in``, row 29 by ``tb_master`` and row 19 by ``tb_wrap`` (its two-step Sync whose body is out of range). Row 22 is proved equivalent and waived for that reason. Row 20 (the peer-delay unit's store lookups) survived every top-level test tried, including ``tb_peer`` with every port answering two-step at once. It raises a lookup for a notification of another kind, while four lookups are outstanding, for a Pdelay_Resp with no follow-up place, and from the notification data while valid is low. Legal top-level traffic gives no notification of another kind, since the TX shim names ``CONS_P2P`` only for own Pdelay_Req and two-step Pdelay_Resp, and the store drives zero notification data while valid is low. The other two conditions need five peer-delay egress timestamps within a lookup's latency, or four follow-ups held by the generator, and no top-level test is known to reach them. The row now names the unit bench ``tb_p2p_store``, whose directed cases reach the first three conditions, and ``make mutants MUTANT_UNIT=fz_p2p`` killed rows 11 and 20, so the peer-delay unit is in ``CI_MUTANT_UNITS``. Those earlier runs are not part of the Results below.
+Rows 11 to 30 were drawn across the exchange, servo, frame generator, trapped-frame path, RX and TX shims, peer delay, 1PPS and register units (the servo drew no row). Earlier runs of ``make mutants`` found rows 11 and 27 killed by ``tb_peer``, row 26 by ``tb_pps_in``, row 29 by ``tb_master`` and row 19 by ``tb_wrap`` (its two-step Sync whose body is out of range). Row 22 is proved equivalent and waived for that reason. Row 20 (the peer-delay unit's store lookups) survived every top-level test tried, including ``tb_peer`` with every port answering two-step at once. It raises a lookup for a notification of another kind, while four lookups are outstanding, for a Pdelay_Resp with no follow-up place, and from the notification data while valid is low. Legal top-level traffic gives no notification of another kind, since the TX shim names ``CONS_P2P`` only for own Pdelay_Req and two-step Pdelay_Resp, and the store drives zero notification data while valid is low. The other two conditions need five peer-delay egress timestamps within a lookup's latency, or four follow-ups held by the generator, and no top-level test is known to reach them. The row now names the unit bench ``tb_p2p_store``, whose directed cases reach the first three conditions, and ``make mutants MUTANT_UNIT=fz_p2p`` killed rows 11 and 20, so the peer-delay unit is in ``CI_MUTANT_UNITS``. Those earlier runs are not part of the Results below. Rows 31 to 33 were written by hand for the request sets of the edit engine: a frame that takes a set when neither is free, a head frame with an edit request that gives its set back at the next start, and a refused pulse without a marked word.
 
 Results
 =======
@@ -1025,6 +1027,8 @@ Results
 The results below come from one run of ``.ci/run`` (``make lint``, ``make test`` in both simulators, ``make elab``, ``make coverage``, ``make formal`` and ``make mutants-ci``) on a clean copy of the design with an empty home folder, with seed 1 on an eight-core host. ``make lint`` passed on the five builds with the format check (101 s). ``make test`` ended with 210 passed and 0 failed (105 benches, each in Verilator and the simulator), no failure listed as a known issue, in 4,052 s of wall time and 29,439 s of processor time: 20,281 s in Verilator's runs, 5,163 s in its builds and 3,976 s in the simulator's runs. ``make elab`` passed on every build. ``make formal`` proved 26 properties and bounded 3, in 481 s of processor time. ``make mutants-ci`` ran all 30 rows: 29 were killed, and row 22, which survives, is waived as proved equivalent. ``make coverage`` failed: a row of ``dv/coverage_exclusions.tsv`` named line 467 of ``rtl/fz_servo.sv``, which had moved to line 481 with the slew guard of software slews. With the row corrected, ``make coverage`` over the coverage files of the same run gave 1,008 of 1,025 line points (98.3 %) and 1,234 of 1,268 branch points (97.3 %) of ``rtl/``, 9 points excluded, and 321 of 324 cover points hit. The three unhit bins were the NOTE_OVERFLOW interrupt bins, which no stimulus reaches once notifications wait in the bank, and they were then removed from ``cg_irq`` (see Cover points). The whole run took 4,382 s of wall time and 30,764 s of processor time.
 
 After this run the generator's software transmit buffers took write enables that are low in reset (gate-level run, see Gate level), and mutant row 16 followed its moved line. ``make mutants MUTANT_UNIT=fz_msg_gen`` killed both rows of the generator, and ``tb_swtx``, ``tb_swtx_order``, ``tb_lean_master`` and ``tb_ports1_e2e`` passed in the simulator on that RTL. ``tb_cov_irq`` and ``tb_swtx`` were run in both simulators after the cover point change.
+
+After this run the edit engine came to hold a request set per frame and to refuse a set when neither is free (Edit engine, Request sets), the shims came to drop a request decided about the previous frame, and port counters 27 and 28 were added. On that RTL ``tb_edit`` passed with 52,189 checks in the simulator and 53,118 in Verilator, and ``tb_edit_no_ipv6`` with 49,825 and 49,386 (``make test TESTS="tb_edit tb_edit_no_ipv6"``). ``tb_regs`` passed in both simulators. ``tb_line_rate``, ``tb_tc``, ``tb_drops``, ``tb_master``, ``tb_follow_up``, ``tb_review_1`` to ``tb_review_6``, ``tb_env_link``, ``tb_p2p_4`` and ``tb_e2e`` passed in the simulator with seed 1 (``SIMS=simulator``). They were not run in Verilator, and the other top-level tests were not run. ``make mutants MUTANT_UNIT=fz_edit`` killed rows 5 to 7 and 31 to 33, and ``make mutants MUTANT_UNIT=fz_tx_shim,fz_rx_shim`` killed rows 13 and 29 (the RX shim has no row). ``make formal FORMAL_ONLY='fz_edit*' FORMAL_JOBS=2`` proved ``framing_kept`` and bounded the other two, in 131 s of processor time. ``make lint`` and ``make elab`` passed.
 
 The runner shares the host's cores between builds and runs. The build holding the longest test (the default block, with ``tb_servo_target``) goes first with every core, and the other builds take the cores that runs leave free.
 

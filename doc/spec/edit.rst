@@ -221,4 +221,4 @@ After reset every input word is replaced by an idle word until the first word wi
 Testbench
 ~~~~~~~~~
 
-The engine has its own testbench, ``tb_edit``, run by ``make test`` in both simulators, and again as ``tb_edit_no_ipv6`` on the engine built with ``USE_IPV6`` = 0 and without IPv6 frames. It drives back-to-back frames (Ethernet, UDP over IPv4 and IPv6, zero to two VLAN tags, minimum-size frames with no idle word between them, odd message lengths, good and bad UDP checksums, IPv4 checksums of zero, good and bad FCS) with random requests placed anywhere inside their deadlines, and resets in mid-traffic. A reference inside the testbench applies the rules of this chapter to each frame and recomputes the UDP checksum, the compensation octets and the CRC-32 of the edited frame from scratch, and every output word and event pulse is compared bit for bit. Directed frames make the checksum and the trailer compute to zero, keep a zero trailer on a zero change, keep a zero IPv4 checksum, end the data inside the edited fields, and put an error character among the FCS bytes. The run fails if any of these cases is not reached.
+The engine has its own testbench, ``tb_edit``, run by ``make test`` in both simulators, and again as ``tb_edit_no_ipv6`` on the engine built with ``USE_IPV6`` = 0 and without IPv6 frames. It drives back-to-back frames (Ethernet, UDP over IPv4 and IPv6, zero to two VLAN tags, minimum-size frames with no idle word between them, odd message lengths, good and bad UDP checksums, IPv4 checksums of zero, good and bad FCS) with random requests placed anywhere inside their deadlines, and resets in mid-traffic. A reference inside the testbench applies the rules of this chapter to each frame and recomputes the UDP checksum, the compensation octets and the CRC-32 of the edited frame from scratch, and every output word and event pulse is compared bit for bit. Directed frames make the checksum and the trailer compute to zero, keep a zero trailer on a zero change, keep a zero IPv4 checksum, end the data inside the edited fields, and put an error character among the FCS bytes. Bursts of one to six runts (1 to 15 words, with and without a terminate, some with an error character, starts down to one cycle apart) come before about one frame in seven, and each runt may have a spoil request or a layout alone. The testbench keeps the two request sets by the rule of Request sets, so a frame or runt without a set is expected unchanged apart from its inverted FCS and its ``o_refused`` pulse. The run fails if any of these cases is not reached, among them a frame with edits and a runt with a spoil refused a set, and a frame edited right after a runt.
