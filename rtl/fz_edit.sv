@@ -676,15 +676,17 @@ module fz_edit
   assign ovr_late = head_index > head_ovr_word + index_t'(10)
       || (head_csum && head_index > head_csum_word + index_t'(10));
 
+  // a frame without a set ignores its requests, so their deadlines do not apply
   a_layout_in_time :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_layout_valid && !head_known |-> !layout_late);
+    i_layout_valid && head_own && !head_known |-> !layout_late);
   a_layout_kept :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_layout_valid && head_known |-> !layout_changed);
   a_trailer_in_time :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_layout_valid && i_layout.trailer && !in_start |-> head_index <= layout_trailer_word + 1'b1);
+    i_layout_valid && i_layout.trailer && head_own && !in_start
+      |-> head_index <= layout_trailer_word + 1'b1);
   a_addend_in_time :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_corr_valid && head_known |-> !addend_late);
