@@ -118,6 +118,7 @@ module fz_hdr_walk
   logic                        close_fcs_ok_nxt;
   logic        [ LENGTH_W-1:0] close_len_r;
   logic        [ LENGTH_W-1:0] close_len_nxt;
+  logic                        close_ptp_r;
 
   // end of frame, second stage
   logic                        end_r;
@@ -209,34 +210,36 @@ module fz_hdr_walk
     close_fcs_ok_nxt = 1'b0;
     close_len_nxt = close_len_r;
 
-    if (!in_frame) begin
-      if (start_char) begin
-        state_nxt = ST_PREAMBLE;
-        word_nxt = '0;
-        crc_nxt = CRC32_INIT;
-        ptp_nxt = 1'b0;
-        ipv6_nxt = 1'b0;
-        options_nxt = 1'b0;
-        fragment_nxt = 1'b0;
-        extension_nxt = 1'b0;
-        udp_bad_nxt = 1'b0;
-        version_bad_nxt = 1'b0;
-        type_short_nxt = 1'b0;
-        udp_short_nxt = 1'b0;
-        hdr_done_nxt = 1'b0;
-        hdr_nxt.encap = ENCAP_NONE;
-        hdr_nxt.vlans = 2'd0;
-      end
-    end else if (any_ctrl) begin
-      // any control character ends the frame, and only a terminate ends it cleanly
+    // any control character ends the frame, and only a terminate ends it cleanly
+    if (in_frame && any_ctrl) begin
       state_nxt = ST_IDLE;
       close_nxt = 1'b1;
       close_xgmii_nxt = !term_char || (state_r == ST_PREAMBLE);
       close_fcs_ok_nxt = (crc_last == CRC32_RESIDUE);
       close_len_nxt = (state_r == ST_PREAMBLE) ? '0 : bytes_before;
-    end else if (state_r == ST_PREAMBLE) begin
+    end
+
+    // a start character begins a frame, also where it ends the frame before it, so that
+    // a frame behind a cut one is still walked
+    if (start_char) begin
+      state_nxt = ST_PREAMBLE;
+      word_nxt = '0;
+      crc_nxt = CRC32_INIT;
+      ptp_nxt = 1'b0;
+      ipv6_nxt = 1'b0;
+      options_nxt = 1'b0;
+      fragment_nxt = 1'b0;
+      extension_nxt = 1'b0;
+      udp_bad_nxt = 1'b0;
+      version_bad_nxt = 1'b0;
+      type_short_nxt = 1'b0;
+      udp_short_nxt = 1'b0;
+      hdr_done_nxt = 1'b0;
+      hdr_nxt.encap = ENCAP_NONE;
+      hdr_nxt.vlans = 2'd0;
+    end else if (in_frame && !any_ctrl && state_r == ST_PREAMBLE) begin
       state_nxt = ST_ETH;
-    end else begin
+    end else if (in_frame && !any_ctrl) begin
       crc_nxt = fz_crc32_step(crc_r, {32'd0, i_word.data}, 4'd4);
       if (word_r != '1) word_nxt = word_r + WORD_W'(1);
       section_nxt = section_r + SECTION_W'(1);
@@ -398,7 +401,7 @@ module fz_hdr_walk
 
   always_comb begin
     end_drop_nxt = DROP_NONE;
-    if (ptp_r) begin
+    if (close_ptp_r) begin
       if (close_xgmii_r) end_drop_nxt = DROP_XGMII;
       else if (!close_fcs_ok_r) end_drop_nxt = DROP_FCS;
       else if (options_r) end_drop_nxt = DROP_IPV4_OPT;
@@ -460,6 +463,7 @@ module fz_hdr_walk
       close_xgmii_r <= 1'b0;
       close_fcs_ok_r <= 1'b0;
       close_len_r <= '0;
+      close_ptp_r <= 1'b0;
       end_r <= 1'b0;
       end_ptp_r <= 1'b0;
       end_len_r <= '0;
@@ -487,7 +491,7 @@ module fz_hdr_walk
       udp_short_r <= udp_short_nxt;
       hdr_done_r <= hdr_done_nxt;
       high_lanes_r <= {i_word.data[23:16], i_word.data[31:24]};
-      start_r <= !in_frame && start_char;
+      start_r <= start_char;
       encap_valid_r <= encap_valid_nxt;
       type_valid_r <= type_valid_nxt;
       corr_room_r <= corr_room_nxt;
@@ -496,8 +500,9 @@ module fz_hdr_walk
       close_xgmii_r <= close_xgmii_nxt;
       close_fcs_ok_r <= close_fcs_ok_nxt;
       close_len_r <= close_len_nxt;
+      close_ptp_r <= ptp_r;
       end_r <= close_r;
-      end_ptp_r <= close_r && ptp_r;
+      end_ptp_r <= close_r && close_ptp_r;
       end_len_r <= close_len_r;
       end_fcs_ok_r <= close_fcs_ok_r;
       end_drop_r <= close_r ? end_drop_nxt : DROP_NONE;
@@ -520,8 +525,8 @@ module fz_hdr_walk
   assign o_drop = end_drop_r;
 
 `ifndef SYNTHESIS
-  a_start_not_end :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(o_start && close_r));
+  a_start_ends_with_error :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_start && close_r |-> close_xgmii_r);
 
   a_type_before_hdr :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -9,7 +9,7 @@ Framing
 A frame begins with a start character (0xFB with its control bit set) in lane 0. The rest of that word and the next word hold the preamble and SFD, which are not checked. Frame byte k, counted from the first byte of the destination address, is therefore carried in lane k mod 4 of the word that follows the start word by 2 + floor(k / 4) words. The frame ends at the first control character after the start word:
 
 * a terminate character (0xFD) in lane j ends the frame normally, and the bytes in lanes below j are its last bytes;
-* any other control character (error 0xFE, idle, sequence, or a start character) ends the frame with an XGMII error. A start character that ends a frame this way does not begin a new frame, and the bytes up to the next start character are ignored.
+* any other control character (error 0xFE, idle, sequence, or a start character) ends the frame with an XGMII error. A start character in lane 0 that ends a frame this way also begins the next frame, which is walked like any other. After any other ending character the bytes up to the next start character are ignored.
 
 Header bytes are read in four-byte groups that begin at offsets 2 modulo 4, so every group is completed by lanes 0 and 1 of an XGMII word. A group is read only when all four lanes of that word carry data characters. A byte that shares its word with the ending control character, or whose group is completed by that word, is therefore never read, and a field that is not read counts as absent.
 
