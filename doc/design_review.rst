@@ -172,7 +172,7 @@ The rows below were found after the design was built, by directed tests, formal 
      - None at first, because legal XGMII traffic has frames and gaps of at least 21 words. L5 showed that such spacing does reach the shims, and its fix covers this case.
      - ``fz_edit__unrequested_kept`` (bounded, depth 40, with starts 13 words apart)
    * - L5
-     - Runts, fragments, frames cut by error characters and starts after a damaged block reach the shims from links that the switch does not control, so frames closer than 13 words do occur. A spoil, correction or overwrite request then reached a frame that shared its set, and a shim's decision about a frame cut by the next start was applied to the new frame (receive correction of a cut runt, ``tb_runts``).
+     - Runts, fragments, frames cut by error characters and starts after a damaged block reach the shims from links that the switch does not control, so frames closer than 13 words do occur. A spoil, correction or overwrite request then reached a frame that shared its set, and a shim's decision about a frame cut by the next start was applied to the new frame (receive correction of a cut runt, ``tb_runts``). The walker also ignored a whole frame that began with the start character cutting the frame before it, so a transparent Sync there left without its correction.
      - high
-     - Each frame takes one of the two sets at its start. A frame without an edit request gives its set back at the next start, and one with an edit request holds it until its last word has passed the select stage. A frame that finds neither set free is not edited, and an edit request for it inverts its FCS and is counted in RX_EDIT_REFUSED or TX_EDIT_REFUSED (Edit engine, Request sets). Frames cut by the next start are short frames. The shims drop a request decided about the previous frame (Transmit shim and Receive shim, Request timing).
-     - ``tb_runts`` (not yet run against this design), ``tb_edit`` with runt bursts (passes), ``fz_edit__unrequested_kept`` without the spacing assumption (bounded, depth 24, passes)
+     - Each frame takes one of the two sets at its start. A frame without an edit request gives its set back at the next start, and one with an edit request holds it until its last word has passed the select stage. A frame that finds neither set free is not edited, and an edit request for it inverts its FCS and is counted in RX_EDIT_REFUSED or TX_EDIT_REFUSED (Edit engine, Request sets). Frames cut by the next start are short frames. The shims drop a request decided about the previous frame (Transmit shim and Receive shim, Request timing). The header walker begins a frame at a start character that ends the frame before it (Receive parsing, Framing), so a frame right behind a cut frame is walked and edited instead of leaving unedited with a good FCS.
+     - ``tb_runts`` (passes in the simulator, seed 1, 979 checks), ``tb_edit`` with runt bursts (passes), ``fz_edit__unrequested_kept`` without the spacing assumption (bounded, depth 24, passes)

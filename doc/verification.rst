@@ -1028,7 +1028,7 @@ The results below come from one run of ``.ci/run`` (``make lint``, ``make test``
 
 After this run the generator's software transmit buffers took write enables that are low in reset (gate-level run, see Gate level), and mutant row 16 followed its moved line. ``make mutants MUTANT_UNIT=fz_msg_gen`` killed both rows of the generator, and ``tb_swtx``, ``tb_swtx_order``, ``tb_lean_master`` and ``tb_ports1_e2e`` passed in the simulator on that RTL. ``tb_cov_irq`` and ``tb_swtx`` were run in both simulators after the cover point change.
 
-After this run the edit engine came to hold a request set per frame and to refuse a set when neither is free (Edit engine, Request sets), the shims came to drop a request decided about the previous frame, and port counters 27 and 28 were added. On that RTL ``tb_edit`` passed with 52,189 checks in the simulator and 53,118 in Verilator, and ``tb_edit_no_ipv6`` with 49,825 and 49,386 (``make test TESTS="tb_edit tb_edit_no_ipv6"``). ``tb_regs`` passed in both simulators. ``tb_line_rate``, ``tb_tc``, ``tb_drops``, ``tb_master``, ``tb_follow_up``, ``tb_review_1`` to ``tb_review_6``, ``tb_env_link``, ``tb_p2p_4`` and ``tb_e2e`` passed in the simulator with seed 1 (``SIMS=simulator``). They were not run in Verilator, and the other top-level tests were not run. ``make mutants MUTANT_UNIT=fz_edit`` killed rows 5 to 7 and 31 to 33, and ``make mutants MUTANT_UNIT=fz_tx_shim,fz_rx_shim`` killed rows 13 and 29 (the RX shim has no row). ``make formal FORMAL_ONLY='fz_edit*' FORMAL_JOBS=2`` proved ``framing_kept`` and bounded the other two, in 131 s of processor time. ``make lint`` and ``make elab`` passed.
+After this run the edit engine came to hold a request set per frame and to refuse a set when neither is free (Edit engine, Request sets), the shims came to drop a request decided about the previous frame, the header walker came to begin a frame at a start character that ends the one before (Receive parsing, Framing), and port counters 27 and 28 were added. On the final RTL ``tb_edit`` passed with 52,189 checks in the simulator and 53,118 in Verilator, and ``tb_edit_no_ipv6`` with 49,825 and 49,386 (``make test TESTS="tb_edit tb_edit_no_ipv6"``). ``tb_regs`` passed in both simulators before the walker change, which it does not contain. ``tb_line_rate``, ``tb_tc``, ``tb_drops``, ``tb_master``, ``tb_follow_up``, ``tb_review_1`` to ``tb_review_6``, ``tb_env_link``, ``tb_p2p_4`` and ``tb_e2e`` passed in the simulator with seed 1 on the final RTL (``SIMS=simulator``). ``tb_tc`` and ``tb_review_6`` first ended at the 600 s limit with no processor time used, on a host with a load of about 60, and passed when run again with ``TEST_TIMEOUT=1800`` in 459 s and 450 s of wall time. These tests were not run in Verilator, and the other top-level tests were not run. ``make mutants MUTANT_UNIT=fz_edit,fz_tx_shim,fz_rx_shim`` killed all eight rows (5 to 7, 13, 29 and 31 to 33, the RX shim has none) in 55 s of processor time. ``make formal FORMAL_ONLY='fz_edit*' FORMAL_JOBS=2`` proved ``framing_kept`` and bounded the other two, in 131 s of processor time, and ``make formal FORMAL_ONLY='fz_regs*'`` proved the three register properties with 29 port counters. ``make lint`` and ``make elab`` passed.
 
 The runner shares the host's cores between builds and runs. The build holding the longest test (the default block, with ``tb_servo_target``) goes first with every core, and the other builds take the cores that runs leave free.
 
