@@ -66,6 +66,9 @@
 #define FZ_SWQ_DATA 0x0080u
 #define FZ_SWQ_STATUS 0x0084u
 #define FZ_SWQ_STATUS_AVAILABLE (1u << 0)
+#define FZ_SWQ_META_WORDS 8u
+#define FZ_SWQ_META_EPOCH_HI 6u
+#define FZ_SWQ_META_EPOCH_LO 7u
 #define FZ_SWTX_SEND 0x0100u
 #define FZ_SWTX_SEND_LENGTH_SHIFT 0
 #define FZ_SWTX_SEND_LENGTH_MASK 0x000003FFu
@@ -94,10 +97,12 @@
 #define FZ_IRQ_HOLDOVER(t) (1u << (20 + (t)))
 #define FZ_IRQ_STEPPED(t) (1u << (24 + (t)))
 
-/* software transmit timestamp record, the last word pops it */
+/* software transmit timestamp record, the last word pops it, so read the epoch words first */
 #define FZ_SW_TS(w) (0x0090u + 4u * (w))
-#define FZ_SW_TS_WORDS 9u
+#define FZ_SW_TS_WORDS 11u
 #define FZ_SW_TS_LAST FZ_SW_TS(8)
+#define FZ_SW_TS_EPOCH_HI FZ_SW_TS(9)
+#define FZ_SW_TS_EPOCH_LO FZ_SW_TS(10)
 #define FZ_SW_TS_VALID (1u << 31)
 #define FZ_SW_TS_PORT_SHIFT 28
 #define FZ_SW_TS_PORT_MASK 0x70000000u
@@ -111,7 +116,7 @@
 #define FZ_SW_TS_TC_EDIT (1u << 20)
 #define FZ_SW_TS_SEQUENCE_MASK 0x0000FFFFu
 
-/* 1PPS and event timestamp record, the last word pops it */
+/* 1PPS and event timestamp record, the last word pops it, so read the epoch words first */
 #define FZ_INPUT_TS(w) (0x00C0u + 4u * (w))
 #define FZ_INPUT_TS_WORDS 13u
 #define FZ_INPUT_TS_LAST FZ_INPUT_TS(12)
@@ -120,6 +125,8 @@
 #define FZ_INPUT_TS_FRAC_SEC_HI(t) FZ_INPUT_TS(1 + 3 * (t))
 #define FZ_INPUT_TS_SEC_LO(t) FZ_INPUT_TS(2 + 3 * (t))
 #define FZ_INPUT_TS_NS(t) FZ_INPUT_TS(3 + 3 * (t))
+#define FZ_INPUT_EPOCH_HI(t) (0x0140u + 8u * (t))
+#define FZ_INPUT_EPOCH_LO(t) (0x0144u + 8u * (t))
 
 /* time base t */
 #define FZ_TB(t) (0x0400u + 0x80u * (t))
@@ -154,6 +161,8 @@
 #define FZ_TB_PPS_CTRL_ENABLE (1u << 0)
 #define FZ_TB_PPS_COMPENSATION(t) (FZ_TB(t) + 0x2Cu)
 #define FZ_TB_PPS_WIDTH(t) (FZ_TB(t) + 0x30u)
+#define FZ_TB_EPOCH_LO(t) (FZ_TB(t) + 0x34u)
+#define FZ_TB_EPOCH_HI(t) (FZ_TB(t) + 0x38u)
 #define FZ_TB_SET_SEC_HI(t) (FZ_TB(t) + 0x40u)
 #define FZ_TB_SET_SEC_LO(t) (FZ_TB(t) + 0x44u)
 #define FZ_TB_SET_NS(t) (FZ_TB(t) + 0x48u)

@@ -147,7 +147,7 @@ Each port has a period counter that is zero after reset and gains one every cycl
 
 The queue holds 8 KiB of frame data in 1,024 words of 64 bits, and up to 64 records. A frame of L octets uses ceil(L / 8) data words and one record. Room is checked as the frame is written: a frame is dropped for room when its data would overwrite data that software has not yet read, or when 64 records are held or in flight.
 
-Software reads the queue through ``o_swq_valid``, ``i_swq_ready`` and ``o_swq_data``. Every cycle in which both valid and ready are high pops one 32-bit word. A record is six metadata words followed by ceil(L / 4) frame words. Frame word k holds octets 4k to 4k+3, octet 4k in bits 7:0. Octets past the end of the frame in the last word are zero.
+Software reads the queue through ``o_swq_valid``, ``i_swq_ready`` and ``o_swq_data``. Every cycle in which both valid and ready are high pops one 32-bit word. A record is eight metadata words followed by ceil(L / 4) frame words. Frame word k holds octets 4k to 4k+3, octet 4k in bits 7:0. Octets past the end of the frame in the last word are zero.
 
 .. list-table::
    :header-rows: 1
@@ -204,8 +204,14 @@ Software reads the queue through ``o_swq_valid``, ``i_swq_ready`` and ``o_swq_da
    * - 5
      - 31:0
      - entry count, bits 31:0
+   * - 6
+     - 31:0
+     - step epoch of the entry, bits 63:32
+   * - 7
+     - 31:0
+     - step epoch of the entry, bits 31:0
 
-Bits 27:25 of word 0 and words 1 to 5 are zero when the timestamp is not valid, which is always the case for a general message and for a frame that is not PTP. All other bits are zero. A record becomes readable only after its lookup has returned, and the record of a copy only once its message has entered the output register of its hardware destination. Records are read in frame order. A pop and a new record in the same cycle never conflict: the pop takes the oldest readable word, and the new record is readable from the next cycle at the earliest.
+Bits 27:25 of word 0 and words 1 to 7 are zero when the timestamp is not valid, which is always the case for a general message and for a frame that is not PTP. All other bits are zero. A record becomes readable only after its lookup has returned, and the record of a copy only once its message has entered the output register of its hardware destination. Records are read in frame order. A pop and a new record in the same cycle never conflict: the pop takes the oldest readable word, and the new record is readable from the next cycle at the earliest.
 
 Stalls
 ^^^^^^

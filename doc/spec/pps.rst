@@ -34,11 +34,11 @@ Timestamps
 
 With k the cycle in which the synchronized input first shows the new level, the timestamp of the edge in time base i is
 
-  t_i = trunc(D_i(k)) − d,    d = 419,430 + ``pps_in_delay``,
+  t_i = trunc(D_i(k)) − d,    d = 314,573 + ``pps_in_delay``,
 
-where trunc keeps D_i(k) to 2^-16 ns (the stored-timestamp format {48-bit seconds, 30-bit nanoseconds, 16-bit fraction}) and d is in units of 2^-16 ns. The constant 419,430 (6.4 ns, rounded down) removes the two cycles of the synchronizer. ``pps_in_delay`` (32 bits, units of 2^-16 ns) covers the board. The subtraction borrows from nanoseconds into seconds, so the result is normalized, and seconds wrap at 2^48. The step epoch of each time base in cycle k is kept with the timestamp.
+where trunc keeps D_i(k) to 2^-16 ns (the stored-timestamp format {48-bit seconds, 30-bit nanoseconds, 16-bit fraction}) and d is in units of 2^-16 ns. ``pps_in_delay`` (32 bits, units of 2^-16 ns) covers the board. The subtraction borrows from nanoseconds into seconds, so the result is normalized, and seconds wrap at 2^48. The step epoch of each time base in cycle k is kept with the timestamp.
 
-So for a pin edge within cycle m that is synchronized in cycle m + 2, t_i equals D_i(m) to within the two increments' departure from 6.4 ns (the rate word and slew of two cycles) and 2^-16 ns. Because the edge can fall anywhere in cycle m, the timestamp is between 0 and 3.2 ns earlier than the time base at the instant of the edge, and 3.2 ns more when the synchronizer resolves late.
+The constant 314,573 is 4.8 ns rounded to the nearest unit, the mean delay of the synchronizer. A pin edge that falls a time u into cycle m (0 ≤ u < 3.2 ns) is shown in cycle k = m + 2, which starts 6.4 ns − u after the edge at the nominal rate, so the delay lies between 3.2 ns and 6.4 ns. Removing its mean centres the error: t_i is the time base at the instant of the edge plus 1.6 ns − u, which lies between −1.6 ns and +1.6 ns. To this come the departure of the increments of cycles m and m + 1 from 6.4 ns (their rate word and slew, about 10^-3 ns at 150 ppm without a slew), the truncation to 2^-16 ns and the rounding of the constant (3 x 10^-6 ns). When the first flip-flop resolves late, k = m + 3 and t_i is 3.2 ns later still.
 
 Expected-second window
 ~~~~~~~~~~~~~~~~~~~~~~

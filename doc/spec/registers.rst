@@ -51,7 +51,7 @@ Address map
 ==============  ==========================================  =============================
 address         block                                       size
 ==============  ==========================================  =============================
-0x0000          global registers                            0x0100
+0x0000          global registers                            0x0160
 0x0400          time base *t* at 0x0400 + 0x80 x *t*         4 x 0x80
 0x0800          port *p* at 0x0800 + 0x80 x *p*              ``NUM_PORTS`` x 0x80
 0x0C00          context (*p*, *t*) at 0x0C00 + 0x20 x       ``NUM_PORTS`` x 4 x 0x20
@@ -105,13 +105,15 @@ address      name                 access  reset        fields
 0x0068       SNAP_COUNT_FRAC      RO      0            31:0 fraction (2^-32 ns)
 0x0080       SWQ_DATA             RO      0            31:0 next word of the software receive queue
 0x0084       SWQ_STATUS           RO      0            0 a word is available
-0x0090       SW_TS_0 to SW_TS_8   RO      0            software transmit timestamp record, nine words
- to 0x00B0
+0x0090       SW_TS_0 to SW_TS_10  RO      0            software transmit timestamp record, 11 words
+ to 0x00B8
 0x00C0       INPUT_TS_0 to        RO      0            1PPS and event timestamp record, 13 words
  to 0x00F0   INPUT_TS_12
 0x0100       SWTX_SEND            RW      0            9:0 length in octets, 12 buffer, 18:16 egress
                                                        port, 31 request pending (read only)
 0x0104       SWTX_STATUS          RO      0            1:0 busy bit of buffer 1 and 0
+0x0140       INPUT_EPOCH_0 to     RO      0            step epochs of the 1PPS and event timestamp
+ to 0x015C   INPUT_EPOCH_7                             record, eight words
 ===========  ===================  ======  ===========  ============================================
 
 BUILD reads the parameters of the instance, for example 0x00040708 for the default build with
@@ -149,6 +151,9 @@ offset  name                 access  reset        fields
 0x28    TB_PPS_CTRL          RW      0            0 ``pps_enable``
 0x2C    TB_PPS_COMPENSATION  RW      0            29:0 ``pps_compensation``, ns
 0x30    TB_PPS_WIDTH         RW      31250000     31:0 ``pps_width``, cycles (100 ms)
+0x34    TB_EPOCH_LO          RO      0            31:0 step epoch E\ :sub:`t` 31:0, see Step epoch
+0x38    TB_EPOCH_HI          RO      0            31:0 step epoch E\ :sub:`t` 63:32, held by the last
+                                                  read of TB_EPOCH_LO
 0x40    TB_SET_SEC_HI        RW      0            15:0 shadow ``set_value.sec`` 47:32
 0x44    TB_SET_SEC_LO        RW      0            31:0 ``set_value.sec`` 31:0
 0x48    TB_SET_NS            RW      0            29:0 ``set_value.ns``
@@ -404,7 +409,7 @@ Software receive queue
 SWQ_DATA is a window onto the word stream of the software receive queue. A read of SWQ_DATA
 while a word is offered returns that word and pops it, in the cycle in which the read executes.
 A read while no word is offered returns zero and pops nothing. SWQ_STATUS bit 0 shows whether a
-word is offered. The record format (six metadata words, then the frame) is given in the CPU path
+word is offered. The record format (eight metadata words, then the frame) is given in the CPU path
 chapter.
 
 Timestamp records
@@ -418,7 +423,8 @@ last one. Word 0 bit 31 shows whether a record is held. While none is held every
 and a read of the last word has no effect. A record therefore leaves as a whole, and the source
 queues further records behind the buffer.
 
-Software transmit timestamp record (SW_TS_0 at 0x0090, last word SW_TS_8 at 0x00B0):
+Software transmit timestamp record (SW_TS_0 at 0x0090 to SW_TS_10 at 0x00B8, last word SW_TS_8
+at 0x00B0):
 
 ====  =======  ==================================================================================
 word  address  fields
@@ -433,10 +439,14 @@ word  address  fields
 6     0x00A8   15:0 timestamp fraction, 2^-16 ns
 7     0x00AC   ``count`` 63:32
 8     0x00B0   ``count`` 31:0, last word
+9     0x00B4   step epoch 63:32
+10    0x00B8   step epoch 31:0
 ====  =======  ==================================================================================
 
-1PPS and event timestamp record (INPUT_TS_0 at 0x00C0, last word INPUT_TS_12 at 0x00F0). The
-edge is timestamped in all four time bases:
+1PPS and event timestamp record (INPUT_TS_0 at 0x00C0 to INPUT_TS_12 at 0x00F0, last word
+INPUT_TS_12, and INPUT_EPOCH_0 to INPUT_EPOCH_7 at 0x0140 to 0x015C). The edge is timestamped in
+all four time bases, each with the step epoch that the time base had in the cycle of the timestamp
+(Pulse per second, Timestamps):
 
 ============  =========================  ===========================================================
 word          address                    fields
@@ -447,6 +457,64 @@ word          address                    fields
 2 + 3 x *t*   0x00C8 + 0x0C x *t*        seconds 31:0
 3 + 3 x *t*   0x00CC + 0x0C x *t*        29:0 nanoseconds, word 12 is the last word
 ============  =========================  ===========================================================
+
+==================  ================  ===========================================================
+register            address           fields
+==================  ================  ===========================================================
+INPUT_EPOCH_(2t)    0x0140 + 8 x *t*  31:0 step epoch 63:32 of time base *t*
+INPUT_EPOCH_(2t+1)  0x0144 + 8 x *t*  31:0 step epoch 31:0 of time base *t*
+==================  ================  ===========================================================
+
+Step epochs
+-----------
+
+TB_EPOCH_LO of time base *t* returns bits 31:0 of the step epoch E\ :sub:`t` as the time bus
+shows it in the cycle in which the read executes, and the same read loads bits 63:32 of that value
+into a register of time base *t*, which TB_EPOCH_HI returns. A read of TB_EPOCH_LO followed by a
+read of TB_EPOCH_HI therefore gives one value of the 64-bit epoch, whatever phase changes take
+effect between the two reads. TB_EPOCH_HI reads zero after reset until the first read of
+TB_EPOCH_LO. A command written to TB_COMMAND takes effect on the bus 11 cycles after the write
+executes (Time bases, Command timing), so a read that executes earlier returns the epoch from
+before the command.
+
+Every record that carries a timestamp of a time base also carries the full 64-bit epoch of that
+timestamp: words 9 and 10 of the software transmit timestamp record, INPUT_EPOCH_0 to
+INPUT_EPOCH_7 of the 1PPS and event record, and metadata words 6 and 7 of the software receive
+queue's record (CPU path, Software receive queue). The two-bit epoch fields of TB_STATUS and of
+word 0 of the records are bits 1:0 of the same values. They are kept for existing software and
+tell apart only timestamps fewer than four phase changes apart.
+
+A timestamp of time base *t* is current when no step, set-time or slew of *t* has taken effect on
+the bus since the cycle in which it was taken. Software reads the record's epoch, then TB_EPOCH_LO
+and TB_EPOCH_HI of its time base, and takes the timestamp as current exactly when the two 64-bit
+values are equal. The epoch advances by one with every phase change and never wraps (Time bases,
+Step epoch), so a record taken before any number of phase changes, from one upward, carries an
+epoch below the one read, however long the record waited in the store, a queue or a record
+buffer. A stale record therefore never compares equal, and a current one always does.
+
+The epoch words of a record buffer sit above its last word, and a read of the last word empties
+the buffer, after which those addresses show the next record or zero. Software must read the
+epoch words of a record before its last word.
+
+Layout changes
+~~~~~~~~~~~~~~
+
+The following were added to carry the full epoch. Every earlier register address and field is
+unchanged, and the last words of both record buffers are as before. The software receive queue's
+record grows by two words, which moves its frame.
+
+==========================================  ===================================================
+change                                      earlier layout
+==========================================  ===================================================
+TB_EPOCH_LO and TB_EPOCH_HI at offsets      unmapped
+0x34 and 0x38 of each time base
+SW_TS_9 and SW_TS_10 at 0x00B4 and 0x00B8   unmapped
+INPUT_EPOCH_0 to INPUT_EPOCH_7 at 0x0140    unmapped
+to 0x015C
+metadata words 6 and 7 of the software      six metadata words, the frame from word 6
+receive queue's record, the frame from
+word 8
+==========================================  ===================================================
 
 Software transmit buffer
 ------------------------

@@ -114,7 +114,7 @@ The epoch never wraps. At most one command per time base takes effect in a cycle
    * - peer delay
      - uses counts of C alone, which no command moves, so it holds no timestamp of a time base
 
-A measurement is thus never formed from timestamps on both sides of a phase change, nor applied after a phase change that followed its timestamps. Software reads only the low two bits of an epoch (TB_STATUS, the receive record and the software timestamp record), which tell apart timestamps fewer than four phase changes apart.
+A measurement is thus never formed from timestamps on both sides of a phase change, nor applied after a phase change that followed its timestamps. Software reads the full epoch of each time base (TB_EPOCH_LO and TB_EPOCH_HI) and the full epoch of every timestamp that reaches it in a record, so it can tell a current timestamp from one taken before any number of phase changes (Registers, Step epochs).
 
 Commands
 ~~~~~~~~
