@@ -516,8 +516,9 @@ package fz_pkg;
   } fz_servo_status_t;
 
   typedef struct packed {
-    logic [1:0]               source;
-    fz_ts_t [NUM_DOMAINS-1:0] ts;
+    fz_epoch_t [NUM_DOMAINS-1:0] epoch;
+    logic [1:0]                  source;
+    fz_ts_t [NUM_DOMAINS-1:0]    ts;
   } fz_input_ts_t;
 
 endpackage

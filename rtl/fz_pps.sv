@@ -25,7 +25,8 @@ module fz_pps
   localparam int PPS_INPUT = 0;
   localparam logic [31:0] NS_WRAP = 32'd1_000_000_000;
   localparam logic [31:0] NS_HALF = 32'd500_000_000;
-  localparam logic [32:0] SYNC_DELAY = 33'd419_430;
+  // 4.8 ns, the mean of the synchronizer's 3.2 to 6.4 ns, so the timestamp error is centred on zero
+  localparam logic [32:0] SYNC_DELAY = 33'd314_573;
 
   // the carry into the high word is a zero detect, so no add spans both words
   function automatic logic [63:0] negate64(input logic [63:0] x);
@@ -300,6 +301,7 @@ module fz_pps
   // reports to software
   logic [INPUTS-1:0] report_valid_r;
   fz_ts_t [INPUTS-1:0][NUM_DOMAINS-1:0] report_ts_r;
+  fz_epoch_t [INPUTS-1:0][NUM_DOMAINS-1:0] report_epoch_r;
   logic [INPUTS-1:0] report_pop;
   logic [INPUTS-1:0] report_drop;
   logic [1:0] report_source;
@@ -335,7 +337,10 @@ module fz_pps
 
   always_ff @(posedge i_clk) begin
     for (int in = 0; in < INPUTS; in++) begin
-      if (accept[in] && !report_valid_r[in]) report_ts_r[in] <= edge_ts_r[in];
+      if (accept[in] && !report_valid_r[in]) begin
+        report_ts_r[in]    <= edge_ts_r[in];
+        report_epoch_r[in] <= edge_epoch_r[in];
+      end
     end
   end
 
@@ -344,8 +349,12 @@ module fz_pps
   always_comb begin
     o_input_ts.source = report_source;
     o_input_ts.ts     = report_ts_r[0];
+    o_input_ts.epoch  = report_epoch_r[0];
     for (int in = 1; in < INPUTS; in++) begin
-      if (report_source == 2'(in)) o_input_ts.ts = report_ts_r[in];
+      if (report_source == 2'(in)) begin
+        o_input_ts.ts    = report_ts_r[in];
+        o_input_ts.epoch = report_epoch_r[in];
+      end
     end
   end
 
@@ -449,6 +458,11 @@ module fz_pps
                                       || (i_time_bus.dom[tb].sec == previous_sec_r[tb]
                                           && i_time_bus.dom[tb].ns > previous_ns_r[tb]))
     else $error("fz_pps: pulse started by a time base that moved back");
+
+    a_report_epoch_past :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                     o_input_ts_valid |-> o_input_ts.epoch[tb] <= i_time_bus.epoch[tb])
+    else $error("fz_pps: report carries an epoch the time base has not reached");
   end
 
   a_enable_low :
