@@ -66,8 +66,10 @@ module fz_regs
 
   localparam logic [1:0] RESP_OKAY = 2'b00;
   localparam logic [1:0] RESP_SLVERR = 2'b10;
-  localparam fz_reg_addr_t SW_TS_LAST = REG_SW_TS + 16'(4 * (SW_TS_WORDS - 1));
+  localparam fz_reg_addr_t SW_TS_LAST = REG_SW_TS + 16'(4 * SW_TS_LAST_WORD);
+  localparam fz_reg_addr_t SW_TS_END = REG_SW_TS + 16'(4 * (SW_TS_WORDS - 1));
   localparam fz_reg_addr_t INPUT_TS_LAST = REG_INPUT_TS + 16'(4 * (INPUT_TS_WORDS - 1));
+  localparam fz_reg_addr_t INPUT_EPOCH_END = REG_INPUT_EPOCH + 16'(4 * (INPUT_EPOCH_WORDS - 1));
   localparam int PORT_INDEX_W = (NUM_PORTS > 1) ? $clog2(NUM_PORTS) : 1;
   // a one-port build masks the one-bit index of a one-entry array to zero, to keep its reads in range
   localparam logic [PORT_INDEX_W-1:0] PORT_INDEX_MASK = (NUM_PORTS > 1) ? '1 : '0;
@@ -131,7 +133,13 @@ module fz_regs
   logic [31:0] exec_data;
   logic [SW_TS_WORDS-1:0][31:0] sw_ts_words;
   logic [INPUT_TS_WORDS-1:0][31:0] input_ts_words;
+  logic [INPUT_EPOCH_WORDS-1:0][31:0] input_epoch_words;
   logic counter_clear;
+
+  // step epochs, the high word held by a read of the low word
+  fz_tb_t epoch_tb;
+  logic epoch_lo_read;
+  logic [NUM_DOMAINS-1:0][31:0] epoch_hi_r;
 
   // channel handshakes, closed in reset
   assign o_axil_awready = i_rst_n && !aw_held_r;
@@ -262,6 +270,8 @@ module fz_regs
       sw_ts_words[6] = {16'h0, sw_ts_r.entry.ts.frac};
       sw_ts_words[7] = sw_ts_r.entry.count[63:32];
       sw_ts_words[8] = sw_ts_r.entry.count[31:0];
+      sw_ts_words[9] = sw_ts_r.entry.epoch[63:32];
+      sw_ts_words[10] = sw_ts_r.entry.epoch[31:0];
     end
   end
 
@@ -274,6 +284,28 @@ module fz_regs
         input_ts_words[2+3*tb] = input_ts_r.ts[tb].sec[31:0];
         input_ts_words[3+3*tb] = {2'b00, input_ts_r.ts[tb].ns};
       end
+    end
+  end
+
+  always_comb begin
+    input_epoch_words = '0;
+    if (input_ts_full_r) begin
+      for (int tb = 0; tb < NUM_DOMAINS; tb++) begin
+        input_epoch_words[2*tb]   = input_ts_r.epoch[tb][63:32];
+        input_epoch_words[2*tb+1] = input_ts_r.epoch[tb][31:0];
+      end
+    end
+  end
+
+  assign epoch_tb = TB_W'(exec_addr[8:7]);
+  assign epoch_lo_read = read_exec && (exec_addr[15:9] == TB_BASE[15:9])
+                         && ({exec_addr[6:2], 2'b00} == TB_EPOCH_LO);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      epoch_hi_r <= '0;
+    end else if (epoch_lo_read) begin
+      epoch_hi_r[epoch_tb] <= i_time_bus.epoch[epoch_tb][63:32];
     end
   end
 
@@ -335,13 +367,27 @@ module fz_regs
       REG_SWTX_STATUS: local_data = {30'h0, i_swtx_busy};
       default: begin
         local_hit = 1'b0;
-        if (exec_byte_addr >= REG_SW_TS && exec_byte_addr <= SW_TS_LAST) begin
+        if (exec_byte_addr >= REG_SW_TS && exec_byte_addr <= SW_TS_END) begin
           local_hit  = 1'b1;
           local_data = sw_ts_padded[exec_addr[5:2]-REG_SW_TS[5:2]];
         end
         if (exec_byte_addr >= REG_INPUT_TS && exec_byte_addr <= INPUT_TS_LAST) begin
           local_hit  = 1'b1;
           local_data = input_ts_padded[exec_addr[5:2]];
+        end
+        if (exec_byte_addr >= REG_INPUT_EPOCH && exec_byte_addr <= INPUT_EPOCH_END) begin
+          local_hit  = 1'b1;
+          local_data = input_epoch_words[exec_addr[4:2]];
+        end
+        if (exec_addr[15:9] == TB_BASE[15:9]) begin
+          if ({exec_addr[6:2], 2'b00} == TB_EPOCH_LO) begin
+            local_hit  = 1'b1;
+            local_data = i_time_bus.epoch[epoch_tb][31:0];
+          end
+          if ({exec_addr[6:2], 2'b00} == TB_EPOCH_HI) begin
+            local_hit  = 1'b1;
+            local_data = epoch_hi_r[epoch_tb];
+          end
         end
         if (exec_addr[15:10] == SWTX_BASE[15:10]) begin
           local_hit = 1'b1;
@@ -561,6 +607,15 @@ module fz_regs
   a_command_one_cycle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_sw_cmd != '0) |=> (o_sw_cmd == '0))
   else $error("fz_regs: command held for more than one cycle");
+
+  a_epoch_hi_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !epoch_lo_read |=> $stable(epoch_hi_r))
+  else $error("fz_regs: high epoch word changed without a read of the low word");
+
+  a_sw_ts_epoch_bits :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    sw_ts_full_r |-> sw_ts_words[0][22:21] == sw_ts_words[10][1:0])
+  else $error("fz_regs: two-bit epoch of the transmit record differs from its full epoch");
 
   // requests taken and not yet answered, and how long a whole one waits
   logic [1:0] aw_open_r;

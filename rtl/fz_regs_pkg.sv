@@ -30,11 +30,14 @@ package fz_regs_pkg;
   localparam fz_reg_addr_t REG_SWQ_DATA = 16'h0080;
   localparam fz_reg_addr_t REG_SWQ_STATUS = 16'h0084;
   localparam fz_reg_addr_t REG_SW_TS = 16'h0090;
-  localparam int SW_TS_WORDS = 9;
+  localparam int SW_TS_WORDS = 11;
+  localparam int SW_TS_LAST_WORD = 8;
   localparam fz_reg_addr_t REG_INPUT_TS = 16'h00C0;
   localparam int INPUT_TS_WORDS = 13;
   localparam fz_reg_addr_t REG_SWTX_SEND = 16'h0100;
   localparam fz_reg_addr_t REG_SWTX_STATUS = 16'h0104;
+  localparam fz_reg_addr_t REG_INPUT_EPOCH = 16'h0140;
+  localparam int INPUT_EPOCH_WORDS = 8;
 
   // blocks
   localparam fz_reg_addr_t TB_BASE = 16'h0400;
@@ -63,6 +66,8 @@ package fz_regs_pkg;
   localparam logic [6:0] TB_PPS_CTRL = 7'h28;
   localparam logic [6:0] TB_PPS_COMPENSATION = 7'h2C;
   localparam logic [6:0] TB_PPS_WIDTH = 7'h30;
+  localparam logic [6:0] TB_EPOCH_LO = 7'h34;
+  localparam logic [6:0] TB_EPOCH_HI = 7'h38;
   localparam logic [6:0] TB_SET_SEC_HI = 7'h40;
   localparam logic [6:0] TB_SET_SEC_LO = 7'h44;
   localparam logic [6:0] TB_SET_NS = 7'h48;
