@@ -21,7 +21,7 @@ package fz_cpu_pkg;
   localparam int SWQ_WORDS = 1024;
   localparam int SWQ_ADDR_W = $clog2(SWQ_WORDS);
   localparam int SWQ_RECORDS = 64;
-  localparam int SWQ_META_WORDS = 6;
+  localparam int SWQ_META_WORDS = 8;
 
   typedef enum logic [1:0] {
     DEST_SW        = 2'd0,

@@ -520,6 +520,8 @@ module fz_msg_rx
     meta.words[3] = {2'b00, send_entry_r.ts.ns};
     meta.words[4] = send_entry_r.count[63:32];
     meta.words[5] = send_entry_r.count[31:0];
+    meta.words[6] = send_entry_r.epoch[63:32];
+    meta.words[7] = send_entry_r.epoch[31:0];
   end
 
   // a copy's record is written as its message leaves, so records stay in frame order
@@ -613,6 +615,11 @@ module fz_msg_rx
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (rate_drop || queue_drop) && decided_push |-> (dest != DEST_SW))
   else $error("fz_msg_rx: software frame both dropped and queued");
+
+  a_meta_epoch :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    meta_valid |-> (meta.words[0][27:26] == meta.words[7][1:0]) && (send_hit_r || meta.words[7:6] == '0))
+  else $error("fz_msg_rx: record epoch words disagree with the entry");
 
   a_copy_has_tlvs :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
