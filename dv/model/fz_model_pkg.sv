@@ -847,8 +847,13 @@ package fz_model_pkg;
     endfunction
   endclass
 
-  // software transmit timestamp record of the Registers chapter (SW_TS_0 to SW_TS_8)
-  function automatic void sw_ts_record(input int port, input fz_tx_result tx, output logic [31:0] words[9]);
+  // record sizes of the Registers and CPU path chapters
+  localparam int SW_TS_WORDS = 11;
+  localparam int SWQ_META_WORDS = 8;
+
+  // software transmit timestamp record of the Registers chapter (SW_TS_0 to SW_TS_10)
+  function automatic void sw_ts_record(input int port, input fz_tx_result tx,
+                                       output logic [31:0] words[SW_TS_WORDS]);
     words[0] = {
       1'b1,
       3'(port),
@@ -868,6 +873,8 @@ package fz_model_pkg;
     words[6] = {16'd0, tx.entry.ts.frac};
     words[7] = tx.entry.count[63:32];
     words[8] = tx.entry.count[31:0];
+    words[9] = tx.entry.epoch[63:32];
+    words[10] = tx.entry.epoch[31:0];
   endfunction
 
   // software receive queue: record metadata and the token bucket (CPU path)
@@ -875,7 +882,7 @@ package fz_model_pkg;
   // the record the CPU path chapter gives for a trapped frame and its store entry
   function automatic void swq_meta(const ref fz_bytes_t data, input int port, input bit ptp, input int tb,
                                    input logic [3:0] msg_type, input bit hit, input fz_ts_entry_t entry,
-                                   output logic [31:0] meta[6]);
+                                   output logic [31:0] meta[SWQ_META_WORDS]);
     meta[0] = 32'(data.size());
     meta[0][18:16] = 3'(port);
     meta[0][20] = ptp;
@@ -883,7 +890,7 @@ package fz_model_pkg;
     meta[0][23:22] = tb >= 0 ? 2'(tb) : 2'd0;
     meta[0][24] = hit;
     meta[0][31:28] = ptp ? msg_type : 4'd0;
-    for (int i = 1; i < 6; i++) meta[i] = 0;
+    for (int i = 1; i < SWQ_META_WORDS; i++) meta[i] = 0;
     if (hit) begin
       meta[0][25] = entry.tc_edit;
       meta[0][27:26] = entry.epoch[1:0];
@@ -892,6 +899,8 @@ package fz_model_pkg;
       meta[3] = {2'd0, entry.ts.ns};
       meta[4] = entry.count[63:32];
       meta[5] = entry.count[31:0];
+      meta[6] = entry.epoch[63:32];
+      meta[7] = entry.epoch[31:0];
     end
   endfunction
 
@@ -1111,7 +1120,8 @@ package fz_model_pkg;
     return 0;
   endfunction
 
-  localparam longint INPUT_SYNC_DELAY = 419_430;
+  // mean delay of the two-flop synchronizer, 4.8 ns rounded to 2^-16 ns
+  localparam longint INPUT_SYNC_DELAY = 314_573;
 
   // input timestamp: the time base in the edge's cycle, truncated to 2^-16 ns, less the input delay
   function automatic fz_ts_t input_timestamp(fz_time_t value, logic [31:0] delay);

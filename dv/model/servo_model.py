@@ -20,8 +20,8 @@ STEP_LIMIT = (10 ** 9 - 1) * 2 ** 17
 S32_MIN, S32_MAX = -(2 ** 31), 2 ** 31 - 1
 S64_MIN, S64_MAX = -(2.0 ** 63), 2.0 ** 63 - 1
 MEAS_PPS = 2
-# two cycles of the synchronizer, 6.4 ns in units of 2^-16 ns rounded down
-PPS_SYNC_DELAY = 419_430
+# mean delay of the synchronizer, 4.8 ns in units of 2^-16 ns rounded to the nearest
+PPS_SYNC_DELAY = 314_573
 
 # last cycle after the hand-over in which a phase change still cancels a measurement in the datapath,
 # by the decision it reached, and the first cycle after the hand-over at which it had been accepted
@@ -569,7 +569,7 @@ def closed_loop(arguments):
 
 PPS_CONFIG = dict(window=4, interval_log2=28, kp=32768, ki=65535, gate=0, step_threshold=0, lock_threshold=50,
                   holdover_timeout=10 ** 9, source_pps=1, slew_bound=2 ** 28)
-PPS_BOUND = (-1.1, 4.3)
+PPS_BOUND = (-2.7, 2.7)
 
 
 def pps_loop_run(ppb, seconds, phase_ns, slew_threshold, lead_ns=20_000):
@@ -588,9 +588,10 @@ def pps_loop_run(ppb, seconds, phase_ns, slew_threshold, lead_ns=20_000):
         per_cycle = plant.drift + plant.rate * 2.0 ** -32
         errors.append(plant.error + part * per_cycle)
 
-        # the reading is the time base two cycles after the cycle holding the edge, less 6.4 ns
-        reading = plant.error - part * 3.2 / float(1 + oscillator) + 2 * plant.rate * 2.0 ** -32
-        theta = math.floor(reading * 65536.0)
+        # the reading is the time base two cycles after the cycle holding the edge, less the synchronizer's
+        # compensation
+        shown = plant.error - part * 3.2 / float(1 + oscillator) + 2 * (3.2 + plant.rate * 2.0 ** -32)
+        theta = math.floor(shown * 65536.0) - PPS_SYNC_DELAY
         handed = rise + 12
         plant.advance(handed)
         if servo.guard_active(handed + 1):
