@@ -22,6 +22,14 @@ package fz_regmap_pkg;
   localparam logic [15:0] REG_INPUT_TS = 16'h00C0;
   localparam logic [15:0] REG_SWQ_DATA = 16'h0080;
   localparam logic [15:0] REG_SWQ_STATUS = 16'h0084;
+  localparam logic [15:0] REG_SW_TS = 16'h0090;
+  localparam logic [15:0] REG_INPUT_EPOCH = 16'h0140;
+
+  // record layouts: the transmit record's epoch words follow its last word, which pops it
+  localparam int SW_TS_LAST = 8;
+  localparam int INPUT_TS_WORDS = 13;
+  localparam int TB_EPOCH_LO = 16'h34;
+  localparam int TB_EPOCH_HI = 16'h38;
 
   localparam int PORT_COUNTERS = 27;
   localparam int GLOBAL_COUNTERS = 11;
@@ -78,6 +86,29 @@ package fz_regmap_pkg;
 
   function automatic logic [15:0] global_counter(int index);
     return 16'(16'h1400 + 4 * index);
+  endfunction
+
+  // INPUT_EPOCH words of time base t: bits 63:32, then 31:0
+  function automatic logic [15:0] input_epoch_reg(int tb, bit low);
+    return 16'(REG_INPUT_EPOCH + 8 * tb + (low ? 4 : 0));
+  endfunction
+
+  // i-th read of a software transmit record: the epoch words above the last word go first
+  function automatic int sw_ts_read_word(int i);
+    return i < 2 ? SW_TS_LAST + 1 + i : i - 2;
+  endfunction
+
+  // the two-bit epoch fields that earlier software reads
+  function automatic logic [1:0] tb_status_epoch_bits(logic [31:0] status, int tb);
+    return status[9+2*tb-:2];
+  endfunction
+
+  function automatic logic [1:0] swq_epoch_bits(logic [31:0] meta0);
+    return meta0[27:26];
+  endfunction
+
+  function automatic logic [1:0] sw_ts_epoch_bits(logic [31:0] word0);
+    return word0[22:21];
   endfunction
 
   // STORE_OCCUPANCY of bank p, bits 7:0

@@ -106,7 +106,7 @@ module `NEGATIVE_TOP;
         fz_bytes_t data = arrived.data;
         fz_rx_result rx = rx_model.predict(PORT, data, 0, settings, arrived.capture, 0);
         fz_bytes_t body = data;
-        logic [31:0] meta[6];
+        logic [31:0] meta[SWQ_META_WORDS];
         int found = -1;
         if (arrived.start_cycle < first || !rx.is_ptp) continue;
         repeat (4) void'(body.pop_back());

@@ -166,7 +166,7 @@ module tb_env_reset;
       // and reaches software untouched as a frame of no protocol
       begin
         int index = -1;
-        logic [31:0] meta[6];
+        logic [31:0] meta[SWQ_META_WORDS];
         fz_ts_entry_t none = '0;
         bit seen = 0;
         foreach (env.cpu_in.sent[i])

@@ -95,7 +95,7 @@ module `LEAN_TOP;
   endfunction
 
   // the first record not yet taken that holds the frame, its words against the model
-  function automatic int match_record(const ref fz_bytes_t body, const ref logic [31:0] meta[6],
+  function automatic int match_record(const ref fz_bytes_t body, const ref logic [31:0] meta[SWQ_META_WORDS],
                                       ref bit taken[int], input string what);
     int found = find_record(body, taken);
     env.checks.check(found >= 0, $sformatf("%s reached software untouched", what));
@@ -113,7 +113,7 @@ module `LEAN_TOP;
     fz_bytes_t data = arrived.data;
     fz_bytes_t body = strip_fcs(data);
     fz_rx_result rx = rx_model.predict(RX_PORT, data, 0, cfg, arrived.capture, 0);
-    logic [31:0] meta[6];
+    logic [31:0] meta[SWQ_META_WORDS];
     swq_meta(body, RX_PORT, 1, rx.tb, rx.ptp.msg_type, rx.insert, rx.entry, meta);
     return match_record(body, meta, taken, what);
   endfunction
@@ -223,7 +223,7 @@ module `LEAN_TOP;
     foreach (env.rx_in_mon[RX_PORT].frames[i]) begin
       fz_xgmii_frame arrived = env.rx_in_mon[RX_PORT].frames[i];
       fz_bytes_t body = strip_fcs(arrived.data);
-      logic [31:0] meta[6];
+      logic [31:0] meta[SWQ_META_WORDS];
       fz_ts_entry_t none = '0;
       if (arrived.start_cycle < first_edge) continue;
       swq_meta(body, RX_PORT, 0, -1, 0, 0, none, meta);
@@ -431,17 +431,17 @@ module `LEAN_TOP;
         env.checks.check(seen.data == sent && !tx.own && tx.insert && tx.consumer == CONS_SW,
                          "own Pdelay_Req leaves untouched and is timestamped for software");
         first = env.host.done.size();
-        for (int w = 0; w < 9; w++) env.host.read(16'(16'h0090 + 4 * w), 6000 + w);
+        for (int i = 0; i < SW_TS_WORDS; i++) env.host.read(16'(REG_SW_TS + 4 * sw_ts_read_word(i)), 6000 + i);
         run_until_idle(5_000);
         begin
-          logic [31:0] words[9];
+          logic [31:0] words[SW_TS_WORDS];
           sw_ts_record(TX_PORT, tx, words);
-          for (int w = 0; w < 9; w++)
-          env.checks.check(env.host.done[first+w].rdata == words[w], $sformatf(
+          for (int i = 0; i < SW_TS_WORDS; i++)
+          env.checks.check(env.host.done[first+i].rdata == words[sw_ts_read_word(i)], $sformatf(
                            "software timestamp word %0d reads %08h, model %08h",
-                           w,
-                           env.host.done[first+w].rdata,
-                           words[w]
+                           sw_ts_read_word(i),
+                           env.host.done[first+i].rdata,
+                           words[sw_ts_read_word(i)]
                            ));
         end
       end

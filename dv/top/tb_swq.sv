@@ -89,7 +89,7 @@ module tb_swq;
       fz_bytes_t data = arrived.data;
       fz_bytes_t body;
       fz_rx_result rx;
-      logic [31:0] meta[6];
+      logic [31:0] meta[SWQ_META_WORDS];
       bit hit;
       int found;
       if (arrived.start_cycle < first_edge) continue;
@@ -204,7 +204,7 @@ module tb_swq;
       service_queue();
       foreach (records[i])
       if (records[i].data == other) begin
-        logic [31:0] meta[6];
+        logic [31:0] meta[SWQ_META_WORDS];
         fz_ts_entry_t none = '0;
         swq_meta(other, STREAM_PORT, 0, -1, 0, 0, none, meta);
         taken[i] = 1;
@@ -438,29 +438,29 @@ module tb_swq;
       irq_cycle(8, 0, "SW_TS_OVERFLOW");
       for (int r = 0; r < SW_TS_HELD + 1; r++) begin
         int first = env.host.done.size();
-        for (int w = 0; w < 9; w++) env.host.read(16'(16'h0090 + 4 * w), 6000 + w);
+        for (int i = 0; i < SW_TS_WORDS; i++) env.host.read(16'(REG_SW_TS + 4 * sw_ts_read_word(i)), 6000 + i);
         run_until_idle(5_000);
         run_edges(20);
         if (r < SW_TS_HELD && r < sent.size()) begin
           fz_bytes_t data = sent[r].data;
           fz_drain_t drain = '0;
           fz_tx_result tx = tx_model.predict(TS_PORT, data, 0, cfg, sent[r].capture, drain);
-          logic [31:0] words[9];
+          logic [31:0] words[SW_TS_WORDS];
           sw_ts_record(TS_PORT, tx, words);
           env.checks.check(tx.insert && tx.consumer == CONS_SW, $sformatf(
                            "model timestamps frame %0d for software", r));
-          for (int w = 0; w < 9; w++)
-          env.checks.check(env.host.done[first+w].rdata == words[w], $sformatf(
+          for (int i = 0; i < SW_TS_WORDS; i++)
+          env.checks.check(env.host.done[first+i].rdata == words[sw_ts_read_word(i)], $sformatf(
                            "software timestamp record %0d word %0d reads %08h, model %08h",
                            r,
-                           w,
-                           env.host.done[first+w].rdata,
-                           words[w]
+                           sw_ts_read_word(i),
+                           env.host.done[first+i].rdata,
+                           words[sw_ts_read_word(i)]
                            ));
         end else begin
           env.checks.check(
-              env.host.done[first].rdata == 0, $sformatf(
-              "no record after %0d, word 0 reads %08h", SW_TS_HELD, env.host.done[first].rdata));
+              env.host.done[first+2].rdata == 0, $sformatf(
+              "no record after %0d, word 0 reads %08h", SW_TS_HELD, env.host.done[first+2].rdata));
         end
       end
       expected_sw_ts_overflow = SW_TS_FRAMES - SW_TS_HELD;

@@ -2,7 +2,7 @@
 
   // software's view of the queue: the word stream and the records cut from it
   class swq_record;
-    logic [31:0] meta[6];
+    logic [31:0] meta[SWQ_META_WORDS];
     fz_bytes_t data;
   endclass
 
@@ -29,11 +29,11 @@
         end
       end
     end
-    while (stream_words.size() >= 6) begin
+    while (stream_words.size() >= SWQ_META_WORDS) begin
       int length = stream_words[0][11:0];
       int frame_words = (length + 3) / 4;
       swq_record record;
-      if (stream_words.size() < 6 + frame_words) break;
+      if (stream_words.size() < SWQ_META_WORDS + frame_words) break;
       record = new();
       foreach (record.meta[i]) record.meta[i] = stream_words.pop_front();
       for (int k = 0; k < frame_words; k++) begin

@@ -112,7 +112,7 @@ module tb_swq_tlv;
       fz_bytes_t data = arrived.data;
       fz_rx_result rx = rx_model.predict(PORT, data, 0, cfg, arrived.capture, 0);
       fz_bytes_t body = data;
-      logic [31:0] meta[6];
+      logic [31:0] meta[SWQ_META_WORDS];
       int found = -1;
       bit response = 0;
       if (!rx.is_ptp || rx.ptp.msg_type != 4'h1) continue;

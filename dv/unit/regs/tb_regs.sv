@@ -29,6 +29,9 @@ module tb_regs;
   localparam int A_SWQ_STATUS = 'h0084;
   localparam int A_SW_TS = 'h0090;
   localparam int A_INPUT_TS = 'h00C0;
+  localparam int A_INPUT_EPOCH = 'h0140;
+  localparam int TB_EPOCH_LO = 'h34;
+  localparam int TB_EPOCH_HI = 'h38;
   localparam int A_SWTX_SEND = 'h0100;
   localparam int A_SWTX_STATUS = 'h0104;
   localparam int A_TB = 'h0400;
@@ -713,6 +716,7 @@ module tb_regs;
   function automatic fz_input_ts_t random_input_ts();
     fz_input_ts_t value;
     value = random_words(12);
+    for (int tb = 0; tb < NUM_DOMAINS; tb++) value.epoch[tb] = {$urandom(), $urandom()};
     return value;
   endfunction
 
@@ -737,13 +741,18 @@ module tb_regs;
       5: return {2'b00, value.entry.ts.ns};
       6: return {16'h0, value.entry.ts.frac};
       7: return value.entry.count[63:32];
+      9: return value.entry.epoch[63:32];
+      10: return value.entry.epoch[31:0];
       default: return value.entry.count[31:0];
     endcase
   endfunction
 
+  // words 0 to 12 of the record, then INPUT_EPOCH_0 to INPUT_EPOCH_7 as words 13 to 20
   function automatic logic [31:0] input_ts_word(input fz_input_ts_t value, input int word);
     int tb = (word - 1) / 3;
     if (word == 0) return {1'b1, 29'h0, value.source};
+    if (word > 12) return (word - 13) % 2 ? value.epoch[(word-13)/2][31:0] :
+        value.epoch[(word-13)/2][63:32];
     case ((word - 1) % 3)
       0: return {value.ts[tb].frac, value.ts[tb].sec[47:32]};
       1: return value.ts[tb].sec[31:0];
@@ -784,6 +793,7 @@ module tb_regs;
     read_expect(A_SWTX_SEND, 0, OKAY);
     read_expect(A_SWTX_STATUS, 0, OKAY);
     read_expect(A_DRAIN_STATUS, 1, OKAY);
+    for (int tb = 0; tb < NUM_DOMAINS; tb++) read_expect(A_TB + 'h80 * tb + TB_EPOCH_HI, 0, OKAY);
     check_all_rw();
     check_cfg();
   endtask
@@ -794,12 +804,13 @@ module tb_regs;
         'h004C,
         'h006C,
         'h0088,
-        'h00B4,
+        'h00BC,
         'h00F4,
         'h0108,
         'h0200,
         'h03FC,
-        'h0434,
+        'h013C,
+        'h0160,
         'h043C,
         'h046C,
         'h0600,
@@ -950,6 +961,28 @@ module tb_regs;
     if (command_seen != 1) fail("lane-masked command not seen once");
   endtask
 
+  // TB_EPOCH_LO returns the low word and holds the high word of the same value for TB_EPOCH_HI, also
+  // when the epoch carries into the high word between the two reads
+  task automatic phase_epochs();
+    for (int tb = 0; tb < NUM_DOMAINS; tb++) begin
+      int base = A_TB + 'h80 * tb;
+      fz_epoch_t earlier = {32'($urandom_range(0, 1 << 20)), 32'hFFFF_FFFF - 32'($urandom_range(0, 1))};
+      fz_epoch_t later = earlier + 64'd2;
+      read_expect(base + TB_EPOCH_HI, 0, OKAY);
+      @(negedge clk);
+      time_bus.epoch[tb] = earlier;
+      read_expect(base + TB_EPOCH_LO, earlier[31:0], OKAY);
+      @(negedge clk);
+      time_bus.epoch[tb] = later;
+      read_expect(base + TB_EPOCH_HI, earlier[63:32], OKAY);
+      read_expect(base + TB_EPOCH_HI, earlier[63:32], OKAY);
+      read_expect(base + TB_EPOCH_LO, later[31:0], OKAY);
+      read_expect(base + TB_EPOCH_HI, later[63:32], OKAY);
+      checks++;
+      if (earlier[63:32] == later[63:32]) fail("epoch case without a carry");
+    end
+  endtask
+
   task automatic phase_snapshot();
     snapshot = {
       $urandom(),
@@ -1031,6 +1064,7 @@ module tb_regs;
                 servo_status.holdover,
                 servo_status.locked
                 }, OKAY);
+    phase_epochs();
     @(negedge clk);
     servo_status = '0;
     repeat (3) @(posedge clk);
@@ -1157,15 +1191,23 @@ module tb_regs;
     read_expect(A_SWQ_STATUS, 0, OKAY);
   endtask
 
-  // the record at the head of its queue: words in random order, some twice, the last word last
+  function automatic int record_address(input bit input_record, input int word);
+    if (input_record) return word > 12 ? A_INPUT_EPOCH + 4 * (word - 13) : A_INPUT_TS + 4 * word;
+    return A_SW_TS + 4 * word;
+  endfunction
+
+  // the record at the head of its queue: words in random order, some twice, the epoch words among
+  // them, the last word last
   task automatic read_record(input bit input_record, input int reads);
-    int base = input_record ? A_INPUT_TS : A_SW_TS;
     int last_word = input_record ? 12 : 8;
+    int words = input_record ? 21 : 11;
     repeat (reads) begin
-      int word = $urandom_range(0, last_word - 1);
-      read_expect(base + 4 * word, record_word(input_record, word), OKAY);
+      int word = $urandom_range(0, words - 2);
+      if (word >= last_word) word++;
+      read_expect(record_address(input_record, word), record_word(input_record, word), OKAY);
     end
-    read_expect(base + 4 * last_word, record_word(input_record, last_word), OKAY);
+    read_expect(record_address(input_record, last_word), record_word(input_record, last_word),
+                OKAY);
   endtask
 
   function automatic logic [31:0] record_word(input bit input_record, input int word);
@@ -1180,20 +1222,23 @@ module tb_regs;
     end
     while (sw_ts_source.size() != 0 || sw_ts_loaded.size() != 0) begin
       repeat (3) @(posedge clk);
-      read_record(0, 12);
+      read_record(0, 16);
       void'(sw_ts_loaded.pop_front());
     end
     while (input_ts_source.size() != 0 || input_ts_loaded.size() != 0) begin
       repeat (3) @(posedge clk);
-      read_record(1, 16);
+      read_record(1, 30);
       void'(input_ts_loaded.pop_front());
     end
     // nothing held
     repeat (3) @(posedge clk);
     read_expect(A_SW_TS, 0, OKAY);
     read_expect(A_SW_TS + 32, 0, OKAY);
+    read_expect(A_SW_TS + 36, 0, OKAY);
+    read_expect(A_SW_TS + 40, 0, OKAY);
     read_expect(A_INPUT_TS, 0, OKAY);
     read_expect(A_INPUT_TS + 48, 0, OKAY);
+    for (int word = 0; word < 8; word++) read_expect(A_INPUT_EPOCH + 4 * word, 0, OKAY);
   endtask
 
   task automatic phase_transmit();
