@@ -15,7 +15,6 @@ module `PROTO_TOP;
   localparam int CASE = `PROTO_CASE;
   localparam logic [7:0] DOMAIN_BASE = 8'd50;
   localparam logic [15:0] REG_SWTX_SEND = 16'h0100;
-  localparam logic [15:0] REG_SW_TS = 16'h0090;
   // the switch sends a frame from the CPU port at most one maximum-size frame late
   localparam int SWITCH_HOLD = 385;
   localparam int BANK_DEPTH = 64;
@@ -793,189 +792,294 @@ module `PROTO_TOP;
                      ));
   endtask
 
-  // the low two bits of the step epoch in software's records
+  // step epochs of software's records against TB_EPOCH_LO and TB_EPOCH_HI
 
   localparam int EPOCH_TB = 0;
+  localparam int OTHER_TB = 1;
   localparam int RX_PORT = 2;
   localparam int TS_PORT = 3;
+  // age of each stage's records at the end, in phase changes of EPOCH_TB; the last stage is current
+  localparam int STAGES = 22;
+  localparam int AGES[STAGES] = '{
+      1030, 1024, 520, 512, 264, 256, 130, 128, 64, 33, 32, 17, 16, 12, 9, 8, 5, 4, 3, 2, 1, 0
+  };
+  localparam logic [31:0] SLEW_AMOUNT = 32'd400 << 16;
 
-  typedef enum int {
-    COMMAND_STEP,
-    COMMAND_SLEW,
-    COMMAND_RATE,
-    COMMAND_BAD_STEP
-  } command_e;
+  typedef struct {
+    logic [63:0] value;
+    bit ok;
+  } epoch_read_t;
+
+  // reads in one batch, in the order given; ok only if every read answered OKAY
+  task automatic read_batch(input logic [15:0] addresses[$], output logic [31:0] values[$],
+                            output bit ok);
+    int first = env.host.done.size();
+    foreach (addresses[i]) env.host.read(addresses[i], 7100 + i);
+    run_until_idle(5_000);
+    values.delete();
+    ok = env.host.done.size() == first + addresses.size();
+    foreach (addresses[i]) begin
+      values.push_back(env.host.done[first+i].rdata);
+      ok &= env.host.done[first+i].resp == 2'b00;
+    end
+  endtask
+
+  // TB_EPOCH_LO, then TB_EPOCH_HI, as software reads a time base's epoch
+  task automatic read_epoch(input int tb, output epoch_read_t epoch);
+    logic [15:0] addresses[$] = '{tb_reg(tb, TB_EPOCH_LO), tb_reg(tb, TB_EPOCH_HI)};
+    logic [31:0] values[$];
+    read_batch(addresses, values, epoch.ok);
+    epoch.value = {values[1], values[0]};
+  endtask
+
+  // one TB_COMMAND write: 0 step, 1 slew, 2 set-time, 3 step and slew together; each applies one phase
+  // change to the time bases of the mask
+  function automatic void phase_command(int kind, logic [NUM_DOMAINS-1:0] mask);
+    logic [31:0] bits = 0;
+    case (kind % 4)
+      0: bits = 32'(mask) << 4;
+      1: bits = 32'(mask) << 12;
+      2: bits = 32'(mask);
+      default: bits = (32'(mask) << 4) | (32'(mask) << 12);
+    endcase
+    env.host.write(REG_TB_COMMAND, bits);
+  endfunction
+
+  function automatic void load_shadows(int tb);
+    env.host.write(tb_reg(tb, 16'h40), 32'd0);
+    env.host.write(tb_reg(tb, 16'h44), 32'd1_000 + 32'(tb));
+    env.host.write(tb_reg(tb, 16'h48), 32'd0);
+    env.host.write(tb_reg(tb, 16'h4C), 32'd0);
+    env.host.write(tb_reg(tb, 16'h50), {($urandom_range(1) == 1), 31'd0});
+    env.host.write(tb_reg(tb, 16'h54), 32'd0);
+    env.host.write(tb_reg(tb, 16'h58), 32'd0);
+    env.host.write(tb_reg(tb, 16'h5C), 32'd0);
+    env.host.write(tb_reg(tb, 16'h64), 32'd0);
+    env.host.write(tb_reg(tb, 16'h68), SLEW_AMOUNT);
+  endfunction
 
   task automatic case_epoch_bits();
-    localparam int STAGES = 10;
-    command_e commands[STAGES] = '{
-        COMMAND_STEP,
-        COMMAND_STEP,
-        COMMAND_RATE,
-        COMMAND_SLEW,
-        COMMAND_STEP,
-        COMMAND_BAD_STEP,
-        COMMAND_STEP,
-        COMMAND_STEP,
-        COMMAND_SLEW,
-        COMMAND_STEP
-    };
-    int epoch = 0;
-    int epoch_at[STAGES];
-    logic [31:0] sw_words[STAGES][9];
-    fz_xgmii_frame sw_frames[$];
-    fz_xgmii_frame rx_frames[$];
+    longint unsigned epoch[NUM_DOMAINS] = '{default: 0};
+    longint unsigned epoch_at[STAGES][NUM_DOMAINS];
+    epoch_read_t read_at[STAGES];
+    logic [31:0] sw_words[STAGES][SW_TS_WORDS];
+    logic [31:0] input_words[STAGES][INPUT_TS_WORDS];
+    logic [63:0] input_epochs[STAGES][NUM_DOMAINS];
+    bit sw_read_ok[STAGES];
+    bit input_read_ok[STAGES];
+    fz_xgmii_frame sw_frames[STAGES];
+    fz_xgmii_frame rx_frames[STAGES];
+    epoch_read_t final_read[NUM_DOMAINS];
     logic [31:0] status;
-    int looks_current = 0;
-    int looks_current_model = 0;
-    int ages_right = 0;
-    int ages_checked = 0;
+    int judged = 0;
+    int judged_current = 0;
+    int stale_passed = 0;
+    int current_missed = 0;
+    int stale_by_bits = 0;
     bit taken[int];
     base_config();
     cfg.port[RX_PORT].sw_timestamps = 1;
     cfg.port[TS_PORT].sw_timestamps = 1;
+    // the stages come faster than the bucket's tokens
+    cfg.port[RX_PORT].rate_period = 0;
     configure_and_wait_drain();
     env.time_checker.domains_follow_free = 0;
+
+    // every 1PPS edge accepted, shadows for commands of zero effect on time bases 0 and 1
+    env.host.write(REG_PPS_IN_CTRL, {16'd0, 8'd4, 7'd0, 1'b1});
+    env.host.write(REG_PPS_WINDOW, 32'd0);
+    load_shadows(EPOCH_TB);
+    load_shadows(OTHER_TB);
+    env.pps_source.width_cycles = 100;
+    run_until_idle(20_000);
 
     for (int k = 0; k < STAGES; k++) begin
       fz_frame sync = ptp_frame(4'h0, cfg.tb[EPOCH_TB].domain, k, 64'h0050_C2FF_FE00_0700);
       fz_frame request = ptp_frame(4'h1, cfg.tb[EPOCH_TB].domain, k, 64'h0050_C2FF_FE00_0701);
       int rx_before = env.rx_in_mon[RX_PORT].frames.size();
       int tx_before = env.pcs_tx_mon[TS_PORT].frames.size();
+      int edges_before = env.pps_source.edges.size();
+      int burst = k + 1 < STAGES ? AGES[k] - AGES[k+1] : 0;
       epoch_at[k] = epoch;
+
+      // a receive record, a transmit record and a 1PPS record, each taken at this epoch
       env.queue_rx(RX_PORT, sync.build_with_fcs());
       env.queue_tx(TS_PORT, request.build_with_fcs());
+      env.pps_source.schedule(env.edge_count + 20);
       run_until_idle(5_000);
       run_edges(500);
       env.checks.check(
           env.rx_in_mon[RX_PORT].frames.size() == rx_before + 1 &&
-                       env.pcs_tx_mon[TS_PORT].frames.size() == tx_before + 1,
-          $sformatf("stage %0d: one Sync in and one Delay_Req out", k));
+          env.pcs_tx_mon[TS_PORT].frames.size() == tx_before + 1 &&
+          env.pps_source.edges.size() == edges_before + 1,
+          $sformatf("stage %0d: one Sync in, one Delay_Req out and one 1PPS edge", k));
       if (env.rx_in_mon[RX_PORT].frames.size() > rx_before)
-        rx_frames.push_back(env.rx_in_mon[RX_PORT].frames[rx_before]);
+        rx_frames[k] = env.rx_in_mon[RX_PORT].frames[rx_before];
       if (env.pcs_tx_mon[TS_PORT].frames.size() > tx_before)
-        sw_frames.push_back(env.pcs_tx_mon[TS_PORT].frames[tx_before]);
+        sw_frames[k] = env.pcs_tx_mon[TS_PORT].frames[tx_before];
+      read_epoch(EPOCH_TB, read_at[k]);
+      env.checks.check(read_at[k].ok && read_at[k].value == epoch[EPOCH_TB], $sformatf(
+                       "stage %0d: TB_EPOCH reads %0d (%s), model %0d",
+                       k,
+                       read_at[k].value,
+                       read_at[k].ok ? "OKAY" : "error response",
+                       epoch[EPOCH_TB]
+                       ));
 
-      // the software timestamp record, read now so that none is lost for room
-      begin
-        int first = env.host.done.size();
-        for (int w = 0; w < 9; w++) env.host.read(16'(REG_SW_TS + 4 * w), 6000 + w);
-        run_until_idle(5_000);
-        for (int w = 0; w < 9; w++) sw_words[k][w] = env.host.done[first+w].rdata;
+      // the burst of phase changes, with a rate command and an ignored step that leave the epoch
+      for (int n = 0; n < burst; n++) begin
+        phase_command(k + n, n == 0 && k % 3 == 0 ? 4'b0011 : 4'b0001);
+        epoch[EPOCH_TB]++;
+        if (n == 0 && k % 3 == 0) epoch[OTHER_TB]++;
       end
-      read_register(REG_TB_STATUS, status);
-      env.checks.check(
-          status[9+2*EPOCH_TB-:2] == 2'(epoch), $sformatf(
-          "stage %0d: TB_STATUS epoch bits %0d, model %0d", k, status[9+2*EPOCH_TB-:2], epoch % 4));
+      if (k % 5 == 1) begin
+        env.host.write(tb_reg(EPOCH_TB, 16'h60), 32'd1_000);
+        env.host.write(REG_TB_COMMAND, 32'(1 << (8 + EPOCH_TB)));
+        env.host.write(tb_reg(EPOCH_TB, 16'h58), 32'd1_000_000_000);
+        env.host.write(REG_TB_COMMAND, 32'(1 << (4 + EPOCH_TB)));
+        env.host.write(tb_reg(EPOCH_TB, 16'h58), 32'd0);
+      end
+      run_until_idle(50_000);
+      run_edges(50);
 
-      // one command: a step of zero, a slew, a rate word or a step whose nanoseconds are out of range
-      case (commands[k])
-        COMMAND_STEP: begin
-          env.host.write(tb_reg(EPOCH_TB, 16'h50), {($urandom_range(1) == 1), 31'd0});
-          env.host.write(tb_reg(EPOCH_TB, 16'h54), 32'd0);
-          env.host.write(tb_reg(EPOCH_TB, 16'h58), 32'd0);
-          env.host.write(tb_reg(EPOCH_TB, 16'h5C), 32'd0);
-          env.host.write(REG_TB_COMMAND, 32'(1 << (4 + EPOCH_TB)));
-          epoch++;
+      // the transmit and 1PPS records waited in their buffers through the burst; epoch words first,
+      // because the last word pops the record
+      begin
+        logic [15:0] addresses[$];
+        logic [31:0] values[$];
+        for (int i = 0; i < SW_TS_WORDS; i++)
+          addresses.push_back(16'(REG_SW_TS + 4 * sw_ts_read_word(i)));
+        read_batch(addresses, values, sw_read_ok[k]);
+        for (int i = 0; i < SW_TS_WORDS; i++) sw_words[k][sw_ts_read_word(i)] = values[i];
+        addresses.delete();
+        for (int t = 0; t < NUM_DOMAINS; t++) begin
+          addresses.push_back(input_epoch_reg(t, 0));
+          addresses.push_back(input_epoch_reg(t, 1));
         end
-        COMMAND_SLEW: begin
-          env.host.write(tb_reg(EPOCH_TB, 16'h64), 32'd0);
-          env.host.write(tb_reg(EPOCH_TB, 16'h68), 32'd400 << 16);
-          env.host.write(REG_TB_COMMAND, 32'(1 << (12 + EPOCH_TB)));
-          epoch++;
-        end
-        COMMAND_RATE: begin
-          env.host.write(tb_reg(EPOCH_TB, 16'h60), 32'd1_000);
-          env.host.write(REG_TB_COMMAND, 32'(1 << (8 + EPOCH_TB)));
-        end
-        default: begin
-          env.host.write(tb_reg(EPOCH_TB, 16'h50), 32'd0);
-          env.host.write(tb_reg(EPOCH_TB, 16'h54), 32'd0);
-          env.host.write(tb_reg(EPOCH_TB, 16'h58), 32'd1_000_000_000);
-          env.host.write(tb_reg(EPOCH_TB, 16'h5C), 32'd0);
-          env.host.write(REG_TB_COMMAND, 32'(1 << (4 + EPOCH_TB)));
-        end
-      endcase
-      run_until_idle(5_000);
-      run_edges(200);
+        for (int w = 0; w < INPUT_TS_WORDS; w++) addresses.push_back(16'(REG_INPUT_TS + 4 * w));
+        read_batch(addresses, values, input_read_ok[k]);
+        for (int t = 0; t < NUM_DOMAINS; t++) input_epochs[k][t] = {values[2*t], values[2*t+1]};
+        for (int w = 0; w < INPUT_TS_WORDS; w++) input_words[k][w] = values[2*NUM_DOMAINS+w];
+      end
+    end
+
+    for (int t = 0; t < NUM_DOMAINS; t++) begin
+      read_epoch(t, final_read[t]);
+      env.checks.check(final_read[t].ok && final_read[t].value == epoch[t], $sformatf(
+                       "time base %0d: TB_EPOCH reads %0d at the end, model %0d",
+                       t,
+                       final_read[t].value,
+                       epoch[t]
+                       ));
     end
     read_register(REG_TB_STATUS, status);
-    env.checks.check(status[9+2*EPOCH_TB-:2] == 2'(epoch), $sformatf(
-                     "after %0d phase changes: TB_STATUS epoch bits %0d, model %0d",
-                     epoch,
-                     status[9+2*EPOCH_TB-:2],
-                     epoch % 4
-                     ));
+    for (int t = 0; t < NUM_DOMAINS; t++)
+      env.checks.check(tb_status_epoch_bits(status, t) == 2'(epoch[t]), $sformatf(
+                       "time base %0d: TB_STATUS epoch bits %0d, model %0d",
+                       t,
+                       tb_status_epoch_bits(status, t),
+                       epoch[t] % 4
+                       ));
     service_queue();
 
-    // each record against the models, then software's judgement of its age from the two bits
+    // every record against the models, then software's judgement: current exactly when its epoch
+    // equals the one read, at its own stage and at the end
     for (int k = 0; k < STAGES; k++) begin
-      logic [31:0] meta[6];
-      logic [1:0] rx_bits = 'x;
-      logic [1:0] tx_bits = 'x;
-      int age = epoch - epoch_at[k];
-      if (k < rx_frames.size()) begin
+      logic [63:0] held[3] = '{default: 'x};
+      logic [1:0] bits[2] = '{default: 'x};
+      string kinds[3] = '{"receive", "transmit", "1PPS"};
+      longint unsigned age = epoch[EPOCH_TB] - epoch_at[k][EPOCH_TB];
+      if (rx_frames[k] != null) begin
+        logic [31:0] meta[SWQ_META_WORDS];
         fz_bytes_t data = rx_frames[k].data;
         fz_bytes_t body = strip_fcs(data);
         fz_rx_result rx = rx_model.predict(RX_PORT, data, 0, cfg, rx_frames[k].capture, 0);
-        int found = -1;
+        int found = find_record(body, taken, RX_PORT);
         swq_meta(body, RX_PORT, rx.is_ptp, rx.tb, rx.ptp.msg_type, rx.insert, rx.entry, meta);
-        foreach (records[i])
-        if (!taken.exists(i) && records[i].data == body) begin
-          taken[i] = 1;
-          found = i;
-          break;
-        end
         env.checks.check(
-            found >= 0 && rx.insert && records[found].meta == meta && rx.entry.epoch == 64'(epoch_at[k]),
-            $sformatf("stage %0d: receive record equals the model, entry epoch %0d", k, epoch_at[k]
-            ));
-        if (found >= 0) rx_bits = records[found].meta[0][27:26];
-        if (found >= 0 && records[found].meta != meta)
-          env.checks.note($sformatf("stage %0d: record %p, model %p", k, records[found].meta, meta
-                          ));
+            found >= 0 && rx.insert && records[found].meta == meta &&
+            rx.entry.epoch == epoch_at[k][EPOCH_TB], $sformatf(
+            "stage %0d: receive record equals the model, entry epoch %0d", k, epoch_at[k][EPOCH_TB]));
+        if (found >= 0) begin
+          held[0] = {records[found].meta[6], records[found].meta[7]};
+          bits[0] = swq_epoch_bits(records[found].meta[0]);
+          if (records[found].meta != meta)
+            env.checks.note($sformatf("stage %0d: record %p, model %p", k, records[found].meta, meta));
+        end
       end
-      if (k < sw_frames.size()) begin
-        logic [31:0] words[9];
+      if (sw_frames[k] != null) begin
+        logic [31:0] words[SW_TS_WORDS];
         fz_drain_t drain = '0;
-        fz_tx_result tx = tx_model.predict(
-            TS_PORT, sw_frames[k].data, 0, cfg, sw_frames[k].capture, drain
-        );
+        fz_tx_result tx = tx_model.predict(TS_PORT, sw_frames[k].data, 0, cfg, sw_frames[k].capture,
+                                           drain);
         sw_ts_record(TS_PORT, tx, words);
         env.checks.check(
-            sw_words[k] == words && tx.entry.epoch == 64'(epoch_at[k]), $sformatf(
-            "stage %0d: software timestamp record equals the model, entry epoch %0d", k, epoch_at[k]
+            sw_read_ok[k] && sw_words[k] == words && tx.entry.epoch == epoch_at[k][EPOCH_TB],
+            $sformatf("stage %0d: software timestamp record equals the model, entry epoch %0d", k,
+                      epoch_at[k][EPOCH_TB]));
+        held[1] = {sw_words[k][9], sw_words[k][10]};
+        bits[1] = sw_ts_epoch_bits(sw_words[k][0]);
+      end
+      begin
+        bit epochs_right = 1;
+        for (int t = 0; t < NUM_DOMAINS; t++) epochs_right &= input_epochs[k][t] == epoch_at[k][t];
+        env.checks.check(
+            input_read_ok[k] && input_words[k][0] == 32'h8000_0000 && epochs_right, $sformatf(
+            "stage %0d: 1PPS record word 0 %08h, epochs %0d %0d %0d %0d, model %0d %0d %0d %0d",
+            k,
+            input_words[k][0],
+            input_epochs[k][0],
+            input_epochs[k][1],
+            input_epochs[k][2],
+            input_epochs[k][3],
+            epoch_at[k][0],
+            epoch_at[k][1],
+            epoch_at[k][2],
+            epoch_at[k][3]
             ));
-        tx_bits = sw_words[k][0][22:21];
+        held[2] = input_epochs[k][EPOCH_TB];
       end
-      env.checks.check(rx_bits === 2'(epoch_at[k]) && tx_bits === 2'(epoch_at[k]), $sformatf(
-                       "stage %0d: record epoch bits %0d and %0d, model %0d",
+      env.checks.check(bits[0] === 2'(epoch_at[k][EPOCH_TB]) && bits[1] === 2'(epoch_at[k][EPOCH_TB]),
+                       $sformatf(
+                       "stage %0d: two-bit epoch fields %0d and %0d, model %0d",
                        k,
-                       rx_bits,
-                       tx_bits,
-                       epoch_at[k] % 4
+                       bits[0],
+                       bits[1],
+                       epoch_at[k][EPOCH_TB] % 4
                        ));
-      // software takes the age as the difference of the bits, which is right below four phase changes
-      if (age < 4) begin
-        ages_checked++;
-        if (2'(status[9+2*EPOCH_TB-:2] - rx_bits) == 2'(age)) ages_right++;
+      for (int r = 0; r < 3; r++) begin
+        bit current_then = held[r] === read_at[k].value;
+        bit current_now = held[r] === final_read[EPOCH_TB].value;
+        env.checks.check(current_then && current_now == (age == 0), $sformatf(
+                         "stage %0d: %s record epoch %0d, %0d phase changes old: %s at its stage, %s at the end",
+                         k,
+                         kinds[r],
+                         held[r],
+                         age,
+                         current_then ? "current" : "stale",
+                         current_now ? "current" : "stale"
+                         ));
+        judged++;
+        if (age == 0) judged_current++;
+        if (current_now && age != 0) stale_passed++;
+        if (!current_now && age == 0) current_missed++;
       end
-      if (rx_bits === status[9+2*EPOCH_TB-:2] && age != 0) looks_current++;
-      if (age != 0 && age % 4 == 0) looks_current_model++;
+      if (age != 0 && age % 4 == 0) stale_by_bits++;
     end
-    env.checks.check(ages_checked > 0 && ages_right == ages_checked, $sformatf(
-                     "%0d of %0d records fewer than four phase changes old show their age",
-                     ages_right,
-                     ages_checked
+    env.checks.check(judged == 3 * STAGES && judged_current == 3 && stale_passed == 0 &&
+                         current_missed == 0, $sformatf(
+                     "%0d records judged, %0d current: %0d stale records pass for current, %0d current ones do not",
+                     judged,
+                     judged_current,
+                     stale_passed,
+                     current_missed
                      ));
-    env.checks.check(looks_current == looks_current_model && looks_current_model > 0, $sformatf(
-                     "%0d records four or eight phase changes old look current, model %0d",
-                     looks_current,
-                     looks_current_model
-                     ));
-    env.checks.note(
-        $sformatf(
-        "%0d phase changes, %0d records that look current and are not", epoch, looks_current));
+    env.checks.note($sformatf(
+                    "%0d phase changes of time base %0d; %0d stages hold records that the two-bit fields would take as current",
+                    epoch[EPOCH_TB],
+                    EPOCH_TB,
+                    stale_by_bits
+                    ));
   endtask
 
   task automatic run_test();
