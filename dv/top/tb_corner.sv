@@ -25,7 +25,7 @@ module `CORNER_TOP;
   localparam logic [7:0] DOMAIN_OTHER = 8'd31;
   localparam int DELAY_REQ_INTERVAL = 4000;
   localparam int FIRST_DELAY_REQ = 3000;
-  localparam int PPS_INPUT_DELAY = 419_430;
+  localparam int PPS_INPUT_DELAY = INPUT_SYNC_DELAY;
   localparam int BANK_DEPTH = 64;
 
   fz_cfg_t cfg;

@@ -8,7 +8,7 @@ module tb_pps_in;
   localparam int EDGES = 6;
   localparam int EDGE_GAP = 2_000;
   localparam int FILTER = 3;
-  localparam s128_t SYNC_DELAY = 419_430;
+  localparam s128_t SYNC_DELAY = INPUT_SYNC_DELAY;
 
   fz_cfg_t cfg;
   fz_config_writer writer;

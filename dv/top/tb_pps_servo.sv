@@ -17,6 +17,11 @@ module tb_pps_servo;
   localparam logic [31:0] HOLDOVER_TIMEOUT = 32'd1_000_000_000;
   localparam int TAIL_CYCLES = 2_000;
   localparam u128_t FRAC_PER_SEC = 128'd1_000_000_000 << 32;
+  // the synchronized level shows 3.2 to 6.4 ns after the edge, 4.8 ns on average
+  localparam real SYNC_MEAN_NS = 4.8;
+  // truncation of the timestamp to 2^-16 ns and the rounding of the compensation
+  localparam real QUANT_TOLERANCE_NS = 3.1e-5;
+  localparam real QUANT_HALF_RANGE_NS = 1.6;
 
   fz_cfg_t cfg;
   fz_config_writer writer;
@@ -28,6 +33,9 @@ module tb_pps_servo;
   fz_tb_t last_command_tb;
   bit pin_seen;
   longint unsigned sync_cycle;
+  // the bus in the cycle that holds the pin edge and in the cycle that shows it synchronized
+  fz_time_bus_t edge_bus;
+  fz_time_bus_t sync_bus;
   fz_meas_t meas_seen[$];
   fz_servo_cmd_t commands_seen[$];
   longint unsigned command_cycles[$];
@@ -54,7 +62,9 @@ module tb_pps_servo;
         if (pps_in && !pin_seen) begin
           pin_seen   = 1;
           sync_cycle = probe_cycle + 2;
+          edge_bus   = time_bus_probe;
         end
+        if (probe_cycle == sync_cycle) sync_bus = time_bus_probe;
         if (probe_cycle == sync_cycle)
           for (int t = 0; t < 2; t++)
           $fwrite(
@@ -201,6 +211,7 @@ module tb_pps_servo;
     logic [31:0] status_after;
     logic [31:0] irq_status;
     logic [31:0] discards;
+    logic [31:0] epoch_words[2][2];
     int status;
     harness_setup("tb_pps_servo");
     watchdog_edges = 400_000;
@@ -264,6 +275,10 @@ module tb_pps_servo;
     run_edges(16_000);
     tracking = 0;
     read_register(REG_TB_STATUS, status_after);
+    for (int t = 0; t < 2; t++) begin
+      read_register(tb_reg(t, TB_EPOCH_LO), epoch_words[t][0]);
+      read_register(tb_reg(t, TB_EPOCH_HI), epoch_words[t][1]);
+    end
     read_register(REG_IRQ_STATUS, irq_status);
     read_register(global_counter(GCNT_EPOCH_DISCARD), discards);
     run_edges(TAIL_CYCLES);
@@ -279,6 +294,36 @@ module tb_pps_servo;
                      "1PPS measurements and servo commands agree with the double-precision model: ",
                      servo_log_path
                      });
+
+    // each reading against the time error at the edge: the pin changes at a clock edge, the start of
+    // its cycle, so the reading is high by the synchronizer's largest delay less its mean
+    foreach (meas_seen[i]) begin
+      int t = int'(meas_seen[i].tb);
+      s128_t offset_in_second = s128_t'(time_total(edge_bus.dom[t]) % FRAC_PER_SEC);
+      s128_t two_cycles = s128_t'(time_total(sync_bus.dom[t]) - time_total(edge_bus.dom[t]));
+      real error_ns;
+      real reading_ns = real'($signed(meas_seen[i].master_to_slave)) / 131072.0;
+      real quant_ns;
+      real expected_ns;
+      string summary;
+      if (offset_in_second > s128_t'(FRAC_PER_SEC / 2)) offset_in_second -= s128_t'(FRAC_PER_SEC);
+      error_ns = real'(offset_in_second) / 4294967296.0;
+      quant_ns = reading_ns - error_ns;
+      expected_ns = real'(two_cycles) / 4294967296.0 - SYNC_MEAN_NS;
+      summary = $sformatf(
+          "time base %0d: reading %.6f ns at a time error of %.6f ns, %.6f ns more, %.6f expected",
+          t,
+          reading_ns,
+          error_ns,
+          quant_ns,
+          expected_ns
+      );
+      env.checks.note(summary);
+      env.checks.check(
+          quant_ns - expected_ns <= QUANT_TOLERANCE_NS && expected_ns - quant_ns <= QUANT_TOLERANCE_NS
+          && quant_ns > -QUANT_HALF_RANGE_NS && quant_ns <= QUANT_HALF_RANGE_NS + QUANT_TOLERANCE_NS,
+          summary);
+    end
     env.checks.check(commands_seen.size() == 2, $sformatf(
                      "%0d servo commands, 2 expected", commands_seen.size()));
     foreach (commands_seen[i]) begin
@@ -325,6 +370,13 @@ module tb_pps_servo;
                      "TB_STATUS after the set-time reads %08h, 00000500 expected", status_before));
     env.checks.check(status_after == 32'h0000_0A00, $sformatf(
                      "TB_STATUS after the edge reads %08h, 00000A00 expected", status_after));
+    for (int t = 0; t < 2; t++)
+      env.checks.check(epoch_words[t][0] == 32'd2 && epoch_words[t][1] == 32'd0, $sformatf(
+                       "time base %0d: TB_EPOCH_LO %0d and TB_EPOCH_HI %0d after the edge, 2 and 0 expected",
+                       t,
+                       epoch_words[t][0],
+                       epoch_words[t][1]
+                       ));
     env.checks.check(irq_status[27:24] == 4'b0010, $sformatf(
                      "IRQ_STATUS STEPPED bits %04b, 0010 expected", irq_status[27:24]));
     env.checks.check(discards == 0, $sformatf("EPOCH_DISCARD reads %0d, 0 expected", discards));

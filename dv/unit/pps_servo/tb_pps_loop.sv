@@ -25,8 +25,12 @@ module tb_pps_loop;
   localparam int OSCILLATOR_PPT = 100;
   localparam int TAIL_CYCLES = 2_000;
   // bound of the Servo chapter (1PPS source), ns, at every edge once settled
-  localparam real BOUND_LOW = -1.1;
-  localparam real BOUND_HIGH = 4.3;
+  localparam real BOUND_LOW = -2.7;
+  localparam real BOUND_HIGH = 2.7;
+  // the synchronized level shows 3.2 to 6.4 ns after the edge, 4.8 ns on average
+  localparam real SYNC_MEAN_NS = 4.8;
+  // truncation of the timestamp to 2^-16 ns and the rounding of the compensation
+  localparam real QUANT_TOLERANCE_NS = 3.1e-5;
 
   // settings of the Servo chapter's table for a 1PPS source
   localparam logic [6:0] WINDOW = 7'd4;
@@ -142,6 +146,11 @@ module tb_pps_loop;
   real rise_fraction;
   fz_time_bus_t at_rise;
   fz_time_bus_t after_rise;
+  // up to one cycle more before the first edge, from the seed, so edges fall anywhere in a cycle
+  real lead_extra_ns;
+  // time error at the latest edge and the reading that the synchronizer should add to it
+  real edge_error[NUM_DOMAINS];
+  real quant_expected[NUM_DOMAINS];
 
   // results
   int checks;
@@ -152,6 +161,8 @@ module tb_pps_loop;
   int judged[NUM_DOMAINS];
   real worst_low[NUM_DOMAINS];
   real worst_high[NUM_DOMAINS];
+  real quant_low;
+  real quant_high;
   int handovers[NUM_DOMAINS];
   int discards;
   int rejects;
@@ -184,7 +195,7 @@ module tb_pps_loop;
 
   // cycle, as a real, within which edge j of the 1PPS source rises
   function automatic real edge_position(int j);
-    real true_ns = real'(LEAD_NS) + real'(j) * 1.0e9;
+    real true_ns = real'(LEAD_NS) + lead_extra_ns + real'(j) * 1.0e9;
     return real'(reference_cycle) + true_ns * (1.0 + oscillator) / CYCLE_NS;
   endfunction
 
@@ -195,16 +206,21 @@ module tb_pps_loop;
   endfunction
 
   // time error of each time base at the instant of the edge: the bus value of the cycle that holds
-  // the edge, plus the part of that cycle's increment before it, less the true second
-  function automatic void judge_edge();
+  // the edge, plus the part of that cycle's increment before it, less the true second. The reading
+  // should exceed it by the time from the edge to the synchronized cycle less the mean delay.
+  function automatic void judge_edge(fz_time_bus_t synchronized);
     u128_t second = u128_t'(FIRST_SECOND + 64'(edge_index)) * FRAC_PER_SEC;
     for (int t = 0; t < NUM_DOMAINS; t++) begin
       s128_t distance = s128_t'(total(at_rise.dom[t]) - second);
       s128_t increment = s128_t'(total(after_rise.dom[t]) - total(at_rise.dom[t]));
+      s128_t two_cycles = s128_t'(total(synchronized.dom[t]) - total(at_rise.dom[t]));
       real error_ns = (real'(distance) + rise_fraction * real'(increment)) / UNIT_NS;
       bit settled = slew_end[t] != 0 && cycle > slew_end[t] + 1;
-      $fwrite(servo_log, "# edge %0d tb %0d error %.4f ns%s\n", edge_index, t, error_ns,
-              settled ? ", judged" : "");
+      edge_error[t] = error_ns;
+      quant_expected[t] = (real'(two_cycles) - rise_fraction * real'(increment)) / UNIT_NS -
+          SYNC_MEAN_NS;
+      $fwrite(servo_log, "# edge %0d tb %0d error %.4f ns, synchronizer %.4f ns%s\n", edge_index,
+              t, error_ns, quant_expected[t], settled ? ", judged" : "");
       if (settled) begin
         judged[t]++;
         if (error_ns < worst_low[t]) worst_low[t] = error_ns;
@@ -286,7 +302,7 @@ module tb_pps_loop;
             time_bus.dom[t].ns,
             time_bus.dom[t].frac
         );
-        judge_edge();
+        judge_edge(time_bus);
         edge_index++;
         if (edge_index < seconds) schedule_edge(edge_index);
         else stop_cycle = cycle + TAIL_CYCLES;
@@ -294,10 +310,24 @@ module tb_pps_loop;
 
       // servo boundary log
       if (pps_meas_valid && pps_meas_ready) begin
+        automatic real reading_ns = real'($signed(pps_meas.master_to_slave)) / 131072.0;
+        automatic real quant_ns = reading_ns - edge_error[pps_meas.tb];
         $fwrite(servo_log, "meas %0d %0d %0d %0d %0d %0d %0d %0d\n", cycle, pps_meas.tb,
                 pps_meas.kind, pps_meas.epoch, time_bus.epoch[pps_meas.tb], pps_meas.saturated,
                 pps_meas.master_to_slave, pps_meas.slave_to_master);
         handovers[pps_meas.tb]++;
+        if (quant_ns < quant_low) quant_low = quant_ns;
+        if (quant_ns > quant_high) quant_high = quant_ns;
+        check(quant_ns - quant_expected[pps_meas.tb] <= QUANT_TOLERANCE_NS &&
+                  quant_expected[pps_meas.tb] - quant_ns <= QUANT_TOLERANCE_NS, $sformatf(
+              "edge %0d time base %0d: reading %.6f ns, time error %.6f ns, synchronizer %.6f ns, %.6f expected",
+              edge_index - 1,
+              pps_meas.tb,
+              reading_ns,
+              edge_error[pps_meas.tb],
+              quant_ns,
+              quant_expected[pps_meas.tb]
+              ));
       end
       if (servo_cmd.valid) begin
         $fwrite(servo_log, "command %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d\n", cycle,
@@ -349,6 +379,9 @@ module tb_pps_loop;
     phase_ns[1] = -1500.0 - real'($urandom_range(0, 65535)) / 65536.0 * 3.2;
     phase_ns[2] = real'($urandom_range(0, 65535)) / 65536.0 * 3.2;
     phase_ns[3] = -25_000.0 - real'($urandom_range(0, 65535)) / 65536.0 * 3.2;
+    lead_extra_ns = real'($urandom_range(0, 65535)) / 65536.0 * CYCLE_NS;
+    quant_low = 1.0e9;
+    quant_high = -1.0e9;
     for (int t = 0; t < NUM_DOMAINS; t++) begin
       step_threshold[t] = t == 3 ? 32'd10_000 : 32'd0;
       worst_low[t] = 1.0e9;
@@ -358,8 +391,8 @@ module tb_pps_loop;
     log_path  = {outdir, "/tb_pps_loop_servo.log"};
     servo_log = $fopen(log_path, "w");
     if (servo_log == 0) $fatal(1, "tb_pps_loop: cannot open %s", log_path);
-    $fwrite(servo_log, "# oscillator %.3e, phase offsets %.4f %.4f %.4f %.4f ns\n", oscillator,
-            phase_ns[0], phase_ns[1], phase_ns[2], phase_ns[3]);
+    $fwrite(servo_log, "# oscillator %.3e, phase offsets %.4f %.4f %.4f %.4f ns, lead %.4f ns more\n",
+            oscillator, phase_ns[0], phase_ns[1], phase_ns[2], phase_ns[3], lead_extra_ns);
     sw_cmd  = '0;
     shadow  = '0;
     pps_pin = 1'b0;
@@ -401,6 +434,8 @@ module tb_pps_loop;
         );
       else $display("tb_pps_loop: time base %0d: no settled edge in %0d seconds", t, seconds);
     end
+    $display("tb_pps_loop: reading less time error %.4f to %.4f ns over every edge", quant_low,
+             quant_high);
     $display("tb_pps_loop: %0d simulated seconds, %0d cycles in %.1f s, %.0f cycles a second",
              seconds, cycle, finished - started, real'(cycle) / (finished - started));
     if (failures != 0) $fatal(1, "tb_pps_loop: %0d of %0d checks failed", failures, checks);
