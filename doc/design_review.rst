@@ -175,9 +175,9 @@ The rows below were found after the design was built, by directed tests, formal 
      - A time base steered from the 1PPS input settles between 0 and 3.2 ns ahead of the edges. The synchronizer's delay from a pin edge to the cycle that shows it lies between 3.2 and 6.4 ns, and the timestamp removed the largest delay (6.4 ns), so every reading was up to 3.2 ns early and the loop centred the time base on the early side.
      - medium
      - The timestamp removes the mean delay, 4.8 ns (314,573 units of 2^-16 ns), so its error lies within ±1.6 ns (Pulse per second, Timestamps). The bound of the Servo chapter (1PPS source) moves from −1.1 to +4.3 ns to −2.7 to +2.7 ns.
-     - ``tb_pps_servo`` and the slice bench ``tb_pps_loop`` (``make pps-servo``) against the new bound, and ``tb_pps_in``, ``tb_pps_edges_*`` and ``tb_corner_pps`` against the new constant. These need the testbench's constant and bound to follow the chapter and do not pass until they do.
+     - ``tb_pps_servo``, which checks each reading against the time error at its edge, and ``tb_pps_in``, ``tb_pps_edges_*`` and ``tb_corner_pps`` against the new constant (pass in the simulator). The slice bench ``tb_pps_loop`` (``make pps-servo``) judges settled edges against −2.7 to +2.7 ns (passes in the simulator, seed 1), and ``make pps-servo-model`` reaches −2.62 to +2.51 ns.
    * - L6
      - Software saw only bits 1:0 of the 64-bit step epoch (TB_STATUS, the transmit timestamp record and the receive queue's record), so a record taken four or eight phase changes before it was read carried the same two bits as the time base and looked current (``tb_epoch_bits``). The 1PPS and event record carried no epoch at all.
      - medium
      - TB_EPOCH_LO and TB_EPOCH_HI give the full epoch of each time base, and every record carries the full epoch of its timestamps: words 9 and 10 of the transmit timestamp record, INPUT_EPOCH_0 to 7 for the 1PPS and event record, and metadata words 6 and 7 of the receive queue's record (Registers, Step epochs). The epoch never wraps, so a record from before any number of phase changes differs from the epoch read afterwards. The two-bit fields stay.
-     - ``tb_epoch_bits`` with stale records four and eight phase changes old, ``tb_regs`` and ``tb_regs_lean`` for the new words, ``tb_swq`` and ``tb_swq_tlv`` for the longer receive record. These need the testbench to decode the new layout and do not pass until it does.
+     - ``tb_epoch_bits`` with receive, transmit and 1PPS records from 1 to 1,030 phase changes old against TB_EPOCH_LO and TB_EPOCH_HI, ``tb_regs`` and ``tb_regs_lean`` for the new words and the held high word across a carry, ``tb_swq`` and ``tb_swq_tlv`` for the longer receive record (all pass in the simulator)
