@@ -1217,7 +1217,7 @@ Mutants
 
 ``dv/mutants/mutants.tsv`` holds deliberate test bugs: one-line faults from a fixed list of operators, drawn by ``scripts/mutants.py draw`` with shuf and a fixed seed, half in control logic and half in data paths. Each row names the test meant to catch it. ``make mutants`` applies each row to a copy of ``rtl/`` (never to the product), starts the design from random state as ``make test`` does, and runs the row's test in the simulator. An error, a failed assertion or the testbench's cycle watchdog kills the mutant. A build error or a wall-clock time-out is no kill. A row's run ends at its first error (the simulator's option for that is named in ``tools/``), because one error kills the mutant, while a baseline runs every check. The rows run on ``TEST_JOBS`` cores, and the run prints its processor seconds. The early end saves little where a test finds the fault only in its closing checks: ``make mutants MUTANT_UNIT=fz_msg_gen`` (the baseline ``tb_master`` and rows 12 and 16) took 109 s of processor time with it and 102 s without it (``SIMULATOR_STOP=``) on a loaded host, since both rows first fail the check ``Delay_Resp seen``, which ``tb_master`` makes at its end. A row that survives needs a test that kills it or a proof that it is equivalent, and ``scripts/mutants.py equiv --id N`` tries the proof with Yosys (``equiv_simple`` and ``equiv_induct`` on the faulty module against the original). ``make ci`` runs the rows of the units in ``CI_MUTANT_UNITS`` (``dv/tests.mk``), which are the units whose rows are all killed or waived. Before the rows, each named test must pass on the unchanged design. A test that ``make test`` ran in the simulator with seed 1 and the same command, and that passed there while ``rtl/``, ``dv/`` and ``scripts/`` held exactly the same files (a digest in ``build/test/simulator/<test>/seed1.digest``), is judged from that run's log instead of being run again.
 
-Rows 11 to 30 were drawn across the exchange, servo, frame generator, trapped-frame path, RX and TX shims, peer delay, 1PPS and register units (the servo drew no row). Earlier runs of ``make mutants`` found rows 11 and 27 killed by ``tb_peer``, row 26 by ``tb_pps_in``, row 29 by ``tb_master`` and row 19 by ``tb_wrap`` (its two-step Sync whose body is out of range). Row 22 is proved equivalent and waived for that reason. Row 20 (the peer-delay unit's store lookups) survived every top-level test tried, including ``tb_peer`` with every port answering two-step at once. It raises a lookup for a notification of another kind, while four lookups are outstanding, for a Pdelay_Resp with no follow-up place, and from the notification data while valid is low. Legal top-level traffic gives no notification of another kind, since the TX shim names ``CONS_P2P`` only for own Pdelay_Req and two-step Pdelay_Resp, and the store drives zero notification data while valid is low. The other two conditions need five peer-delay egress timestamps within a lookup's latency, or four follow-ups held by the generator, and no top-level test is known to reach them. The row now names the unit bench ``tb_p2p_store``, whose directed cases reach the first three conditions, and ``make mutants MUTANT_UNIT=fz_p2p`` killed rows 11 and 20, so the peer-delay unit is in ``CI_MUTANT_UNITS``. Those earlier runs are not part of the Results below. Rows 31 to 33 were written by hand for the request sets of the edit engine: a frame that takes a set when neither is free, a head frame with an edit request that gives its set back at the next start, and a refused pulse without a marked word.
+Rows 11 to 30 were drawn across the exchange, servo, frame generator, trapped-frame path, RX and TX shims, peer delay, 1PPS and register units (the servo drew no row). Earlier runs of ``make mutants`` found rows 11 and 27 killed by ``tb_peer``, row 26 by ``tb_pps_in``, row 29 by ``tb_master`` and row 19 by ``tb_wrap`` (its two-step Sync whose body is out of range). Row 22 is proved equivalent and waived for that reason. Row 20 (the peer-delay unit's store lookups) survived every top-level test tried, including ``tb_peer`` with every port answering two-step at once. It raises a lookup for a notification of another kind, while four lookups are outstanding, for a Pdelay_Resp with no follow-up place, and from the notification data while valid is low. Legal top-level traffic gives no notification of another kind, since the TX shim names ``CONS_P2P`` only for own Pdelay_Req and two-step Pdelay_Resp, and the store drives zero notification data while valid is low. The other two conditions need five peer-delay egress timestamps within a lookup's latency, or four follow-ups held by the generator, and no top-level test is known to reach them. The row now names the unit bench ``tb_p2p_store``, whose directed cases reach the first three conditions, and ``make mutants MUTANT_UNIT=fz_p2p`` killed rows 11 and 20, so the peer-delay unit is in ``CI_MUTANT_UNITS``. Those earlier runs are not part of the Results below. Rows 31 to 33 were drawn by ``scripts/mutants.py draw --unit fz_edit --files rtl/fz_edit.sv --count 3`` after the request sets changed that file, and ``make mutants MUTANT_UNIT=fz_edit`` killed rows 5 to 7 and 31 to 33 with ``tb_edit``.
 
 Results
 =======
@@ -1226,7 +1226,7 @@ The results below come from one run of ``.ci/run`` (``make lint``, ``make test``
 
 After this run the generator's software transmit buffers took write enables that are low in reset (gate-level run, see Gate level), and mutant row 16 followed its moved line. ``make mutants MUTANT_UNIT=fz_msg_gen`` killed both rows of the generator, and ``tb_swtx``, ``tb_swtx_order``, ``tb_lean_master`` and ``tb_ports1_e2e`` passed in the simulator on that RTL. ``tb_cov_irq`` and ``tb_swtx`` were run in both simulators after the cover point change.
 
-After this run the edit engine came to hold a request set per frame and to refuse a set when neither is free (Edit engine, Request sets), the shims came to drop a request decided about the previous frame, the header walker came to begin a frame at a start character that ends the one before (Receive parsing, Framing), and port counters 27 and 28 were added. On the final RTL ``tb_edit`` passed with 52,189 checks in the simulator and 53,118 in Verilator, and ``tb_edit_no_ipv6`` with 49,825 and 49,386 (``make test TESTS="tb_edit tb_edit_no_ipv6"``). ``tb_regs`` passed in both simulators before the walker change, which it does not contain. ``tb_line_rate``, ``tb_tc``, ``tb_drops``, ``tb_master``, ``tb_follow_up``, ``tb_review_1`` to ``tb_review_6``, ``tb_env_link``, ``tb_p2p_4`` and ``tb_e2e`` passed in the simulator with seed 1 on the final RTL (``SIMS=simulator``). ``tb_tc`` and ``tb_review_6`` first ended at the 600 s limit with no processor time used, on a host with a load of about 60, and passed when run again with ``TEST_TIMEOUT=1800`` in 459 s and 450 s of wall time. These tests were not run in Verilator, and the other top-level tests were not run. ``make mutants MUTANT_UNIT=fz_edit,fz_tx_shim,fz_rx_shim`` killed all eight rows (5 to 7, 13, 29 and 31 to 33, the RX shim has none) in 55 s of processor time. ``make formal FORMAL_ONLY='fz_edit*' FORMAL_JOBS=2`` proved ``framing_kept`` and bounded the other two, in 131 s of processor time, and ``make formal FORMAL_ONLY='fz_regs*'`` proved the three register properties with 29 port counters. ``make lint`` and ``make elab`` passed.
+After this run the edit engine came to hold a request set per frame and to refuse a set when neither is free (Edit engine, Request sets), the shims came to drop a request decided about the previous frame, the header walker came to begin a frame at a start character that ends the one before (Receive parsing, Framing), and port counters 27 and 28 were added. On the final RTL ``tb_edit`` passed with 52,189 checks in the simulator and 53,118 in Verilator, and ``tb_edit_no_ipv6`` with 49,825 and 49,386 (``make test TESTS="tb_edit tb_edit_no_ipv6"``). ``tb_regs`` passed in both simulators before the walker change, which it does not contain. ``tb_line_rate``, ``tb_tc``, ``tb_drops``, ``tb_master``, ``tb_follow_up``, ``tb_review_1`` to ``tb_review_6``, ``tb_env_link``, ``tb_p2p_4`` and ``tb_e2e`` passed in the simulator with seed 1 on the final RTL (``SIMS=simulator``). ``tb_tc`` and ``tb_review_6`` first ended at the 600 s limit with no processor time used, on a host with a load of about 60, and passed when run again with ``TEST_TIMEOUT=1800`` in 459 s and 450 s of wall time. These tests were not run in Verilator, and the other top-level tests were not run. ``make mutants MUTANT_UNIT=fz_edit,fz_tx_shim,fz_rx_shim`` killed rows 5 to 7, 13 and 29 and three rows then written by hand for the request sets (since replaced by the drawn rows 31 to 33; the RX shim has none) in 55 s of processor time. ``make formal FORMAL_ONLY='fz_edit*' FORMAL_JOBS=2`` proved ``framing_kept`` and bounded the other two, in 131 s of processor time, and ``make formal FORMAL_ONLY='fz_regs*'`` proved the three register properties with 29 port counters. ``make lint`` and ``make elab`` passed.
 
 The runner shares the host's cores between builds and runs. The build holding the longest test (the default block, with ``tb_servo_target``) goes first with every core, and the other builds take the cores that runs leave free.
 
