@@ -58,8 +58,6 @@ package fz_regmap_pkg;
   localparam int GCNT_SYNC_NO_TS = 9;
   localparam int GCNT_DELAY_REQ_NO_TS = 10;
 
-  localparam int POST_RESET_DRAIN = 1 << 19;
-
   function automatic logic [15:0] tb_reg(int tb, int offset);
     return 16'(16'h0400 + 16'h80 * tb + offset);
   endfunction

@@ -3,11 +3,18 @@
 `define FZ_DUT fz_top
 `endif
 
+`ifdef FZ_DEFAULT_DRAIN
+`define FZ_DRAIN_OVERRIDE
+`else
+`define FZ_DRAIN_OVERRIDE , .RESET_DRAIN_CYCLES(RESET_DRAIN_CYCLES)
+`endif
+
   `FZ_DUT #(
       .NUM_PORTS(NUM_PORTS),
       .USE_TC(USE_TC),
       .USE_P2P(USE_P2P),
       .USE_IPV6(USE_IPV6)
+      `FZ_DRAIN_OVERRIDE
   ) dut (
     .i_clk(clk),
     .i_rst_n(rst_n),
@@ -51,3 +58,5 @@
     .i_event(event_in),
     .o_pps(pps_out)
   );
+
+`undef FZ_DRAIN_OVERRIDE

@@ -24,6 +24,17 @@
   parameter bit USE_P2P = `FZ_USE_P2P;
   parameter bit USE_IPV6 = `FZ_USE_IPV6;
 
+  // Post-reset drain window in cycles. A test of the window defines FZ_DEFAULT_DRAIN, so that a build
+  // of its own leaves the block at its default length and the testbench expects the registers
+  // chapter's 2^19. The shared build holds one block, with the short window.
+`ifdef FZ_SHARED_DUT
+  parameter int RESET_DRAIN_CYCLES = SHORT_RESET_DRAIN;
+`elsif FZ_DEFAULT_DRAIN
+  localparam int RESET_DRAIN_CYCLES = DEFAULT_RESET_DRAIN;
+`else
+  parameter int RESET_DRAIN_CYCLES = SHORT_RESET_DRAIN;
+`endif
+
   // the next test module in the same compilation starts from the defaults again
 `undef FZ_NUM_PORTS
 `undef FZ_USE_TC
@@ -183,7 +194,7 @@
     end
 `ifdef FZ_SHARED_DUT
     if (NUM_PORTS != tb_shared.NUM_PORTS || USE_TC != tb_shared.USE_TC || USE_P2P != tb_shared.USE_P2P ||
-        USE_IPV6 != tb_shared.USE_IPV6)
+        USE_IPV6 != tb_shared.USE_IPV6 || RESET_DRAIN_CYCLES != tb_shared.RESET_DRAIN_CYCLES)
       $fatal(1, "%s: build options differ from those of the shared build", name);
 `endif
     fz_model_pkg::fz_build::num_ports = NUM_PORTS;
@@ -191,6 +202,7 @@
     fz_model_pkg::fz_build::use_p2p = USE_P2P;
     fz_model_pkg::fz_build::use_ipv6 = USE_IPV6;
     env = new(name, outdir);
+    env.reset_drain_cycles = RESET_DRAIN_CYCLES;
 `ifndef FZ_NO_TIME_BUS
     env.check_time = 1;
 `endif
@@ -207,6 +219,25 @@
         $fatal(1, "%s: watchdog at edge %0d", env.name, env.edge_count);
     end
   endtask
+
+  // runs on to 1,000 cycles past the post-reset drain window, or not at all once that is behind
+  task automatic wait_reset_drain();
+    longint signed cycle = env.cycle_of(env.edge_count);
+    if (cycle < RESET_DRAIN_CYCLES + 1_000) run_edges(RESET_DRAIN_CYCLES + 1_000 - cycle);
+  endtask
+
+  // Cycles from a frame's start on the shim's input to the cycle in which the shim reads the drain
+  // windows for it. That is when its walker pulses o_type_valid, in the cycle after the word that
+  // completes PTP octets 4 to 7. Octet 7 lies ptp_offset + 7 octets past the destination address,
+  // behind eight octets of start and preamble.
+  function automatic int drain_read_delay(int ptp_offset);
+    return (8 + ptp_offset + 7) / 4 + 1;
+  endfunction
+
+  // whether the post-reset window spoils a frame whose start entered the shim at start_edge
+  function automatic bit reset_drain_for(longint unsigned start_edge, int ptp_offset);
+    return env.cycle_of(start_edge) + drain_read_delay(ptp_offset) < RESET_DRAIN_CYCLES;
+  endfunction
 
   task automatic run_until_idle(longint unsigned limit);
     longint unsigned start = env.edge_count;

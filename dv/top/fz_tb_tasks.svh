@@ -4,7 +4,7 @@
   // environment and models
   task automatic start_block(string name);
     harness_setup(name);
-    watchdog_edges = POST_RESET_DRAIN + 1_000_000;
+    watchdog_edges = RESET_DRAIN_CYCLES + 1_000_000;
     rx_model = new();
     tx_model = new();
     writer = new(env.host);
@@ -44,7 +44,7 @@
     run_edges(12);
     writer.all(cfg, NUM_PORTS);
     run_until_idle(40_000);
-    run_edges(POST_RESET_DRAIN + 1_000 - env.cycle_of(env.edge_count));
+    wait_reset_drain();
   endtask
 
   // time-base commands through the shadow registers

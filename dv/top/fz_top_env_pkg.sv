@@ -7,7 +7,11 @@ package fz_top_env_pkg;
   import fz_model_pkg::*;
 
   localparam int PORTS = 8;
-  localparam longint unsigned POST_RESET_WINDOW = 1 << 19;
+
+  // post-reset drain window: the registers chapter's length, which the block keeps by default, and
+  // the short one that the testbench builds the block with
+  localparam int DEFAULT_RESET_DRAIN = 1 << 19;
+  localparam int SHORT_RESET_DRAIN = 1024;
 
   // block outputs as the testbench samples them at a clock edge
   typedef struct {
@@ -281,6 +285,7 @@ package fz_top_env_pkg;
     int reset_violations;
     int follow_ups_checked;
     int transparent_checked;
+    longint unsigned reset_drain_cycles = DEFAULT_RESET_DRAIN;
 
     // an idle environment belongs to a test module that shares the build but does not run
     function new(string name, string outdir, bit idle = 0);
@@ -608,7 +613,7 @@ package fz_top_env_pkg;
     function bit drain_possible(longint unsigned edge_number, int tb);
       longint unsigned since = 0;
       foreach (release_edges[i]) if (release_edges[i] <= edge_number) since = release_edges[i];
-      if (edge_number < since + POST_RESET_WINDOW + 64) return 1;
+      if (edge_number < since + reset_drain_cycles + 64) return 1;
       foreach (host.done[i]) begin
         fz_axil_done_t access = host.done[i];
         logic [15:0] addr = access.op.addr;

@@ -38,7 +38,7 @@ module `NEGATIVE_TOP;
 `else
     harness_setup(TB == 0 ? "tb_corner_negative" : $sformatf("tb_corner_negative_tb%0d", TB));
 `endif
-    watchdog_edges = POST_RESET_DRAIN + 64'(2 * PER_MASTER + 60) * INTERVAL;
+    watchdog_edges = RESET_DRAIN_CYCLES + 64'(2 * PER_MASTER + 60) * INTERVAL;
     setup_master();
     setup_servo_config();
 
@@ -71,7 +71,7 @@ module `NEGATIVE_TOP;
     writer.all(cfg, NUM_PORTS);
     write_servo_config();
     run_until_idle(40_000);
-    run_edges(POST_RESET_DRAIN + 1_000 - env.cycle_of(env.edge_count));
+    wait_reset_drain();
     env.time_checker.domains_follow_free = 0;
     master.clock.offset_ns = 0.0;
     master.clock.offset_ns = slave_ns(env.edge_count - 2) - AHEAD_NS -

@@ -148,12 +148,14 @@ module tb_cov_roles;
     run_until_idle(100_000);
     run_edges(3_000);
 
-    // the whole run lies inside the post-reset drain window
+    // the role writes keep every time base's window open, and with the block's own post-reset window
+    // the whole run lies inside that one too
     first_read = env.host.done.size();
     env.host.read(REG_DRAIN_STATUS);
     run_until_idle(1_000);
     drain_status = env.host.done[first_read].rdata;
-    env.checks.check(drain_status[0] === 1'b1, $sformatf("post-reset drain window still open (%08h)", drain_status));
+    env.checks.check(drain_status[0] === (env.cycle_of(env.host.done[first_read].cycle) < RESET_DRAIN_CYCLES),
+                     $sformatf("post-reset drain window %s (%08h)", drain_status[0] ? "open" : "closed", drain_status));
 
     for (int p = 0; p < NUM_PORTS; p++)
     foreach (env.pcs_tx_mon[p].frames[i]) begin
@@ -172,7 +174,7 @@ module tb_cov_roles;
         event_frames++;
         if (!fcs_ok(left.data)) begin
           spoiled++;
-          env.mark_bad_xgmii(left.tag, "FCS spoiled in the post-reset drain window");
+          env.mark_bad_xgmii(left.tag, "FCS spoiled in a drain window");
         end
       end
       if (tb == TB_MASTER && own && parsed.ptp.msg_type == MSG_SYNC) begin
@@ -223,7 +225,7 @@ module tb_cov_roles;
                      "%0d peer-to-peer copies left the ports, %0d flooded", copies[TB_P2P],
                      (NUM_PORTS - 1) * transit_sent[TB_P2P]));
     env.checks.check(event_frames > 0 && spoiled == event_frames, $sformatf(
-                     "%0d of %0d event messages of mapped domains spoiled in the drain window", spoiled, event_frames));
+                     "%0d of %0d event messages of mapped domains spoiled in a drain window", spoiled, event_frames));
     env.close(outdir);
     env.checks.check(env.follow_ups_checked > 0 && env.transparent_checked > 0, $sformatf(
                      "%0d Follow_Ups and %0d transparent frames checked by the invariants", env.follow_ups_checked,

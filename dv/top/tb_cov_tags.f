@@ -1,3 +1,5 @@
+// runs inside the block's default post-reset drain window in a build of its own
++define+FZ_DEFAULT_DRAIN
 -f rtl/fz.f
 +incdir+dv/top
 dv/top/fz_tb_util_pkg.sv

@@ -141,12 +141,15 @@ module tb_cov_tags;
                        "mac_rx[%0d] carries every frame", p));
     end
 
-    // the whole run lies inside the post-reset drain window, which spoils the FCS of every event message
+    // the time-base windows that the configuration opened still run, so every event message of the
+    // mapped domain leaves spoiled, and with the block's own post-reset window so does the whole run
     first_read = env.host.done.size();
     env.host.read(REG_DRAIN_STATUS);
     run_until_idle(1_000);
     drain_status = env.host.done[first_read].rdata;
-    env.checks.check(drain_status[0] === 1'b1, $sformatf("post-reset drain window still open (%08h)", drain_status));
+    env.checks.check(drain_status[7:4] === 4'hF, $sformatf("time-base drain windows still open (%08h)", drain_status));
+    env.checks.check(drain_status[0] === (env.cycle_of(env.host.done[first_read].cycle) < RESET_DRAIN_CYCLES),
+                     $sformatf("post-reset drain window %s (%08h)", drain_status[0] ? "open" : "closed", drain_status));
     for (int p = 0; p < NUM_PORTS; p++) begin
       int inputs[longint unsigned];
       foreach (env.tx_in_mon[p].frames[i]) inputs[env.tx_in_mon[p].frames[i].start_cycle] = i;
@@ -154,9 +157,10 @@ module tb_cov_tags;
         fz_xgmii_frame seen = env.pcs_tx_mon[p].frames[i];
         fz_xgmii_frame sent;
         fz_tx_result tx;
-        fz_drain_t drain = '{all: 1'b1, tb: '0};
+        fz_drain_t drain = '{all: 1'b0, tb: '1};
         if (!inputs.exists(seen.start_cycle - LATENCY)) continue;
         sent = env.tx_in_mon[p].frames[inputs[seen.start_cycle-LATENCY]];
+        drain.all = reset_drain_for(sent.start_cycle, tx_model.parser.parse(sent.data, sent.error_char, cfg).ptp_off);
         tx = tx_model.predict(p, sent.data, sent.error_char, cfg, seen.capture, drain);
         compared++;
         if (seen.data == tx.out) matched++;
@@ -194,7 +198,7 @@ module tb_cov_tags;
     for (int p = 0; p < NUM_PORTS; p++)
     foreach (env.pcs_tx_mon[p].frames[i])
     if (!fcs_ok(env.pcs_tx_mon[p].frames[i].data))
-      env.mark_bad_xgmii(env.pcs_tx_mon[p].frames[i].tag, "FCS spoiled in the post-reset drain window");
+      env.mark_bad_xgmii(env.pcs_tx_mon[p].frames[i].tag, "FCS spoiled in a drain window");
     env.close(outdir);
     env.checks.finish();
   endtask

@@ -158,7 +158,7 @@ module tb_e2e;
   task automatic run_test();
     int phase = 0;
     harness_setup("tb_e2e");
-    watchdog_edges = POST_RESET_DRAIN + 1_500_000;
+    watchdog_edges = RESET_DRAIN_CYCLES + 1_500_000;
     rx_model = new();
     tx_model = new();
     master = new();
@@ -175,7 +175,7 @@ module tb_e2e;
     run_until_idle(30_000);
 
     // Delay_Req leaves with a spoiled FCS until the post-reset drain window ends
-    run_edges(POST_RESET_DRAIN + 1_000 - env.cycle_of(env.edge_count));
+    wait_reset_drain();
 
     for (int two_step = 0; two_step < 2; two_step++)
       for (int enc = 0; enc < 3; enc++) begin

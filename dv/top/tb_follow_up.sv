@@ -98,7 +98,7 @@ module `FOLLOW_UP_TOP;
 `else
     harness_setup("tb_follow_up");
 `endif
-    watchdog_edges = POST_RESET_DRAIN + 64'(ROUNDS + 20) * SYNC_INTERVAL;
+    watchdog_edges = RESET_DRAIN_CYCLES + 64'(ROUNDS + 20) * SYNC_INTERVAL;
     tx_model = new();
     setup_config();
     writer = new(env.host);
@@ -112,7 +112,7 @@ module `FOLLOW_UP_TOP;
     run_until_idle(40_000);
 
     // Sync leaves with a spoiled FCS until the post-reset drain window ends
-    run_edges(POST_RESET_DRAIN + 1_000 - env.cycle_of(env.edge_count));
+    wait_reset_drain();
     for (int p = 0; p < NUM_PORTS; p++)
       for (int t = 0; t < NUM_DOMAINS; t++) begin
         cfg.ctx[p][t].role = ROLE_MASTER;

@@ -183,7 +183,7 @@ module tb_master;
   task automatic run_test();
     int seq_number[NUM_PORTS];
     harness_setup("tb_master");
-    watchdog_edges = POST_RESET_DRAIN + 200_000;
+    watchdog_edges = RESET_DRAIN_CYCLES + 200_000;
     rx_model = new();
     tx_model = new();
     setup_config();
@@ -193,7 +193,7 @@ module tb_master;
     for (int p = 0; p < MASTER_PORTS; p++) cfg.ctx[p][TB].role = ROLE_DISABLED;
     writer.all(cfg, NUM_PORTS);
     run_until_idle(30_000);
-    run_edges(POST_RESET_DRAIN + 1_000 - env.cycle_of(env.edge_count));
+    wait_reset_drain();
 
     // masters start together, partners send Delay_Req
     for (int p = 0; p < MASTER_PORTS; p++) begin

@@ -222,7 +222,7 @@ module `NOTE_LOAD_TOP;
     // number of draws.
     void'($urandom(seed + 1000 * (CASE - 1)));
     repeat (1000 * (CASE - 1)) void'($urandom());
-    watchdog_edges = POST_RESET_DRAIN + 400_000;
+    watchdog_edges = RESET_DRAIN_CYCLES + 400_000;
     rx_model = new();
     tx_model = new();
     setup_config();

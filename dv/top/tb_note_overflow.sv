@@ -264,7 +264,7 @@ module tb_note_overflow;
     bit used[int];
     int stored[] = new[NUM_PORTS];
     harness_setup("tb_note_overflow");
-    watchdog_edges = POST_RESET_DRAIN + 200_000;
+    watchdog_edges = RESET_DRAIN_CYCLES + 200_000;
     rx_model = new();
     tx_model = new();
     setup_config();
@@ -273,7 +273,7 @@ module tb_note_overflow;
     run_edges(12);
     writer.all(cfg, NUM_PORTS);
     run_until_idle(40_000);
-    run_edges(POST_RESET_DRAIN + 1_000 - env.cycle_of(env.edge_count));
+    wait_reset_drain();
 
     // fz_xchg held back: the store sees no ready and fz_xchg sees no notification
     @(negedge clk);

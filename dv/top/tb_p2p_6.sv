@@ -178,7 +178,7 @@ module tb_p2p_6;
     longint unsigned done_edge = 0;
 
     start_block("tb_p2p_6");
-    watchdog_edges = POST_RESET_DRAIN + 3 * INTERVAL;
+    watchdog_edges = RESET_DRAIN_CYCLES + 3 * INTERVAL;
 
     cfg = reset_config();
     cfg.global_cfg.clock_id = 64'h00AA_BBFF_FECC_DD00;
@@ -225,7 +225,7 @@ module tb_p2p_6;
       writer.port(p, cfg.port[p]);
     end
     run_until_idle(20_000);
-    env.checks.check(env.cycle_of(env.edge_count) + INTERVAL > POST_RESET_DRAIN + 1_000, $sformatf(
+    env.checks.check(env.cycle_of(env.edge_count) + INTERVAL > RESET_DRAIN_CYCLES + 1_000, $sformatf(
                      "peers enabled at cycle %0d, the first launch after the drain window",
                      env.cycle_of(
                          env.edge_count

@@ -152,7 +152,7 @@ module tb_peer;
     int one_step = 0;
     int two_step = 0;
     harness_setup("tb_peer");
-    watchdog_edges = POST_RESET_DRAIN + 1_000_000;
+    watchdog_edges = RESET_DRAIN_CYCLES + 1_000_000;
     rx_model = new();
     tx_model = new();
     writer = new(env.host);
@@ -163,7 +163,7 @@ module tb_peer;
     run_until_idle(40_000);
 
     // responses are event messages, spoiled until the post-reset window ends
-    run_edges(POST_RESET_DRAIN + 1_000 - env.cycle_of(env.edge_count));
+    wait_reset_drain();
 
     for (int k = 0; k < REQUESTS; k++) begin
       for (int p = 0; p < NUM_PORTS; p++)

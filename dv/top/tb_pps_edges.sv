@@ -27,7 +27,7 @@ module `PPS_TOP;
 
   task automatic configure();
     harness_setup($sformatf("tb_pps_edges_%0d", CASE));
-    watchdog_edges = POST_RESET_DRAIN + 1_000_000;
+    watchdog_edges = RESET_DRAIN_CYCLES + 1_000_000;
     writer = new(env.host);
     cfg = reset_config();
     cfg.global_cfg.clock_id = 64'h00AA_BBFF_FECC_DD00;

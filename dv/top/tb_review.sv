@@ -580,8 +580,9 @@ module `REVIEW_TOP;
     env.tx_gen[resp_port].push(resp_word);
   endfunction
 
-  function automatic int check_held(int port, fz_bytes_t original, int first, bit drain_all,
-                                    string phase);
+  // a frame after reset leaves spoiled exactly when the shim reads it inside the post-reset window
+  function automatic int check_held(int port, fz_bytes_t original, int first, bit after_reset,
+                                    string phase, ref int drained);
     int found = 0;
     for (int i = first; i < env.pcs_tx_mon[port].frames.size(); i++) begin
       fz_xgmii_frame seen = env.pcs_tx_mon[port].frames[i];
@@ -590,9 +591,10 @@ module `REVIEW_TOP;
       fz_tx_result tx;
       if (seen.data.size() != original.size()) continue;
       found++;
-      drain.all = drain_all;
+      if (after_reset)
+        drain.all = reset_drain_for(seen.start_cycle - LATENCY, tx_model.parser.parse(data, 0, cfg).ptp_off);
       tx = tx_model.predict(port, data, 0, cfg, seen.capture, drain);
-      env.checks.check(fcs_ok(seen.data) == !drain_all, $sformatf(
+      env.checks.check(fcs_ok(seen.data) == !drain.all, $sformatf(
                        "%s: port %0d frame leaves with %s FCS at cycle %0d",
                        phase,
                        port,
@@ -605,9 +607,11 @@ module `REVIEW_TOP;
                        ));
       env.checks.check(seen.data == tx.out, $sformatf(
                        "%s: port %0d frame equals the model", phase, port));
-      if (drain_all) begin
-        env.checks.check(env.cycle_of(seen.start_cycle) < POST_RESET_DRAIN,
-                         "left inside the post-reset window");
+      // the block's own window outlasts the hold, which is what this case is about
+      if (after_reset && RESET_DRAIN_CYCLES == DEFAULT_RESET_DRAIN)
+        env.checks.check(drain.all, "left inside the post-reset window");
+      if (drain.all) begin
+        drained++;
         env.mark_bad_xgmii(seen.tag, "fcs spoiled in the post-reset drain window");
       end
     end
@@ -617,6 +621,7 @@ module `REVIEW_TOP;
   task automatic case_reset_drain();
     fz_bytes_t held[int];
     int first[NUM_PORTS];
+    int drained[NUM_PORTS];
     localparam int SYNC_PORT = 2;
     localparam int RESP_PORT = 5;
     base_config();
@@ -630,9 +635,9 @@ module `REVIEW_TOP;
     held_frames(SYNC_PORT, RESP_PORT, 100, env.edge_count + 100, held);
     run_until_idle(20_000);
     run_edges(500);
-    env.checks.check(check_held(SYNC_PORT, held[SYNC_PORT], first[SYNC_PORT], 0, "before reset"
+    env.checks.check(check_held(SYNC_PORT, held[SYNC_PORT], first[SYNC_PORT], 0, "before reset", drained[SYNC_PORT]
                      ) == 1, "transparent Sync left once before reset");
-    env.checks.check(check_held(RESP_PORT, held[RESP_PORT], first[RESP_PORT], 0, "before reset"
+    env.checks.check(check_held(RESP_PORT, held[RESP_PORT], first[RESP_PORT], 0, "before reset", drained[RESP_PORT]
                      ) == 1, "one-step Pdelay_Resp left once before reset");
 
     // held in the switch while the block is reset, then released inside the post-reset window
@@ -644,17 +649,21 @@ module `REVIEW_TOP;
     writer.all(cfg, NUM_PORTS);
     run_until_idle(200_000);
     run_edges(2_000);
-    env.checks.check(check_held(SYNC_PORT, held[SYNC_PORT], first[SYNC_PORT], 1, "after reset"
+    // the counters restart at reset, so only the frames after it count
+    drained = '{default: 0};
+    env.checks.check(check_held(SYNC_PORT, held[SYNC_PORT], first[SYNC_PORT], 1, "after reset", drained[SYNC_PORT]
                      ) == 1, "transparent Sync left once after reset");
-    env.checks.check(check_held(RESP_PORT, held[RESP_PORT], first[RESP_PORT], 1, "after reset"
+    env.checks.check(check_held(RESP_PORT, held[RESP_PORT], first[RESP_PORT], 1, "after reset", drained[RESP_PORT]
                      ) == 1, "one-step Pdelay_Resp left once after reset");
     read_all_counters();
     env.checks.check(
-        counter_value(SYNC_PORT, CNT_TX_DRAINED) == 1, $sformatf(
-        "port %0d TX_DRAINED reads %0d", SYNC_PORT, counter_value(SYNC_PORT, CNT_TX_DRAINED)));
+        counter_value(SYNC_PORT, CNT_TX_DRAINED) == drained[SYNC_PORT], $sformatf(
+        "port %0d TX_DRAINED reads %0d, model %0d", SYNC_PORT, counter_value(SYNC_PORT, CNT_TX_DRAINED),
+        drained[SYNC_PORT]));
     env.checks.check(
-        counter_value(RESP_PORT, CNT_TX_DRAINED) == 1, $sformatf(
-        "port %0d TX_DRAINED reads %0d", RESP_PORT, counter_value(RESP_PORT, CNT_TX_DRAINED)));
+        counter_value(RESP_PORT, CNT_TX_DRAINED) == drained[RESP_PORT], $sformatf(
+        "port %0d TX_DRAINED reads %0d, model %0d", RESP_PORT, counter_value(RESP_PORT, CNT_TX_DRAINED),
+        drained[RESP_PORT]));
   endtask
 
   task automatic run_test();

@@ -1,3 +1,5 @@
+// a test of the post-reset drain window, which keeps the block's default length in a build of its own
++define+FZ_DEFAULT_DRAIN
 +define+REVIEW_TOP=tb_review_6
 +define+REVIEW_CASE=6
 -f rtl/fz.f

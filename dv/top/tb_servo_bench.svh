@@ -244,7 +244,7 @@
     run_until_idle(40_000);
 
     // Delay_Req would leave with a spoiled FCS until the post-reset drain window ends
-    run_edges(POST_RESET_DRAIN + 1_000 - env.cycle_of(env.edge_count));
+    wait_reset_drain();
     env.time_checker.domains_follow_free = 0;
     place_master(env.edge_count - 2);
     cfg.ctx[PORT][TB].role = ROLE_SLAVE;

@@ -648,7 +648,7 @@ module `SERVO_MODES_TOP;
 
   task automatic run_test();
     servo_start(TB == 0 ? $sformatf("tb_servo_modes_%0d", CASE) : $sformatf("tb_cov_servo_tb%0d", TB));
-    watchdog_edges = POST_RESET_DRAIN + 64'(CONVERGE + 6 * TIME_CONSTANT_EXCHANGES + 80) * INTERVAL;
+    watchdog_edges = RESET_DRAIN_CYCLES + 64'(CONVERGE + 6 * TIME_CONSTANT_EXCHANGES + 80) * INTERVAL;
     rate_now = 0;
     case (CASE)
       1: case_holdover(0);

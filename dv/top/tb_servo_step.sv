@@ -30,7 +30,7 @@ module tb_servo_step;
     real p99;
     logic [31:0] epoch_discards = '1;
     servo_start("tb_servo_step");
-    watchdog_edges = POST_RESET_DRAIN + 64'(BEFORE + AFTER + 40) * INTERVAL;
+    watchdog_edges = RESET_DRAIN_CYCLES + 64'(BEFORE + AFTER + 40) * INTERVAL;
 
     // converge, then step between a Delay_Req and the Sync that follows it, the two that form the
     // next exchange because the first Delay_Req leaves before the first Sync

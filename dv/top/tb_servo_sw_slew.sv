@@ -167,7 +167,7 @@ module tb_servo_sw_slew;
     string decisions_path;
     string guarded_path;
     servo_start("tb_servo_sw_slew");
-    watchdog_edges = POST_RESET_DRAIN + 64'(CONVERGE + SLEWS * (SETTLE + 20) + 40) * INTERVAL;
+    watchdog_edges = RESET_DRAIN_CYCLES + 64'(CONVERGE + SLEWS * (SETTLE + 20) + 40) * INTERVAL;
     run_exchanges(CONVERGE, watchdog_edges - 1_000);
     foreach (SLEW_NS[k]) begin
       software_slew(SLEW_NS[k]);

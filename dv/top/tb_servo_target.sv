@@ -15,7 +15,7 @@ module tb_servo_target;
     // not judge the servo target
     void'($value$plusargs("exchanges=%d", exchanges));
     servo_start("tb_servo_target");
-    watchdog_edges = POST_RESET_DRAIN + 64'(exchanges + 40) * INTERVAL;
+    watchdog_edges = RESET_DRAIN_CYCLES + 64'(exchanges + 40) * INTERVAL;
     run_exchanges(exchanges, watchdog_edges - 1_000);
     run_edges(1_000);
     run_until_idle(20_000);

@@ -56,7 +56,7 @@ module tb_slaves;
     longint unsigned end_edge;
 
     harness_setup("tb_slaves");
-    watchdog_edges = POST_RESET_DRAIN + 64'(ROUNDS + 10) * SYNC_INTERVAL;
+    watchdog_edges = RESET_DRAIN_CYCLES + 64'(ROUNDS + 10) * SYNC_INTERVAL;
     rx_model = new();
     tx_model = new();
     writer = new(env.host);
@@ -66,7 +66,7 @@ module tb_slaves;
     run_edges(12);
     writer.all(cfg, NUM_PORTS);
     run_until_idle(40_000);
-    run_edges(POST_RESET_DRAIN + 1_000 - env.cycle_of(env.edge_count));
+    wait_reset_drain();
 
     // 32 slaves behind one port, one behind each of the others, each with its own clock and path
     for (int p = 0; p < NUM_PORTS; p++)

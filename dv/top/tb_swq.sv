@@ -128,7 +128,7 @@ module tb_swq;
     fz_bytes_t cut_data;
     fz_bytes_t after_cut;
     harness_setup("tb_swq");
-    watchdog_edges = POST_RESET_DRAIN + 1_000_000;
+    watchdog_edges = RESET_DRAIN_CYCLES + 1_000_000;
     rx_model = new();
     tx_model = new();
     cfg = reset_config();
@@ -153,7 +153,7 @@ module tb_swq;
     run_edges(12);
     writer.all(cfg, NUM_PORTS);
     run_until_idle(40_000);
-    run_edges(POST_RESET_DRAIN + 1_000 - env.cycle_of(env.edge_count));
+    wait_reset_drain();
     irq_cycle(11, 0, "DRAIN_DONE");
 
     // general, TLV-carrying, reserved and unmapped messages, timed and untimed event messages

@@ -94,7 +94,7 @@ module `SWTX_TOP;
 `else
     harness_setup("tb_swtx");
 `endif
-    watchdog_edges = POST_RESET_DRAIN + 400_000;
+    watchdog_edges = RESET_DRAIN_CYCLES + 400_000;
     tx_model = new();
     cfg = reset_config();
     cfg.global_cfg.clock_id = 64'h00AA_BBFF_FECC_DD00;
@@ -117,7 +117,7 @@ module `SWTX_TOP;
     run_edges(12);
     writer.all(cfg, NUM_PORTS);
     run_until_idle(40_000);
-    run_edges(POST_RESET_DRAIN + 1_000 - env.cycle_of(env.edge_count));
+    wait_reset_drain();
     for (int p = 0; p < NUM_PORTS; p++) begin
       cfg.ctx[p][TB].role = ROLE_MASTER;
       env.host.write(ctx_reg(p, TB, 16'h00), ROLE_MASTER);

@@ -176,7 +176,7 @@ module tb_tc;
         fz_tx_result tx;
         fz_parsed parsed;
         fz_bytes_t body = data;
-        drain.all = env.cycle_of(sent.start_cycle) < POST_RESET_DRAIN;
+        drain.all = reset_drain_for(sent.start_cycle, tx_model.parser.parse(data, 0, cfg).ptp_off);
         tx = tx_model.predict(q, data, 0, cfg, seen.capture, drain);
         env.checks.check(seen.has_capture, "time bus recorded at the egress start");
         env.checks.check(seen.data == tx.out && seen.start_cycle == sent.start_cycle + LATENCY, $sformatf(
@@ -206,7 +206,7 @@ module tb_tc;
     fz_config_writer writer;
     int seq_number = 0;
     harness_setup("tb_tc");
-    watchdog_edges = POST_RESET_DRAIN + 400_000;
+    watchdog_edges = RESET_DRAIN_CYCLES + 400_000;
     rx_model = new();
     tx_model = new();
     setup_config();
@@ -217,10 +217,11 @@ module tb_tc;
     writer.all(cfg, NUM_PORTS);
     run_until_idle(20_000);
 
-    // inside the post-reset drain window every forwarded event message leaves spoiled
+    // forwarded event messages that the shim reads inside the post-reset drain window leave spoiled
     for (int i = 0; i < DRAIN_SYNCS; i++) inject(tc_frame(seq_number++, MSG_SYNC, ENC_IPV4, 1), 0);
     run_edges(5_000);
-    run_edges(POST_RESET_DRAIN + 2_000 - env.cycle_of(env.edge_count));
+    wait_reset_drain();
+    run_edges(1_000);
 
     // flooded sync and delay_req in every encapsulation, some ipv4 with a zero checksum
     for (int i = 0; i < SYNCS; i++) begin
