@@ -582,8 +582,9 @@ module `REVIEW_TOP;
 
   // a frame after reset leaves spoiled exactly when the shim reads it inside the post-reset window
   function automatic int check_held(int port, fz_bytes_t original, int first, bit after_reset,
-                                    string phase, ref int drained);
+                                    string phase, output int drained);
     int found = 0;
+    drained = 0;
     for (int i = first; i < env.pcs_tx_mon[port].frames.size(); i++) begin
       fz_xgmii_frame seen = env.pcs_tx_mon[port].frames[i];
       fz_bytes_t data = original;
@@ -621,7 +622,8 @@ module `REVIEW_TOP;
   task automatic case_reset_drain();
     fz_bytes_t held[int];
     int first[NUM_PORTS];
-    int drained[NUM_PORTS];
+    int sync_drained;
+    int resp_drained;
     localparam int SYNC_PORT = 2;
     localparam int RESP_PORT = 5;
     base_config();
@@ -635,9 +637,9 @@ module `REVIEW_TOP;
     held_frames(SYNC_PORT, RESP_PORT, 100, env.edge_count + 100, held);
     run_until_idle(20_000);
     run_edges(500);
-    env.checks.check(check_held(SYNC_PORT, held[SYNC_PORT], first[SYNC_PORT], 0, "before reset", drained[SYNC_PORT]
+    env.checks.check(check_held(SYNC_PORT, held[SYNC_PORT], first[SYNC_PORT], 0, "before reset", sync_drained
                      ) == 1, "transparent Sync left once before reset");
-    env.checks.check(check_held(RESP_PORT, held[RESP_PORT], first[RESP_PORT], 0, "before reset", drained[RESP_PORT]
+    env.checks.check(check_held(RESP_PORT, held[RESP_PORT], first[RESP_PORT], 0, "before reset", resp_drained
                      ) == 1, "one-step Pdelay_Resp left once before reset");
 
     // held in the switch while the block is reset, then released inside the post-reset window
@@ -650,20 +652,19 @@ module `REVIEW_TOP;
     run_until_idle(200_000);
     run_edges(2_000);
     // the counters restart at reset, so only the frames after it count
-    drained = '{default: 0};
-    env.checks.check(check_held(SYNC_PORT, held[SYNC_PORT], first[SYNC_PORT], 1, "after reset", drained[SYNC_PORT]
+    env.checks.check(check_held(SYNC_PORT, held[SYNC_PORT], first[SYNC_PORT], 1, "after reset", sync_drained
                      ) == 1, "transparent Sync left once after reset");
-    env.checks.check(check_held(RESP_PORT, held[RESP_PORT], first[RESP_PORT], 1, "after reset", drained[RESP_PORT]
+    env.checks.check(check_held(RESP_PORT, held[RESP_PORT], first[RESP_PORT], 1, "after reset", resp_drained
                      ) == 1, "one-step Pdelay_Resp left once after reset");
     read_all_counters();
     env.checks.check(
-        counter_value(SYNC_PORT, CNT_TX_DRAINED) == drained[SYNC_PORT], $sformatf(
+        counter_value(SYNC_PORT, CNT_TX_DRAINED) == sync_drained, $sformatf(
         "port %0d TX_DRAINED reads %0d, model %0d", SYNC_PORT, counter_value(SYNC_PORT, CNT_TX_DRAINED),
-        drained[SYNC_PORT]));
+        sync_drained));
     env.checks.check(
-        counter_value(RESP_PORT, CNT_TX_DRAINED) == drained[RESP_PORT], $sformatf(
+        counter_value(RESP_PORT, CNT_TX_DRAINED) == resp_drained, $sformatf(
         "port %0d TX_DRAINED reads %0d, model %0d", RESP_PORT, counter_value(RESP_PORT, CNT_TX_DRAINED),
-        drained[RESP_PORT]));
+        resp_drained));
   endtask
 
   task automatic run_test();
