@@ -460,6 +460,10 @@ module `REVIEW_TOP;
     run_until_idle(5_000);
     env.time_checker.domains_follow_free = 0;
 
+    // The master's time is the slave's less 200 us, and it must not go below zero, so the case starts
+    // once the slave's time base holds 400 us (125,000 cycles). A default post-reset window is longer.
+    if (env.cycle_of(env.edge_count) < 125_000) run_edges(125_000 - env.cycle_of(env.edge_count));
+
     // the slave is 200 us ahead of the master, which software corrects with one step
     master.clock.offset_ns = 0.0;
     master.clock.offset_ns = real'(slave_units(env.edge_count - 1, TB_PLAIN)) / 65536.0 -
