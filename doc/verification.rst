@@ -148,6 +148,66 @@ Faster C++ does not pay for this model: the larger code at ``-O2`` ran no faster
 
 CI must stay near 7,200 processor seconds for the six steps, half an hour on eight cores and an hour on two. The last full run of ``.ci/run``, before ``make coverage`` and ``make formal`` joined it, used about 16,500, of which ``make test`` spent 11,072 s in Verilator's runs, 3,014 s in its builds and 2,223 s in the simulator (``build/test/times.tsv``). About half of the Verilator run time is the post-reset drain window, which 49 of the 78 top-level tests wait out before their traffic: 49 windows of 524,288 cycles at the 4,350 cycles per processor second of that run's ``tb_servo_target`` come to about 5,900 s. The simulator runs such idle cycles at about 16,600 per processor second (``tb_corner_epoch4``, which is mostly the window, ``make test TESTS=tb_corner_epoch4 SIMS=simulator``). No full run of the six steps has been made since, so their processor time is not measured.
 
+Post-reset drain window
+-----------------------
+
+The block's post-reset drain window lasts ``RESET_DRAIN_CYCLES`` cycles, 2^19 in the product. The testbench builds the block with a window of 1,024 cycles (``SHORT_RESET_DRAIN`` in ``fz_top_env_pkg``), so a test that waits for the end of the window before its traffic waits about 2,000 cycles instead of 525,000. The harness parameter ``RESET_DRAIN_CYCLES`` holds the length that the block was built with. Every wait for the end of the window (``wait_reset_drain``), every watchdog and every prediction of a frame spoiled by the window is derived from it, and so is the environment's allowance for spoiled transparent frames.
+
+The testbench predicts that the post-reset window spoils an event message when the shim reads the window for it in a cycle below ``RESET_DRAIN_CYCLES``, counted from the first cycle after reset (``reset_drain_for`` in the harness). It takes that cycle from the Transmit shim chapter (Classification), which reads the drain windows when the walker pulses ``o_type_valid``, one cycle after the word that completes PTP octets 4 to 7 (Receive parsing chapter). The Drain section of the Transmit shim chapter names the cycle after the word that holds domainNumber instead, which is one cycle earlier in every encapsulation, because domainNumber is never the last octet of its word. The block follows Classification, and the difference is listed among the known issues.
+
+A test of the window carries ``+define+FZ_DEFAULT_DRAIN`` in its file list. The simulator compiles every test on its own, and there the block of such a test keeps its default length while the testbench expects the registers chapter's 2^19 cycles, so the product's window is checked against a value that does not come from the design. Verilator builds the same test with the other top-level tests around one block, whose window is the short one, and runs the same stimulus against 1,024 cycles. A second Verilator build of the whole block for these tests would cost several hundred processor seconds.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 12 12 54
+
+   * - test
+     - simulator
+     - Verilator
+     - why
+   * - ``tb_drain``
+     - 2^19
+     - 1,024
+     - The window is its subject. Each run checks that the event messages for which the shim reads the window in its last cycle leave spoiled and those read in the next cycle leave intact, in four encapsulations, so the default length is checked to the cycle in the simulator and the short one in Verilator.
+   * - ``tb_tc``
+     - 2^19
+     - 1,024
+     - Copies forwarded inside the window must leave spoiled and count in TX_DRAINED. With the short window the first copies leave after it.
+   * - ``tb_review_6``
+     - 2^19
+     - 1,024
+     - Frames released about 150,000 cycles after a reset must leave spoiled. With the short window they must leave intact.
+   * - ``tb_cov_tags``, ``tb_cov_roles``
+     - 2^19
+     - 1,024
+     - The whole run lies inside the default window, which DRAIN_STATUS must show. With the short window DRAIN_STATUS must show it closed, and the time-base windows that the configuration opens still spoil every event message of a mapped domain.
+   * - every other top-level test
+     - 1,024
+     - 1,024
+     - It waits for the end of the window before the frames it judges, or it judges them with the window's length.
+
+The tests of the DRAIN_DONE interrupt (``tb_swq``, ``tb_peer`` and ``tb_corner_negative_tb1`` to ``tb_corner_negative_tb3``) run the short window, since the interrupt is raised when the window ends, whatever its length. The unit test ``tb_regs`` checks ``o_drain.all`` of ``fz_regs`` at its default of 2^19 in every cycle.
+
+The table gives the processor seconds of ``tb_corner_epoch4``, which is mostly the window, with the block's default window and with the short one, each run by ``make test TESTS=tb_corner_epoch4 SIMS=simulator`` on a host loaded by other work (the runner's ``times.tsv``, two runs each). The simulator's figure includes its compilation of the test.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - run of ``tb_corner_epoch4``
+     - window of 2^19 cycles (cpu s)
+     - window of 1,024 cycles (cpu s)
+   * - simulator
+     - 43.2, 47.7
+     - 21.3, 21.9
+   * - Verilator
+     - not measured
+     - not measured
+
+The two Verilator builds of the whole block that these figures need did not finish on that host. One was stopped by the kernel when memory ran out, after 960 processor seconds, and the other reached the build limit of 2,700 s of wall time. At the 4,350 cycles per processor second of ``tb_servo_target`` above, a window of 2^19 cycles costs Verilator about 120 processor seconds per test that waits it out, but that is an estimate and not a measurement.
+
+With the short window, every top-level test of ``dv/top`` was run once in the simulator with three jobs (``make test SIMS=simulator TEST_JOBS=3`` with ``TESTS`` set to the 90 names). They took 3,045 processor seconds together, and all passed except ``tb_review_4``, whose step case assumed a time base past 200 us when it starts, which only the default window gave. That case now waits for 125,000 cycles after reset, and ``tb_review_1`` to ``tb_review_4`` and ``tb_drain`` passed again on their own afterwards.
+
 Coverage
 ========
 
@@ -323,7 +383,7 @@ Test plan
      - Receive parsing chapter, invariant on malformed frames
      - each drop reason on each port, all encapsulations
    * - ``tb_tc``
-     - end-to-end transparent time base, Syncs and Delay_Reqs in every encapsulation flooded from port 0 to seven ports with random residence, roles rewritten while copies wait in the switch, a disabled port among the egress ports. Every output frame equals the model, every copy gains exactly its residence, zero IPv4 checksums stay zero, and one IPv4 and one IPv6 copy are planned so that the updated checksum computes to zero and must leave as 0xFFFF. Copies inside the post-reset drain window must leave with the FCS spoiled and be counted
+     - end-to-end transparent time base, Syncs and Delay_Reqs in every encapsulation flooded from port 0 to seven ports with random residence, roles rewritten while copies wait in the switch, a disabled port among the egress ports. Every output frame equals the model, every copy gains exactly its residence, zero IPv4 checksums stay zero, and one IPv4 and one IPv6 copy are planned so that the updated checksum computes to zero and must leave as 0xFFFF. Copies inside the post-reset drain window (with the default window) must leave with the FCS spoiled and be counted
      - design review findings 1 (as changed to a per-time-base mode) and 4, transparent-clock invariant, drain window
      - zero checksum kept, 0xFFFF sent, drain spoil, 0 to 2 tags
    * - ``tb_reset``
@@ -363,11 +423,11 @@ Test plan
      - Servo chapter (1PPS source, Slew guard, PI filter, Double-precision model), Pulse per second chapter (Inputs, Timestamps, Expected-second window)
      - slew guard dropping the next edge, PI updates at L = 28, oscillator error of ±10^-10
    * - ``tb_drain``
-     - inside the post-reset drain window, three rounds of nine frames on the transmit path of every port in random order: Sync of a mapped domain, Sync, Delay_Req over UDP/IPv4, Pdelay_Req over UDP/IPv6 and a tagged Pdelay_Resp of an unmapped domain, a Follow_Up, a Sync sent to UDP port 320, a Sync with versionPTP 1, and a frame that is not PTP. Every frame on the link equals the transmit model's output, its FCS is spoiled exactly when the model spoils it, DRAIN_STATUS shows the windows, and TX_DRAINED of every port equals the model's count
+     - nine kinds of frame on the transmit path of every port: Sync of a mapped domain, Sync, Delay_Req over UDP/IPv4, Pdelay_Req over UDP/IPv6 and a tagged Pdelay_Resp of an unmapped domain, a Follow_Up, a Sync sent to UDP port 320, a Sync with versionPTP 1, and a frame that is not PTP. One round goes unconfigured from the first cycles after reset, and three rounds in random order follow the configuration, inside the post-reset window where it leaves room (the default window) and after it otherwise. At the window's end, four event messages (L2, UDP/IPv4, UDP/IPv6, one VLAN tag) are timed so that the shim reads the window for them in its last cycle, and four more so that it reads it in the cycle after. Every frame on the link equals the transmit model's output, its FCS is spoiled exactly when the model spoils it, the first four leave spoiled and the second four intact, DRAIN_STATUS shows the windows, and TX_DRAINED of every port equals the model's count
      - Transmit shim chapter (Drain), Registers chapter (Drain windows)
      - event messages of an unmapped domain and with failed header checks spoiled, general messages and port 320 kept
    * - ``tb_cov_tags``
-     - every tag depth (none, one, two) with every encapsulation and event message (Sync, Delay_Req, Pdelay_Req, Pdelay_Resp) into both shims of each port in turn, with no edit asked for, and every drop reason in each encapsulation that can carry it. The receive output must equal the input 12 cycles earlier word for word, every transmit frame must equal the transmit model's output (its FCS spoiled, since the run lies inside the post-reset drain window, which DRAIN_STATUS must still show), and the ten receive counters of every port must read the model's counts
+     - every tag depth (none, one, two) with every encapsulation and event message (Sync, Delay_Req, Pdelay_Req, Pdelay_Resp) into both shims of each port in turn, with no edit asked for, and every drop reason in each encapsulation that can carry it. The receive output must equal the input 12 cycles earlier word for word, every transmit frame must equal the transmit model's output (its FCS spoiled, since the run lies inside the time-base drain windows that the configuration opens and, with the default window, inside the post-reset window, which DRAIN_STATUS must show), and the ten receive counters of every port must read the model's counts
      - Receive parsing chapter, Receive shim and Transmit shim chapters (Delay line, Drain)
      - tag depth by encapsulation and event message through each shim, drop reason by encapsulation
    * - ``tb_cov_roles``
@@ -601,7 +661,7 @@ Cases
      - A slave port with 5,100 ns from master to slave, 4,900 ns back, RX and TX latency zero and asymmetry +100 ns runs four exchanges (two-step master on odd seeds). Every measurement must equal the model's bit for bit. Its offset must be within 2 ns of the true offset, taken from the time bus and the partner's clock at the Sync and Delay_Req start characters, and its mean path delay within 2 ns of 5,000 ns.
      - Exchange protocol (Measurement)
    * - ``tb_review_6``
-     - A transparent Sync (UDP/IPv4, E2E time base) and an own one-step Pdelay_Resp are first sent outside any drain window, where they must leave with a valid FCS and equal the model. The same two frames are then queued in the switch model, the block is reset, the configuration is written again, and the frames leave about 150,000 cycles after reset. Both must leave with a spoiled FCS, equal the model with the post-reset window set, and count once each in TX_DRAINED.
+     - A transparent Sync (UDP/IPv4, E2E time base) and an own one-step Pdelay_Resp are first sent outside any drain window, where they must leave with a valid FCS and equal the model. The same two frames are then queued in the switch model, the block is reset, the configuration is written again, and the frames leave about 150,000 cycles after reset. With the default window both must leave with a spoiled FCS, equal the model with the post-reset window set, and count once each in TX_DRAINED. With the short window they leave after it, must equal the model with a valid FCS, and are not counted.
      - Transmit shim (Drain), Registers
 
 Corner cases and the step epoch
