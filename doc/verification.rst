@@ -101,7 +101,7 @@ Invariants
    * - preciseOriginTimestamp plus correctionField equals the captured Sync egress time.
      - the environment, at the end of every top-level test, takes every Follow_Up that the block generates with its own port identity, finds the last two-step Sync with the same sequenceId, domainNumber and identity that left the same port before it, and compares preciseOriginTimestamp plus correctionField, in 2^-16 ns, with the Sync's egress time from the time bus value of the cycle before its start character plus the TX latency. A Follow_Up without such a Sync fails. The TX latency and the domain table are replayed from the register writes that the test made since the last reset. The master test also holds a one-step Sync's originTimestamp plus correctionField to the same rule.
    * - Every transparent-clock frame gains exactly its residence time, with length and all other bytes unchanged.
-     - the environment, at the end of every top-level test, pairs each frame on ``o_mac_rx`` and ``o_pcs_tx`` with the input frame 12 cycles earlier, and for every frame that the model edits as transparent it requires the output to equal the model's frame byte for byte (correctionField less the ingress count on receive, plus the egress count on transmit, the UDP checksum and the FCS as the Edit engine chapter gives). On transmit an FCS that is exactly inverted is also accepted while a drain window may be open. A Sync of a P2P time base is left out on receive, because the link delay it loses is not observed at the boundary. ``check_residence`` in the transparent clock test also compares each copy with the frame that entered, with correctionField gaining the egress count less the ingress count computed from the time formula (not from the bus), plus both latencies and the asymmetry.
+     - the environment, at the end of every top-level test, pairs each frame on ``o_mac_rx`` and ``o_pcs_tx`` with the input frame 12 cycles earlier, and for every whole frame (terminated, at least 64 octets, no error character) that the model edits as transparent it requires the output to equal the model's frame byte for byte (correctionField less the ingress count on receive, plus the egress count on transmit, the UDP checksum and the FCS as the Edit engine chapter gives). On transmit an FCS that is exactly inverted is also accepted while a drain window may be open. A Sync of a P2P time base is left out on receive, because the link delay it loses is not observed at the boundary. Runts and frames with error characters are left to ``tb_runts``, which compares every word with the edit engine's rules for short frames and request sets. ``check_residence`` in the transparent clock test also compares each copy with the frame that entered, with correctionField gaining the egress count less the ingress count computed from the time formula (not from the bus), plus both latencies and the asymmetry.
    * - No malformed frame alters any state but its drop counter.
      - the drop test reads every counter, checks that the shim passes the frame unchanged, and sends after a malformed event message a good one with the same store key, which must not be refused as a duplicate. It then sends each malformed kind once more, alone, through ``check_malformed`` of ``fz_tb_state.svh``, which reads every port and global counter and DRAIN_STATUS, IRQ_STATUS, TB_STATUS and SWQ_STATUS before and after the frame and requires every register but the model's drop counter to keep its value and that counter to gain one. The registers read include STORE_OCCUPANCY of every bank, so the store's occupancy is compared as well.
 
@@ -322,6 +322,10 @@ Test plan
      - every drop reason on every port (XGMII error inside and in place of the terminate, FCS, bit errors, versionPTP, short header, messageLength against type and frame, domain, IPv4 options and fragment, UDP length, IP packet past the frame, IPv6 extension headers), plus good, general and non-PTP frames. Output unchanged word for word, every port and global counter read over AXI4-Lite against the model, no duplicate insert from a good frame that follows a bad one with the same key. Each malformed frame is sent alone, and every port counter, every global counter, the status registers and STORE_OCCUPANCY of every bank must read as before it except its own drop counter, which gains one. Every one of these reads must be answered OKAY, and no measurement may reach the servo while the frame passes
      - Receive parsing chapter, invariant on malformed frames
      - each drop reason on each port, all encapsulations
+   * - ``tb_runts``
+     - on every port both ways, 80 bursts of one to six runts of 1 to 15 words (with and without a terminate, with error characters, starts two words apart, a start with no terminate, a terminate with no start) between one-step, two-step and transparent Syncs over Ethernet, UDP/IPv4 and UDP/IPv6, half inside the post-reset drain window. Every word on ``o_mac_rx`` and ``o_pcs_tx`` equals the model of the shims' requests and the edit engine's two request sets, every data and control lane, and every port counter (drop reasons, ``TX_DRAINED``, ``TX_NO_TRAILER``, ``RX_EDIT_REFUSED``, ``TX_EDIT_REFUSED``), every global counter and STORE_OCCUPANCY read over AXI4-Lite equal the model. The run fails unless the model predicts refusals, drain spoils and edits with a set
+     - Edit engine chapter (Request sets, Short frames, FCS), Receive shim and Transmit shim chapters (Request timing, Drain), Receive parsing chapter (Framing, drop reasons of runts), invariant on malformed frames
+     - runts of every length, refused frames, cut frames with a spoil request
    * - ``tb_tc``
      - end-to-end transparent time base, Syncs and Delay_Reqs in every encapsulation flooded from port 0 to seven ports with random residence, roles rewritten while copies wait in the switch, a disabled port among the egress ports. Every output frame equals the model, every copy gains exactly its residence, zero IPv4 checksums stay zero, and one IPv4 and one IPv6 copy are planned so that the updated checksum computes to zero and must leave as 0xFFFF. Copies inside the post-reset drain window must leave with the FCS spoiled and be counted
      - design review findings 1 (as changed to a per-time-base mode) and 4, transparent-clock invariant, drain window

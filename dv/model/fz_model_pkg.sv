@@ -76,6 +76,39 @@ package fz_model_pkg;
     return -1;
   endfunction
 
+  // the bytes that the header walker reads: four-byte groups from offset 2 modulo 4, each read only
+  // when the word that completes it carries four data characters, which needs two more bytes
+  function automatic fz_bytes_t read_view(const ref fz_bytes_t data);
+    fz_bytes_t view;
+    int reach = 2;
+    while (reach + 6 <= data.size()) reach += 4;
+    if (data.size() < 4) reach = 0;
+    for (int i = 0; i < reach && i < data.size(); i++) view.push_back(data[i]);
+    return view;
+  endfunction
+
+  // common header fields of a message whose header was not read in full
+  function automatic void header_part(fz_ptp_msg msg, const ref fz_bytes_t view, input int offset, input int seen);
+    msg.msg_type = 4'h0;
+    msg.version = 4'h0;
+    msg.domain = 8'h00;
+    msg.flags = 16'h0000;
+    msg.correction = 64'sd0;
+    if (seen >= 4) begin
+      msg.transport_specific = view[offset][7:4];
+      msg.msg_type = view[offset][3:0];
+      msg.minor_version = view[offset+1][7:4];
+      msg.version = view[offset+1][3:0];
+      msg.length_override = get16(view, offset + 2);
+    end
+    if (seen >= 8) begin
+      msg.domain = view[offset+4];
+      msg.minor_sdo_id = view[offset+5];
+      msg.flags = get16(view, offset + 6);
+    end
+    if (seen >= 16) msg.correction = get64(view, offset + 8);
+  endfunction
+
   // receive parse of one frame, bytes from the destination address through the FCS
 
   class fz_rx_result;
@@ -84,6 +117,7 @@ package fz_model_pkg;
     fz_drop_e drop;
     bit early_ok;
     int ptp_off;
+    int ptp_seen;
     int udp_off;
     int ip_off;
     fz_encap_e encap;
@@ -111,6 +145,7 @@ package fz_model_pkg;
     function fz_rx_result parse(const ref fz_bytes_t data, input bit error_char, const ref fz_cfg_t cfg);
       fz_rx_result result = new();
       int frame_len = data.size();
+      fz_bytes_t view = read_view(data);
       int offset = 12;
       int tags = 0;
       bit [15:0] type_word;
@@ -126,16 +161,16 @@ package fz_model_pkg;
       result.out = data;
       result.udp_off = -1;
       result.ip_off = -1;
-      if (frame_len < 14) return result;
-      type_word = get16(data, 12);
+      if (view.size() < 14) return result;
+      type_word = get16(view, 12);
       if (type_word == 16'h8100 || type_word == 16'h88A8) begin
         tags = 1;
-        if (frame_len < 18) return result;
-        type_word = get16(data, 16);
+        if (view.size() < 18) return result;
+        type_word = get16(view, 16);
         if (type_word == 16'h8100) begin
           tags = 2;
-          if (frame_len < 22) return result;
-          type_word = get16(data, 20);
+          if (view.size() < 22) return result;
+          type_word = get16(view, 20);
         end
       end
       offset = 14 + 4 * tags;
@@ -146,54 +181,56 @@ package fz_model_pkg;
         result.ptp_off = offset;
       end else if (type_word == 16'h0800) begin
         int ihl;
-        if (frame_len < offset + 20) return result;
-        ihl = data[offset][3:0];
-        if (data[offset][7:4] != 4'd4 || ihl < 5) return result;
-        if (get16(data, offset + 6) & 16'h1FFF) return result;
-        if (data[offset+9] != 8'd17) return result;
-        if (frame_len < offset + 4 * ihl + 4) return result;
-        if (!(get16(data, offset + 4 * ihl + 2) inside {16'd319, 16'd320})) return result;
+        if (view.size() < offset + 20) return result;
+        ihl = view[offset][3:0];
+        if (view[offset][7:4] != 4'd4 || ihl < 5) return result;
+        if (get16(view, offset + 6) & 16'h1FFF) return result;
+        if (view[offset+9] != 8'd17) return result;
+        if (view.size() < offset + 4 * ihl + 4) return result;
+        if (!(get16(view, offset + 4 * ihl + 2) inside {16'd319, 16'd320})) return result;
         result.encap = ENCAP_IPV4;
         result.ip_off = offset;
         result.udp_off = offset + 4 * ihl;
         result.ptp_off = result.udp_off + 8;
         ipv4_options = ihl > 5;
-        ipv4_more = data[offset+6][5];
-        ip_payload = get16(data, offset + 2) - 4 * ihl;
-        ip_end = offset + get16(data, offset + 2);
+        ipv4_more = view[offset+6][5];
+        ip_payload = get16(view, offset + 2) - 4 * ihl;
+        ip_end = offset + get16(view, offset + 2);
       end else if (type_word == 16'h86DD && use_ipv6) begin
         int next;
         int header = offset + 40;
-        if (frame_len < offset + 40) return result;
-        if (data[offset][7:4] != 4'd6) return result;
-        next = data[offset+6];
+        if (view.size() < offset + 40) return result;
+        if (view[offset][7:4] != 4'd6) return result;
+        next = view[offset+6];
         while (next inside {0, 43, 44, 60}) begin
-          if (frame_len < header + 2) return result;
+          if (view.size() < header + 2) return result;
           ext_headers = 1;
-          next = data[header];
-          header += 8 * (data[header+1] + 1);
+          next = view[header];
+          header += 8 * (view[header+1] + 1);
         end
         if (next != 17) return result;
-        if (frame_len < header + 4) return result;
-        if (!(get16(data, header + 2) inside {16'd319, 16'd320})) return result;
+        if (view.size() < header + 4) return result;
+        if (!(get16(view, header + 2) inside {16'd319, 16'd320})) return result;
         result.encap = ENCAP_IPV6;
         result.ip_off = offset;
         result.udp_off = header;
         result.ptp_off = header + 8;
-        ip_payload = get16(data, offset + 4);
-        ip_end = offset + 40 + get16(data, offset + 4);
+        ip_payload = get16(view, offset + 4);
+        ip_end = offset + 40 + get16(view, offset + 4);
       end else begin
         return result;
       end
       result.is_ptp = 1;
 
-      // header fields as far as the frame holds them
+      // header fields as far as the walker reads them
       result.ptp = new();
-      void'(result.ptp.unpack(data, result.ptp_off, frame_len - result.ptp_off));
-      msg_len = (frame_len >= result.ptp_off + 4) ? get16(data, result.ptp_off + 2) : 0;
-      udp_len = (result.udp_off >= 0 && frame_len >= result.udp_off + 6) ? get16(data, result.udp_off + 4) : 0;
-      result.event_msg = fz_is_event(result.ptp.msg_type) &&
-          (result.encap == ENCAP_L2 || get16(data, result.udp_off + 2) == 16'd319);
+      result.ptp_seen = view.size() - result.ptp_off;
+      void'(result.ptp.unpack(view, result.ptp_off, result.ptp_seen));
+      if (result.ptp_seen < 34) header_part(result.ptp, view, result.ptp_off, result.ptp_seen);
+      msg_len = (result.ptp_seen >= 4) ? get16(view, result.ptp_off + 2) : 0;
+      udp_len = (result.udp_off >= 0 && view.size() >= result.udp_off + 6) ? get16(view, result.udp_off + 4) : 0;
+      result.event_msg = result.ptp_seen >= 4 && fz_is_event(result.ptp.msg_type) &&
+          (result.encap == ENCAP_L2 || get16(view, result.udp_off + 2) == 16'd319);
 
       // checks, first failure decides
       if (error_char) result.drop = DROP_XGMII;
@@ -213,7 +250,7 @@ package fz_model_pkg;
       result.early_ok = !ipv4_options && !ipv4_more && !ext_headers &&
           !(result.encap != ENCAP_L2 && udp_len != ip_payload) && result.ptp.version == 4'd2 &&
           msg_len >= fz_min_msg_len(result.ptp.msg_type) && !(result.encap != ENCAP_L2 && msg_len + 8 > udp_len);
-      result.tb = map_domain(cfg, result.ptp.domain);
+      result.tb = (result.ptp_seen >= 8) ? map_domain(cfg, result.ptp.domain) : -1;
       return result;
     endfunction
 
@@ -229,7 +266,7 @@ package fz_model_pkg;
       count_now = count_units(capture.count) - latency;
 
       // transparent edit
-      if (use_tc && result.early_ok && cfg.tb[result.tb].tc_mode inside {TC_E2E, TC_P2P} &&
+      if (use_tc && result.early_ok && result.ptp_seen >= 20 && cfg.tb[result.tb].tc_mode inside {TC_E2E, TC_P2P} &&
           (result.ptp.msg_type == MSG_SYNC ||
            (result.ptp.msg_type == MSG_DELAY_REQ && cfg.tb[result.tb].tc_mode == TC_E2E))) begin
         fz_corr_t net = count_now;
@@ -465,6 +502,279 @@ package fz_model_pkg;
     end
     for (int i = 0; i < 4; i++) after[data_len+i] = original[data_len+i] ^ crc[8*i+:8];
   endfunction
+
+  // a frame on an XGMII word stream: its bytes from word 2 on, where each lies, and how it ended
+  class fz_line_frame;
+    int start;
+    fz_bytes_t data;
+    bit ctrl[$];
+    int word_of[$];
+    int lane_of[$];
+    bit terminated;
+    bit error_char;
+    int last_word;
+    int term_word = -1;
+  endclass
+
+  function automatic bit is_start(fz_xgmii_t word);
+    return word.ctrl[0] && word.data[7:0] == 8'hFB;
+  endfunction
+
+  // frames as Receive parsing sees them: from a start character in lane 0 up to the first control
+  // character after the start word, data lanes only
+  function automatic void parser_frames(const ref fz_xgmii_t words[$], input int first, ref fz_line_frame frames[$]);
+    fz_line_frame frame;
+    frames.delete();
+    for (int w = first; w < words.size(); w++) begin
+      for (int lane = 0; lane < 4; lane++) begin
+        logic [7:0] octet = words[w].data[8*lane+:8];
+        bit control = words[w].ctrl[lane];
+        if (frame == null) begin
+          if (lane == 0 && is_start(words[w])) begin
+            frame = new();
+            frame.start = w;
+          end
+        end else if (w > frame.start && control) begin
+          frame.terminated = octet == 8'hFD;
+          frame.error_char = !frame.terminated;
+          frame.last_word = w;
+          frames.push_back(frame);
+          frame = null;
+        end else if (w > frame.start + 1) begin
+          frame.data.push_back(octet);
+          frame.ctrl.push_back(1'b0);
+          frame.word_of.push_back(w);
+          frame.lane_of.push_back(lane);
+        end
+      end
+    end
+  endfunction
+
+  // frames as the edit engine's request sets see them: from a start character in lane 0 through the
+  // first word with a terminate, or up to the word before the next start; bytes of word 2 on up to
+  // the terminate, control lanes included
+  function automatic void engine_frames(const ref fz_xgmii_t words[$], input int first, ref fz_line_frame frames[$]);
+    fz_line_frame frame;
+    frames.delete();
+    for (int w = first; w < words.size(); w++) begin
+      if (is_start(words[w])) begin
+        if (frame != null && frame.term_word < 0) begin
+          frame.last_word = w - 1;
+          frames.push_back(frame);
+        end
+        frame = new();
+        frame.start = w;
+      end
+      if (frame == null || frame.term_word >= 0) continue;
+      for (int lane = 0; lane < 4; lane++) begin
+        logic [7:0] octet = words[w].data[8*lane+:8];
+        bit control = words[w].ctrl[lane];
+        if (frame.term_word >= 0) break;
+        if (control && octet == 8'hFD && !(w == frame.start && lane == 0)) begin
+          frame.term_word = w;
+          frame.terminated = 1;
+          frame.last_word = w;
+          frames.push_back(frame);
+        end else if (w >= frame.start + 2) begin
+          frame.data.push_back(octet);
+          frame.ctrl.push_back(control);
+          frame.word_of.push_back(w);
+          frame.lane_of.push_back(lane);
+          if (control) frame.error_char = 1;
+        end
+      end
+    end
+  endfunction
+
+  // the requests that a shim makes for one frame, each with the cycle of the word stream in which
+  // it is made; the addend and the layout are no edit requests and carry no cycle
+  class fz_edit_requests;
+    bit corr;
+    int corr_cycle;
+    fz_corr_t addend;
+    bit ovr;
+    int ovr_cycle;
+    fz_ts_t stamp;
+    bit spoil;
+    int spoil_cycle;
+    fz_rx_result where;
+
+    // a request in the cycle of the next start character or later is never made for this frame
+    function void drop_from(int next_start);
+      if (corr_cycle >= next_start) corr = 0;
+      if (ovr_cycle >= next_start) ovr = 0;
+      if (spoil_cycle >= next_start) spoil = 0;
+    endfunction
+
+    function bit any();
+      return corr || ovr || spoil;
+    endfunction
+  endclass
+
+  // the edits of one frame that holds a request set (Edit engine: corrections, overwrite, UDP
+  // checksum, FCS, short frames); control lanes keep their characters
+  function automatic void apply_requests(fz_line_frame frame, fz_edit_requests requests, output bit no_trailer,
+                                         output bit spoiled_fcs);
+    fz_bytes_t arrived = frame.data;
+    fz_bytes_t result = frame.data;
+    // a frame that the next start ends has no FCS, and its data bytes run to its last word
+    int data_end = frame.terminated ? frame.data.size() - 4 : frame.data.size();
+    fz_rx_result where = requests.where;
+    int corr_off = where.ptp_off + 8;
+    int ovr_off = where.ptp_off + 34;
+    int csum_off = where.udp_off + 6;
+    bit corr_fits = requests.corr && corr_off + 8 <= data_end;
+    bit ovr_fits = requests.ovr && ovr_off + 10 <= data_end;
+    logic [31:0] crc = 0;
+    no_trailer  = 0;
+    spoiled_fcs = 0;
+    // the model's frame edits write an FCS, which a frame without one takes in four spare bytes
+    if (!frame.terminated) begin
+      repeat (4) arrived.push_back(8'h00);
+      result = arrived;
+    end
+    if (requests.ovr && ovr_fits) begin
+      result = edit_one_step(arrived, where, requests.stamp, no_trailer);
+      if (!corr_fits) for (int i = 0; i < 8; i++) result[corr_off+i] = arrived[corr_off+i];
+    end else if (requests.ovr) begin
+      if (corr_fits) begin
+        fz_corr_t value = get64(arrived, corr_off) + requests.addend;
+        for (int i = 0; i < 8; i++) result[corr_off+i] = value[63-8*i-:8];
+      end
+      if (where.encap == ENCAP_IPV4 && csum_off + 2 <= data_end) put16(result, csum_off, 16'h0000);
+    end else if (corr_fits) begin
+      result = edit_correction(arrived, where, requests.addend);
+    end
+
+    if (!frame.terminated) begin
+      repeat (4) begin
+        void'(arrived.pop_back());
+        void'(result.pop_back());
+      end
+    end
+
+    // only data lanes change, and the FCS follows the change of the data bytes
+    for (int i = 0; i < data_end; i++) if (frame.ctrl[i]) result[i] = arrived[i];
+    for (int i = 0; i < data_end && i >= 0; i++) begin
+      crc ^= {24'd0, arrived[i] ^ result[i]};
+      for (int b = 0; b < 8; b++) crc = crc[0] ? ((crc >> 1) ^ 32'hEDB8_8320) : (crc >> 1);
+    end
+    if (requests.spoil) crc = ~crc;
+    for (int i = 0; i < 4 && frame.terminated; i++) begin
+      int k = data_end + i;
+      if (k < 0) continue;
+      result[k] = frame.ctrl[k] ? arrived[k] : arrived[k] ^ crc[8*i+:8];
+    end
+    spoiled_fcs = requests.spoil && frame.terminated;
+    frame.data = result;
+  endfunction
+
+  // the edit engine over one word stream: frames take one of two request sets at their start
+  // character, a frame without an edit request gives its set back at the next start, one with an
+  // edit request holds it through ten cycles result its last word, and a frame left without a set
+  // that has an edit request leaves with its FCS inverted (Edit engine, Request sets)
+  class fz_line_model;
+    int refused;
+    int spoiled;
+    int no_trailer;
+    int edited;
+    int dropped_requests;
+    // each frame's words, set and requests, for the report of a difference
+    int frame_first[$];
+    int frame_last[$];
+    string frame_text[$];
+
+    // requests are keyed by the word of their frame's start character; out holds the words as they
+    // leave, at the same indexes as the words that entered
+    function void run(const ref fz_xgmii_t words[$], input int first, fz_edit_requests requests[int],
+                      ref fz_xgmii_t out[$]);
+      fz_line_frame frames[$];
+      int holder_last[2];
+      bit holder_request[2];
+      int holder_frame[2];
+      int previous = -1;
+      int set_of[$];
+      out = words;
+      engine_frames(words, first, frames);
+      for (int i = 0; i < 2; i++) holder_frame[i] = -1;
+      foreach (frames[f]) begin
+        fz_line_frame frame = frames[f];
+        fz_edit_requests own;
+        int m = frame.start;
+        int set = -1;
+        bit has_request = 0;
+        if (requests.exists(m)) begin
+          own = requests[m];
+          if (f + 1 < frames.size()) begin
+            bit before_next = own.any();
+            own.drop_from(frames[f+1].start);
+            if (before_next && !own.any()) dropped_requests++;
+          end
+          has_request = own.any();
+        end
+
+        // sets given back in this cycle
+        for (int i = 0; i < 2; i++) begin
+          if (holder_frame[i] < 0) continue;
+          if (!holder_request[i] && holder_frame[i] == previous) holder_frame[i] = -1;
+          else if (holder_request[i] && holder_last[i] + 10 < m) holder_frame[i] = -1;
+        end
+        for (int i = 0; i < 2 && set < 0; i++) if (holder_frame[i] < 0) set = i;
+        if (set >= 0) begin
+          holder_frame[set] = f;
+          holder_request[set] = has_request;
+          holder_last[set] = frame.last_word;
+        end
+        previous = f;
+        frame_first.push_back(m);
+        frame_last.push_back(frame.last_word);
+        frame_text.push_back($sformatf(
+                             "frame of words %0d to %0d, terminate %0d, set %0d, requests %s",
+                             m,
+                             frame.last_word,
+                             frame.term_word,
+                             set,
+                             own == null ? "none" : $sformatf(
+                             "corr %0d at %0d, ovr %0d at %0d, spoil %0d at %0d, ptp_off %0d seen %0d",
+                             own.corr,
+                             own.corr_cycle,
+                             own.ovr,
+                             own.ovr_cycle,
+                             own.spoil,
+                             own.spoil_cycle,
+                             own.where.ptp_off,
+                             own.where.ptp_seen
+                             )
+                             ));
+        if (!has_request) continue;
+
+        if (set >= 0) begin
+          bit trailer_missing;
+          bit spoiled_fcs;
+          apply_requests(frame, own, trailer_missing, spoiled_fcs);
+          if (frame.terminated && frame.term_word > frame.start + 2) begin
+            if (spoiled_fcs) spoiled++;
+            if (trailer_missing) no_trailer++;
+          end
+          edited++;
+        end else begin
+          // refused: the FCS bytes are inverted where a spoil would invert them
+          if (frame.terminated) begin
+            int data_end = frame.data.size() - 4;
+            for (int k = data_end; k < frame.data.size(); k++)
+            if (k >= 0 && !frame.ctrl[k]) frame.data[k] ^= 8'hFF;
+            if (frame.term_word > frame.start + 2) refused++;
+          end
+        end
+        foreach (frame.data[k]) out[frame.word_of[k]].data[8*frame.lane_of[k]+:8] = frame.data[k];
+      end
+    endfunction
+
+    function string describe(int word);
+      foreach (frame_first[i]) if (frame_first[i] <= word && word <= frame_last[i]) return frame_text[i];
+      return "no frame";
+    endfunction
+  endclass
 
   // exchange arithmetic, 2^-16 ns in and 2^-17 ns out
 

@@ -43,13 +43,15 @@ package fz_env_pkg;
     int idle_left;
     int min_gap_words = 2;
     bit record_sent = 1;
+    // words sent as they stand, ahead of the queued frames, for framing that a frame cannot describe
+    fz_xgmii_t raw[$];
 
     function void push(fz_xgmii_frame frame);
       queue.push_back(frame);
     endfunction
 
     function bit busy();
-      return current != null || queue.size() != 0;
+      return current != null || queue.size() != 0 || raw.size() != 0;
     endfunction
 
     local function void load(fz_xgmii_frame frame);
@@ -82,6 +84,7 @@ package fz_env_pkg;
 
     function fz_xgmii_t next(longint unsigned cycle);
       fz_xgmii_t word = XGMII_IDLE_WORD;
+      if (current == null && raw.size() != 0) return raw.pop_front();
       if (current == null) begin
         if (idle_left > 0) begin
           idle_left--;
@@ -153,6 +156,19 @@ package fz_env_pkg;
           end
         end else if (index < PREAMBLE_LEN) begin
           if (ctrl || octet != ((index == 7) ? 8'hD5 : 8'h55)) current.preamble_ok = 0;
+          // a control character in the word after the start ends the frame with no bytes
+          if (ctrl && index >= 4 && octet != 8'hFE) begin
+            if (octet != 8'hFD) begin
+              current.error_char  = 1;
+              current.error_index = 0;
+            end
+            finish(cycle, lane, octet == 8'hFD);
+            continue;
+          end
+          if (ctrl && index >= 4) begin
+            current.error_char = 1;
+            if (current.error_index < 0) current.error_index = 0;
+          end
           index++;
         end else if (ctrl && octet == 8'hFD) begin
           finish(cycle, lane, 1);

@@ -672,6 +672,12 @@ package fz_top_env_pkg;
       follow_ups_checked = checked;
     endfunction
 
+    // runts and frames with error characters are judged word by word by the tests that send them,
+    // against the edit engine's rules for short frames and request sets
+    static function bit whole_frame(fz_xgmii_frame frame);
+      return frame.terminated && !frame.error_char && frame.data.size() >= 64;
+    endfunction
+
     // every transparent frame gains exactly its residence: on receive the model's edit with the
     // ingress count, on transmit the model's edit with the egress count, every other byte kept
     function void check_transparent();
@@ -689,7 +695,7 @@ package fz_top_env_pkg;
           fz_rx_result rx;
           if (!inputs.exists(seen.start_cycle - SHIM_LATENCY)) continue;
           sent = rx_in_mon[p].frames[inputs[seen.start_cycle-SHIM_LATENCY]];
-          if (!sent.has_capture) continue;
+          if (!sent.has_capture || !whole_frame(sent)) continue;
           data = sent.data;
           cfg  = config_at(sent.start_cycle);
           rx   = rx_model.predict(p, data, sent.error_char, cfg, sent.capture, 0);
@@ -717,6 +723,7 @@ package fz_top_env_pkg;
           fz_tx_result tx;
           if (!inputs.exists(seen.start_cycle - SHIM_LATENCY) || !seen.has_capture) continue;
           sent = tx_in_mon[p].frames[inputs[seen.start_cycle-SHIM_LATENCY]];
+          if (!whole_frame(sent)) continue;
           data = sent.data;
           cfg  = config_at(sent.start_cycle);
           tx   = tx_model.predict(p, data, sent.error_char, cfg, seen.capture, '0);
