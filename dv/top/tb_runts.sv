@@ -30,6 +30,10 @@ module tb_runts;
   int words_differ[NUM_PORTS][2];
   int frames_checked;
   fz_edit_requests requests[2][NUM_PORTS][int];
+  // the stream being built and the line bytes of its current frame
+  fz_xgmii_t stream[$];
+  byte unsigned octets[$];
+  bit controls[$];
   int requests_dropped;
   int frames_edited;
 
@@ -63,7 +67,7 @@ module tb_runts;
   endfunction
 
   // the line bytes of a frame: start, preamble, SFD, the frame, and no terminate
-  function automatic void line_bytes(fz_bytes_t data, ref byte unsigned octets[$], ref bit controls[$]);
+  function automatic void line_bytes(fz_bytes_t data);
     octets.delete();
     controls.delete();
     octets.push_back(8'hFB);
@@ -80,7 +84,7 @@ module tb_runts;
     end
   endfunction
 
-  function automatic void push_words(ref fz_xgmii_t words[$], ref byte unsigned octets[$], ref bit controls[$]);
+  function automatic void push_words();
     while (octets.size() % 4 != 0) begin
       octets.push_back(8'h07);
       controls.push_back(1);
@@ -91,44 +95,39 @@ module tb_runts;
         word.data[8*lane+:8] = octets[i+lane];
         word.ctrl[lane] = controls[i+lane];
       end
-      words.push_back(word);
+      stream.push_back(word);
     end
   endfunction
 
-  function automatic void push_idle(ref fz_xgmii_t words[$], input int count);
-    repeat (count) words.push_back(XGMII_IDLE_WORD);
+  function automatic void push_idle(int count);
+    repeat (count) stream.push_back(XGMII_IDLE_WORD);
   endfunction
 
   // a whole frame with its terminate, and at least one idle word after it
-  function automatic void push_frame(ref fz_xgmii_t words[$], input int port, input bit tx, input sync_kind_e kind);
+  function automatic void push_frame(int port, bit tx, sync_kind_e kind);
     fz_frame frame = sync_frame(port, tx, kind);
-    byte unsigned octets[$];
-    bit controls[$];
-    line_bytes(frame.build_with_fcs(), octets, controls);
+    line_bytes(frame.build_with_fcs());
     octets.push_back(8'hFD);
     controls.push_back(1);
-    push_words(words, octets, controls);
-    push_idle(words, $urandom_range(1, 3));
+    push_words();
+    push_idle($urandom_range(1, 3));
   endfunction
 
   // a runt of 1 to 15 words cut from a Sync: with a terminate in its last word or none, error
   // characters among its bytes, and the next start right after it or after a gap
-  function automatic void push_runt(ref fz_xgmii_t words[$], input int port, input bit tx, input bit dense);
+  function automatic void push_runt(int port, bit tx, int length, bit plain);
     fz_frame frame = sync_frame(port, tx, sync_kind_e'($urandom_range(SYNC_KINDS - 1)));
-    byte unsigned octets[$];
-    bit controls[$];
-    int length = dense ? $urandom_range(7, 13) : $urandom_range(1, 15);
     bit terminate = $urandom_range(2) != 0;
-    int errors = $urandom_range(3) == 0 ? $urandom_range(1, 2) : 0;
-    frame.enc = $urandom_range(4) == 0 ? ENC_IPV4 : ENC_L2;
+    int errors = (!plain && $urandom_range(3) == 0) ? $urandom_range(1, 2) : 0;
+    frame.enc = (!plain && $urandom_range(4) == 0) ? ENC_IPV4 : ENC_L2;
+    if (plain) frame.vlans = 0;
     frame.ipv6_trailer = 0;
-    line_bytes(frame.build_with_fcs(), octets, controls);
+    line_bytes(frame.build_with_fcs());
     while (octets.size() > 4 * length) begin
       void'(octets.pop_back());
       void'(controls.pop_back());
     end
-    // a terminate in word 2 would leave its FCS bytes partly in the preamble word
-    if (terminate && length >= 4) begin
+    if (terminate && length >= 3) begin
       int lane = $urandom_range(3);
       while (octets.size() > 4 * (length - 1) + lane) begin
         void'(octets.pop_back());
@@ -143,33 +142,46 @@ module tb_runts;
       octets[position]   = 8'hFE;
       controls[position] = 1;
     end
-    push_words(words, octets, controls);
+    push_words();
     runts_sent[tx]++;
-    if (!dense || $urandom_range(3) == 0) push_idle(words, $urandom_range(0, 3));
+  endfunction
+
+  // two runts whose starts are nine or ten words apart and a whole Sync right behind them: when
+  // the runts carry a spoil request, the Sync finds both request sets held
+  function automatic void push_crowd(int port, bit tx);
+    push_runt(port, tx, $urandom_range(9, 10), 1);
+    push_runt(port, tx, $urandom_range(9, 10), 1);
+    if ($urandom_range(1)) push_runt(port, tx, $urandom_range(9, 10), 1);
+    else push_frame(port, tx, sync_kind_e'($urandom_range(SYNC_KINDS - 1)));
   endfunction
 
   // a terminate with no start before it, alone or after a few data words
-  function automatic void push_stray(ref fz_xgmii_t words[$]);
+  function automatic void push_stray();
     fz_xgmii_t word = XGMII_IDLE_WORD;
-    repeat ($urandom_range(0, 2)) words.push_back('{data: $urandom, ctrl: 4'h0});
+    repeat ($urandom_range(0, 2)) stream.push_back('{data: $urandom, ctrl: 4'h0});
     word.data[7:0] = 8'hFD;
-    words.push_back(word);
-    push_idle(words, $urandom_range(0, 2));
+    stream.push_back(word);
+    push_idle($urandom_range(0, 2));
   endfunction
 
   // bursts of runts between whole Syncs of every kind
-  function automatic void make_phase(ref fz_xgmii_t words[$], input int port, input bit tx);
+  function automatic void make_phase(int port, bit tx);
+    stream.delete();
     for (int burst = 0; burst < BURSTS_PER_PHASE; burst++) begin
       int runts = $urandom_range(1, 6);
       bit dense = $urandom_range(1);
-      push_frame(words, port, tx, sync_kind_e'(burst % SYNC_KINDS));
-      if ($urandom_range(4) == 0) push_stray(words);
-      for (int i = 0; i < runts; i++) push_runt(words, port, tx, dense);
+      push_frame(port, tx, sync_kind_e'(burst % SYNC_KINDS));
+      if ($urandom_range(4) == 0) push_stray();
+      for (int i = 0; i < runts; i++) begin
+        push_runt(port, tx, dense ? $urandom_range(7, 13) : $urandom_range(1, 15), 0);
+        if (!dense || $urandom_range(3) == 0) push_idle($urandom_range(0, 3));
+      end
+      if ($urandom_range(2) == 0) push_crowd(port, tx);
       // a whole frame right behind the burst, with no idle word before its start
-      if ($urandom_range(1)) push_frame(words, port, tx, sync_kind_e'($urandom_range(SYNC_KINDS - 1)));
-      push_idle(words, $urandom_range(0, 4));
+      if ($urandom_range(1)) push_frame(port, tx, sync_kind_e'($urandom_range(SYNC_KINDS - 1)));
+      push_idle($urandom_range(0, 4));
     end
-    push_idle(words, 8);
+    push_idle(8);
   endfunction
 
   function automatic void setup_config();
@@ -194,10 +206,10 @@ module tb_runts;
 
   // the requests that the shims make for each frame, keyed by its start word, from the frames
   // that start at or after a word; cycles are those of the word stream, start character in cycle 0
-  function automatic void rx_requests(int port, const ref fz_xgmii_t words[$], input int first);
+  function automatic void rx_requests(int port, int first);
     fz_line_frame frames[$];
     fz_rx_model model = new();
-    parser_frames(words, first, frames);
+    parser_frames(env.rx_in_words[port], first, frames);
     foreach (frames[f]) begin
       fz_line_frame frame = frames[f];
       fz_rx_result result;
@@ -216,10 +228,10 @@ module tb_runts;
     end
   endfunction
 
-  function automatic void tx_requests(int port, const ref fz_xgmii_t words[$], input int first);
+  function automatic void tx_requests(int port, int first);
     fz_line_frame frames[$];
     fz_tx_model model = new();
-    parser_frames(words, first, frames);
+    parser_frames(env.tx_in_words[port], first, frames);
     foreach (frames[f]) begin
       fz_line_frame frame = frames[f];
       fz_tx_result result;
@@ -260,8 +272,8 @@ module tb_runts;
   function automatic void collect_requests(int first);
     env.checks.check(env.time_bus.has(first), $sformatf("time bus still held from cycle %0d", env.cycle_of(first)));
     for (int p = 0; p < NUM_PORTS; p++) begin
-      rx_requests(p, env.rx_in_words[p], first);
-      tx_requests(p, env.tx_in_words[p], first);
+      rx_requests(p, first);
+      tx_requests(p, first);
     end
   endfunction
 
@@ -323,8 +335,10 @@ module tb_runts;
   task automatic send_phase();
     int first = int'(env.edge_count);
     for (int p = 0; p < NUM_PORTS; p++) begin
-      make_phase(env.rx_gen[p].raw, p, 0);
-      make_phase(env.tx_gen[p].raw, p, 1);
+      make_phase(p, 0);
+      env.rx_gen[p].raw = stream;
+      make_phase(p, 1);
+      env.tx_gen[p].raw = stream;
     end
     run_until_idle(200_000);
     run_edges(LATENCY + 40);
