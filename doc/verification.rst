@@ -101,7 +101,7 @@ Invariants
    * - preciseOriginTimestamp plus correctionField equals the captured Sync egress time.
      - the environment, at the end of every top-level test, takes every Follow_Up that the block generates with its own port identity, finds the last two-step Sync with the same sequenceId, domainNumber and identity that left the same port before it, and compares preciseOriginTimestamp plus correctionField, in 2^-16 ns, with the Sync's egress time from the time bus value of the cycle before its start character plus the TX latency. A Follow_Up without such a Sync fails. The TX latency and the domain table are replayed from the register writes that the test made since the last reset. The master test also holds a one-step Sync's originTimestamp plus correctionField to the same rule.
    * - Every transparent-clock frame gains exactly its residence time, with length and all other bytes unchanged.
-     - the environment, at the end of every top-level test, pairs each frame on ``o_mac_rx`` and ``o_pcs_tx`` with the input frame 12 cycles earlier, and for every whole frame (terminated, at least 64 octets, no error character) that the model edits as transparent it requires the output to equal the model's frame byte for byte (correctionField less the ingress count on receive, plus the egress count on transmit, the UDP checksum and the FCS as the Edit engine chapter gives). On transmit an FCS that is exactly inverted is also accepted while a drain window may be open. A Sync of a P2P time base is left out on receive, because the link delay it loses is not observed at the boundary. Runts and frames with error characters are left to ``tb_runts``, which compares every word with the edit engine's rules for short frames and request sets. ``check_residence`` in the transparent clock test also compares each copy with the frame that entered, with correctionField gaining the egress count less the ingress count computed from the time formula (not from the bus), plus both latencies and the asymmetry.
+     - the environment, at the end of every top-level test, pairs each frame on ``o_mac_rx`` and ``o_pcs_tx`` with the input frame 12 cycles earlier, and for every whole frame (terminated, at least 64 octets, no error character) that the model edits as transparent it requires the output to equal the model's frame byte for byte (correctionField less the ingress count on receive, plus the egress count on transmit, the UDP checksum and the FCS as the Edit engine chapter gives). On transmit an FCS that is exactly inverted is also accepted while a drain window may be open. A Sync of a P2P time base is left out on receive, because the link delay it loses is not observed at the boundary. Runts and frames with error characters are left to ``tb_runts``, which compares every word with the edit engine's rules for short frames and request sets. A whole frame that the test's model finds refused a request set must instead leave unedited with its FCS inverted. ``check_residence`` in the transparent clock test also compares each copy with the frame that entered, with correctionField gaining the egress count less the ingress count computed from the time formula (not from the bus), plus both latencies and the asymmetry.
    * - No malformed frame alters any state but its drop counter.
      - the drop test reads every counter, checks that the shim passes the frame unchanged, and sends after a malformed event message a good one with the same store key, which must not be refused as a duplicate. It then sends each malformed kind once more, alone, through ``check_malformed`` of ``fz_tb_state.svh``, which reads every port and global counter and DRAIN_STATUS, IRQ_STATUS, TB_STATUS and SWQ_STATUS before and after the frame and requires every register but the model's drop counter to keep its value and that counter to gain one. The registers read include STORE_OCCUPANCY of every bank, so the store's occupancy is compared as well.
 
@@ -323,7 +323,7 @@ Test plan
      - Receive parsing chapter, invariant on malformed frames
      - each drop reason on each port, all encapsulations
    * - ``tb_runts``
-     - on every port both ways, 80 bursts of one to six runts of 1 to 15 words (with and without a terminate, with error characters, starts two words apart, a start with no terminate, a terminate with no start) between one-step, two-step and transparent Syncs over Ethernet, UDP/IPv4 and UDP/IPv6, half inside the post-reset drain window. Every word on ``o_mac_rx`` and ``o_pcs_tx`` equals the model of the shims' requests and the edit engine's two request sets, every data and control lane, and every port counter (drop reasons, ``TX_DRAINED``, ``TX_NO_TRAILER``, ``RX_EDIT_REFUSED``, ``TX_EDIT_REFUSED``), every global counter and STORE_OCCUPANCY read over AXI4-Lite equal the model. The run fails unless the model predicts refusals, drain spoils and edits with a set
+     - on every port both ways, 80 bursts of one to six runts of 1 to 15 words and crowds of runts nine or ten words apart ahead of a whole Sync (with and without a terminate, with error characters, starts two words apart, a start with no terminate, a terminate with no start) between one-step, two-step and transparent Syncs over Ethernet, UDP/IPv4 and UDP/IPv6, half inside the post-reset drain window. Every word on ``o_mac_rx`` and ``o_pcs_tx`` equals the model of the shims' requests and the edit engine's two request sets, every data and control lane, and every port counter (drop reasons, ``TX_DRAINED``, ``TX_NO_TRAILER``, ``RX_EDIT_REFUSED``, ``TX_EDIT_REFUSED``), every global counter and STORE_OCCUPANCY read over AXI4-Lite equal the model. The run fails unless the model predicts refusals, drain spoils and edits with a set
      - Edit engine chapter (Request sets, Short frames, FCS), Receive shim and Transmit shim chapters (Request timing, Drain), Receive parsing chapter (Framing, drop reasons of runts), invariant on malformed frames
      - runts of every length, refused frames, cut frames with a spoil request
    * - ``tb_tc``

@@ -679,6 +679,7 @@ package fz_model_pkg;
     int no_trailer;
     int edited;
     int dropped_requests;
+    int refused_starts[$];
     // each frame's words, set and requests, for the report of a difference
     int frame_first[$];
     int frame_last[$];
@@ -764,6 +765,7 @@ package fz_model_pkg;
             for (int k = data_end; k < frame.data.size(); k++)
             if (k >= 0 && !frame.ctrl[k]) frame.data[k] ^= 8'hFF;
             if (frame.term_word > frame.start + 2) refused++;
+            refused_starts.push_back(m);
           end
         end
         foreach (frame.data[k]) out[frame.word_of[k]].data[8*frame.lane_of[k]+:8] = frame.data[k];

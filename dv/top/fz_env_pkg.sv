@@ -140,11 +140,7 @@ package fz_env_pkg;
               errors++;
               $display("%s: start in lane %0d at cycle %0d", name, lane, cycle);
             end
-            current = new();
-            current.start_cycle = cycle;
-            current.gap_words = seen_term ? int'(cycle - last_term - 1) : -1;
-            current.preamble_ok = 1;
-            index = 1;
+            begin_frame(cycle);
           end else if (!(ctrl && (octet == 8'h07 || octet == 8'h9C))) begin
             if (!(ctrl && octet == 8'hFE)) begin
               errors++;
@@ -168,6 +164,7 @@ package fz_env_pkg;
           if (ctrl && index >= 4) begin
             current.error_char = 1;
             if (current.error_index < 0) current.error_index = 0;
+            if (current.error_lane < 0) current.error_lane = lane;
           end
           index++;
         end else if (ctrl && octet == 8'hFD) begin
@@ -180,13 +177,24 @@ package fz_env_pkg;
           end
           current.data.push_back(octet);
         end else if (ctrl) begin
+          // an error character has ended the frame already, so a start character begins the next
+          bit restart = lane == 0 && octet == 8'hFB && current.error_lane >= 0;
           current.error_char = 1;
           if (current.error_index < 0) current.error_index = current.data.size();
           finish(cycle, lane, 0);
+          if (restart) begin_frame(cycle);
         end else begin
           current.data.push_back(octet);
         end
       end
+    endfunction
+
+    local function void begin_frame(longint unsigned cycle);
+      current = new();
+      current.start_cycle = cycle;
+      current.gap_words = seen_term ? int'(cycle - last_term - 1) : -1;
+      current.preamble_ok = 1;
+      index = 1;
     endfunction
 
     local function void finish(longint unsigned cycle, int lane, bit terminated);

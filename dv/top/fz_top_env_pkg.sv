@@ -281,6 +281,10 @@ package fz_top_env_pkg;
     int reset_violations;
     int follow_ups_checked;
     int transparent_checked;
+    // start edges of input frames that a test's model says the edit engine refused a request set;
+    // such a frame leaves unedited with its FCS inverted
+    bit refused_rx[PORTS][longint unsigned];
+    bit refused_tx[PORTS][longint unsigned];
 
     // an idle environment belongs to a test module that shares the build but does not run
     function new(string name, string outdir, bit idle = 0);
@@ -674,6 +678,11 @@ package fz_top_env_pkg;
 
     // runts and frames with error characters are judged word by word by the tests that send them,
     // against the edit engine's rules for short frames and request sets
+    static function fz_bytes_t fcs_inverted(fz_bytes_t data);
+      for (int k = 1; k <= 4 && k <= data.size(); k++) data[data.size()-k] ^= 8'hFF;
+      return data;
+    endfunction
+
     static function bit whole_frame(fz_xgmii_frame frame);
       return frame.terminated && !frame.error_char && frame.data.size() >= 64;
     endfunction
@@ -699,6 +708,13 @@ package fz_top_env_pkg;
           data = sent.data;
           cfg  = config_at(sent.start_cycle);
           rx   = rx_model.predict(p, data, sent.error_char, cfg, sent.capture, 0);
+          if (rx.edited && refused_rx[p].exists(sent.start_cycle)) begin
+            checks.check(seen.data == fcs_inverted(data), $sformatf(
+                         "mac_rx[%0d] transparent frame at cycle %0d refused a request set leaves unedited with its FCS inverted",
+                         p, cycle_of(seen.start_cycle)));
+            checked++;
+            continue;
+          end
           // a Sync of a P2P time base also loses the link delay, which is not observed here
           if (!rx.edited || (cfg.tb[rx.tb].tc_mode == TC_P2P && rx.ptp.msg_type == MSG_SYNC)) continue;
           checks.check(seen.data == rx.out, $sformatf(
@@ -728,6 +744,13 @@ package fz_top_env_pkg;
           cfg  = config_at(sent.start_cycle);
           tx   = tx_model.predict(p, data, sent.error_char, cfg, seen.capture, '0);
           if (!tx.transparent || !tx.parsed.early_ok) continue;
+          if (refused_tx[p].exists(sent.start_cycle)) begin
+            checks.check(seen.data == fcs_inverted(data), $sformatf(
+                         "pcs_tx[%0d] transparent frame at cycle %0d refused a request set leaves unedited with its FCS inverted",
+                         p, cycle_of(seen.start_cycle)));
+            checked++;
+            continue;
+          end
           spoiled = tx.out;
           for (int k = 1; k <= 4 && k <= spoiled.size(); k++) spoiled[spoiled.size()-k] ^= 8'hFF;
           checks.check(seen.data == tx.out || (seen.data == spoiled && drain_possible(seen.start_cycle, tx.parsed.tb)),

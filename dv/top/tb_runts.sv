@@ -30,6 +30,7 @@ module tb_runts;
   int words_differ[NUM_PORTS][2];
   int frames_checked;
   fz_edit_requests requests[2][NUM_PORTS][int];
+  fz_line_model lines[2][NUM_PORTS];
   // the stream being built and the line bytes of its current frame
   fz_xgmii_t stream[$];
   byte unsigned octets[$];
@@ -306,6 +307,11 @@ module tb_runts;
     env.checks.check(differ == 0, $sformatf(
                      "%s[%0d]: every word equals the model (%0d differ)", tx ? "pcs_tx" : "mac_rx", port, differ));
     words_differ[port][tx] = differ;
+    lines[tx][port] = line;
+    foreach (line.refused_starts[i]) begin
+      if (tx) env.refused_tx[port][line.refused_starts[i]+1] = 1;
+      else env.refused_rx[port][line.refused_starts[i]+1] = 1;
+    end
     if (tx) begin
       expected_counts[port][CNT_TX_DRAINED] += line.spoiled;
       expected_counts[port][CNT_TX_NO_TRAILER] += line.no_trailer;
@@ -421,6 +427,31 @@ module tb_runts;
                        ));
       env.checks.note($sformatf("%0d runts on receive and %0d on transmit, %0d frames with requests", runts_sent[0],
                                 runts_sent[1], frames_checked));
+    end
+    // +show0=CYCLE to +show3=CYCLE print the frame whose start left at that cycle, on every port both ways
+    for (int n = 0; n < 4; n++) begin
+      int show;
+      if ($value$plusargs($sformatf("show%0d=%%d", n), show)) begin
+        int word = show + int'(env.first_release()) - LATENCY - 1;
+        for (int p = 0; p < NUM_PORTS; p++)
+        for (int tx = 0; tx < 2; tx++) begin
+          string text = lines[tx][p].describe(word);
+          env.checks.note($sformatf("%s[%0d] at %0d: %s", tx ? "pcs_tx" : "mac_rx", p, show, text));
+          begin
+            fz_line_frame frames[$];
+            parser_frames(tx ? env.tx_in_words[p] : env.rx_in_words[p], word - 60, frames);
+            foreach (frames[i])
+            if (frames[i].start <= word + 5)
+              env.checks.note($sformatf("  parsed frame at %0d: %0d bytes, error %0d, requests %0d", frames[i].start,
+                                        frames[i].data.size(), frames[i].error_char,
+                                        requests[tx][p].exists(frames[i].start)));
+          end
+          if (text == "no frame") continue;
+          for (int w = word; w < word + 30; w++)
+          env.checks.note($sformatf("  %0d in %09h out %09h", w, tx ? env.tx_in_words[p][w] : env.rx_in_words[p][w],
+                                    tx ? env.tx_out_words[p][w+LATENCY+1] : env.rx_out_words[p][w+LATENCY+1]));
+        end
+      end
     end
     mark_captures();
     env.close(outdir);
