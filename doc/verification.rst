@@ -80,6 +80,8 @@ Reference model
 * the receive shim's decision for every frame: PTP recognition, the drop reason by the order of the Receive parsing chapter, the time base from the domain table, the transparent edit and its net amount, and the store insertion with its key and entry;
 * the transmit shim's decision: own and transparent frames, the one-step Sync timestamp and fraction, the one-step Pdelay_Resp and transparent corrections, the drain window's spoiled FCS and the insertion with its consumer;
 * the edit engine's byte changes: correctionField modulo 2^64, the incremental UDP checksum with a zero IPv4 checksum kept and a computed zero sent as 0xFFFF, the zeroed IPv4 checksum of a one-step Sync, the IPv6 compensation octets, and the FCS corrected by the CRC of the change so that a bad FCS stays bad;
+* the header fields that the walker reads, four-byte group by four-byte group, so that a runt is recognized, dropped, timestamped and edited only as far as its groups were read (``read_view``);
+* the edit engine over a whole word stream (``fz_line_model``): frames as the Request sets section bounds them, each shim request at the cycle that the shim chapters' Request timing gives and dropped at the next start, the two request sets taken, given back and held through ten cycles after a frame's last word, the edits of short and cut frames with control lanes left alone, and the FCS of a refused frame inverted, with the refused and spoiled pulses that the counters take;
 * the frame generator's Sync, Follow_Up, Delay_Req, Delay_Resp and peer-delay frames from a descriptor and the egress port's template (``gen_frame``);
 * the exchange unit's measurement (master to slave, slave to master, delay and offset in 2^-17 ns, with saturation) from t1 to t4, the correction fields and the asymmetry, and the slave context's matching of Sync, Follow_Up and Delay_Resp across sequenceId wrap (``fz_slave_model``), and the measurement of a slave context on a peer-delay port with the port's link delay in place of t3 and t4;
 * the peer-delay requester of one port (``fz_peer_requester_model``): matching of Pdelay_Resp and Pdelay_Resp_Follow_Up in the precedence of the Peer delay chapter with the seven discard counters, the turnaround from correctionFields and bodies, the body checks, and the mean link delay limited to 1 ms;

@@ -521,7 +521,7 @@ package fz_model_pkg;
   endfunction
 
   // frames as Receive parsing sees them: from a start character in lane 0 up to the first control
-  // character after the start word, data lanes only
+  // character after the start word, data lanes only; a start character in lane 0 always begins one
   function automatic void parser_frames(const ref fz_xgmii_t words[$], input int first, ref fz_line_frame frames[$]);
     fz_line_frame frame;
     frames.delete();
@@ -540,6 +540,11 @@ package fz_model_pkg;
           frame.last_word = w;
           frames.push_back(frame);
           frame = null;
+          // a start character that ends a frame also begins the next one
+          if (lane == 0 && is_start(words[w])) begin
+            frame = new();
+            frame.start = w;
+          end
         end else if (w > frame.start + 1) begin
           frame.data.push_back(octet);
           frame.ctrl.push_back(1'b0);

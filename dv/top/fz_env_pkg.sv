@@ -159,6 +159,7 @@ package fz_env_pkg;
               current.error_index = 0;
             end
             finish(cycle, lane, octet == 8'hFD);
+            if (lane == 0 && octet == 8'hFB) begin_frame(cycle);
             continue;
           end
           if (ctrl && index >= 4) begin
@@ -177,8 +178,8 @@ package fz_env_pkg;
           end
           current.data.push_back(octet);
         end else if (ctrl) begin
-          // an error character has ended the frame already, so a start character begins the next
-          bit restart = lane == 0 && octet == 8'hFB && current.error_lane >= 0;
+          // a start character in lane 0 ends the frame and begins the next
+          bit restart = lane == 0 && octet == 8'hFB;
           current.error_char = 1;
           if (current.error_index < 0) current.error_index = current.data.size();
           finish(cycle, lane, 0);

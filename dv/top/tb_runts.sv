@@ -439,7 +439,8 @@ module tb_runts;
           env.checks.note($sformatf("%s[%0d] at %0d: %s", tx ? "pcs_tx" : "mac_rx", p, show, text));
           begin
             fz_line_frame frames[$];
-            parser_frames(tx ? env.tx_in_words[p] : env.rx_in_words[p], word - 60, frames);
+            if (tx) parser_frames(env.tx_in_words[p], word - 60, frames);
+            else parser_frames(env.rx_in_words[p], word - 60, frames);
             foreach (frames[i])
             if (frames[i].start <= word + 5)
               env.checks.note($sformatf("  parsed frame at %0d: %0d bytes, error %0d, requests %0d", frames[i].start,
