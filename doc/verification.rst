@@ -649,6 +649,15 @@ Eleven top-level tests check corner cases of the requirements. Six share one tes
 
 The sequenceId wrap is covered in part by ``tb_wrap``: a two-step master from 65532 with a held Follow_Up released after the next Sync (before the wrap), a held Follow_Up released after a Follow_Up from another clock at sequenceId 0, a one-step Sync and its duplicate after the wrap, and the pending-age clear. ``tb_corner_wrap`` adds a Follow_Up lost at the wrap with the previous Follow_Up arriving after Sync 0, and a one-step master across the wrap with a lost Sync and late copies of the previous Sync. ``tb_e2e`` already includes exchanges with a negative path delay, without the servo.
 
+Runts and request sets
+~~~~~~~~~~~~~~~~~~~~~~
+
+``tb_runts`` drives every port both ways with raw XGMII words, so that it can place start characters two words apart, leave a frame without a terminate, put error characters anywhere and send a terminate with no start. Each of its two phases has 40 bursts per port and direction. A burst is a whole Sync (the port's own one-step Sync on transmit, a link partner's Syncs on receive, transparent Syncs of an E2E time base both ways), one to six runts of 1 to 15 words cut from such Syncs, sometimes a stray terminate, sometimes two or three runts nine or ten words apart, and sometimes a whole Sync right behind the last runt. Runts nine or ten words apart are the spacing at which two spoil requests leave the next frame without a request set. The first phase runs inside the post-reset drain window, so every event message towards the PCS that reaches domainNumber carries a spoil request. The second runs after it, where one-step and transparent frames carry their edits. No frame starts within 4,000 cycles of the end of the window.
+
+The model frames each stream as Receive parsing does, makes each shim's requests at the cycles of the Request timing sections of the shim chapters, and runs the edit engine's two request sets over the whole stream (``fz_line_model``). Every word on ``o_mac_rx`` and ``o_pcs_tx`` after reset must equal the model's, and port counters 0 to 28, the global counters and STORE_OCCUPANCY of every bank are read at the end against it. The master contexts never launch and no frame is inserted, so the store and the generated stream stay empty. Runts, cut frames and frames left with a bad FCS on purpose are listed for the capture check, and every other frame must decode clean.
+
+With seed 1 in the simulator (``make test TESTS=tb_runts SIMS=simulator``) the bench sent 2,756 runts towards the MAC and 2,782 towards the PCS, the model gave requests to 2,048 frames, and all 979 checks passed. The run simulates 533,000 cycles, most of them the idle end of the drain window, and took 77 s of user and 155 s of system processor time on a host that was loaded to its memory limit.
+
 Links, the software queue and counters
 ======================================
 
