@@ -80,6 +80,8 @@ Reference model
 * the receive shim's decision for every frame: PTP recognition, the drop reason by the order of the Receive parsing chapter, the time base from the domain table, the transparent edit and its net amount, and the store insertion with its key and entry;
 * the transmit shim's decision: own and transparent frames, the one-step Sync timestamp and fraction, the one-step Pdelay_Resp and transparent corrections, the drain window's spoiled FCS and the insertion with its consumer;
 * the edit engine's byte changes: correctionField modulo 2^64, the incremental UDP checksum with a zero IPv4 checksum kept and a computed zero sent as 0xFFFF, the zeroed IPv4 checksum of a one-step Sync, the IPv6 compensation octets, and the FCS corrected by the CRC of the change so that a bad FCS stays bad;
+* the header fields that the walker reads, four-byte group by four-byte group, so that a runt is recognized, dropped, timestamped and edited only as far as its groups were read (``read_view``);
+* the edit engine over a whole word stream (``fz_line_model``): frames as the Request sets section bounds them, each shim request at the cycle that the shim chapters' Request timing gives and dropped at the next start, the two request sets taken, given back and held through ten cycles after a frame's last word, the edits of short and cut frames with control lanes left alone, and the FCS of a refused frame inverted, with the refused and spoiled pulses that the counters take;
 * the frame generator's Sync, Follow_Up, Delay_Req, Delay_Resp and peer-delay frames from a descriptor and the egress port's template (``gen_frame``);
 * the exchange unit's measurement (master to slave, slave to master, delay and offset in 2^-17 ns, with saturation) from t1 to t4, the correction fields and the asymmetry, and the slave context's matching of Sync, Follow_Up and Delay_Resp across sequenceId wrap (``fz_slave_model``), and the measurement of a slave context on a peer-delay port with the port's link delay in place of t3 and t4;
 * the peer-delay requester of one port (``fz_peer_requester_model``): matching of Pdelay_Resp and Pdelay_Resp_Follow_Up in the precedence of the Peer delay chapter with the seven discard counters, the turnaround from correctionFields and bodies, the body checks, and the mean link delay limited to 1 ms;
@@ -101,7 +103,7 @@ Invariants
    * - preciseOriginTimestamp plus correctionField equals the captured Sync egress time.
      - the environment, at the end of every top-level test, takes every Follow_Up that the block generates with its own port identity, finds the last two-step Sync with the same sequenceId, domainNumber and identity that left the same port before it, and compares preciseOriginTimestamp plus correctionField, in 2^-16 ns, with the Sync's egress time from the time bus value of the cycle before its start character plus the TX latency. A Follow_Up without such a Sync fails. The TX latency and the domain table are replayed from the register writes that the test made since the last reset. The master test also holds a one-step Sync's originTimestamp plus correctionField to the same rule.
    * - Every transparent-clock frame gains exactly its residence time, with length and all other bytes unchanged.
-     - the environment, at the end of every top-level test, pairs each frame on ``o_mac_rx`` and ``o_pcs_tx`` with the input frame 12 cycles earlier, and for every frame that the model edits as transparent it requires the output to equal the model's frame byte for byte (correctionField less the ingress count on receive, plus the egress count on transmit, the UDP checksum and the FCS as the Edit engine chapter gives). On transmit an FCS that is exactly inverted is also accepted while a drain window may be open. A Sync of a P2P time base is left out on receive, because the link delay it loses is not observed at the boundary. ``check_residence`` in the transparent clock test also compares each copy with the frame that entered, with correctionField gaining the egress count less the ingress count computed from the time formula (not from the bus), plus both latencies and the asymmetry.
+     - the environment, at the end of every top-level test, pairs each frame on ``o_mac_rx`` and ``o_pcs_tx`` with the input frame 12 cycles earlier, and for every whole frame (terminated, at least 64 octets, no error character) that the model edits as transparent it requires the output to equal the model's frame byte for byte (correctionField less the ingress count on receive, plus the egress count on transmit, the UDP checksum and the FCS as the Edit engine chapter gives). On transmit an FCS that is exactly inverted is also accepted while a drain window may be open. A Sync of a P2P time base is left out on receive, because the link delay it loses is not observed at the boundary. Runts and frames with error characters are left to ``tb_runts``, which compares every word with the edit engine's rules for short frames and request sets. A whole frame that the test's model finds refused a request set must instead leave unedited with its FCS inverted. ``check_residence`` in the transparent clock test also compares each copy with the frame that entered, with correctionField gaining the egress count less the ingress count computed from the time formula (not from the bus), plus both latencies and the asymmetry.
    * - No malformed frame alters any state but its drop counter.
      - the drop test reads every counter, checks that the shim passes the frame unchanged, and sends after a malformed event message a good one with the same store key, which must not be refused as a duplicate. It then sends each malformed kind once more, alone, through ``check_malformed`` of ``fz_tb_state.svh``, which reads every port and global counter and DRAIN_STATUS, IRQ_STATUS, TB_STATUS and SWQ_STATUS before and after the frame and requires every register but the model's drop counter to keep its value and that counter to gain one. The registers read include STORE_OCCUPANCY of every bank, so the store's occupancy is compared as well.
 
@@ -529,6 +531,10 @@ Test plan
      - every drop reason on every port (XGMII error inside and in place of the terminate, FCS, bit errors, versionPTP, short header, messageLength against type and frame, domain, IPv4 options and fragment, UDP length, IP packet past the frame, IPv6 extension headers), plus good, general and non-PTP frames. Output unchanged word for word, every port and global counter read over AXI4-Lite against the model, no duplicate insert from a good frame that follows a bad one with the same key. Each malformed frame is sent alone, and every port counter, every global counter, the status registers and STORE_OCCUPANCY of every bank must read as before it except its own drop counter, which gains one. Every one of these reads must be answered OKAY, and no measurement may reach the servo while the frame passes
      - Receive parsing chapter, invariant on malformed frames
      - each drop reason on each port, all encapsulations
+   * - ``tb_runts``
+     - on every port both ways, 80 bursts of one to six runts of 1 to 15 words and crowds of runts nine or ten words apart ahead of a whole Sync (with and without a terminate, with error characters, starts two words apart, a start with no terminate, a terminate with no start) between one-step, two-step and transparent Syncs over Ethernet, UDP/IPv4 and UDP/IPv6, half inside the post-reset drain window. Every word on ``o_mac_rx`` and ``o_pcs_tx`` equals the model of the shims' requests and the edit engine's two request sets, every data and control lane, and every port counter (drop reasons, ``TX_DRAINED``, ``TX_NO_TRAILER``, ``RX_EDIT_REFUSED``, ``TX_EDIT_REFUSED``), every global counter and STORE_OCCUPANCY read over AXI4-Lite equal the model. The run fails unless the model predicts refusals, drain spoils and edits with a set
+     - Edit engine chapter (Request sets, Short frames, FCS), Receive shim and Transmit shim chapters (Request timing, Drain), Receive parsing chapter (Framing, drop reasons of runts), invariant on malformed frames
+     - runts of every length, refused frames, cut frames with a spoil request
    * - ``tb_tc``
      - end-to-end transparent time base, Syncs and Delay_Reqs in every encapsulation flooded from port 0 to seven ports with random residence, roles rewritten while copies wait in the switch, a disabled port among the egress ports. Every output frame equals the model, every copy gains exactly its residence, zero IPv4 checksums stay zero, and one IPv4 and one IPv6 copy are planned so that the updated checksum computes to zero and must leave as 0xFFFF. Copies inside the post-reset drain window (with the default window) must leave with the FCS spoiled and be counted
      - design review findings 1 (as changed to a per-time-base mode) and 4, transparent-clock invariant, drain window
@@ -849,6 +855,15 @@ Eleven top-level tests check corner cases of the requirements. Six share one tes
      - Time bases (Step epoch), Exchange protocol (Measurements)
 
 The sequenceId wrap is covered in part by ``tb_wrap``: a two-step master from 65532 with a held Follow_Up released after the next Sync (before the wrap), a held Follow_Up released after a Follow_Up from another clock at sequenceId 0, a one-step Sync and its duplicate after the wrap, and the pending-age clear. ``tb_corner_wrap`` adds a Follow_Up lost at the wrap with the previous Follow_Up arriving after Sync 0, and a one-step master across the wrap with a lost Sync and late copies of the previous Sync. ``tb_e2e`` already includes exchanges with a negative path delay, without the servo.
+
+Runts and request sets
+~~~~~~~~~~~~~~~~~~~~~~
+
+``tb_runts`` drives every port both ways with raw XGMII words, so that it can place start characters two words apart, leave a frame without a terminate, put error characters anywhere and send a terminate with no start. Each of its two phases has 40 bursts per port and direction. A burst is a whole Sync (the port's own one-step Sync on transmit, a link partner's Syncs on receive, transparent Syncs of an E2E time base both ways), one to six runts of 1 to 15 words cut from such Syncs, sometimes a stray terminate, sometimes two or three runts nine or ten words apart, and sometimes a whole Sync right behind the last runt. Runts nine or ten words apart are the spacing at which two spoil requests leave the next frame without a request set. The first phase runs inside the post-reset drain window, so every event message towards the PCS that reaches domainNumber carries a spoil request. The second runs after it, where one-step and transparent frames carry their edits. No frame starts within 4,000 cycles of the end of the window.
+
+The model frames each stream as Receive parsing does, makes each shim's requests at the cycles of the Request timing sections of the shim chapters, and runs the edit engine's two request sets over the whole stream (``fz_line_model``). Every word on ``o_mac_rx`` and ``o_pcs_tx`` after reset must equal the model's, and port counters 0 to 28, the global counters and STORE_OCCUPANCY of every bank are read at the end against it. The master contexts never launch and no frame is inserted, so the store and the generated stream stay empty. Runts, cut frames and frames left with a bad FCS on purpose are listed for the capture check, and every other frame must decode clean.
+
+With seed 1 in the simulator (``make test TESTS=tb_runts SIMS=simulator``) the bench sent 2,756 runts towards the MAC and 2,782 towards the PCS, the model gave requests to 2,048 frames, and all 979 checks passed. The run simulates 533,000 cycles, most of them the idle end of the drain window, and took 77 s of user and 155 s of system processor time on a host that was loaded to its memory limit.
 
 Links, the software queue and counters
 ======================================

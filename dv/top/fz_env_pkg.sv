@@ -43,13 +43,15 @@ package fz_env_pkg;
     int idle_left;
     int min_gap_words = 2;
     bit record_sent = 1;
+    // words sent as they stand, ahead of the queued frames, for framing that a frame cannot describe
+    fz_xgmii_t raw[$];
 
     function void push(fz_xgmii_frame frame);
       queue.push_back(frame);
     endfunction
 
     function bit busy();
-      return current != null || queue.size() != 0;
+      return current != null || queue.size() != 0 || raw.size() != 0;
     endfunction
 
     local function void load(fz_xgmii_frame frame);
@@ -82,6 +84,7 @@ package fz_env_pkg;
 
     function fz_xgmii_t next(longint unsigned cycle);
       fz_xgmii_t word = XGMII_IDLE_WORD;
+      if (current == null && raw.size() != 0) return raw.pop_front();
       if (current == null) begin
         if (idle_left > 0) begin
           idle_left--;
@@ -137,11 +140,7 @@ package fz_env_pkg;
               errors++;
               $display("%s: start in lane %0d at cycle %0d", name, lane, cycle);
             end
-            current = new();
-            current.start_cycle = cycle;
-            current.gap_words = seen_term ? int'(cycle - last_term - 1) : -1;
-            current.preamble_ok = 1;
-            index = 1;
+            begin_frame(cycle);
           end else if (!(ctrl && (octet == 8'h07 || octet == 8'h9C))) begin
             if (!(ctrl && octet == 8'hFE)) begin
               errors++;
@@ -153,6 +152,21 @@ package fz_env_pkg;
           end
         end else if (index < PREAMBLE_LEN) begin
           if (ctrl || octet != ((index == 7) ? 8'hD5 : 8'h55)) current.preamble_ok = 0;
+          // a control character in the word after the start ends the frame with no bytes
+          if (ctrl && index >= 4 && octet != 8'hFE) begin
+            if (octet != 8'hFD) begin
+              current.error_char  = 1;
+              current.error_index = 0;
+            end
+            finish(cycle, lane, octet == 8'hFD);
+            if (lane == 0 && octet == 8'hFB) begin_frame(cycle);
+            continue;
+          end
+          if (ctrl && index >= 4) begin
+            current.error_char = 1;
+            if (current.error_index < 0) current.error_index = 0;
+            if (current.error_lane < 0) current.error_lane = lane;
+          end
           index++;
         end else if (ctrl && octet == 8'hFD) begin
           finish(cycle, lane, 1);
@@ -164,13 +178,24 @@ package fz_env_pkg;
           end
           current.data.push_back(octet);
         end else if (ctrl) begin
+          // a start character in lane 0 ends the frame and begins the next
+          bit restart = lane == 0 && octet == 8'hFB;
           current.error_char = 1;
           if (current.error_index < 0) current.error_index = current.data.size();
           finish(cycle, lane, 0);
+          if (restart) begin_frame(cycle);
         end else begin
           current.data.push_back(octet);
         end
       end
+    endfunction
+
+    local function void begin_frame(longint unsigned cycle);
+      current = new();
+      current.start_cycle = cycle;
+      current.gap_words = seen_term ? int'(cycle - last_term - 1) : -1;
+      current.preamble_ok = 1;
+      index = 1;
     endfunction
 
     local function void finish(longint unsigned cycle, int lane, bit terminated);
