@@ -5,8 +5,16 @@ A bench is dv/unit/<unit>/tb_<name>.f or dv/top/<name>.f. Its top module is the 
 unless the list holds a line '// top: MODULE'. The module whose state starts random is named by a
 line '// dut: MODULE', else fz_<name> or fz_<unit> where such a file exists, else fz_top for top
 benches. A line '// sims: NAME[,NAME]' limits the default run to those simulators, and a line
-'// long:' keeps a bench out of the default run unless it is named or --long is given. A line
-'// timeout: SECONDS' raises the run time limit for that bench. Simulator commands are templates with the fields {flist} {top} {dut} {dir} {out} {seed} {random},
+'// long:' keeps a bench out of the default run unless it is named or --long is given.
+
+Two lines shorten a bench in one simulator NAME, and --full leaves both out:
+  '// args NAME: WORDS'       plusargs added to the bench's runs
+  '// block NAME: FILELIST'   the block's rtl/ file list replaced by FILELIST
+
+Wall-clock limits: '// timeout: SECONDS' for every simulator, '// timeout NAME: SECONDS' for one,
+and '// timeout NAME full: SECONDS' for a --full run there. A limit below --timeout is raised to it.
+
+Simulator commands are templates with the fields {flist} {top} {dut} {dir} {out} {seed} {random},
 where {out} is the bench's own folder and {dir} the build's, and a build's template also takes {jobs},
 the cores it is given.
 """
@@ -33,14 +41,32 @@ def directive(flist, key):
     return None
 
 
-def run_args(flist):
-    """Extra run arguments of a bench per simulator, from lines '// args NAME: WORDS'."""
-    extra = {}
+def sim_lines(flist, key):
+    """Values of the lines '// KEY NAME: WORDS' of a file list, per simulator NAME."""
+    found = {}
     for line in open(flist):
-        match = re.match(r'\s*//\s*args\s+(\S+)\s*:\s*(.*\S)', line)
+        match = re.match(r'\s*//\s*' + key + r'\s+(\S+)\s*:\s*(.*\S)', line)
         if match:
-            extra[match.group(1)] = (extra.get(match.group(1), '') + ' ' + match.group(2)).strip()
-    return extra
+            found[match.group(1)] = (found.get(match.group(1), '') + ' ' + match.group(2)).strip()
+    return found
+
+
+def time_limits(flist):
+    """Wall-clock limits of a bench: '' for every simulator, NAME for one, NAME + ' full' for a full run."""
+    limits = {}
+    for line in open(flist):
+        match = re.match(r'\s*//\s*timeout(?:\s+(\w+))?(\s+full)?\s*:\s*(\d+)\s*$', line)
+        if match:
+            limits[(match.group(1) or '') + (' full' if match.group(2) else '')] = int(match.group(3))
+    return limits
+
+
+def bench_limit(bench, sim_name, args):
+    limits = bench['limits']
+    for key in ([sim_name + ' full'] if args.full else []) + [sim_name, '']:
+        if key in limits:
+            return max(args.timeout, limits[key])
+    return args.timeout
 
 
 def flatten(flist, seen=None):
@@ -57,39 +83,84 @@ def flatten(flist, seen=None):
     return lines
 
 
-def shared_parts(flist):
+HARNESS = 'dv/top/fz_tb_harness.svh'
+HARNESS_PARAMETERS = None
+
+
+def harness_parameters():
+    """Build parameters of the harness, each as name, type and default, in the form that the shared
+    build's wrapper declares them. A default `FZ_NAME is the macro that a test may define before the
+    include and that the harness otherwise defines itself."""
+    global HARNESS_PARAMETERS
+    if HARNESS_PARAMETERS is None:
+        text = open(HARNESS).read()
+        macros = dict(re.findall(r'^\s*`define\s+FZ_(\w+)\s+(.*?)\s*$', text, re.M))
+        HARNESS_PARAMETERS = []
+        for kind, name, value in re.findall(r'^\s*parameter\s+(.*?)\s*\b(\w+)\s*=\s*(.*?)\s*;', text, re.M):
+            if any(name == known for known, _, _ in HARNESS_PARAMETERS):
+                continue
+            if value.startswith('`FZ_'):
+                if value[len('`FZ_'):] not in macros:
+                    raise SystemExit(f'{HARNESS}: parameter {name} takes {value}, which the harness never defines')
+                value = macros[value[len('`FZ_'):]]
+            HARNESS_PARAMETERS.append((name, kind, value))
+    return HARNESS_PARAMETERS
+
+
+def harness_macros():
+    """The build parameters that a test can set by a macro FZ_NAME before the include."""
+    text = open(HARNESS).read()
+    return [name for name in re.findall(r'^\s*parameter\s+.*?\b(\w+)\s*=\s*`FZ_(\w+)\s*;', text, re.M)]
+
+
+def block_replaced(line, block):
+    return block is not None and line.startswith('-f ') and line[3:].strip().startswith('rtl/')
+
+
+def bench_lines(flist, block=None):
+    """The lines of a bench's own file list, comments dropped, with its rtl/ file list replaced by
+    block when one is given."""
+    lines = []
+    for raw in open(flist):
+        line = raw.split('//')[0].strip()
+        if line:
+            lines.append(f'-f {block}' if block_replaced(line, block) else line)
+    return lines
+
+
+def shared_parts(flist, block=None):
     """The block part (rtl file lists and -G lines), the bench part and the bench's defines of a
     top-level bench that includes the harness, or None."""
-    block = []
+    ours = []
     common = []
     sources = []
     defines = []
-    for raw in open(flist):
-        line = raw.split('//')[0].strip()
-        if not line:
-            continue
+    for line in bench_lines(flist, block):
         if line.startswith('-f ') and line[3:].strip().startswith('rtl/'):
-            block.append(line)
+            ours.append(line)
         elif line.startswith('-G'):
-            block.append(line)
+            ours.append(line)
         elif line.startswith('+define+'):
             defines.append(line[len('+define+'):])
         elif line.endswith('.sv') and os.path.basename(line).startswith('tb_'):
             sources.append(line)
         else:
             common.append(line)
-    if not block or not sources:
+    if not ours or not sources:
         return None
     if not any('fz_tb_harness.svh' in open(source).read() for source in sources if os.path.exists(source)):
         return None
-    parameters = [line for line in flatten(flist) if line.startswith('-G')]
+    parameters = []
+    for line in ours:
+        parameters += [item for item in (flatten(line[3:].strip()) if line.startswith('-f ') else [line])
+                       if item.startswith('-G')]
     # build options that a test source defines before it includes the harness
+    names = '|'.join(name for name, macro in harness_macros() if name == macro)
     for source in sources:
-        for name, value in re.findall(r'^\s*`define\s+FZ_(NUM_PORTS|USE_TC|USE_P2P|USE_IPV6)\s+(\S+)',
-                                      open(source).read(), re.M):
+        for name, value in re.findall(r'^\s*`define\s+FZ_(' + names + r')\s+(.*?)\s*$', open(source).read(), re.M):
             if not any(line.startswith(f'-G{name}=') for line in parameters):
                 parameters.append(f'-G{name}={value}')
-    key = tuple(line for line in block if not line.startswith('-G')) + tuple(sorted(parameters))
+    key = tuple(line for line in ours if not line.startswith('-G')) + tuple(sorted(parameters))
     return {'key': key, 'common': common, 'sources': sources, 'defines': defines, 'parameters': parameters}
 
 
@@ -110,13 +181,29 @@ def discover():
                         break
         sims = directive(flist, 'sims')
         long_run = directive(flist, 'long') is not None
-        timeout = directive(flist, 'timeout')
         shared = shared_parts(flist) if flist.startswith('dv/top/') else None
         benches.append({'name': name, 'flist': flist, 'top': top, 'dut': dut,
                         'sims': None if shared else (sims.split(',') if sims else None), 'long': long_run,
-                        'timeout': int(timeout) if timeout else None, 'shared': shared,
-                        'args': run_args(flist)})
+                        'limits': time_limits(flist), 'shared': shared, 'args': sim_lines(flist, 'args'),
+                        'block': sim_lines(flist, 'block')})
     return benches
+
+
+def shortened(bench, sim_name, args):
+    """Whether the bench runs shortened in this simulator, by plusargs or on another block."""
+    return not args.full and (sim_name in bench['args'] or sim_name in bench['block'])
+
+
+def block_of(bench, sim_name, args):
+    return None if args.full else bench['block'].get(sim_name)
+
+
+def shared_of(bench, sim_name, args):
+    """The shared parts of a bench in one simulator, whose block file list may be replaced there."""
+    block = block_of(bench, sim_name, args)
+    if block is None or not bench['shared']:
+        return bench['shared']
+    return shared_parts(bench['flist'], block)
 
 
 def known_issues(path):
@@ -182,20 +269,20 @@ def merge_ordered(lists):
     return merged
 
 
-def write_group(folder, key, benches):
+def write_group(folder, key, benches, sim_name):
     """File list and wrapper of one shared build; returns the file list and a digest of its inputs."""
     os.makedirs(folder, exist_ok=True)
     block = []
     for line in key:
         if line.startswith('-f '):
             block += [item for item in flatten(line[3:].strip()) if not item.startswith('-G')]
-    common = merge_ordered([b['shared']['common'] for b in benches])
+    common = merge_ordered([b['shared_in'][sim_name]['common'] for b in benches])
     parameters = {name: value for name, _, value in (line[2:].partition('=') for line in key if line.startswith('-G'))}
     override = ', '.join(f'.{name}({value})' for name, value in parameters.items())
     sources = []
     instances = []
     for bench in benches:
-        shared = bench['shared']
+        shared = bench['shared_in'][sim_name]
         if shared['defines']:
             wrapper = os.path.join(folder, f"{bench['name']}_defines.sv")
             with open(wrapper, 'w') as out:
@@ -217,10 +304,8 @@ def write_group(folder, key, benches):
     with open(top, 'w') as out:
         out.write('// generated by scripts/run_tests.py: every top-level test of one build around one block,\n'
                   '// the test picked by +test=NAME\n')
-        out.write('module tb_shared;\n  import fz_pkg::*;\n  import fz_env_pkg::*;\n')
-        for name, default in (('NUM_PORTS', '8'), ('USE_TC', '1'), ('USE_P2P', '1'), ('USE_IPV6', '1'),
-                              ('RESET_DRAIN_CYCLES', 'fz_top_env_pkg::SHORT_RESET_DRAIN')):
-            kind = 'bit' if name.startswith('USE_') else 'int'
+        out.write('module tb_shared;\n  import fz_pkg::*;\n  import fz_env_pkg::*;\n  import fz_top_env_pkg::*;\n')
+        for name, kind, default in harness_parameters():
             out.write(f'  localparam {kind} {name} = {parameters.get(name, default)};\n')
         out.write('  logic clk;\n  `include "fz_tb_signals.svh"\n  `include "fz_tb_block.svh"\n\n')
         out.writelines(instances)
@@ -252,7 +337,7 @@ def build_group(sim, key, members, jobs, args):
     """Builds one shared group unless its stamp holds the digest of its inputs; notes the folder or
     the failure of each member."""
     folder = os.path.join(args.build, sim['name'], '_shared_' + group_name(key))
-    flist, digest = write_group(folder, key, members)
+    flist, digest = write_group(folder, key, members, sim['name'])
     stamp = os.path.join(folder, 'built')
     log_path = os.path.join(folder, 'build.log')
     if not (os.path.exists(stamp) and open(stamp).read() == digest):
@@ -262,6 +347,8 @@ def build_group(sim, key, members, jobs, args):
             rc, seconds, cpu = run(sim['shared'][0].format(flist=flist, top='tb_shared', dir=folder, jobs=jobs), log,
                                    args.build_timeout)
         note_time(args, 'build', group_name(key), sim['name'], '', seconds, cpu, 'ok' if rc == 0 else 'failed')
+        if rc is not None and seconds * 3 > args.build_timeout:
+            TIGHT.append(f"build {group_name(key)} took {seconds:.0f} s of its {args.build_timeout} s limit")
         if rc != 0:
             for bench in members:
                 sim['failures'][bench['name']] = ('build failed' if rc is not None else 'build timed out', log_path)
@@ -274,23 +361,40 @@ def build_group(sim, key, members, jobs, args):
         sim['folders'][bench['name']] = folder
 
 
+def bench_flist(bench, sim_name, folder, args):
+    """The bench's file list, or a copy in its folder with the block replaced for this simulator."""
+    block = block_of(bench, sim_name, args)
+    if block is None:
+        return bench['flist']
+    os.makedirs(folder, exist_ok=True)
+    path = os.path.join(folder, 'files.f')
+    with open(path, 'w') as out:
+        out.write(f"// generated by scripts/run_tests.py: {bench['flist']} on {block}\n")
+        out.write('\n'.join(bench_lines(bench['flist'], block)) + '\n')
+    return path
+
+
 def build_bench(sim, bench, jobs, seed, args):
     folder = os.path.join(args.build, sim['name'], bench['name'])
     os.makedirs(folder, exist_ok=True)
     stamp = os.path.join(folder, 'built')
     if os.path.exists(stamp):
         os.remove(stamp)
-    fields = dict(flist=bench['flist'], top=bench['top'], dut=bench['dut'] or '', dir=folder, out=folder,
-                  seed=seed, random='', jobs=jobs)
+    fields = dict(flist=bench_flist(bench, sim['name'], folder, args), top=bench['top'], dut=bench['dut'] or '',
+                  dir=folder, out=folder, seed=seed, random='', jobs=jobs)
     with open(os.path.join(folder, 'build.log'), 'w') as log:
         rc, seconds, cpu = run(sim['templates'][0].format(**fields), log, args.build_timeout)
     note_time(args, 'build', bench['name'], sim['name'], '', seconds, cpu, 'ok' if rc == 0 else 'failed')
+    if rc is not None and seconds * 3 > args.build_timeout:
+        TIGHT.append(f"build {bench['name']} took {seconds:.0f} s of its {args.build_timeout} s limit")
     if rc == 0:
         open(stamp, 'w').close()
         print(f"built {bench['name']} for {sim['name']} in {seconds:.0f} s, {cpu:.0f} s of cpu", flush=True)
 
 
 TIMES_LOCK = threading.Lock()
+# runs and builds that used more than a third of their wall-clock limit
+TIGHT = []
 
 
 def note_time(args, kind, name, sim_name, seed, wall, cpu, outcome):
@@ -305,10 +409,11 @@ def one(bench, sim, seed, args):
     tag = f"{bench['name']}:{sim['name']}:{seed}"
     folder = os.path.join(args.build, sim['name'], bench['name'])
     os.makedirs(folder, exist_ok=True)
-    fields = dict(flist=bench['flist'], top=bench['top'], dut=bench['dut'] or '', dir=folder, out=folder, seed=seed)
+    fields = dict(flist=bench_flist(bench, sim['name'], folder, args), top=bench['top'], dut=bench['dut'] or '',
+                  dir=folder, out=folder, seed=seed)
     fields['random'] = random_template.format(**fields) if (bench['dut'] and random_template) else ''
     log_path = os.path.join(folder, f'seed{seed}.log')
-    if bench['shared'] and sim.get('shared'):
+    if bench['shared_in'].get(sim['name']) and sim.get('shared'):
         failure = sim['failures'].get(bench['name'])
         if failure:
             return tag, False, failure[0], failure[1]
@@ -320,13 +425,15 @@ def one(bench, sim, seed, args):
             stamp = os.path.join(folder, 'built')
             if not os.path.exists(stamp):
                 return tag, False, 'build failed', os.path.join(folder, 'build.log')
-        limit = max(args.timeout, bench['timeout'] or 0)
+        limit = bench_limit(bench, sim['name'], args)
         command = run_template.format(**fields)
         if bench['args'].get(sim['name']) and not args.full:
             command += ' ' + bench['args'][sim['name']]
         digest = source_digest(command)
         rc, seconds, cpu = run(command, log, limit)
     tag, ok, detail, log_path = judge(bench, tag, log_path, rc, seconds, limit)
+    if rc is not None and seconds * 3 > limit:
+        TIGHT.append(f'{tag} took {seconds:.0f} s of its {limit} s limit')
     # the mutant runs take a passing run of the same command on the same sources as their baseline
     digest_path = os.path.join(folder, f'seed{seed}.digest')
     if ok and not build_template:
@@ -383,7 +490,9 @@ def main():
     parser.add_argument('--all-sims', action='store_true',
                         help='run every bench in every simulator, ignoring its sims directive')
     parser.add_argument('--long', action='store_true', help='include benches marked long')
-    parser.add_argument('--full', action='store_true', help='leave out the run arguments of the args lines')
+    parser.add_argument('--full', action='store_true', help='leave out the args and block lines')
+    parser.add_argument('--shortened', action='store_true',
+                        help='only the benches that an args or block line shortens in a selected simulator')
     args = parser.parse_args()
 
     sims = []
@@ -399,6 +508,9 @@ def main():
                 sim['shared'] = (build, run_cmd)
 
     benches = discover()
+    if args.shortened:
+        quick = argparse.Namespace(**{**vars(args), 'full': False})
+        benches = [b for b in benches if any(shortened(b, sim['name'], quick) for sim in sims)]
     if args.tests:
         patterns = args.tests.replace(',', ' ').split()
         benches = [b for b in benches if any(fnmatch.fnmatch(b['name'], p) for p in patterns)]
@@ -416,15 +528,20 @@ def main():
     tasks = []
     # shared builds take the whole group, also when only some of its tests were named
     every = discover()
+    chosen = {b['name'] for b in benches}
+    benches = [b for b in every if b['name'] in chosen]
+    for bench in every:
+        bench['shared_in'] = {sim['name']: shared_of(bench, sim['name'], args) for sim in sims}
     group_task = {}
     for sim in sims:
         sim['folders'], sim['failures'] = {}, {}
         if sim.get('shared'):
-            wanted = {b['shared']['key'] for b in benches if b['shared']}
+            wanted = {b['shared_in'][sim['name']]['key'] for b in benches if b['shared_in'][sim['name']]}
             groups = {}
             for bench in every:
-                if bench['shared'] and bench['shared']['key'] in wanted:
-                    groups.setdefault(bench['shared']['key'], []).append(bench)
+                parts = bench['shared_in'][sim['name']]
+                if parts and parts['key'] in wanted:
+                    groups.setdefault(parts['key'], []).append(bench)
             for key, members in groups.items():
                 task = {'kind': 'build', 'weight': 0, 'after': None,
                         'work': lambda jobs, s=sim, k=key, m=members: build_group(s, k, m, jobs, args)}
@@ -435,13 +552,13 @@ def main():
         for sim in sims:
             if bench['sims'] and not args.all_sims and sim['name'] not in bench['sims']:
                 continue
-            after = group_task.get((bench['name'], sim['name'])) if bench['shared'] and sim.get('shared') else None
+            after = group_task.get((bench['name'], sim['name'])) if sim.get('shared') else None
             if sim['templates'][0] and after is None:
                 after = {'kind': 'build', 'weight': 0, 'after': None,
                          'work': lambda jobs, s=sim, b=bench: build_bench(s, b, jobs, seeds[0], args)}
                 tasks.append(after)
             for seed in seeds:
-                weight = max(args.timeout, bench['timeout'] or 0)
+                weight = bench_limit(bench, sim['name'], args)
                 tasks.append({'kind': 'run', 'weight': weight, 'after': after,
                               'work': lambda jobs, b=bench, s=sim, n=seed: one(b, s, n, args)})
                 if after is not None:
@@ -500,6 +617,8 @@ def main():
             failed += 1
             state = 'FAIL'
         print(f'{state:5} {tag:40} {detail}' + ('' if ok else f'  [{log_path}]'))
+    for line in TIGHT:
+        print(f'margin under three: {line}')
     if known:
         print(f'{known} known issues failed as listed')
     print(f'{passed} passed, {failed} failed')
