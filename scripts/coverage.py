@@ -309,6 +309,80 @@ def judge(args):
     return out, failures
 
 
+def bench_files(folders):
+    """The coverage files under the folders, by the bench folder that holds each, older files left out."""
+    found = {}
+    for folder in folders:
+        for path in glob.glob(os.path.join(folder, '**', 'coverage_*.dat'), recursive=True):
+            seed = re.search(r'coverage_(\w+)\.dat$', path).group(1)
+            log = os.path.join(os.path.dirname(path), f'seed{seed}.log')
+            if os.path.exists(log) and os.path.getmtime(path) < os.path.getmtime(log) - STALE_SECONDS:
+                continue
+            found.setdefault(os.path.basename(os.path.dirname(path)), []).append(path)
+    return found
+
+
+def hit_points(paths, rows):
+    """Line and branch points of rtl/ outside the exclusions and cover points, each with whether any
+    of the files hit it."""
+    rtl = {}
+    cover = {}
+    for path in paths:
+        read_file(path, rtl, cover)
+    points = {}
+    for key, entry in rtl.items():
+        source, line, _, kind, arm = key
+        if any(source == row['file'] and row['first'] <= line <= row['last'] and kind in row['kinds'] for row in rows):
+            continue
+        name = f"{source}:{line} {kind[2:]}{' ' + arm if kind == 'v_branch' else ''}"
+        points[name] = points.get(name, False) or entry['hits'] > 0
+    for entry in cover.values():
+        if entry['type'] == '':
+            name = 'cover ' + entry['name']
+            points[name] = points.get(name, False) or entry['hits'] > 0
+    return points
+
+
+def compare(args):
+    """Points that the full runs of the shortened benches hit and their shortened runs miss, and the
+    other way round, each over the whole set of runs."""
+    rows = read_exclusions(args.exclusions)
+    short = bench_files(args.folders)
+    full = bench_files([args.full])
+    if not short or not full:
+        raise GateError('no coverage files to compare')
+    missing = sorted(set(full) - set(short))
+    if missing:
+        raise GateError('full runs without a shortened run: ' + ' '.join(missing))
+    replaced = sorted(full)
+    with_short = hit_points([p for paths in short.values() for p in paths], rows)
+    with_full = hit_points([p for bench, paths in short.items() if bench not in full for p in paths] +
+                           [p for paths in full.values() for p in paths], rows)
+    out = [f'benches run in full in place of their shortened runs: {len(replaced)}',
+           '  ' + ' '.join(replaced), '']
+    for label, points in (('with the shortened runs', with_short), ('with the full runs', with_full)):
+        lines = [n for n in points if not n.startswith('cover ')]
+        lines_hit = sum(points[n] for n in lines)
+        covers = [n for n in points if n.startswith('cover ')]
+        covers_hit = sum(points[n] for n in covers)
+        out.append(f'{label}: {lines_hit} of {len(lines)} line and branch points of rtl/, '
+                   f'{covers_hit} of {len(covers)} cover points hit')
+    gained = sorted(n for n in with_full if with_full[n] and not with_short.get(n))
+    lost = sorted(n for n in with_short if with_short[n] and not with_full.get(n))
+    texts = {}
+    for title, names in (('hit only with the full runs', gained), ('hit only with the shortened runs', lost)):
+        out += ['', f'{title}: {len(names)}']
+        for name in names:
+            text = ''
+            if not name.startswith('cover '):
+                source, line = name.split(' ')[0].split(':')
+                if source not in texts:
+                    texts[source] = open(source, errors='replace').read().split('\n') if os.path.exists(source) else []
+                text = texts[source][int(line) - 1].strip() if int(line) <= len(texts[source]) else ''
+            out.append(f'  {name:40} {text[:70]}')
+    return out
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument('folders', nargs='+')
@@ -318,7 +392,20 @@ def main():
     parser.add_argument('--testbench', default='dv', help='folder whose covergroups must all leave points')
     parser.add_argument('--line-target', type=float, required=True)
     parser.add_argument('--branch-target', type=float, required=True)
+    parser.add_argument('--full', help='folder of full runs of the shortened benches, compared instead of judged')
     args = parser.parse_args()
+    if args.full:
+        try:
+            out = compare(args)
+        except (GateError, OSError, ValueError) as error:
+            print(f'coverage comparison FAILED: {error}')
+            return 1
+        text = '\n'.join(out) + '\n'
+        os.makedirs(os.path.dirname(args.out) or '.', exist_ok=True)
+        with open(args.out, 'w') as handle:
+            handle.write(text)
+        print(text, end='')
+        return 0
     try:
         out, failures = judge(args)
     except (GateError, OSError, ValueError) as error:
