@@ -31,24 +31,29 @@ VERILATOR_JOBS ?= $(shell nproc)
 OBJCACHE := $(if $(shell command -v ccache 2> /dev/null),ccache)
 export CCACHE_DIR := $(CURDIR)/$(BUILD)/ccache
 
-# simulation: random initial state, assertions on
-# light C++ optimisation: the block's model ran no faster at -O2 and took twice as long to build
+# C++ optimisation by the processor seconds of a build and its runs together: the shared builds of
+# the block run the long top-level benches at -O1, and a build of one bench, whose runs are short,
+# is compiled at -O0, which the testbench's inlined tasks make several times cheaper
 VERILATOR_CFLAGS ?= -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1 OBJCACHE=$(OBJCACHE)"
+VERILATOR_BENCH_CFLAGS ?= -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O1 OBJCACHE=$(OBJCACHE)"
+
+# simulation: random initial state, assertions on
 # the block's sequential logic is split into many functions, which the C++ compiler takes in parallel
 # and far faster than one function of several megabytes
 VERILATOR_BUILD = $(VERILATOR) --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
-  --x-initial unique --x-assign unique --output-split-cfuncs 5000 $(VERILATOR_CFLAGS) $(VERILATOR_COVERAGE) \
+  --x-initial unique --x-assign unique --output-split-cfuncs 5000 $(1) $(VERILATOR_COVERAGE) \
   -f {flist} --top-module {top} -Mdir {dir}/obj
 VERILATOR_RUN_ARGS = +seed={seed} +verilator+seed+{seed} +verilator+rand+reset+2 \
   +verilator+coverage+file+{out}/coverage_{seed}.dat
-VERILATOR_SIM = verilator@@$(VERILATOR_BUILD) -j {jobs}@@{dir}/obj/V{top} $(VERILATOR_RUN_ARGS)@@
+VERILATOR_SIM = verilator@@$(call VERILATOR_BUILD,$(VERILATOR_BENCH_CFLAGS)) -j {jobs}@@{dir}/obj/V{top} \
+  $(VERILATOR_RUN_ARGS)@@
 
 # the top-level tests share one build per block file list and parameter set
-VERILATOR_SHARED = verilator@@$(VERILATOR_BUILD) -j {jobs}@@{dir}/obj/Vtb_shared +test={top} \
-  $(VERILATOR_RUN_ARGS)
+VERILATOR_SHARED = verilator@@$(call VERILATOR_BUILD,$(VERILATOR_CFLAGS)) -j {jobs}@@{dir}/obj/Vtb_shared \
+  +test={top} $(VERILATOR_RUN_ARGS)
 
-# line coverage, which holds the branches of every if and case, and the testbench's covergroups
-VERILATOR_COVERAGE ?= --coverage-line --coverage-user
+# line coverage of rtl/, which holds the branches of every if and case, and the testbench's covergroups
+VERILATOR_COVERAGE ?= --coverage-line --coverage-user dv/coverage_scope.vlt
 
 # ASAP7 slow corner, standard cells first since the first library sets the units
 PLATFORM := $(FLOW_HOME)/platforms/asap7
@@ -61,7 +66,7 @@ MACROS := fakeram7_64x256 fakeram7_128x64 fakeram_256x64 fakeram7_256x32 fakeram
 MACRO_LIBS := $(foreach macro,$(MACROS),$(LIB_DIR)/$(macro).lib)
 MACRO_STUBS := $(BUILD)/macros/fz_macros.sv
 
-.PHONY: ci lint lint-unit test coverage elab formal synth synth-units pnr pnr-synth pnr-unit-synth pnr-unit-layout pnr-unit-equiv pnr-gates model mutants mutants-ci pcap-check versions clean check-platform
+.PHONY: ci lint lint-unit test regress coverage coverage-full elab formal synth synth-units pnr pnr-synth pnr-unit-synth pnr-unit-layout pnr-unit-equiv pnr-gates model mutants mutants-ci pcap-check versions clean check-platform
 
 CI_STEPS := lint test elab coverage formal mutants-ci
 
@@ -115,7 +120,11 @@ test:
 	@$(PYTHON) scripts/run_tests.py --build $(BUILD)/test --seeds "$(SEEDS)" --tests "$(TESTS)" \
 	  --sims "$(SIMS)" --jobs $(TEST_JOBS) --build-jobs $(VERILATOR_JOBS) --timeout $(TEST_TIMEOUT) --known $(KNOWN_ISSUES) \
 	  --build-timeout $(BUILD_TIMEOUT) $(if $(ALL_SIMS),--all-sims) $(if $(LONG),--long) $(if $(FULL),--full) \
-	  --sim '$(VERILATOR_SIM)' --sim '$(SIMULATOR_RUN)' --shared '$(VERILATOR_SHARED)'
+	  $(if $(SHORTENED),--shortened) --sim '$(VERILATOR_SIM)' --sim '$(SIMULATOR_RUN)' --shared '$(VERILATOR_SHARED)'
+
+# every bench with its whole stimulus on its own block in both simulators, the long ones too
+regress:
+	@$(MAKE) --no-print-directory test BUILD=$(BUILD)/regress FULL=1 LONG=1 ALL_SIMS=1 TESTS= SIMS=
 
 # judges the coverage files of the Verilator runs that make test left, and runs nothing itself
 COVERAGE_LINE_TARGET := 90
@@ -126,6 +135,16 @@ coverage:
 	@$(PYTHON) scripts/coverage.py $(BUILD)/test/verilator --out $(BUILD)/coverage/summary.txt \
 	  --exclusions $(COVERAGE_EXCLUSIONS) --known $(KNOWN_ISSUES) --testbench dv \
 	  --line-target $(COVERAGE_LINE_TARGET) --branch-target $(COVERAGE_BRANCH_TARGET)
+
+# the Verilator runs that make test shortens, run in full, and the points of rtl/ and cover points that
+# only one of the two sets hits, each merged with the other runs of make test (which must have run)
+coverage-full:
+	@$(MAKE) --no-print-directory test BUILD=$(BUILD)/full FULL=1 SHORTENED=1 SIMS=verilator TESTS=; \
+	status=$$?; \
+	$(PYTHON) scripts/coverage.py $(BUILD)/test/verilator --full $(BUILD)/full/test/verilator \
+	  --out $(BUILD)/full/compare.txt --exclusions $(COVERAGE_EXCLUSIONS) --known $(KNOWN_ISSUES) \
+	  --line-target $(COVERAGE_LINE_TARGET) --branch-target $(COVERAGE_BRANCH_TARGET) || status=1; \
+	exit $$status
 
 # every proof in dv/formal, FORMAL_ONLY="names or globs" for a few
 FORMAL_JOBS ?= $(shell nproc)

@@ -28,7 +28,7 @@ servo-target:
 .PHONY: pps-servo
 pps-servo:
 	$(MAKE) test TESTS=tb_pps_loop TEST_TIMEOUT=5400 VERILATOR_COVERAGE= \
-	  VERILATOR_CFLAGS='-O3 -MAKEFLAGS "OPT_FAST=-O3 OPT_SLOW=-O1 OPT_GLOBAL=-O2 OBJCACHE=$(OBJCACHE)"'
+	  VERILATOR_BENCH_CFLAGS='-O3 -MAKEFLAGS "OPT_FAST=-O3 OPT_SLOW=-O1 OPT_GLOBAL=-O2 OBJCACHE=$(OBJCACHE)"'
 
 # the 1PPS loop in the servo model alone, 4,000 s at each oscillator error and initial phase, the last
 # 2,000 s judged against the Servo chapter's bound
