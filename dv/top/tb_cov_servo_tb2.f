@@ -1,5 +1,6 @@
 // sims: simulator
 // timeout: 1200
+// block verilator: rtl/fz_ports1.f
 +define+SERVO_MODES_TOP=tb_cov_servo_tb2
 +define+SERVO_TB=2
 +define+SERVO_MODES_CASE=1

@@ -1,4 +1,6 @@
 // timeout: 3600
+// block verilator: rtl/fz_ports1.f
+// args verilator: +exchanges=128
 -f rtl/fz.f
 +incdir+dv/top
 dv/top/fz_tb_util_pkg.sv
