@@ -23,8 +23,10 @@ SLANG_WAIVERS := rtl/lint_waivers_slang.f
 VERILATOR_LINT = $(VERILATOR) --lint-only -Wall $(VERILATOR_WAIVERS)
 SLANG_LINT = $(SLANG) -q --error-limit 50 -f $(SLANG_WAIVERS)
 
-# most cores that one build takes; builds and runs share TEST_JOBS cores
+# most cores that one build takes, and most builds at once (empty for no limit, which a host short of
+# memory may set to 1); builds and runs share TEST_JOBS cores
 VERILATOR_JOBS ?= $(shell nproc)
+VERILATOR_BUILDS ?=
 
 # every build compiles the same runtime library, which a compiler cache in the build folder
 # then compiles only once
@@ -118,7 +120,7 @@ lint-unit:
 
 test:
 	@$(PYTHON) scripts/run_tests.py --build $(BUILD)/test --seeds "$(SEEDS)" --tests "$(TESTS)" \
-	  --sims "$(SIMS)" --jobs $(TEST_JOBS) --build-jobs $(VERILATOR_JOBS) --timeout $(TEST_TIMEOUT) --known $(KNOWN_ISSUES) \
+	  --sims "$(SIMS)" --jobs $(TEST_JOBS) --build-jobs $(VERILATOR_JOBS) $(if $(VERILATOR_BUILDS),--builds $(VERILATOR_BUILDS)) --timeout $(TEST_TIMEOUT) --known $(KNOWN_ISSUES) \
 	  --build-timeout $(BUILD_TIMEOUT) $(if $(ALL_SIMS),--all-sims) $(if $(LONG),--long) $(if $(FULL),--full) \
 	  $(if $(SHORTENED),--shortened) --sim '$(VERILATOR_SIM)' --sim '$(SIMULATOR_RUN)' --shared '$(VERILATOR_SHARED)'
 

@@ -484,7 +484,9 @@ def main():
     parser.add_argument('--known', default='dv/known_issues.txt')
     parser.add_argument('--build', default='build/test')
     parser.add_argument('--jobs', type=int, default=2, help='cores that the builds and runs share')
-    parser.add_argument('--build-jobs', type=int, default=os.cpu_count(), help='most cores given to one build')
+    parser.add_argument('--build-jobs', type=int, default=len(os.sched_getaffinity(0)),
+                        help='most cores given to one build')
+    parser.add_argument('--builds', type=int, default=0, help='most builds at once, 0 for no limit')
     parser.add_argument('--timeout', type=int, default=300)
     parser.add_argument('--build-timeout', type=int, default=600)
     parser.add_argument('--all-sims', action='store_true',
@@ -580,6 +582,9 @@ def main():
                 if free == 0:
                     break
                 if task['after'] is not None and id(task['after']) not in done:
+                    continue
+                building = sum(1 for running_task, _ in running.values() if running_task['kind'] == 'build')
+                if task['kind'] == 'build' and args.builds and building >= args.builds:
                     continue
                 cores = 1 if task['kind'] == 'run' else min(free, args.build_jobs)
                 waiting.remove(task)
