@@ -1,3 +1,4 @@
+// timeout simulator: 2460
 +define+NEGATIVE_TOP=tb_corner_negative_tb2
 +define+SERVO_TB=2
 -f rtl/fz.f

@@ -1,4 +1,5 @@
 // runs inside the block's default post-reset drain window in a build of its own
+// timeout simulator: 1380
 +define+FZ_DEFAULT_DRAIN
 -f rtl/fz.f
 +incdir+dv/top

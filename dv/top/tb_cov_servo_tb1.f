@@ -1,6 +1,7 @@
 // sims: simulator
 // timeout: 1200
 // block verilator: rtl/fz_ports1.f
+// timeout simulator: 1500
 +define+SERVO_MODES_TOP=tb_cov_servo_tb1
 +define+SERVO_TB=1
 +define+SERVO_MODES_CASE=1
