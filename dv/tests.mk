@@ -3,7 +3,8 @@ SEEDS ?= 1
 TESTS ?=
 SIMS ?=
 TEST_JOBS ?= $(shell nproc)
-# wall-clock limit of one run; Verilator runs of the whole block take up to about 220 s of one core
+# wall-clock limit of a run whose file list sets none, and the least limit of every run; the cycle
+# watchdog of each testbench is the guard against a hang
 TEST_TIMEOUT ?= 600
 KNOWN_ISSUES := dv/known_issues.txt
 MUTANT_TIMEOUT ?= 300
@@ -11,17 +12,19 @@ MUTANT_TABLE ?= dv/mutants/mutants.tsv
 MUTANT_UNIT ?=
 # units whose mutant rows CI runs: every row killed by a test that passes, or waived
 CI_MUTANT_UNITS ?= fz_phc,fz_fifo,fz_edit,fz_ts_store,fz_msg_gen,fz_msg_rx,fz_tx_shim,fz_regs,fz_pps,fz_xchg,fz_p2p
-# a shared build of the whole block takes minutes on an idle host and far longer on a loaded one
-BUILD_TIMEOUT ?= 2700
+# the shared build of the default block ran past 2,700 s of wall time on two jobs on a loaded host
+BUILD_TIMEOUT ?= 10800
 ALL_SIMS ?=
 LONG ?=
-# FULL=1 runs every bench with its whole stimulus, also where its file list shortens a run in one simulator
+# FULL=1 runs every bench with its whole stimulus on its own block, also where its file list shortens
+# a run in one simulator; SHORTENED=1 picks the benches that such a line shortens
 FULL ?=
+SHORTENED ?=
 
 # the servo target alone, 6.7 million cycles
 .PHONY: servo-target
 servo-target:
-	$(MAKE) test TESTS=tb_servo_target SIMS=simulator TEST_TIMEOUT=3600
+	$(MAKE) test TESTS=tb_servo_target SIMS=simulator
 
 # the 1PPS loop of the time unit, the 1PPS unit and the servo over four simulated seconds in the
 # simulator and three in Verilator, which is built at full optimisation without coverage
