@@ -113,11 +113,50 @@ Each top-level test writes ``<test>_xgmii.pcap`` (frames on ``o_mac_rx`` and ``o
 Running
 =======
 
-Every ``dv/top/tb_NAME.f`` and every ``dv/unit/<unit>/tb_NAME.f`` is a test of ``make test`` (``make test TESTS=tb_NAME SEEDS="1 2"`` runs one), and every test runs in both simulators. The simulator named in ``tools/`` compiles each test on its own, and so does Verilator for the unit tests and ``tb_env``. Verilator builds the other top-level tests together: the tests that include the harness and take the block from the same file list and build options share one binary, which holds a single instance of the block under a generated wrapper (``tb_shared``) and every test module beside it. ``+test=NAME`` picks the module that runs, and the others keep their clocks still. Each shared build is made once and again only when a file under ``rtl/`` or ``dv/`` has changed. Builds and runs share a budget of ``TEST_JOBS`` cores, in which a run holds one core and a build holds the cores it compiles on (at most ``VERILATOR_JOBS``). The work that leads to the longest time limit goes first, so the shared build that holds ``tb_servo_target`` is made with every core, its long run starts as soon as that build is done, and the other builds and runs follow on the cores that are left, longest time limit first. The simulator's runs need no separate build and start as soon as a core is free. Every build compiles the same Verilator runtime library, which ``ccache`` (when installed) keeps in ``build/ccache`` and compiles once. The runner writes the wall and processor seconds of every build and run to ``build/test/times.tsv`` and prints the processor seconds of each simulator's builds and runs, which stay meaningful on a loaded host. A test that defines ``FZ_NUM_PORTS``, ``FZ_USE_TC``, ``FZ_USE_P2P`` or ``FZ_USE_IPV6`` before it includes the harness, or whose file list carries ``-G`` lines (``-f rtl/fz_lean.f`` for the lean build), gets a shared build of its own. A test module that Verilator cannot compile stops the whole shared build it belongs to. The build splits the block's logic into many C++ functions and is stopped after 2,700 s (``BUILD_TIMEOUT``). Every Verilator build counts line coverage, whose points include both arms of every ``if`` and ``case``, and user coverage (``--coverage-user``), which counts the covergroups of the testbench, and every Verilator run writes ``coverage_<seed>.dat`` into its bench's folder.
+Every ``dv/top/tb_NAME.f`` and every ``dv/unit/<unit>/tb_NAME.f`` is a test of ``make test`` (``make test TESTS=tb_NAME SEEDS="1 2"`` runs one), and every test runs in both simulators. The simulator named in ``tools/`` compiles each test on its own, and so does Verilator for the unit tests and ``tb_env``. Verilator builds the other top-level tests together. The tests that include the harness and take the same block file list and build parameters share one binary, which holds a single instance of the block under a generated wrapper (``tb_shared``) and every test module beside it. ``+test=NAME`` picks the module that runs, and the others keep their clocks still. The build parameters are the ones that the harness declares (``NUM_PORTS``, ``USE_TC``, ``USE_P2P``, ``USE_IPV6`` and ``RESET_DRAIN_CYCLES``). A test that defines one of the harness's macros (``FZ_NUM_PORTS`` and the like) before the include, or whose file list carries ``-G`` lines (``-f rtl/fz_lean.f`` for the lean build), joins the shared build of those parameters. Five shared builds result: the default block, the lean block and the blocks of one, two and four ports. A test module that Verilator cannot compile stops the whole shared build it belongs to. A shared build is made again only when a file under ``rtl/`` or ``dv/`` has changed.
 
-A test passes only when the simulation exits normally, reports no error and prints ``tb_NAME: N checks passed`` with N above zero, within its run time limit of 600 s of wall-clock time (``TEST_TIMEOUT``), which leaves room for the Verilator runs of the whole block (up to about 220 s of one core each). The servo-mode tests raise their limit to 1,200 s in their file lists, and ``tb_servo_target``, which runs 6.7 million cycles, to an hour (``// timeout: 3600``). ``make servo-target`` runs ``tb_servo_target`` alone in the simulator. A line ``// args NAME: WORDS`` in a file list adds plusargs to the runs of that bench in simulator NAME only, and ``FULL=1`` leaves them out, so that every bench runs its whole stimulus in both simulators. The testbench runs the pcap check itself before it prints its result, so a bad report fails the test. Packet captures go to ``build/top/<simulator>/tb_NAME.seedN`` unless ``+outdir=DIR`` is given. A failing test that ``dv/known_issues.txt`` lists, for one simulator or for both, is reported as a known issue with the reason written there and is not counted as a failure. Any other failure fails ``make test``.
+Builds and runs share a budget of ``TEST_JOBS`` cores. It defaults to ``nproc``, which follows the processor affinity, so ``taskset -c 0,1 make test`` works on two. A run is one process and holds one core. A build holds the cores it compiles on, at most ``VERILATOR_JOBS``, and ``VERILATOR_BUILDS=1`` allows one build at a time on a host short of memory. The work that leads to the longest time limit goes first. Every build compiles the same Verilator runtime library, which ``ccache`` (when installed) keeps in ``build/ccache`` and compiles once. The runner writes the wall and processor seconds of every build and run to ``build/test/times.tsv`` and prints the processor seconds of each simulator's builds and runs, which stay meaningful on a loaded host.
 
-A cycle of the block costs Verilator several times what it costs the simulator. Verilator evaluates the clocked logic of every unit in every cycle, busy or idle, and most cycles of the top-level tests are idle: each test first waits out the post-reset drain window of 524,288 cycles, and the servo tests send one exchange every 4,096 cycles. A profile of ``tb_servo_target`` built alone in Verilator (``perf record`` at 499 samples a second) put 82 % of the processor time in the block's clocked logic, 6 % in sampling the assertions, 5 % in the testbench and 3 % in Verilator's runtime library. Of the clocked logic, the eight ports' shims took 43 % of the samples and the timestamp store's banks 31 %, whose per-entry loops Verilator unrolls with the line and branch counters of each entry inside. The table gives that bench's first 64 exchanges (about 787,000 cycles) in three builds of the bench alone, each built and run once with the Verilator command of ``make test``, started by hand, on a host loaded by other work. No make target measures these figures.
+A test passes only when the simulation exits normally, reports no error and prints ``tb_NAME: N checks passed`` with N above zero, within its wall-clock limit. The testbench runs the pcap check itself before it prints its result, so a bad report fails the test. Packet captures go to ``build/top/<simulator>/tb_NAME.seedN`` unless ``+outdir=DIR`` is given. A failing test that ``dv/known_issues.txt`` lists, for one simulator or for both, is reported as a known issue with the reason written there and is not counted as a failure. Any other failure fails ``make test``.
+
+Lines at the head of a file list steer the runner.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 36 64
+
+   * - line
+     - effect
+   * - ``// top: MODULE``
+     - top module, where it is not the file's name
+   * - ``// dut: MODULE``
+     - module started from random state
+   * - ``// sims: NAME[,NAME]``
+     - simulators of a unit test (top-level tests run in both)
+   * - ``// long:``
+     - left out of ``make test`` unless named or ``LONG=1`` is given
+   * - ``// args NAME: WORDS``
+     - plusargs added to the runs in simulator NAME
+   * - ``// block NAME: FILELIST``
+     - in simulator NAME, the block's file list under ``rtl/`` is replaced by FILELIST, and a top-level test joins that block's shared build
+   * - ``// timeout: SECONDS``
+     - wall-clock limit in both simulators
+   * - ``// timeout NAME: SECONDS``
+     - wall-clock limit in simulator NAME
+   * - ``// timeout NAME full: SECONDS``
+     - wall-clock limit in simulator NAME with ``FULL=1``
+
+``FULL=1`` leaves out the ``args`` and ``block`` lines, so every bench runs its whole stimulus on its own block. ``make regress`` runs ``make test`` with ``FULL=1`` and ``LONG=1`` into ``build/regress``, which is every bench in full in both simulators, ``tb_pps_loop`` included. It is not part of CI.
+
+Wall-clock limits
+~~~~~~~~~~~~~~~~~
+
+The cycle watchdog of each testbench is the guard against a hang, and it fails the test at a fixed cycle whatever the host's load. The wall-clock limit only stops a run that hangs outside simulated time, so it is set well above the run's time. A bench without a ``timeout`` line takes ``TEST_TIMEOUT`` (600 s), and a line below ``TEST_TIMEOUT`` is raised to it, so ``TEST_TIMEOUT`` on the command line raises every limit. A limit is three times the larger of the wall and processor seconds that the bench took in the run described under CI, rounded up to a whole minute, and a bench carries a line only where that exceeds ``TEST_TIMEOUT``. Five runs in the simulator needed one (``tb_corner_negative_tb1`` to ``tb_corner_negative_tb3``, ``tb_cov_roles`` and ``tb_cov_servo_tb1``, 780 to 2,460 s). The Verilator runs of that measurement had not ended when the limits were set, so the servo benches keep their earlier limit of 1,200 s and ``tb_servo_target`` its 3,600 s, and no Verilator limit has yet been checked against a measured time. After its summary the runner lists every run and build that took more than a third of its limit (``margin under three``), which marks a limit to raise. A build is stopped after ``BUILD_TIMEOUT`` (10,800 s), because the shared build of the default block ran past 2,700 s of wall time with two jobs on the loaded host.
+
+Verilator builds
+~~~~~~~~~~~~~~~~
+
+A cycle of the block costs Verilator several times what it costs the simulator. Verilator evaluates the clocked logic of every unit in every cycle, busy or idle, and the servo tests send one exchange every 4,096 cycles, so most of their cycles are idle. A profile of ``tb_servo_target`` built alone in Verilator (``perf record`` at 499 samples a second) put 82 % of the processor time in the block's clocked logic, 6 % in sampling the assertions, 5 % in the testbench and 3 % in Verilator's runtime library. Of the clocked logic, the eight ports' shims took 43 % of the samples and the timestamp store's banks 31 %, whose per-entry loops Verilator unrolls with the line and branch counters of each entry inside. The model of the one-port block is a fifth of the C++ of the default block (9.5 MB against 44.4 MB, as ``make lint`` reports them). The table gives that bench's first 64 exchanges, with the earlier post-reset window of 524,288 cycles (about 787,000 cycles in all), in three builds of the bench alone, each built and run once with the Verilator command of ``make test`` of that time, started by hand, on a host loaded by other work. No make target measures these figures.
 
 .. list-table::
    :header-rows: 1
@@ -127,7 +166,7 @@ A cycle of the block costs Verilator several times what it costs the simulator. 
      - build (cpu s)
      - run (cpu s)
      - cycles per cpu s
-   * - ``OPT_FAST=-O1 OPT_SLOW=-O0``, line coverage (the builds of ``make test``)
+   * - ``OPT_FAST=-O1 OPT_SLOW=-O0``, line coverage
      - 506
      - 162
      - 4,860
@@ -140,13 +179,58 @@ A cycle of the block costs Verilator several times what it costs the simulator. 
      - 190
      - 4,150
 
-Faster C++ does not pay for this model: the larger code at ``-O2`` ran no faster and took twice as long to build, so the builds stay at ``-O1`` and ``-O0``. Coverage costs 8 % of the run and 38 % of the build, which is the price of measuring it in every run. User coverage adds no code to a testbench without covergroups (the generated C++ of the bench above is the same with and without ``--coverage-user``), so its cost is that of the covergroups it counts, which this measurement does not include.
+Faster C++ does not pay for the block's model: the larger code at ``-O2`` ran no faster and took twice as long to build, so the shared builds stay at ``-O1`` (``-O0`` for the code that runs once). A unit test built alone is a different case. Its testbench drives the unit from module tasks, which Verilator inlines at every call, and ``tb_ts_store`` holds 35 MB of C++ in its initial process alone. One build and run of ``tb_ts_store``, each made once by hand with the command of ``make test`` and ``BUILD=`` set to a folder of its own, on a loaded host:
 
-``tb_servo_target`` takes ``+exchanges=N`` to stop after its first N exchanges. Such a run still checks every servo command against the double-precision model and every Sync's edge, and writes ``servo target not judged`` to its log instead of judging the target. A line ``// args verilator: +exchanges=64`` in its file list would run the first 64 exchanges (787,577 cycles) in Verilator and keep all 1,512 (6.7 million cycles) in the simulator, which judges the target. That line is not in the file list, because the merged coverage of a full and a shortened Verilator run has not been compared yet: the 64-exchange run hit 796 of 964 line points and 898 of 1,154 branch points of ``rtl/`` (as ``scripts/coverage.py`` reads them), and the full run for the comparison was stopped unfinished on a loaded host. ``make test TESTS=tb_servo_target SIMS=verilator FULL=1 TEST_TIMEOUT=3600`` runs the whole stimulus in Verilator.
+.. list-table::
+   :header-rows: 1
+   :widths: 52 16 16 16
 
-``make ci`` runs ``make lint`` (Verilator and slang on the five builds, and the format check), ``make test``, ``make elab`` (design rules of synthesis on the five builds), ``make coverage``, ``make formal`` and ``make mutants-ci``, each even after an earlier one has failed. It writes the wall and processor seconds of each step, counting every process that the step waited for, to ``build/ci-STEP.time``, prints them after the step and prints their sums before the tests' summary line.
+   * - Verilator build of ``tb_ts_store``
+     - build (cpu s)
+     - run (cpu s)
+     - together
+   * - ``OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1``
+     - 788
+     - 4
+     - 792
+   * - ``OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O1``
+     - 267
+     - 42
+     - 309
 
-CI must stay near 7,200 processor seconds for the six steps, half an hour on eight cores and an hour on two. The last full run of ``.ci/run``, before ``make coverage`` and ``make formal`` joined it, used about 16,500, of which ``make test`` spent 11,072 s in Verilator's runs, 3,014 s in its builds and 2,223 s in the simulator (``build/test/times.tsv``). About half of the Verilator run time is the post-reset drain window, which 49 of the 78 top-level tests wait out before their traffic: 49 windows of 524,288 cycles at the 4,350 cycles per processor second of that run's ``tb_servo_target`` come to about 5,900 s. The simulator runs such idle cycles at about 16,600 per processor second (``tb_corner_epoch4``, which is mostly the window, ``make test TESTS=tb_corner_epoch4 SIMS=simulator``). No full run of the six steps has been made since, so their processor time is not measured.
+A build of one bench is therefore compiled at ``-O0`` (``VERILATOR_BENCH_CFLAGS``), with the runtime library at ``-O1``, and the shared builds at ``-O1`` (``VERILATOR_CFLAGS``). The other unit tests were not measured at both levels. Verilator groups its C++ into as many files as the build has jobs. Compiling one 4 MB file of that process took 18 s of processor time at ``-O0`` and 114 s at ``-O1``.
+
+The gate reads the line and branch points of ``rtl/`` and the testbench's cover points only. ``dv/coverage_scope.vlt`` turns line coverage off in the testbench, in the shared builds' wrappers and in Verilator's own std package, and the covergroups and cover statements, which are user coverage, are still counted. This took the coverage counters of ``tb_ts_store`` from 87,634 to 35,203.
+
+Shortened Verilator runs
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+Every bench runs in full in the simulator in CI. In Verilator, which is there for coverage, the servo benches run on the one-port block (``// block verilator: rtl/fz_ports1.f``), since their subject is one time base steered through port 0 and does not depend on the port count, and ``tb_servo_target`` also stops after its first 128 exchanges (``// args verilator: +exchanges=128``). That run still checks every servo command against the double-precision model and every Sync's edge, and it writes ``servo target not judged`` to its log, since the simulator's full run judges the target.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - bench
+     - Verilator in CI
+     - the simulator in CI
+   * - ``tb_servo_target``
+     - one port, 128 of 1,512 exchanges
+     - eight ports, 1,512 exchanges
+   * - ``tb_servo_modes_1`` to ``tb_servo_modes_7``, ``tb_cov_servo_tb1`` to ``tb_cov_servo_tb3``, ``tb_servo_step``, ``tb_servo_sw_slew``
+     - one port, whole stimulus
+     - eight ports, whole stimulus
+
+``make coverage-full`` runs the benches that a line shortens in Verilator, in full and on their own block, into ``build/full``, and compares the two sets of runs, each merged with the other Verilator runs of ``make test`` (which must have run). It writes the line, branch and cover points that only one of the two sets hits to ``build/full/compare.txt``. It has not been run yet, so the points that only the full Verilator runs hit are not known, and ``make coverage`` has not yet judged a CI run with the shortened benches in place.
+
+CI
+~~
+
+``make ci`` runs ``make lint`` (Verilator and slang on the five builds, and the format check), ``make test``, ``make elab`` (design rules of synthesis on the five builds), ``make coverage``, ``make formal`` and ``make mutants-ci``, each even after an earlier one has failed. It writes the wall and processor seconds of each step, counting every process that the step waited for, to ``build/ci-STEP.time``, prints them after the step and prints their sums before the tests' summary line ``N passed, M failed``. ``.ci/run`` installs the packages and runs ``make ci``.
+
+CI has a hard limit of 120 minutes, and a CI machine may have two cores. ``make ci`` must therefore spend at most about 7,200 processor seconds on the eight-core host and end within 90 minutes on two cores (``taskset -c 0,1 .ci/run``).
+
+The run of ``make ci`` that measured these changes (``make ci TEST_JOBS=4 VERILATOR_JOBS=2 VERILATOR_BUILDS=1 FORMAL_JOBS=4``, started on a clean build folder) shared the eight-core host with other work at a load average of 60 to 75, and ran with raised wall-clock limits (``TEST_TIMEOUT=20000 BUILD_TIMEOUT=20000 MUTANT_TIMEOUT=3000 FORMAL_TIMEOUT=3000``), since its figure is processor time. ``make lint`` passed in 124 s of wall time and 88 s of processor time. When this was written, ``make test`` had passed 35 of the benches in the simulator, with no failure, in 2,099 s of processor time, and the shared Verilator build of the default block, the first build, had not ended after 46 minutes of wall time on two jobs. No Verilator run had ended, and the later steps had not started. The processor time of the whole of ``make ci`` is therefore not measured, the target of about 7,200 processor seconds is not shown to be met, and the two-core run has not been made.
 
 Coverage
 ========
