@@ -230,7 +230,7 @@ CI
 
 CI has a hard limit of 120 minutes, and a CI machine may have two cores. ``make ci`` must therefore spend at most about 7,200 processor seconds on the eight-core host and end within 90 minutes on two cores (``taskset -c 0,1 .ci/run``).
 
-The run of ``make ci`` that measured these changes (``make ci TEST_JOBS=4 VERILATOR_JOBS=2 VERILATOR_BUILDS=1 FORMAL_JOBS=4``, started on a clean build folder) shared the eight-core host with other work at a load average of 60 to 75, and ran with raised wall-clock limits (``TEST_TIMEOUT=20000 BUILD_TIMEOUT=20000 MUTANT_TIMEOUT=3000 FORMAL_TIMEOUT=3000``), since its figure is processor time. ``make lint`` passed in 124 s of wall time and 88 s of processor time. When this was written, ``make test`` had passed 35 of the benches in the simulator, with no failure, in 2,099 s of processor time, and the shared Verilator build of the default block, the first build, had not ended after 46 minutes of wall time on two jobs. No Verilator run had ended, and the later steps had not started. The processor time of the whole of ``make ci`` is therefore not measured, the target of about 7,200 processor seconds is not shown to be met, and the two-core run has not been made.
+The run of ``make ci`` that measured these changes (``make ci TEST_JOBS=4 VERILATOR_JOBS=2 VERILATOR_BUILDS=1 FORMAL_JOBS=4``, started on a clean build folder) shared the eight-core host with other work at a load average of 60 to 75, and ran with raised wall-clock limits (``TEST_TIMEOUT=20000 BUILD_TIMEOUT=20000 MUTANT_TIMEOUT=3000 FORMAL_TIMEOUT=3000``), since its figure is processor time. ``make lint`` passed in 124 s of wall time and 88 s of processor time. The run was stopped after 48 minutes. By then ``make test`` had passed 35 benches in the simulator, with no failure, in 2,099 s of processor time (``tb_corner_negative_tb3`` the longest at 287 s), and the shared Verilator build of the default block, the first build, had not ended after 46 minutes of wall time on two jobs. Its two C++ files, into which Verilator groups the model when it builds with two jobs, had each been given about four minutes of processor time in their last 29 minutes. No Verilator run had ended, and the later steps had not started. The processor time of the whole of ``make ci`` is therefore not measured, the target of about 7,200 processor seconds is not shown to be met, and the two-core run has not been made.
 
 Coverage
 ========
