@@ -198,7 +198,7 @@ Faster C++ does not pay for the block's model: the larger code at ``-O2`` ran no
      - 42
      - 309
 
-A build of one bench is therefore compiled at ``-O0`` (``VERILATOR_BENCH_CFLAGS``), with the runtime library at ``-O1``, and the shared builds at ``-O1`` (``VERILATOR_CFLAGS``). The other unit tests were not measured at both levels. Verilator groups its C++ into as many files as the build has jobs. Compiling one 4 MB file of that process took 18 s of processor time at ``-O0`` and 114 s at ``-O1``.
+A build of one bench is therefore compiled at ``-O0`` (``VERILATOR_BENCH_CFLAGS``), with the runtime library at ``-O1``, and the shared builds at ``-O1`` (``VERILATOR_CFLAGS``). The other unit tests were not measured at both levels. One 4 MB file of the initial process of ``tb_ts_store``, compiled alone by hand, took 18 s of processor time at ``-O0`` and 114 s at ``-O1``. Verilator also groups its C++ into as many files as the build has jobs, so a build on two jobs compiles two very large files, and whether a fixed number of groups (``--output-groups``) is cheaper was not measured.
 
 The gate reads the line and branch points of ``rtl/`` and the testbench's cover points only. ``dv/coverage_scope.vlt`` turns line coverage off in the testbench, in the shared builds' wrappers and in Verilator's own std package, and the covergroups and cover statements, which are user coverage, are still counted. This took the coverage counters of ``tb_ts_store`` from 87,634 to 35,203.
 
