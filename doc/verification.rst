@@ -151,7 +151,7 @@ Lines at the head of a file list steer the runner.
 Wall-clock limits
 ~~~~~~~~~~~~~~~~~
 
-The cycle watchdog of each testbench is the guard against a hang, and it fails the test at a fixed cycle whatever the host's load. The wall-clock limit only stops a run that hangs outside simulated time, so it is set well above the run's time. A bench without a ``timeout`` line takes ``TEST_TIMEOUT`` (600 s), and a line below ``TEST_TIMEOUT`` is raised to it, so ``TEST_TIMEOUT`` on the command line raises every limit. A limit is three times the larger of the wall and processor seconds that the bench took in the run described under CI, rounded up to a whole minute, and a bench carries a line only where that exceeds ``TEST_TIMEOUT``. Five runs in the simulator needed one (``tb_corner_negative_tb1`` to ``tb_corner_negative_tb3``, ``tb_cov_roles`` and ``tb_cov_servo_tb1``, 780 to 2,460 s). The Verilator runs of that measurement had not ended when the limits were set, so the servo benches keep their earlier limit of 1,200 s and ``tb_servo_target`` its 3,600 s, and no Verilator limit has yet been checked against a measured time. After its summary the runner lists every run and build that took more than a third of its limit (``margin under three``), which marks a limit to raise. A build is stopped after ``BUILD_TIMEOUT`` (10,800 s), because the shared build of the default block ran past 2,700 s of wall time with two jobs on the loaded host.
+The cycle watchdog of each testbench is the guard against a hang, and it fails the test at a fixed cycle whatever the host's load. The wall-clock limit only stops a run that hangs outside simulated time, so it is set well above the run's time. A bench without a ``timeout`` line takes ``TEST_TIMEOUT`` (600 s), and a line below ``TEST_TIMEOUT`` is raised to it, so ``TEST_TIMEOUT`` on the command line raises every limit. A limit is three times the larger of the wall and processor seconds that the bench took in the run described under CI, rounded up to a whole minute, and a bench carries a line only where that exceeds ``TEST_TIMEOUT``. Five runs in the simulator needed one (``tb_corner_negative_tb1`` to ``tb_corner_negative_tb3``, ``tb_cov_roles`` and ``tb_cov_servo_tb1``, 780 to 2,460 s). The Verilator runs of that measurement had not ended when the limits were set. The servo benches keep their earlier limit of 1,200 s and ``tb_servo_target`` its 3,600 s, and their Verilator runs on the one-port block took at most 103 s (see Shortened Verilator runs). The Verilator runs of the other top-level tests have not been measured since the drain window became short, so ``TEST_TIMEOUT`` is not yet checked against them. After its summary the runner lists every run and build that took more than a third of its limit (``margin under three``), which marks a limit to raise. A build is stopped after ``BUILD_TIMEOUT`` (10,800 s), because the shared build of the default block ran past 2,700 s of wall time with two jobs on the loaded host.
 
 Verilator builds
 ~~~~~~~~~~~~~~~~
