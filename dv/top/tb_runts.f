@@ -1,3 +1,5 @@
+// the first phase runs inside the post-reset drain window, so the bench keeps the block's default length in a build of its own
++define+FZ_DEFAULT_DRAIN
 -f rtl/fz.f
 +incdir+dv/top
 dv/top/fz_tb_util_pkg.sv

@@ -240,7 +240,7 @@ module tb_runts;
       fz_time_bus_t capture = env.time_bus.at(frame.start + LATENCY);
       int type_valid;
       int hdr_valid;
-      drain.all = env.cycle_of(frame.start + 1) < POST_RESET_DRAIN;
+      drain.all = env.cycle_of(frame.start + 1) < RESET_DRAIN_CYCLES;
       result = model.predict(port, frame.data, frame.error_char, cfg, capture, drain);
       if (result.parsed.is_ptp && result.parsed.event_msg && result.parsed.ptp_seen >= 8) begin
         fz_edit_requests edit = new();
@@ -356,7 +356,7 @@ module tb_runts;
     int first;
     harness_setup("tb_runts");
     env.checks.print_limit = 400;
-    watchdog_edges = POST_RESET_DRAIN + 200_000;
+    watchdog_edges = RESET_DRAIN_CYCLES + 200_000;
     env.trace_words = 1;
     setup_config();
     writer = new(env.host);
@@ -365,11 +365,14 @@ module tb_runts;
     run_until_idle(20_000);
     run_edges(20);
 
-    // inside the post-reset drain window every event message towards the PCS is spoiled
+    // inside the post-reset drain window every event message towards the PCS is spoiled; the short
+    // window of the shared build ends before the configuration does, so there both phases run after it
     send_phase();
-    env.checks.check(env.cycle_of(env.edge_count) + DRAIN_MARGIN < POST_RESET_DRAIN,
-                     "first phase ends inside the post-reset drain window");
-    run_edges(POST_RESET_DRAIN + DRAIN_MARGIN - env.cycle_of(env.edge_count));
+    if (RESET_DRAIN_CYCLES == DEFAULT_RESET_DRAIN) begin
+      env.checks.check(env.cycle_of(env.edge_count) + DRAIN_MARGIN < RESET_DRAIN_CYCLES,
+                       "first phase ends inside the post-reset drain window");
+      run_edges(RESET_DRAIN_CYCLES + DRAIN_MARGIN - env.cycle_of(env.edge_count));
+    end
 
     // after it, one-step and transparent edits
     send_phase();
