@@ -97,10 +97,13 @@
 #define FZ_IRQ_HOLDOVER(t) (1u << (20 + (t)))
 #define FZ_IRQ_STEPPED(t) (1u << (24 + (t)))
 
-/* software transmit timestamp record, the last word pops it, so read the epoch words first */
+/* software transmit timestamp record, words 0 to 8, the last word pops it */
 #define FZ_SW_TS(w) (0x0090u + 4u * (w))
-#define FZ_SW_TS_WORDS 11u
+#define FZ_SW_TS_WORDS 9u
 #define FZ_SW_TS_LAST FZ_SW_TS(8)
+
+/* epoch words of the held record, read before FZ_SW_TS_LAST, since after it they show the next record */
+#define FZ_SW_TS_EPOCH_WORDS 2u
 #define FZ_SW_TS_EPOCH_HI FZ_SW_TS(9)
 #define FZ_SW_TS_EPOCH_LO FZ_SW_TS(10)
 #define FZ_SW_TS_VALID (1u << 31)
