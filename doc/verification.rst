@@ -498,7 +498,7 @@ Test plan
      - Pulse per second chapter (1PPS outputs), Time bases chapter (set-time and epoch)
      - crossing by set-time and by the second boundary, width zero, compensation clamp, disabled output
    * - ``tb_pps_in``
-     - every time base takes its time from the 1PPS input (window off, glitch filter 3, random board delay), two set just before a second boundary and two just after. Six edges on ``i_pps``, and each measurement that the 1PPS unit hands to the servo (``i_pps_meas`` of ``u_servo``) equals the chapter's measurement from the bus time of the cycle in which the synchronized level first shows, less 419,430 and the board delay. That cycle is searched one to four cycles after the pin, and every edge must match at the same one
+     - every time base takes its time from the 1PPS input (window off, glitch filter 3, random board delay), two set just before a second boundary and two just after. Six edges on ``i_pps``, and each measurement that the 1PPS unit hands to the servo (``i_pps_meas`` of ``u_servo``) equals the chapter's measurement from the bus time of the cycle in which the synchronized level first shows, less 314,573 and the board delay. That cycle is searched one to four cycles after the pin, and every edge must match at the same one
      - Pulse per second chapter (Inputs, Timestamps, Reports)
      - offsets on both sides of the second, board delay
    * - ``tb_pps_servo``
@@ -681,7 +681,7 @@ Servo model
 
 ``servo_model.py compare LOG`` reads a log that a top-level testbench writes at the servo's boundaries: every measurement that the servo takes (``u_servo.i_meas`` when valid and ready, with the time base's epoch on the time bus in that cycle), every command that reaches the time unit (``u_phc.i_servo_cmd``), the time unit's answers, and every ``o_phase_change`` pulse. The configuration comes from the testbench's own register writes. The model is run on the logged measurements, and every command must agree with it: the decisions, step values and slew amounts bit for bit, and each rate word w within the chapter's bound −k x 2^-21 ≤ r − w < 1 + k x 2^-21 against the model's unrounded value r after k PI updates. A command that the model does not predict, a predicted command that never comes, an unparsed line or a log without its end record fails the comparison. The model applies the Servo chapter's epoch check exactly: a measurement is discarded when its epoch differs from the logged bus epoch or a phase change falls 11 cycles before to 1 cycle after its hand-over, and a phase change while it is still in the datapath (to 4, 10 or 18 cycles after, by the decision it reached) cancels it, after its window update when the phase change comes 6 or more cycles after the hand-over. Holdover is requested when the chapter's holdover count reaches the timeout, counted from 6 cycles after the last accepted measurement, from the first rate command, from the cycle the servo was enabled and from the end of a slew guard, and every measurement handed over from then on finds the time base in holdover. A time base is fresh after every window clear, so its first decision that is not a step slews, and the done answer to the servo's own slew loads the slew guard, during which measurements are dropped without a count. The config record carries ``slew_bound``, which the guard needs. With ``--decisions FILE`` the comparison also writes every measurement that reached the decision, with its estimate θ, the decision and whether the time base was fresh, so that a test can confirm that its stimulus met the threshold it aims at.
 
-A log may also carry a ``pps`` record for each 1PPS edge and time base, with the time base and its epoch in the cycle in which the synchronized input first shows the edge. The model then forms the Pulse per second chapter's measurement from it in integers (truncation to 2^-16 ns, less 419,430 and ``pps_in_delay``, distance to the nearest second), and the next 1PPS measurement that the servo takes for that time base must equal it in epoch and both one-way terms. An edge without its measurement, or a measurement without its edge, fails the comparison.
+A log may also carry a ``pps`` record for each 1PPS edge and time base, with the time base and its epoch in the cycle in which the synchronized input first shows the edge. The model then forms the Pulse per second chapter's measurement from it in integers (truncation to 2^-16 ns, less 314,573 and ``pps_in_delay``, distance to the nearest second), and the next 1PPS measurement that the servo takes for that time base must equal it in epoch and both one-way terms. An edge without its measurement, or a measurement without its edge, fails the comparison.
 
 ``servo_model.py closed-loop`` runs the model against a simulated master and link under the servo test conditions of the requirements: a Sync and a Delay_Req every 4,096 cycles, the master at +40 ppm and 200 µs away (ahead on odd seeds, behind on even ones), a 5 µs link, exponential delay variation of mean 100 ns per direction and 5 % outliers of 50 µs, timestamps in units of 2^-16 ns. It reports, per seed, the share of exchanges 513 to 1,512 whose time error lies within ±16 ns.
 
@@ -965,7 +965,7 @@ Pulse per second
    * - ``tb_pps_edges_1``
      - All four outputs enabled, with compensations of 0, 1,000 ns, 999,999,999 ns and the 30-bit maximum (taken as 999,999,999), and widths of 1,000, 1, 0 (taken as 1) and 50,000 cycles. Set-time places every time base 30 µs before its threshold, then 20 µs before it followed by a step of 40 µs across it, then just past it followed by a step of 2 µs back across it (within one second for time base 1, into the previous second for the others), and finally with fast rate words 10 µs before it. Every cycle of every output must equal the waveform that the chapter's crossing rule gives from the time bus values, each crossing starting W cycles of high level in the next cycle (a forward jump of two seconds or more a cycle later) and a crossing during a pulse restarting it. The step back must start no pulse on any time base.
    * - ``tb_pps_edges_2``
-     - The 1PPS input every 20,000 cycles with jitter, a missing pulse, a 3-cycle and a 2-cycle glitch ahead of the edge (inside the filter's 4 cycles), an 8-cycle glitch 30 cycles ahead that is taken as the edge so the true edge falls outside the window, a 2-cycle low glitch inside a pulse, and a second pulse half a period after an edge. The window is 999,950,000 ns wide, so edges closer than 50 µs to the last accepted one are rejected. Event 0 and event 1 pulse between, event 1 with a 2-cycle glitch ahead and a pulse of exactly the filter's width, and once all three inputs rise in the same cycle. Software reads every record from INPUT_TS, and each must come from the source and carry the four timestamps that the model gives from the time bus two cycles after the pin changed, less 6.4 ns and the input delay, in order and lowest source first for the common edge. PPS_REJECTED must read the model's count of window rejects and EVENT_REJECTED zero. Time base 2 takes its time from the input with its servo enabled (window 4), and every 1PPS measurement the servo takes (``i_pps_meas`` of ``u_servo``) must equal the model's.
+     - The 1PPS input every 20,000 cycles with jitter, a missing pulse, a 3-cycle and a 2-cycle glitch ahead of the edge (inside the filter's 4 cycles), an 8-cycle glitch 30 cycles ahead that is taken as the edge so the true edge falls outside the window, a 2-cycle low glitch inside a pulse, and a second pulse half a period after an edge. The window is 999,950,000 ns wide, so edges closer than 50 µs to the last accepted one are rejected. Event 0 and event 1 pulse between, event 1 with a 2-cycle glitch ahead and a pulse of exactly the filter's width, and once all three inputs rise in the same cycle. Software reads every record from INPUT_TS, and each must come from the source and carry the four timestamps that the model gives from the time bus two cycles after the pin changed, less 4.8 ns and the input delay, in order and lowest source first for the common edge. PPS_REJECTED must read the model's count of window rejects and EVENT_REJECTED zero. Time base 2 takes its time from the input with its servo enabled (window 4), and every 1PPS measurement the servo takes (``i_pps_meas`` of ``u_servo``) must equal the model's.
    * - ``tb_pps_edges_3``
      - Event inputs only, and software reads no record while they pulse: event 0 six times 1,000 cycles apart, event 1 three times between them, and both once in the same cycle. The register buffer takes the first report and each input's report register holds the next of its own, so the model rejects the later edges, and the edges of one cycle count one rejection (7 in all). The EVENT_REJECTED interrupt (bit 10) must be set, leave ``o_irq`` low while masked, drive it once enabled and clear on a write of one. Software then reads the three records, which must come from the model's sources in order (the buffer first, then the report registers, lowest source first) with the model's four timestamps. EVENT_REJECTED must read the model's count and PPS_REJECTED zero.
    * - ``tb_pps_edges_4``
@@ -976,7 +976,7 @@ Not done for the 1PPS unit: the servo's commands in ``tb_pps_edges_2`` are not c
 A time base steered from the 1PPS input
 ---------------------------------------
 
-One second of the 1PPS source is 312,500,000 cycles. The whole block runs a few thousand cycles a second in either simulator, so it is tested only up to the servo's first decision (``tb_pps_servo``). A slice of the three units on this path runs for several seconds (``tb_pps_loop``), and the servo model runs the loop for 2,000 s on its own.
+One second of the 1PPS source is 312,500,000 cycles. The whole block runs a few thousand cycles a second in either simulator, so it is tested only up to the servo's first decision (``tb_pps_servo``). A slice of the three units on this path runs for several seconds (``tb_pps_loop``), and the servo model runs the loop for 4,000 s on its own.
 
 ``tb_pps_servo`` is a top-level test in ``make test``. After the configuration the block idles for 20,000 cycles, and the test reports the simulator's rate for them. Time bases 0 and 1 then take the settings of the Servo chapter's table for a 1PPS source through TB_SERVO_CTRL and the servo registers: ``source_pps`` set, window 4, ``interval_log2`` 28, kp 32,768, ki 65,535, gate 0, slew threshold 1,000 ns, lock threshold 50 ns and a holdover timeout of 10^9 cycles. Time base 0 has no step threshold and time base 1 one of 2,000 ns. PPS_IN_CTRL enables the input with the reset window and filter. A set-time places time base 0 700 ns ahead of true time and time base 1 3,000 ns behind it, 200 µs before a second boundary, and the pin rises at the true second about 62,500 cycles later. The test requires:
 
@@ -989,16 +989,18 @@ One second of the 1PPS source is 312,500,000 cycles. The whole block runs a few 
 
 * every measurement and every command equal to the servo model's, the measurements from the time bus two cycles after the cycle that holds the edge,
 * one measurement per edge and time base, no epoch discard and no rejected edge,
-* a time error within −1.1 ns to +4.3 ns at every edge after the end of the servo's first slew of the time base, where the time error is the bus value in the cycle that holds the edge, plus the part of that cycle's increment before the edge, less the true second. A time base with no such edge fails the test.
+* a time error within −2.7 ns to +2.7 ns at every edge after the end of the servo's first slew of the time base, where the time error is the bus value in the cycle that holds the edge, plus the part of that cycle's increment before the edge, less the true second. A time base with no such edge fails the test.
 
 With y = ±10^-10 the slew leaves the time base settled, and the edge moves through a whole cycle in 32 s. A larger error needs hundreds of seconds to settle (see below), far beyond the simulated seconds. The first edge gives a step for time base 3 and a slew for the others, the edge after a slew is dropped by the slew guard, and every later edge gives a PI update. The simulator runs 4 s and Verilator 3 s (``SECONDS`` in the testbench, ``+seconds=N`` to change it), each up to an hour on a loaded host. ``make pps-servo`` runs both, Verilator built with ``-O3`` and without coverage.
 
-``servo_model.py pps-loop`` runs the same loop in the model alone: the plant advances in closed form between edges, each reading is the time base two cycles after the cycle that holds the edge less 6.4 ns, and rate words are rounded down as the servo rounds them. ``make pps-servo-model`` runs it for 2,000 s at each oscillator error of ±0.01, ±0.03, ±0.1, ±0.3, ±1, ±10 and ±1,000 ppb, from initial phases of 700.3, −1,501.7, 0.77 and 2.9 ns, with the slew threshold of the Servo chapter's table (2.5 x \|y\| x 10^9 ns, at least 1,000 ns). Every edge of the last 500 s of every run must lie within the chapter's bound, and it prints the range of those edges for each run and over all runs. No RTL runs these seconds.
+``servo_model.py pps-loop`` runs the same loop in the model alone: the plant advances in closed form between edges, each reading is the time base two cycles after the cycle that holds the edge less 4.8 ns, and rate words are rounded down as the servo rounds them. ``make pps-servo-model`` runs it for 4,000 s at each oscillator error of ±0.001, ±0.003, ±0.01, ±0.03, ±0.1, ±0.3, ±1, ±10 and ±1,000 ppb, from initial phases of 700.3, −1,501.7, 0.77 and 2.9 ns, with the slew threshold of the Servo chapter's table (2.5 x \|y\| x 10^9 ns, at least 1,000 ns). Every edge of the last 2,000 s of every run must lie within the chapter's bound, and it prints the range of those edges for each run and over all runs. No RTL runs these seconds.
 
 Results of the 1PPS runs
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
-``tb_pps_servo``, seed 1, passed with 21 checks in the simulator and in Verilator, the latter built alone with the flags of the shared build. ``make pps-servo`` ran ``tb_pps_loop`` in Verilator with seed 1 (y = +10^-10) for 3 simulated seconds, 625,008,283 cycles in about 3,300 s. All 12 measurements and all commands (1 step, 4 slews and 3 rate commands) agreed with the servo model, 4 edges after a slew were dropped by the slew guard, and the time error was 0.100 ns at the second edge and 0.200 ns at the third for every time base, within the chapter's −1.1 ns to +4.3 ns (the run checked the narrower −0.5 ns to +3.7 ns). The run failed one check: the slew of time base 3 at the second edge had an amount of zero, which the testbench did not take as the end of a slew, so no edge of time base 3 was judged, although its logged error was 0.200 ns at the third edge. With every slew counted, the testbench then passed in the simulator with seed 1 and ``+seconds=3`` (18 checks, 625,008,283 cycles in 526 s, 1,189,267 cycles a second), with the same measurements, commands and time errors, and 0.200 ns for time base 3 at the third edge. After that change ``make pps-servo SIMS=simulator`` ran its default 4 simulated seconds with seed 1 and passed (22 checks, 937,508,283 cycles in 616 s, 1,523,151 cycles a second, every measurement and command equal to the servo model, time errors 0.1 ns to 0.3 ns at the settled edges of every time base). The Verilator run of 3 s was not repeated after that change. Seeds other than 1 were not run. ``make pps-servo-model`` (model only) passes against the chapter's bound of −1.1 ns to +4.3 ns: over edges 2,000 to 3,999 of runs at ±0.001, ±0.003, ±0.01, ±0.03, ±0.1, ±0.3, ±1, ±10 and ±1,000 ppb from four initial phases, the time error ranges from −1.015 ns to +4.112 ns. An earlier sweep against the bound the chapter gave before, −0.6 ns to +3.8 ns, failed at ±0.01 ppb (−0.903 ns to +3.194 ns fast, +0.006 ns to +4.104 ns slow) and ±0.03 ppb, which leave it each time the edge crosses a clock edge, so the chapter's bound was corrected from the sweep. ±0.1 ppb stays from −0.597 ns to +3.797 ns, ±0.3 ppb from −0.130 ns to +3.330 ns, ±1 ppb from +0.832 ns, ±10 ppb is settled from second 337 on, and ±1,000 ppb from second 810 on with 0.781 ns to 2.419 ns. The initial phase made no difference after the first slew.
+``tb_pps_servo``, seed 1, passed with 21 checks in the simulator and in Verilator, the latter built alone with the flags of the shared build. The ``tb_pps_loop`` runs that follow were made while the timestamp still removed 6.4 ns and the chapter's bound was −1.1 ns to +4.3 ns, and their time errors are not figures of the present design. ``make pps-servo`` ran ``tb_pps_loop`` in Verilator with seed 1 (y = +10^-10) for 3 simulated seconds, 625,008,283 cycles in about 3,300 s. All 12 measurements and all commands (1 step, 4 slews and 3 rate commands) agreed with the servo model, 4 edges after a slew were dropped by the slew guard, and the time error was 0.100 ns at the second edge and 0.200 ns at the third for every time base, within the chapter's −1.1 ns to +4.3 ns (the run checked the narrower −0.5 ns to +3.7 ns). The run failed one check: the slew of time base 3 at the second edge had an amount of zero, which the testbench did not take as the end of a slew, so no edge of time base 3 was judged, although its logged error was 0.200 ns at the third edge. With every slew counted, the testbench then passed in the simulator with seed 1 and ``+seconds=3`` (18 checks, 625,008,283 cycles in 526 s, 1,189,267 cycles a second), with the same measurements, commands and time errors, and 0.200 ns for time base 3 at the third edge. After that change ``make pps-servo SIMS=simulator`` ran its default 4 simulated seconds with seed 1 and passed (22 checks, 937,508,283 cycles in 616 s, 1,523,151 cycles a second, every measurement and command equal to the servo model, time errors 0.1 ns to 0.3 ns at the settled edges of every time base). The Verilator run of 3 s was not repeated after that change. Seeds other than 1 were not run.
+
+``make pps-servo-model`` (model only) was rerun with the present compensation of 4.8 ns and passes against the chapter's bound of −2.7 ns to +2.7 ns. It printed "1PPS loop, model only: edges 2000 to 3999 of every run from -2.615 to 2.512 ns, PASS" after 15.5 processor-seconds. Every run was within the bound from second 1 on at the latest, except ±10 ppb (from second 289) and ±1,000 ppb (from second 789). The widest excursions come at the slowest crossings, −2.615 ns at +0.001 ppb and +2.512 ns at −0.01 ppb, and ±1 ppb stays within ±0.78 ns. The initial phase made no difference after the first slew. The same sweep against the earlier compensation of 6.4 ns ranged from −1.015 ns to +4.112 ns, exactly 1.6 ns higher, as a shift of every reading by the change of the constant predicts.
 
 Speed
 ~~~~~
