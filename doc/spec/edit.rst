@@ -90,7 +90,7 @@ Ports
    * - ``o_refused``
      - out
      - 1
-     - one-cycle pulse for each frame without a request set that had an edit request, in the cycle in which its first FCS byte is on ``o_word``
+     - one-cycle pulse for each frame without a request set that had an edit request and whose FCS was inverted, in the cycle in which its first FCS byte is on ``o_word``
 
 The head frame is the frame whose start character was at ``i_word`` most recently, the current cycle included. Every request applies to the head frame, so a request made in a cycle with a start character at ``i_word`` applies to that new frame. A request must be made while its frame is the head frame and no later than its deadline below. The requests of a frame are kept in its request set, described under Request sets.
 
@@ -200,7 +200,7 @@ The engine keeps two request sets. Each frame takes a set in the cycle in which 
 
 A start character in cycle ``m`` takes a set that no frame holds in cycle ``m``, after the set of the previous frame has been given back if it is given back in that cycle. When neither set is free, the new frame has no set. The previous frame's last word is at ``i_word`` no later than cycle ``m - 1``, so a frame whose start character comes at least 10 cycles after the previous one always has a set. Every frame that can carry a PTP event message is longer than that, so legal traffic never meets a frame without a set.
 
-All requests made for a frame without a set are ignored, and none of its bytes is edited. When such a frame has an edit request while it is the head frame, its FCS bytes are inverted where ``i_spoil`` would invert them, ``o_refused`` pulses once in the cycle in which its first FCS byte is on ``o_word``, and ``o_spoiled`` does not pulse. The receiver then drops the frame, so it cannot leave with a wrong time or with another frame's edit. A frame whose terminate character is in word 2 still has the bytes before it in word 2 inverted, but gives no pulse, because the pulse needs an FCS byte in a word without a terminate. A frame with its terminate in word 0 or 1, or with no terminate, has nothing inverted and gives no pulse. The shims count the pulses in the port counters ``RX_EDIT_REFUSED`` and ``TX_EDIT_REFUSED`` (Registers, Counters).
+All requests made for a frame without a set are ignored, and none of its bytes is edited. When such a frame has an edit request while it is the head frame, its FCS bytes are inverted where ``i_spoil`` would invert them, ``o_refused`` pulses once in the cycle in which its first FCS byte is on ``o_word``, and ``o_spoiled`` does not pulse. The receiver then drops the frame, so it cannot leave with a wrong time or with another frame's edit. A frame whose terminate character is in word 2 still has the bytes before it in word 2 inverted, but gives no pulse, because the pulse needs an FCS byte in a word without a terminate. A frame with its terminate in word 0 or 1, or with no terminate, has nothing inverted and gives no pulse. The shims count the pulses in the port counters ``RX_EDIT_REFUSED`` and ``TX_EDIT_REFUSED`` (Registers, Counters), so a refused frame without an FCS is not counted. Such a frame was cut short or lost its terminate, and the receiver drops it without the inverted FCS.
 
 Starts one cycle apart can put a frame's word at every stage from 0 to 10 while each of those frames still needs its set, so a line that never refused would need eleven sets. Each set holds the layout, the addend, the timestamp and the checksum and trailer arithmetic of a frame, and the engine is instantiated in both shims of each of the eight ports. Two sets and a refusal cost far fewer cells and keep a single rule for verification.
 

@@ -330,8 +330,8 @@ Port *p* counter *k* is at 0x1000 + 0x80 x *p* + 4 x *k*:
 24   PDELAY_FU_DUPLICATE    second Pdelay_Resp_Follow_Up for one request
 25   PDELAY_FOREIGN         peer-delay response for another requester or from another responder
 26   PDELAY_BODY_DISCARD    two-step exchange discarded for its body timestamps
-27   RX_EDIT_REFUSED        receive frame that needed an edit and had no request set (FCS spoiled)
-28   TX_EDIT_REFUSED        transmit frame that needed an edit and had no request set (FCS spoiled)
+27   RX_EDIT_REFUSED        receive frame with an edit request, no request set and its FCS inverted
+28   TX_EDIT_REFUSED        transmit frame with an edit request, no request set and its FCS inverted
 ===  =====================  ====================================================================
 
 Counters 19 to 26 count the peer-delay discards that the peer delay chapter defines, with the

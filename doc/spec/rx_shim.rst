@@ -36,7 +36,7 @@ Ports
      - one pulse per PTP frame at the index of its drop reason (see Receive parsing)
    * - ``o_refused``
      - out
-     - one pulse per frame that needed an edit and had no request set in the edit engine
+     - one pulse per frame that needed an edit, had no request set in the edit engine and left with its FCS inverted
 
 Delay line
 ~~~~~~~~~~

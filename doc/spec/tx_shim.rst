@@ -39,7 +39,7 @@ Ports
      - one pulse per frame whose FCS was spoiled in a drain window
    * - ``o_refused``
      - out
-     - one pulse per frame that needed an edit and had no request set in the edit engine
+     - one pulse per frame that needed an edit, had no request set in the edit engine and left with its FCS inverted
 
 Delay line
 ~~~~~~~~~~
