@@ -198,7 +198,7 @@ The engine keeps two request sets. Each frame takes a set in the cycle in which 
 * A frame that has had no edit request by the next start character gives its set back in the cycle of that start character, and its words from then on are treated as words of a frame without a set. Because such a frame has no edit, its output does not change.
 * A frame with an edit request holds its set through cycle ``e + 10``, where ``e`` is the cycle in which its last word was at ``i_word``, because the select stage reads the set until then.
 
-A start character in cycle ``m`` takes a set that no frame holds in cycle ``m``, after the set of the previous frame has been given back if it is given back in that cycle. When neither set is free, the new frame has no set. The previous frame's last word is at ``i_word`` no later than cycle ``m - 1``, so a frame whose start character comes at least 10 cycles after the previous one always has a set. Every frame that can carry a PTP event message is longer than that, so legal traffic never meets a frame without a set.
+A start character in cycle ``m`` takes a set that no frame holds in cycle ``m``, after the set of the previous frame has been given back if it is given back in that cycle. When neither set is free, the new frame has no set. The previous frame's last word is at ``i_word`` no later than cycle ``m - 1``, so a frame whose start character comes at least 10 cycles after the previous one always has a set. Every frame that can carry a PTP event message is longer than that, so legal traffic never meets a frame without a set. More exactly, a frame that starts in cycle ``m`` can be refused only when the previous frame started in cycle ``m - 9`` or later and either had an edit request by cycle ``m - 1`` or had no set itself. A run of refused frames therefore always begins after a frame that made an edit request within 8 cycles of its start character. Which frames can meet this depends on how early the shim makes its requests, and each shim chapter says so under Request timing.
 
 All requests made for a frame without a set are ignored, and none of its bytes is edited. When such a frame has an edit request while it is the head frame, its FCS bytes are inverted where ``i_spoil`` would invert them, ``o_refused`` pulses once in the cycle in which its first FCS byte is on ``o_word``, and ``o_spoiled`` does not pulse. The receiver then drops the frame, so it cannot leave with a wrong time or with another frame's edit. A frame whose terminate character is in word 2 still has the bytes before it in word 2 inverted, but gives no pulse, because the pulse needs an FCS byte in a word without a terminate. A frame with its terminate in word 0 or 1, or with no terminate, has nothing inverted and gives no pulse. The shims count the pulses in the port counters ``RX_EDIT_REFUSED`` and ``TX_EDIT_REFUSED`` (Registers, Counters), so a refused frame without an FCS is not counted. Such a frame was cut short or lost its terminate, and the receiver drops it without the inverted FCS.
 

@@ -105,7 +105,9 @@ The shim gives its requests to the edit engine for the frame whose start charact
    * - correction apply
      - the cycle after ``o_corr_room``
 
-A frame for which the engine has no request set (Edit engine, Request sets) is not edited. When it had a correction apply, it leaves with its FCS inverted, and the engine's ``o_refused`` pulse is counted as ``RX_EDIT_REFUSED`` (Registers, Counters). The walker read the frame before the engine, so its drop pulse and its insertion are made as for an edited frame, and an inserted entry of a frame that the MAC then drops ages out. Frames of legal spacing always have a set.
+A frame for which the engine has no request set (Edit engine, Request sets) is not edited. When it had a correction apply, it leaves with its FCS inverted, and the engine's ``o_refused`` pulse is counted as ``RX_EDIT_REFUSED`` (Registers, Counters). The walker read the frame before the engine, so its drop pulse and its insertion are made as for an edited frame, and an inserted entry of a frame that the MAC then drops ages out.
+
+The correction apply is the only edit request of the shim, and it comes no earlier than 13 cycles after the start character on ``i_pcs`` (an untagged Ethernet frame). A refusal needs the previous frame to make an edit request within 8 cycles of its start (Edit engine, Request sets), so no receive frame is ever refused, and ``RX_EDIT_REFUSED`` always reads zero. The counter and the ``o_refused`` port are kept so that both shims report alike.
 
 Timestamp insertion
 ~~~~~~~~~~~~~~~~~~~

@@ -117,7 +117,9 @@ The shim gives its requests to the edit engine for the frame whose start charact
    * - timestamp overwrite
      - the first cycle that is at least cycle 16, at least four cycles after ``o_type_valid`` and no earlier than ``o_hdr_valid``
 
-A frame for which the engine has no request set (Edit engine, Request sets) is not edited. When it had an edit request, it leaves with its FCS inverted, and the engine's ``o_refused`` pulse is counted as ``TX_EDIT_REFUSED`` (Registers, Counters). Such a frame gives no ``o_drained`` pulse. Its insertion is made as usual. Frames of legal spacing always have a set.
+A frame for which the engine has no request set (Edit engine, Request sets) is not edited. When it had an edit request, it leaves with its FCS inverted, and the engine's ``o_refused`` pulse is counted as ``TX_EDIT_REFUSED`` (Registers, Counters). Such a frame gives no ``o_drained`` pulse. Its insertion is made as usual.
+
+The earliest edit request of the shim is the drain spoil with ``o_type_valid``, which comes in cycle 8 for an untagged Ethernet frame and later in every other encapsulation. The correction apply and the overwrite come in cycle 15 or later. A frame N is therefore refused only in this pattern: the frame before it (P) is an untagged Ethernet event message that is spoiled in a drain window in cycle 8 and ends by its word 8, N starts exactly 9 cycles after P, and the frame before P had an edit request and its last word in the cycle before P started. P is shorter than any legal frame, so only damaged input is refused. The frame after N always has a set, because the frame before P gives its set back after N's start.
 
 Timestamp insertion
 ~~~~~~~~~~~~~~~~~~~
