@@ -174,7 +174,7 @@ The insertion is one cycle of ``o_ins_valid``, three cycles after the word holdi
 Drain
 ~~~~~
 
-A PTP event message has its FCS spoiled (inverted) when ``i_drain.all`` is set, or when its domainNumber maps to a time base i with ``i_drain.tb[i]`` set, in the cycle after the word holding domainNumber enters the walker. The header checks do not matter. The receiver drops such a frame, so no frame leaves with a time that a change of roles or transparent mode may have made wrong. Each spoiled frame gives one pulse on ``o_drained``, in the cycle in which its first FCS byte is on ``o_pcs``. Its edits and its insertion are made as usual.
+A PTP event message has its FCS spoiled (inverted) when ``i_drain.all`` is set, or when its domainNumber maps to a time base i with ``i_drain.tb[i]`` set, with both read in the cycle in which the walker pulses ``o_type_valid``, as for classification. The header checks do not matter. The receiver drops such a frame, so no frame leaves with a time that a change of roles or transparent mode may have made wrong. Each spoiled frame gives one pulse on ``o_drained``, in the cycle in which its first FCS byte is on ``o_pcs``. Its edits and its insertion are made as usual.
 
 Reset
 ~~~~~
