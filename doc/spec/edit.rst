@@ -180,7 +180,7 @@ Each request must be made no later than the cycle given below, measured from the
    * - layout
      - ``n + 1`` for the lowest word ``n`` among the fields that the frame's requests touch. A later write may add the trailer, by ``n_t + 1`` for the word ``n_t`` holding its first octet, and must keep the other fields
    * - addend (``i_corr_valid``)
-     - ``n_c + 8``, and ``n_s + 6`` when ``csum`` is not ``CSUM_NONE`` and no overwrite has been requested
+     - ``n_c + 8``, and ``n_s + 6`` when ``csum`` is not ``CSUM_NONE`` and no overwrite has been requested. An overwrite requested in the same cycle as the addend counts as requested
    * - ``i_corr_apply``
      - ``n_c + 10``, and ``n_s + 10`` when ``csum`` is not ``CSUM_NONE``
    * - ``i_ovr_valid``

@@ -111,7 +111,7 @@ The shim gives its requests to the edit engine for the frame whose start charact
    * - spoil (drain)
      - with ``o_type_valid``
    * - addend
-     - the first cycle after ``o_type_valid`` that is at least cycle 15. For a one-step Sync that may be own, the first cycle that is at least cycle 14 and two cycles after ``o_type_valid``. A transparent Sync found to be own at ``o_hdr_valid`` sends the fraction again, in that cycle or the first one ready after it
+     - the first cycle after ``o_type_valid`` that is at least cycle 15. For a one-step Sync that may be own, the first cycle that is at least cycle 14 and two cycles after ``o_type_valid``. A transparent Sync found to be own at ``o_hdr_valid`` sends the fraction again in that cycle. That cycle is the addend deadline ``n_c + 8`` in every encapsulation, and the fraction is always ready by then. Over UDP it is also past ``n_s + 6``, and it meets the deadline because the overwrite is requested in the same cycle
    * - correction apply
      - with ``o_hdr_valid``
    * - timestamp overwrite
