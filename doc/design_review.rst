@@ -186,3 +186,28 @@ The rows below were found after the design was built, by directed tests, formal 
      - medium
      - TB_EPOCH_LO and TB_EPOCH_HI give the full epoch of each time base, and every record carries the full epoch of its timestamps: words 9 and 10 of the transmit timestamp record, INPUT_EPOCH_0 to 7 for the 1PPS and event record, and metadata words 6 and 7 of the receive queue's record (Registers, Step epochs). The epoch never wraps, so a record from before any number of phase changes differs from the epoch read afterwards. The two-bit fields stay.
      - ``tb_epoch_bits`` with receive, transmit and 1PPS records from 1 to 1,030 phase changes old against TB_EPOCH_LO and TB_EPOCH_HI, ``tb_regs`` and ``tb_regs_lean`` for the new words and the held high word across a carry, ``tb_swq`` and ``tb_swq_tlv`` for the longer receive record (all pass in the simulator)
+   * - L8
+     - The register header gave ``FZ_SW_TS_WORDS`` as 11, so software that read the transmit timestamp record in address order read word 8 first, which emptied the buffer, and words 9 and 10 then returned the epoch of the next record. With record A of epoch 5 held, record B of epoch 6 behind it and TB_EPOCH at 6, A was taken as current.
+     - medium
+     - ``FZ_SW_TS_WORDS`` is 9 again, so a loop over the record ends at its last word, and the epoch words have their own constant ``FZ_SW_TS_EPOCH_WORDS`` with a note that they are read first. Registers, Step epochs, names the hazard. The hardware is unchanged.
+     - No testbench includes the header. The testbench's register map reads words 9 and 10 before words 0 to 8, and with it ``tb_epoch_bits`` (215 checks) and ``tb_regs`` (2,662,547 checks) pass in the simulator, seed 1.
+   * - L9
+     - A transmit frame refused a request set and then cut by a start character before any terminate has no FCS, so the engine gives no ``o_refused`` pulse, while the port tables and counters 27 and 28 said that every refused frame is counted.
+     - low
+     - ``o_refused``, ``RX_EDIT_REFUSED`` and ``TX_EDIT_REFUSED`` are defined as refused frames whose FCS was inverted, as the engine behaves. The RTL is unchanged.
+     - ``tb_edit`` (refused runts with and without a terminate, each pulse compared with the chapter's rule, passes in the simulator, 52,189 checks)
+   * - L10
+     - The shim chapters claimed that frames of legal spacing always have a set, without saying which frames can be refused. A refusal at start ``m`` needs the previous frame to start at ``m - 9`` or later with an edit request by ``m - 1``. The earliest receive request comes 13 cycles after the start, so no receive frame is ever refused, and on transmit only a frame 9 cycles behind a drain-spoiled untagged runt can be.
+     - low
+     - Edit engine, Request sets, gives the condition, and each shim chapter gives its own case under Request timing. The receive chapter says that ``RX_EDIT_REFUSED`` always reads zero. No coverage exclusion was added, since the receive shim has no source line of its own for the refusal.
+     - Reasoning from the request cycles of both shims, checked against the RTL. No run was made for this row.
+   * - L11
+     - Transmit shim, Drain, read the drain windows the cycle after the word holding domainNumber, one cycle before ``o_type_valid``, where Classification and the shim read them. That cycle decides both the spoil and which starts are refused.
+     - low
+     - Drain reads the windows with ``o_type_valid``. The RTL is unchanged.
+     - ``tb_drain`` (passes in the simulator, seed 1, 674 checks). Its frames lie well inside or outside the windows, so it does not check the cycle in which a window is read
+   * - L12
+     - Transmit shim, Request timing, let a transparent Sync found to be own send its fraction again after the ``o_hdr_valid`` cycle. That cycle is the addend deadline ``n_c + 8`` in every encapsulation, and over UDP it is past ``n_s + 6`` too.
+     - low
+     - The fraction is sent again in the ``o_hdr_valid`` cycle only, where it is always ready, and Edit engine, Request deadlines, says that an overwrite requested in the same cycle counts as requested, as the engine's deadline assertion already takes it. The RTL is unchanged.
+     - The engine's addend deadline assertion, active in every bench (read, no run made for this case)
