@@ -496,10 +496,10 @@ buffer. A stale record therefore never compares equal, and a current one always 
 
 The epoch words of a record buffer sit above its last word, and a read of the last word empties
 the buffer, after which those addresses show the next record or zero. Software must read the
-epoch words of a record before its last word. A read of SW_TS_0 to SW_TS_10 in address order
-would compare the next record's epoch with TB_EPOCH and can take a stale record as current, so
-the register header counts the transmit record as words 0 to 8 and gives the two epoch words
-their own constant.
+epoch words of a record before its last word. Software that reads SW_TS_0 to SW_TS_10 in
+address order gets the next record's epoch in words 9 and 10 and can take a stale record as
+current, so the register header counts the transmit record as words 0 to 8 and gives the two
+epoch words their own constant.
 
 Layout changes
 ~~~~~~~~~~~~~~
