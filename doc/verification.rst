@@ -998,7 +998,7 @@ With y = ±10^-10 the slew leaves the time base settled, and the edge moves thro
 Results of the 1PPS runs
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
-``tb_pps_servo``, seed 1, passed with 21 checks in the simulator and in Verilator, the latter built alone with the flags of the shared build. The ``tb_pps_loop`` runs that follow were made while the timestamp still removed 6.4 ns and the chapter's bound was −1.1 ns to +4.3 ns, and their time errors are not figures of the present design. ``make pps-servo`` ran ``tb_pps_loop`` in Verilator with seed 1 (y = +10^-10) for 3 simulated seconds, 625,008,283 cycles in about 3,300 s. All 12 measurements and all commands (1 step, 4 slews and 3 rate commands) agreed with the servo model, 4 edges after a slew were dropped by the slew guard, and the time error was 0.100 ns at the second edge and 0.200 ns at the third for every time base, within the chapter's −1.1 ns to +4.3 ns (the run checked the narrower −0.5 ns to +3.7 ns). The run failed one check: the slew of time base 3 at the second edge had an amount of zero, which the testbench did not take as the end of a slew, so no edge of time base 3 was judged, although its logged error was 0.200 ns at the third edge. With every slew counted, the testbench then passed in the simulator with seed 1 and ``+seconds=3`` (18 checks, 625,008,283 cycles in 526 s, 1,189,267 cycles a second), with the same measurements, commands and time errors, and 0.200 ns for time base 3 at the third edge. After that change ``make pps-servo SIMS=simulator`` ran its default 4 simulated seconds with seed 1 and passed (22 checks, 937,508,283 cycles in 616 s, 1,523,151 cycles a second, every measurement and command equal to the servo model, time errors 0.1 ns to 0.3 ns at the settled edges of every time base). The Verilator run of 3 s was not repeated after that change. Seeds other than 1 were not run. With the present compensation of 4.8 ns, ``make pps-servo SIMS=simulator`` ran its default 4 simulated seconds with seed 1 and passed (38 checks, 937,508,283 cycles in 658 s of processor time). The time error at the judged edges was +1.2925 ns, +1.3925 ns and +1.4925 ns at edges 1 to 3 for every time base, within −2.7 ns to +2.7 ns, and the synchronizer's error at those edges was the same amount negated. Verilator was not run with the present compensation.
+``tb_pps_servo``, seed 1, passed with 21 checks in the simulator and in Verilator, the latter built alone with the flags of the shared build. The ``tb_pps_loop`` runs that follow were made while the timestamp still removed 6.4 ns and the chapter's bound was −1.1 ns to +4.3 ns, and their time errors are not figures of the present design. ``make pps-servo`` ran ``tb_pps_loop`` in Verilator with seed 1 (y = +10^-10) for 3 simulated seconds, 625,008,283 cycles in about 3,300 s. All 12 measurements and all commands (1 step, 4 slews and 3 rate commands) agreed with the servo model, 4 edges after a slew were dropped by the slew guard, and the time error was 0.100 ns at the second edge and 0.200 ns at the third for every time base, within the chapter's −1.1 ns to +4.3 ns (the run checked the narrower −0.5 ns to +3.7 ns). The run failed one check: the slew of time base 3 at the second edge had an amount of zero, which the testbench did not take as the end of a slew, so no edge of time base 3 was judged, although its logged error was 0.200 ns at the third edge. With every slew counted, the testbench then passed in the simulator with seed 1 and ``+seconds=3`` (18 checks, 625,008,283 cycles in 526 s, 1,189,267 cycles a second), with the same measurements, commands and time errors, and 0.200 ns for time base 3 at the third edge. After that change ``make pps-servo SIMS=simulator`` ran its default 4 simulated seconds with seed 1 and passed (22 checks, 937,508,283 cycles in 616 s, 1,523,151 cycles a second, every measurement and command equal to the servo model, time errors 0.1 ns to 0.3 ns at the settled edges of every time base). The Verilator run of 3 s was not repeated after that change. Seeds other than 1 were not run. With the present compensation of 4.8 ns, ``make pps-servo SIMS=simulator`` ran its default 4 simulated seconds with seed 1 and passed (38 checks, 937,508,283 cycles in 658 s of processor time). The time error at the judged edges was +1.2925 ns, +1.3925 ns and +1.4925 ns at edges 1 to 3 of every time base (edge 1 of time base 3 was logged with the same error but not judged), within −2.7 ns to +2.7 ns, and the synchronizer's error at those edges was the same amount negated. Verilator was not run with the present compensation.
 
 ``make pps-servo-model`` (model only) was rerun with the present compensation of 4.8 ns and passes against the chapter's bound of −2.7 ns to +2.7 ns. It printed "1PPS loop, model only: edges 2000 to 3999 of every run from -2.615 to 2.512 ns, PASS" after 15.5 processor-seconds. Every run was within the bound from second 1 on at the latest, except ±10 ppb (from second 289) and ±1,000 ppb (from second 789). The widest excursions come at the slowest crossings, −2.615 ns at +0.001 ppb and +2.512 ns at −0.01 ppb, and ±1 ppb stays within ±0.78 ns. The initial phase made no difference after the first slew. The same sweep against the earlier compensation of 6.4 ns ranged from −1.015 ns to +4.112 ns, exactly 1.6 ns higher, as a shift of every reading by the change of the constant predicts.
 
