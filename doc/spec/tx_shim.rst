@@ -39,7 +39,7 @@ Ports
      - one pulse per frame whose FCS was spoiled in a drain window
    * - ``o_refused``
      - out
-     - one pulse per frame that needed an edit and had no request set in the edit engine
+     - one pulse per frame that needed an edit, had no request set in the edit engine and left with its FCS inverted
 
 Delay line
 ~~~~~~~~~~
@@ -111,13 +111,15 @@ The shim gives its requests to the edit engine for the frame whose start charact
    * - spoil (drain)
      - with ``o_type_valid``
    * - addend
-     - the first cycle after ``o_type_valid`` that is at least cycle 15. For a one-step Sync that may be own, the first cycle that is at least cycle 14 and two cycles after ``o_type_valid``. A transparent Sync found to be own at ``o_hdr_valid`` sends the fraction again, in that cycle or the first one ready after it
+     - the first cycle after ``o_type_valid`` that is at least cycle 15. For a one-step Sync that may be own, the first cycle that is at least cycle 14 and two cycles after ``o_type_valid``. A transparent Sync found to be own at ``o_hdr_valid`` sends the fraction again in that cycle. That cycle is the addend deadline ``n_c + 8`` in every encapsulation, and the fraction is always ready by then. Over UDP it is also past ``n_s + 6``, and it meets the deadline because the overwrite is requested in the same cycle
    * - correction apply
      - with ``o_hdr_valid``
    * - timestamp overwrite
      - the first cycle that is at least cycle 16, at least four cycles after ``o_type_valid`` and no earlier than ``o_hdr_valid``
 
-A frame for which the engine has no request set (Edit engine, Request sets) is not edited. When it had an edit request, it leaves with its FCS inverted, and the engine's ``o_refused`` pulse is counted as ``TX_EDIT_REFUSED`` (Registers, Counters). Such a frame gives no ``o_drained`` pulse. Its insertion is made as usual. Frames of legal spacing always have a set.
+A frame for which the engine has no request set (Edit engine, Request sets) is not edited. When it had an edit request, it leaves with its FCS inverted, and the engine's ``o_refused`` pulse is counted as ``TX_EDIT_REFUSED`` (Registers, Counters). Such a frame gives no ``o_drained`` pulse. Its insertion is made as usual.
+
+The earliest edit request of the shim is the drain spoil with ``o_type_valid``, which comes in cycle 8 for an untagged Ethernet frame and later in every other encapsulation. The correction apply and the overwrite come in cycle 15 or later. A frame N is therefore refused only in this pattern: the frame before it (P) is an untagged Ethernet event message that is spoiled in a drain window in cycle 8 and ends by its word 8, N starts exactly 9 cycles after P, and the frame before P had an edit request and its last word in the cycle before P started. P is shorter than any legal frame, so only damaged input is refused. The frame after N always has a set, because the frame before P gives its set back after N's start.
 
 Timestamp insertion
 ~~~~~~~~~~~~~~~~~~~
@@ -172,7 +174,7 @@ The insertion is one cycle of ``o_ins_valid``, three cycles after the word holdi
 Drain
 ~~~~~
 
-A PTP event message has its FCS spoiled (inverted) when ``i_drain.all`` is set, or when its domainNumber maps to a time base i with ``i_drain.tb[i]`` set, in the cycle after the word holding domainNumber enters the walker. The header checks do not matter. The receiver drops such a frame, so no frame leaves with a time that a change of roles or transparent mode may have made wrong. Each spoiled frame gives one pulse on ``o_drained``, in the cycle in which its first FCS byte is on ``o_pcs``. Its edits and its insertion are made as usual.
+A PTP event message has its FCS spoiled (inverted) when ``i_drain.all`` is set, or when its domainNumber maps to a time base i with ``i_drain.tb[i]`` set, with both read in the cycle in which the walker pulses ``o_type_valid``, as for classification. The header checks do not matter. The receiver drops such a frame, so no frame leaves with a time that a change of roles or transparent mode may have made wrong. Each spoiled frame gives one pulse on ``o_drained``, in the cycle in which its first FCS byte is on ``o_pcs``. Its edits and its insertion are made as usual.
 
 Reset
 ~~~~~
