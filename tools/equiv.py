@@ -1,9 +1,15 @@
 #!/usr/bin/env python3
-"""Prove a routed netlist equal to its source with eqcheck, guided by gatesyn's inner stages."""
+"""Prove a routed netlist equal to its source with eqcheck, one kept unit at a time.
+
+The top module is checked with every unit as a box, then each unit module of the netlist against the
+source of its unit at the parameters of its instance. The result of each check goes to
+WORK/MODULE.result, and WORK/checks.txt lists the checks as unit and module.
+"""
 
 import argparse
 import os
 import pathlib
+import re
 import shutil
 import subprocess
 import sys
@@ -11,68 +17,88 @@ import sys
 # findings of the reference after which an x of the source may take any value
 DONT_CARE_KINDS = {"x", "undriven", "full_case", "parallel_case"}
 
+MODULE = re.compile(r"^module\s+(\S+?)\s*\(", re.M)
+INSTANCE = re.compile(r"^\s*(\S+)\s+(\\\S+|\S+)\s*\(", re.M)
+BOX_COMMENT = re.compile(r"^// (\S+): (\S+) #\((.*)\)$")
+PARAMETER = re.compile(r"\.(\w+)\((\d+)'s?([bhd])([0-9a-fA-F_]+)\)")
+
 
 def quote_list(items):
     return "[" + ", ".join(f"'{item}'" for item in items) + "]"
 
 
-def main():
-    parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("--synthesis", default="gatesyn")
-    parser.add_argument("--checker", default="eqcheck")
-    parser.add_argument("--top", required=True)
-    parser.add_argument("--files", required=True, help="file list of the source")
-    parser.add_argument("--netlist", required=True)
-    parser.add_argument("--stages", required=True)
-    parser.add_argument("--work", required=True)
-    parser.add_argument("--clock", default="i_clk")
-    parser.add_argument("--threads", type=int, default=3)
-    parser.add_argument("--wall", type=int, default=3600)
-    parser.add_argument("--libs", nargs="+", required=True)
-    args = parser.parse_args()
+def split_modules(text):
+    """Module name to its text, from 'module' to 'endmodule'."""
+    modules = {}
+    for match in MODULE.finditer(text):
+        end = text.index("endmodule", match.start()) + len("endmodule")
+        modules[match.group(1)] = text[match.start():end]
+    return modules
 
-    # the checker refuses paths through links and inputs in its own folder
-    work = pathlib.Path(os.path.realpath(args.work))
-    result = work.parent / "equiv.result"
-    result.unlink(missing_ok=True)
-    shutil.rmtree(work, ignore_errors=True)
-    inputs = work / "in"
-    inputs.mkdir(parents=True)
 
-    netlist = pathlib.Path(args.netlist)
-    if not netlist.is_file():
-        print(f"equiv: no netlist {netlist}")
-        result.write_text("undecided\n")
-        return 2
-    shutil.copy(netlist, inputs / "net.v")
-    shutil.copytree(args.stages, inputs / "stages")
+def instance_name(name):
+    return name.replace("\\", "").strip()
+
+
+def unit_instances(module_text, units):
+    """Instance name to module name, for instances of the units."""
+    found = {}
+    for module, instance in INSTANCE.findall(module_text):
+        base = module.split("__")[0]
+        if base in units:
+            found[instance_name(instance)] = module
+    return found
+
+
+def read_boxes(path):
+    """Box name to its unit and -G options, from the comments of the reference's box file."""
+    boxes = {}
+    for line in path.read_text().splitlines():
+        match = BOX_COMMENT.match(line)
+        if not match:
+            continue
+        box, unit, parameters = match.groups()
+        options = []
+        for name, _, radix, digits in PARAMETER.findall(parameters):
+            value = int(digits.replace("_", ""), {"b": 2, "h": 16, "d": 10}[radix])
+            options.append(f"-G{name}={value}")
+        if len(options) != parameters.count("."):
+            raise ValueError(f"{path}: cannot read the parameters of {box}")
+        boxes[box] = (unit, options)
+    return boxes
+
+
+def write_reference(args, top, files, output, blackboxes=()):
+    command = [args.synthesis, "ref", "--top", top, "-o", str(output), "--findings",
+               str(output.parent / "findings.txt"), "--threads", str(args.threads)]
+    for library in args.libs:
+        command += ["--lib", os.path.realpath(library)]
+    for box in blackboxes:
+        command += ["--blackbox", box]
+    if blackboxes:
+        command.append("--boxes-by-parameters")
+    command += ["-f", str(files)]
+    print("equiv:", " ".join(command), flush=True)
+    return subprocess.run(command).returncode == 0 and output.is_file()
+
+
+def check(args, work, name, reference_top, candidate_top, candidate_text, boxes_file):
+    """Run one job in work/name, with the reference already in work/name/in/ref.v."""
+    folder = work / name
+    inputs = folder / "in"
+    (inputs / "net.v").write_text(candidate_text)
+    shutil.copytree(args.stages, inputs / "stages", copy_function=os.link)
+    kinds = {line.split()[0] for line in (inputs / "findings.txt").read_text().splitlines() if line.split()}
+    golden_x = "dont_care" if kinds & DONT_CARE_KINDS else "free"
+    print(f"equiv: {name} findings {sorted(kinds) or 'none'}, golden_x {golden_x}", flush=True)
 
     libraries = [os.path.realpath(library) for library in args.libs]
-    command = [args.synthesis, "ref", "--top", args.top, "-o", str(inputs / "ref.v"),
-               "--findings", str(inputs / "findings.txt"), "--threads", str(args.threads)]
-    for library in libraries:
-        command += ["--lib", library]
-    command += ["-f", args.files]
-    print("equiv:", " ".join(command), flush=True)
-    if subprocess.run(command).returncode != 0 or not (inputs / "ref.v").is_file():
-        print("equiv: no reference written")
-        result.write_text("undecided\n")
-        return 2
-
-    kinds = set()
-    for line in (inputs / "findings.txt").read_text().splitlines():
-        if line.split():
-            kinds.add(line.split()[0])
-    golden_x = "dont_care" if kinds & DONT_CARE_KINDS else "free"
-    print(f"equiv: findings {sorted(kinds) or 'none'}, golden_x {golden_x}")
-
-    boxes = "in/ref.v.boxes"
     job = [
         "input_paths:",
-        f"  - {quote_list(['in/ref.v', boxes])}",
-        f"  - {quote_list(['in/net.v', boxes])}",
-        f"verilog_design1_top: '{args.top}'",
-        f"verilog_design2_top: '{args.top}'",
+        f"  - {quote_list(['in/ref.v'] + (['in/boxes.v'] if boxes_file else []))}",
+        f"  - {quote_list(['in/net.v'] + (['in/boxes.v'] if boxes_file else []))}",
+        f"verilog_design1_top: '{reference_top}'",
+        f"verilog_design2_top: '{candidate_top}'",
         f"liberty_files: {quote_list(libraries)}",
         "mode: replace",
         f"golden_x: {golden_x}",
@@ -84,16 +110,107 @@ def main():
         f"threads: {args.threads}",
         f"budget_wall_s: {args.wall}",
     ]
-    (work / "job.yaml").write_text("\n".join(job) + "\n")
-
+    (folder / "job.yaml").write_text("\n".join(job) + "\n")
     command = [args.checker, "--config", "job.yaml"]
-    print("equiv:", " ".join(command), "in", work, flush=True)
-    code = subprocess.run(command, cwd=work).returncode
+    print("equiv:", " ".join(command), "in", folder, flush=True)
+    code = subprocess.run(command, cwd=folder).returncode
     # only exit 0 is a proof; 2 may hide a real difference
     verdict = {0: "equivalent", 1: "not-equivalent"}.get(code, "undecided")
-    result.write_text(verdict + "\n")
-    print(f"equiv: {args.top} {verdict} (exit {code})")
-    return 0 if code == 0 else 1
+    print(f"equiv: {name} {verdict} (exit {code})", flush=True)
+    return verdict
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--synthesis", default="gatesyn")
+    parser.add_argument("--checker", default="eqcheck")
+    parser.add_argument("--top", required=True)
+    parser.add_argument("--files", required=True, help="file list of the source")
+    parser.add_argument("--netlist", required=True)
+    parser.add_argument("--stages", required=True)
+    parser.add_argument("--work", required=True)
+    parser.add_argument("--units", nargs="+", required=True)
+    parser.add_argument("--only", nargs="*", default=[], help="modules to check, all if none")
+    parser.add_argument("--clock", default="i_clk")
+    parser.add_argument("--threads", type=int, default=3)
+    parser.add_argument("--wall", type=int, default=3600)
+    parser.add_argument("--libs", nargs="+", required=True)
+    args = parser.parse_args()
+
+    # the checker refuses paths through links and inputs in its own folder
+    work = pathlib.Path(os.path.realpath(args.work))
+    if not args.only:
+        shutil.rmtree(work, ignore_errors=True)
+    work.mkdir(parents=True, exist_ok=True)
+    files = pathlib.Path(os.path.realpath(args.files))
+    listing = work / "checks.txt"
+
+    netlist = pathlib.Path(args.netlist)
+    if not netlist.is_file():
+        print(f"equiv: no netlist {netlist}")
+        listing.write_text(f"{args.top} {args.top}\n")
+        (work / f"{args.top}.result").write_text("undecided\n")
+        return 1
+    modules = split_modules(netlist.read_text())
+    if args.top not in modules:
+        print(f"equiv: no module {args.top} in {netlist}")
+        return 1
+    instances = unit_instances(modules[args.top], set(args.units))
+
+    # the top with every unit as a box, named by its parameters as the reference names it
+    top_inputs = work / args.top / "in"
+    top_inputs.mkdir(parents=True, exist_ok=True)
+    if not write_reference(args, args.top, files, top_inputs / "ref.v", args.units):
+        print("equiv: no reference of the top written")
+        listing.write_text(f"{args.top} {args.top}\n")
+        (work / f"{args.top}.result").write_text("undecided\n")
+        return 1
+    shutil.copy(top_inputs / "ref.v.boxes", top_inputs / "boxes.v")
+    boxes = read_boxes(top_inputs / "ref.v.boxes")
+    reference_instances = unit_instances((top_inputs / "ref.v").read_text(), set(args.units))
+
+    checks = [(args.top, args.top, None)]
+    top_text = modules[args.top]
+    renames = {}
+    for instance, module in sorted(instances.items()):
+        box = reference_instances.get(instance)
+        if box is None:
+            print(f"equiv: the reference has no instance {instance}")
+            return 1
+        unit, options = boxes.get(box, (box, []))
+        renames[module] = box
+        if module not in [name for _, name, _ in checks]:
+            checks.append((unit, module, options))
+    missing = set(args.units) - {unit for unit, _, _ in checks}
+    if missing:
+        print(f"equiv: no instance of {', '.join(sorted(missing))} in {args.top}")
+        return 1
+    for module, box in renames.items():
+        top_text = re.sub(rf"^(\s*){re.escape(module)}(\s)", rf"\g<1>{box}\g<2>", top_text, flags=re.M)
+    listing.write_text("".join(f"{unit} {module}\n" for unit, module, _ in checks))
+
+    failed = False
+    for unit, module, options in checks:
+        if args.only and module not in args.only:
+            continue
+        result = work / f"{module}.result"
+        result.unlink(missing_ok=True)
+        if unit == args.top:
+            verdict = check(args, work, module, args.top, args.top, top_text + "\n", True)
+        else:
+            inputs = work / module / "in"
+            shutil.rmtree(work / module, ignore_errors=True)
+            inputs.mkdir(parents=True)
+            unit_files = inputs.parent / "files.f"
+            unit_files.write_text(files.read_text() + "".join(f"{option}\n" for option in options))
+            if write_reference(args, unit, unit_files, inputs / "ref.v"):
+                verdict = check(args, work, module, unit, module, modules[module] + "\n", False)
+            else:
+                print(f"equiv: no reference of {module} written")
+                verdict = "undecided"
+        result.write_text(verdict + "\n")
+        failed |= verdict != "equivalent"
+    return 1 if failed else 0
 
 
 if __name__ == "__main__":
