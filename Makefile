@@ -61,7 +61,7 @@ MACROS := fakeram7_64x256 fakeram7_128x64 fakeram_256x64 fakeram7_256x32 fakeram
 MACRO_LIBS := $(foreach macro,$(MACROS),$(LIB_DIR)/$(macro).lib)
 MACRO_STUBS := $(BUILD)/macros/fz_macros.sv
 
-.PHONY: ci lint lint-unit test coverage elab formal synth synth-units pnr pnr-synth pnr-unit-synth pnr-unit-layout pnr-unit-equiv pnr-gates model mutants mutants-ci pcap-check versions clean check-platform
+.PHONY: ci lint lint-unit test coverage elab formal synth synth-units pnr pnr-synth pnr-layout pnr-equiv pnr-gates model mutants mutants-ci pcap-check versions clean check-platform
 
 CI_STEPS := lint test elab coverage formal mutants-ci
 
@@ -181,58 +181,45 @@ synth-units: check-platform
 	$(SYNTH_TABLE) --units $(SYNTH_UNIT_LIST) --logs $(SYNTH_UNIT_DIR) --out $(SYNTH_UNIT_DIR)/units.md || status=1; \
 	exit $$status
 
-# place and route of each unit alone: synthesis, then the stock flow at both ASAP7 corners, then
-# equivalence of the routed netlist with the source; make pnr PNR_UNITS="fz_rx_shim fz_tx_shim"
-PNR_UNITS ?= fz_rx_shim fz_tx_shim fz_servo fz_pps fz_phc fz_xchg fz_msg_rx fz_p2p fz_msg_gen \
-  fz_regs fz_ts_store
-PNR_DIR := $(BUILD)/pnr
-PNR_CORES ?= 3
+# layout of the whole block: synthesis with the units of syn/units.tsv kept as modules, the stock
+# flow at both ASAP7 corners, then equivalence of the routed netlist with the source, unit by unit;
+# PNR_BUILD=fz_ports4 lays out another build of rtl/
+PNR_BUILD ?= fz
+PNR_DIR = $(BUILD)/pnr/$(PNR_BUILD)
+PNR_CORES ?= 4
+PNR_RESULTS = $(PNR_DIR)/flow/results/asap7/$(TOP)/base
+PNR_REPORTS = $(PNR_DIR)/flow/reports/asap7/$(TOP)/base
 
-# units past 40,000 cells are laid out at a reduced size (README, Layout)
-PNR_PARAMETERS_fz_p2p := -GNUM_PORTS=4
-PNR_PARAMETERS_fz_msg_gen := -GNUM_PORTS=1 -GUSE_IPV6=0
-PNR_PARAMETERS_fz_regs := -GNUM_PORTS=1
-PNR_PARAMETERS_fz_ts_store := -GNUM_PORTS=1 -GTS_DEPTH=32
-
-# pins sit one 48 nm track apart on the four edges, with a fifth spare and 20 um for the corners
-PNR_PIN_PITCH := 0.048
+# peak memory and processor time of each long step, where GNU time is installed
+MEASURE = $(if $(wildcard /usr/bin/time),/usr/bin/time -v -o $(1) env)
 
 pnr-synth: check-platform
-	@status=0; \
-	for unit in $(PNR_UNITS); do \
-	  $(MAKE) --no-print-directory pnr-unit-synth PNR_UNIT=$$unit || status=1; \
-	done; exit $$status
+	@dir=$(PNR_DIR); rm -rf $$dir/synth; mkdir -p $$dir/synth/stages; \
+	echo "pnr: $(PNR_BUILD) synthesis"; \
+	TMPDIR=/tmp SYNTH_STAGES=$$dir/synth/stages SYNTH_KEEP_MODULES="$(SYNTH_UNITS)" \
+	  $(call MEASURE,$$dir/synth/synth.time) $(SYNTH_RUN) $(TOP) rtl/$(PNR_BUILD).f syn/fz_top.sdc \
+	  $$dir/synth/$(TOP).v $(STD_LIBS) $(MACRO_LIBS) > $$dir/synth/synth.log 2>&1 || \
+	  { echo "pnr: $(PNR_BUILD) synthesis FAILED"; tail -5 $$dir/synth/synth.log; false; }
 
-pnr-unit-synth:
-	@dir=$(PNR_DIR)/$(PNR_UNIT); rm -rf $$dir/synth; mkdir -p $$dir/synth/stages; \
-	{ echo "-y rtl"; echo "+libext+.sv"; printf '%s\n' $(PNR_PARAMETERS_$(PNR_UNIT)) $(SYNTH_UNIT_PACKAGES) \
-	  rtl/$(PNR_UNIT).sv; } > $$dir/files.f; \
-	echo "pnr: $(PNR_UNIT) synthesis"; \
-	TMPDIR=/tmp SYNTH_STAGES=$$dir/synth/stages $(SYNTH_RUN) $(PNR_UNIT) $$dir/files.f syn/fz_top.sdc \
-	  $$dir/synth/$(PNR_UNIT).v $(STD_LIBS) $(MACRO_LIBS) > $$dir/synth/synth.log 2>&1 || \
-	  { echo "pnr: $(PNR_UNIT) synthesis FAILED"; tail -5 $$dir/synth/synth.log; false; }
+pnr-layout: check-platform
+	@dir=$(CURDIR)/$(PNR_DIR); rm -rf $$dir/flow; mkdir -p $$dir/flow; \
+	echo "pnr: $(PNR_BUILD) layout"; \
+	MAKEFLAGS= TMPDIR=/tmp $(call MEASURE,$$dir/flow.time) make -f $(FLOW_HOME)/Makefile \
+	  DESIGN_CONFIG=$(CURDIR)/syn/config.mk DESIGN_NAME=$(TOP) SYNTH_NETLIST_FILES=$$dir/synth/$(TOP).v \
+	  WORK_HOME=$$dir/flow NUM_CORES=$(PNR_CORES) $(LAYOUT_FLOW_TOOLS) finish > $$dir/flow.log 2>&1 || \
+	  { echo "pnr: $(PNR_BUILD) layout FAILED"; tail -20 $$dir/flow.log; false; }
 
-pnr-unit-layout:
-	@dir=$(CURDIR)/$(PNR_DIR)/$(PNR_UNIT); \
-	pins=$$(awk '/^ *(input|output) / { if ($$0 ~ /\[[0-9]+:[0-9]+\]/) { range = $$0; sub(/^[^[]*\[/, "", range); \
-	  sub(/\].*$$/, "", range); split(range, bounds, ":"); n += bounds[1] - bounds[2] + 1 } else n++ } \
-	  /^endmodule/ { exit } END { print n + 0 }' $$dir/synth/$(PNR_UNIT).v); \
-	test "$$pins" -gt 0 || { echo "pnr: $(PNR_UNIT) has no ports in its netlist"; false; }; \
-	side=$$(awk -v pins=$$pins -v pitch=$(PNR_PIN_PITCH) 'BEGIN { printf "%d", pins * pitch * 1.25 / 4 + 20 }'); \
-	echo "pnr: $(PNR_UNIT) layout, $$pins pins, die $$side um square"; \
-	rm -rf $$dir/flow; mkdir -p $$dir/flow; \
-	MAKEFLAGS= TMPDIR=/tmp make -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
-	  DESIGN_NAME=$(PNR_UNIT) SYNTH_NETLIST_FILES=$$dir/synth/$(PNR_UNIT).v WORK_HOME=$$dir/flow \
-	  NUM_CORES=$(PNR_CORES) DIE_AREA="0 0 $$side $$side" CORE_AREA="5 5 $$((side - 5)) $$((side - 5))" \
-	  $(LAYOUT_FLOW_TOOLS) finish > $$dir/flow.log 2>&1 || \
-	  { echo "pnr: $(PNR_UNIT) layout FAILED"; tail -20 $$dir/flow.log; false; }
+# the routed netlist against the source, the top with the units as boxes, then each unit;
+# PNR_EQUIV_ONLY="modules" reruns a few checks
+PNR_NETLIST ?= $(PNR_RESULTS)/6_final.v
+PNR_EQUIV_DIR ?= $(PNR_DIR)/equiv
 
-pnr-unit-equiv:
-	@dir=$(PNR_DIR)/$(PNR_UNIT); echo "pnr: $(PNR_UNIT) equivalence"; \
-	$(EQUIV_RUN) --top $(PNR_UNIT) --files $$dir/files.f --stages $$dir/synth/stages \
-	  --netlist $$dir/flow/results/asap7/$(PNR_UNIT)/base/6_final.v --work $$dir/equiv \
-	  --libs $(STD_LIBS) $(MACRO_LIBS) > $$dir/equiv.log 2>&1 || \
-	  { echo "pnr: $(PNR_UNIT) equivalence FAILED"; tail -20 $$dir/equiv.log; false; }
+pnr-equiv: check-platform
+	@echo "pnr: $(PNR_BUILD) equivalence"; mkdir -p $(PNR_EQUIV_DIR); \
+	$(EQUIV_RUN) --top $(TOP) --files rtl/$(PNR_BUILD).f --stages $(PNR_DIR)/synth/stages \
+	  --netlist $(PNR_NETLIST) --work $(PNR_EQUIV_DIR) --units $(SYNTH_UNITS) \
+	  $(if $(PNR_EQUIV_ONLY),--only $(PNR_EQUIV_ONLY)) --libs $(STD_LIBS) $(MACRO_LIBS) \
+	  > $(PNR_EQUIV_DIR).log 2>&1 || { echo "pnr: $(PNR_BUILD) equivalence FAILED"; grep '^equiv: .* (exit' $(PNR_EQUIV_DIR).log; false; }
 
 # gate-level runs of the one-port block, with the RAM wrappers' behavioural model in place of their
 # macros and the time unit and servo kept whole for the testbench's probes
@@ -264,15 +251,14 @@ pnr-gates: check-platform
 	if [ $$status = 0 ]; then echo "pnr: gate-level runs passed"; else echo "pnr: gate-level runs FAILED"; fi; \
 	exit $$status
 
-# every unit runs to the end even after a failure, and the table reads whatever reports exist
+# every step runs even after a failure, and the table reads whatever reports exist
 pnr: check-platform
 	@status=0; \
-	for unit in $(PNR_UNITS); do \
-	  $(MAKE) --no-print-directory pnr-unit-synth PNR_UNIT=$$unit && \
-	  $(MAKE) --no-print-directory pnr-unit-layout PNR_UNIT=$$unit && \
-	  $(MAKE) --no-print-directory pnr-unit-equiv PNR_UNIT=$$unit || status=1; \
-	done; \
-	$(PYTHON) scripts/pnr_report.py --dir $(PNR_DIR) $(PNR_UNITS) | tee $(PNR_DIR)/summary.txt || status=1; \
+	$(MAKE) --no-print-directory pnr-synth && \
+	$(MAKE) --no-print-directory pnr-layout && \
+	$(MAKE) --no-print-directory pnr-equiv || status=1; \
+	$(PYTHON) scripts/pnr_report.py --reports $(PNR_REPORTS) --equivalence $(PNR_EQUIV_DIR) \
+	  --units $(SYNTH_UNIT_LIST) | tee $(PNR_DIR)/summary.txt || status=1; \
 	$(MAKE) --no-print-directory pnr-gates || status=1; \
 	if [ $$status = 0 ]; then echo "pnr passed"; else echo "pnr FAILED"; fi; \
 	exit $$status

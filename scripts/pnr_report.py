@@ -1,13 +1,13 @@
 #!/usr/bin/env python3
-"""Print one row per laid-out unit from the flow's reports, and fail on any miss or gap."""
+"""Print the layout table of the whole block from the flow's reports, and fail on any miss or gap."""
 
 import argparse
 import pathlib
-import re
 import sys
 
 CORNERS = ("WC", "BC")
 CHECKS = ("setup", "hold")
+VERDICTS = ("equivalent", "not-equivalent", "undecided")
 
 
 class ReportError(Exception):
@@ -17,23 +17,28 @@ class ReportError(Exception):
 def read_layout(path):
     if not path.is_file():
         raise ReportError(f"no report {path}")
-    figures = {}
+    figures = {"paths": []}
     for number, line in enumerate(path.read_text().splitlines(), 1):
         words = line.split()
         if not words:
             continue
         try:
-            if words[0] in ("cells", "unrouted") and len(words) == 2:
+            if words[0] in ("cells", "macros", "unrouted") and len(words) == 2:
                 figures[words[0]] = int(words[1])
             elif words[0] in ("area", "utilization") and len(words) == 2:
                 figures[words[0]] = float(words[1])
-            elif words[0] == "slack" and len(words) == 4 and words[1] in CORNERS and words[2] in CHECKS:
-                figures[(words[1], words[2])] = float(words[3])
+            elif words[0] == "die" and len(words) == 3:
+                figures["die"] = (float(words[1]), float(words[2]))
+            elif words[0] == "slack" and len(words) == 5 and words[1] in CORNERS and words[2] in CHECKS:
+                figures[(words[1], words[2])] = (float(words[3]), float(words[4]))
+            elif words[0] == "path" and len(words) == 6 and words[1] in CORNERS and words[2] in CHECKS:
+                figures["paths"].append((words[1], words[2], float(words[3]), words[4], words[5]))
             else:
                 raise ValueError
         except ValueError:
             raise ReportError(f"{path}:{number}: cannot read '{line}'") from None
-    wanted = ["cells", "area", "utilization", "unrouted"] + [(c, k) for c in CORNERS for k in CHECKS]
+    wanted = ["cells", "macros", "area", "die", "utilization", "unrouted"]
+    wanted += [(corner, check) for corner in CORNERS for check in CHECKS]
     missing = [str(key) for key in wanted if key not in figures]
     if missing:
         raise ReportError(f"{path}: no {', '.join(missing)}")
@@ -52,48 +57,90 @@ def read_drc(path):
     return count
 
 
-def read_equivalence(path):
-    if not path.is_file():
-        raise ReportError(f"no result {path}")
-    result = path.read_text().strip()
-    if result not in ("equivalent", "not-equivalent", "undecided"):
-        raise ReportError(f"{path}: cannot read '{result}'")
-    return result
+def read_equivalence(folder, units):
+    """One verdict per check that pnr-equiv listed; every unit must have at least one check."""
+    listing = folder / "checks.txt"
+    if not listing.is_file():
+        raise ReportError(f"no list of checks {listing}")
+    checks = [line.split() for line in listing.read_text().splitlines() if line.strip()]
+    if any(len(check) != 2 for check in checks):
+        raise ReportError(f"{listing}: cannot read it")
+    results = {}
+    for unit, module in checks:
+        path = folder / f"{module}.result"
+        verdict = path.read_text().strip() if path.is_file() else "undecided"
+        if verdict not in VERDICTS:
+            raise ReportError(f"{path}: cannot read '{verdict}'")
+        results.setdefault(unit, []).append((module, verdict))
+    missing = [unit for unit in units if unit not in results]
+    if missing:
+        raise ReportError(f"{listing}: no check of {', '.join(missing)}")
+    return results
+
+
+def read_units(path):
+    units = []
+    for line in path.read_text().splitlines():
+        if line.strip() and not line.startswith("#"):
+            units.append(line.split("\t")[0])
+    return units
 
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("--dir", required=True, type=pathlib.Path)
-    parser.add_argument("units", nargs="+")
+    parser.add_argument("--reports", required=True, type=pathlib.Path)
+    parser.add_argument("--equivalence", required=True, type=pathlib.Path)
+    parser.add_argument("--units", required=True, type=pathlib.Path)
     args = parser.parse_args()
 
-    header = ["unit", "cells", "area (um2)", "util (%)"]
-    header += [f"{k} {c} (ps)" for c in CORNERS for k in CHECKS]
-    header += ["DRC", "unrouted", "equivalence", "result"]
-    print("| " + " | ".join(header) + " |")
-    print("|" + "---|" * len(header))
-
     failed = False
-    for unit in args.units:
-        unit_dir = args.dir / unit
-        reports = unit_dir / "flow" / "reports" / "asap7" / unit / "base"
-        try:
-            figures = read_layout(reports / "6_layout.rpt")
-            drc = read_drc(reports / "5_route_drc.rpt")
-            equivalence = read_equivalence(unit_dir / "equiv.result")
-        except ReportError as error:
-            print(f"| {unit} | " + " | ".join(["-"] * (len(header) - 2)) + " | FAILED |")
-            print(f"pnr_report: {unit}: {error}", file=sys.stderr)
-            failed = True
-            continue
-        slacks = [figures[(c, k)] for c in CORNERS for k in CHECKS]
-        passed = (min(slacks) >= 0 and drc == 0 and figures["unrouted"] == 0
-                  and equivalence == "equivalent")
-        failed |= not passed
-        row = [unit, f"{figures['cells']:,}", f"{figures['area']:,.1f}", f"{figures['utilization']:.1f}"]
-        row += [f"{slack:+.1f}" for slack in slacks]
-        row += [str(drc), str(figures["unrouted"]), equivalence, "pass" if passed else "FAILED"]
-        print("| " + " | ".join(row) + " |")
+    try:
+        figures = read_layout(args.reports / "6_layout.rpt")
+        drc = read_drc(args.reports / "5_route_drc.rpt")
+    except ReportError as error:
+        print(f"pnr_report: {error}", file=sys.stderr)
+        print("layout FAILED")
+        figures = None
+        failed = True
+
+    if figures:
+        width, height = figures["die"]
+        print("| figure | value |")
+        print("|---|---:|")
+        print(f"| cells | {figures['cells']:,} |")
+        print(f"| macros | {figures['macros']} |")
+        print(f"| cell area (um2) | {figures['area']:,.1f} |")
+        print(f"| die (um) | {width:,.1f} x {height:,.1f} |")
+        print(f"| utilization (%) | {figures['utilization']:.1f} |")
+        for corner in CORNERS:
+            for check in CHECKS:
+                worst, total = figures[(corner, check)]
+                print(f"| {check} {corner}, worst / total negative slack (ps) | {worst:+.1f} / {total:.1f} |")
+                failed |= worst < 0
+        print(f"| DRC violations | {drc} |")
+        print(f"| unrouted nets | {figures['unrouted']} |")
+        failed |= drc != 0 or figures["unrouted"] != 0
+        print()
+        print("| corner | check | slack (ps) | start | end |")
+        print("|---|---|---:|---|---|")
+        for corner, check, slack, start, end in figures["paths"]:
+            print(f"| {corner} | {check} | {slack:+.1f} | `{start}` | `{end}` |")
+        print()
+
+    try:
+        results = read_equivalence(args.equivalence, ["fz_top"] + read_units(args.units))
+    except ReportError as error:
+        print(f"pnr_report: {error}", file=sys.stderr)
+        print("equivalence FAILED")
+        return 1
+    print("| unit | module | equivalence |")
+    print("|---|---|---|")
+    for unit, modules in results.items():
+        for module, verdict in modules:
+            print(f"| {unit} | `{module}` | {verdict} |")
+            failed |= verdict != "equivalent"
+    print()
+    print("pnr report FAILED" if failed else "pnr report passed")
     return 1 if failed else 0
 
 

@@ -1,7 +1,6 @@
 export PLATFORM = asap7
 
-# make pnr gives the unit (DESIGN_NAME), its synthesized netlist (SYNTH_NETLIST_FILES) and a die
-# (DIE_AREA, CORE_AREA) sized for the unit's pins
+# make pnr gives the block (DESIGN_NAME) and its synthesized netlist (SYNTH_NETLIST_FILES)
 export DESIGN_NICKNAME = $(DESIGN_NAME)
 export VERILOG_FILES = $(SYNTH_NETLIST_FILES)
 export SDC_FILE = $(DESIGN_DIR)/layout.sdc
@@ -20,14 +19,21 @@ export ADDITIONAL_LIBS = $(foreach macro,$(MACRO_NAMES),$(PLATFORM_DIR)/lib/NLDM
 export MACRO_PLACE_HALO = 2 2
 export GDS_ALLOW_EMPTY = fake.*
 
-# The configuration bus reaches every unit whole, so a unit has thousands of pins and its die is
-# sized by their count, not by its cells. Pins sit one track apart to keep the die small.
-export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
-export PLACE_DENSITY = 0.60
+# The units stay modules through the layout, so that the routed netlist can be proved equal to the
+# source one unit at a time.
+export OPENROAD_HIERARCHICAL = 1
 
-export HOLD_SLACK_MARGIN = 20
+# floorplan
+export CORE_UTILIZATION = 50
+export CORE_ASPECT_RATIO = 1
+export CORE_MARGIN = 2
+export PLACE_DENSITY = 0.60
+export IO_CONSTRAINTS = $(DESIGN_DIR)/pins.tcl
+
+# timing repair
 export TNS_END_PERCENT = 100
-export POST_CTS_TCL = $(DESIGN_DIR)/hold_repair.tcl
+export HOLD_SLACK_MARGIN = 0
+export PRE_CTS_TCL = $(DESIGN_DIR)/reset_timing.tcl
 
 # figures for the layout table, after the flow's own final report
 export POST_FINAL_REPORT_TCL = $(DESIGN_DIR)/layout_report.tcl

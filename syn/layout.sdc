@@ -3,27 +3,31 @@ set clock_period 3200
 set port_delay_max [expr {0.2 * $clock_period}]
 set port_delay_min 0
 
-# Every input is driven by a register of a neighbouring unit on the same clock tree, so it cannot
-# change before that tree's insertion delay (about 220 ps at the slow corner here) plus a
-# clock-to-output delay. Hold on the inputs is checked against that earliest change.
-set input_delay_min 250
-
 create_clock -name clk -period $clock_period [get_ports i_clk]
-set_clock_uncertainty 50 [get_clocks clk]
 
-# the reset is buffered by now, so it is timed like any other data input
+# The ports face registers of the switch that sit on the same clock tree, so they are timed
+# against a virtual copy of the clock whose latency the router keeps equal to this block's tree.
+create_clock -name clk_ports -period $clock_period
+
+# Setup keeps 50 ps for the jitter of the clock source and the error of the extracted wires.
+# Launch and capture of a hold check share one edge, where the jitter cancels, so hold keeps
+# 20 ps for the extraction error and the spread between the corners' trees.
+set_clock_uncertainty -setup 50 [get_clocks {clk clk_ports}]
+set_clock_uncertainty -hold 20 [get_clocks {clk clk_ports}]
+
 set data_inputs [all_inputs -no_clocks]
 
-set_input_delay -max $port_delay_max -clock clk $data_inputs
-set_input_delay -min $input_delay_min -clock clk $data_inputs
-set_output_delay -max $port_delay_max -clock clk [all_outputs]
-set_output_delay -min $port_delay_min -clock clk [all_outputs]
+set_input_delay -max $port_delay_max -clock clk_ports $data_inputs
+set_input_delay -min $port_delay_min -clock clk_ports $data_inputs
+set_output_delay -max $port_delay_max -clock clk_ports [all_outputs]
+set_output_delay -min $port_delay_min -clock clk_ports [all_outputs]
 
 set_load 2 [all_outputs]
 
+# The reset reaches every register on one net until placement buffers it, which would hide every
+# data path. reset_timing.tcl takes this exception back before the clock tree is built.
+set_false_path -from [get_ports i_rst_n]
+
 # The 1PPS and event inputs are asynchronous and enter through a two-flop synchronizer, so their
-# first flop has no timed path. Only the units that own these ports get the exception.
-set async_inputs [get_ports -quiet {i_pps i_event[*]}]
-if {[llength $async_inputs] > 0} {
-  set_false_path -from $async_inputs
-}
+# first flop has no timed path.
+set_false_path -from [get_ports {i_pps i_event[*]}]

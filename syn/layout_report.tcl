@@ -2,10 +2,11 @@
 set report_file [file join $::env(REPORTS_DIR) 6_layout.rpt]
 set handle [open $report_file w]
 
-# cells and area, physical-only cells left out
+# cells, macros and area, physical-only cells left out
 set block [ord::get_db_block]
 set physical_only [find_physical_only_masters]
 set cells 0
+set macros 0
 set cell_area 0.0
 set units [[$block getDb] getDbuPerMicron]
 foreach inst [$block getInsts] {
@@ -14,22 +15,31 @@ foreach inst [$block getInsts] {
     continue
   }
   incr cells
+  if {[$master isBlock]} {
+    incr macros
+  }
   set cell_area [expr {$cell_area + double([$master getWidth]) * [$master getHeight] / ($units * $units)}]
 }
 set core [$block getCoreArea]
 set core_area [expr {double([$core dx]) * [$core dy] / ($units * $units)}]
+set die [$block getDieArea]
 puts $handle [format "cells %d" $cells]
+puts $handle [format "macros %d" $macros]
 puts $handle [format "area %.1f" $cell_area]
+puts $handle [format "die %.1f %.1f" [expr {double([$die dx]) / $units}] [expr {double([$die dy]) / $units}]]
 puts $handle [format "utilization %.2f" [expr {100.0 * $cell_area / $core_area}]]
 
-# worst slack of each check at each corner, on the extracted parasitics
+# worst and total negative slack of each check at each corner, then its three worst paths
 foreach corner $::env(CORNERS) {
   foreach {check delay} {setup max hold min} {
-    set paths [find_timing_paths -path_delay $delay -scenes $corner -sort_by_slack -group_path_count 1]
-    if {[llength $paths] == 0} {
-      puts $handle "slack $corner $check none"
-    } else {
-      puts $handle [format "slack %s %s %.2f" $corner $check [get_property [lindex $paths 0] slack]]
+    set worst [worst_slack -$delay -scene $corner]
+    set total [total_negative_slack -$delay -scene $corner]
+    puts $handle [format "slack %s %s %.2f %.2f" $corner $check $worst $total]
+    set paths [find_timing_paths -path_delay $delay -scenes $corner -sort_by_slack -group_path_count 3 \
+      -endpoint_path_count 1]
+    foreach path [lrange $paths 0 2] {
+      puts $handle [format "path %s %s %.2f %s %s" $corner $check [get_property $path slack] \
+        [get_full_name [get_property $path startpoint]] [get_full_name [get_property $path endpoint]]]
     }
   }
 }
