@@ -227,13 +227,17 @@ GATE_DIR := $(BUILD)/pnr/gates
 GATE_CELLS := $(sort $(wildcard $(PLATFORM)/verilog/stdcell/asap7sc7p5t_*_RVT_*.v)) \
   $(PLATFORM)/verilog/stdcell/empty.v
 GATE_TB_FILES := $(filter-out -f rtl/fz_ports1.f,$(shell sed -e 's|//.*||' dv/top/tb_ports1_e2e.f))
+# the testbench's short post-reset drain window, which the netlist must be built with
+GATE_DRAIN := $(shell sed -n 's/.*SHORT_RESET_DRAIN = \([0-9]*\);.*/\1/p' dv/top/fz_top_env_pkg.sv)
 GATE_PARAMETERS := parameter int NUM_PORTS = 1, parameter int TS_DEPTH = 64, parameter bit USE_TC = 1, \
-  parameter bit USE_P2P = 1, parameter bit USE_IPV6 = 1
+  parameter bit USE_P2P = 1, parameter bit USE_IPV6 = 1, parameter int unsigned RESET_DRAIN_CYCLES = $(GATE_DRAIN)
 
 pnr-gates: check-platform
+	@test -n "$(GATE_DRAIN)" || { echo "pnr: no SHORT_RESET_DRAIN in dv/top/fz_top_env_pkg.sv"; false; }
 	@mkdir -p $(GATE_DIR); echo "pnr: one-port block synthesis for the gate-level runs"; \
+	printf '%s\n' "-f rtl/fz_ports1.f" "-GRESET_DRAIN_CYCLES=$(GATE_DRAIN)" > $(GATE_DIR)/synth.f; \
 	TMPDIR=/tmp SYNTH_BLACKBOXES="fz_ram_1p fz_ram_1r1w" SYNTH_KEEP_MODULES="fz_phc fz_servo" \
-	  $(SYNTH_RUN) $(TOP) rtl/fz_ports1.f syn/fz_top.sdc $(GATE_DIR)/netlist.v $(STD_LIBS) \
+	  $(call MEASURE,$(GATE_DIR)/synth.time) $(SYNTH_RUN) $(TOP) $(GATE_DIR)/synth.f syn/fz_top.sdc $(GATE_DIR)/netlist.v $(STD_LIBS) \
 	  > $(GATE_DIR)/synth.log 2>&1 || { echo "pnr: gate-level synthesis FAILED"; tail -5 $(GATE_DIR)/synth.log; false; }
 	@sed -E '0,/^module $(TOP) ?\(/s//module $(TOP) #($(GATE_PARAMETERS)) (/' $(GATE_DIR)/netlist.v \
 	  > $(GATE_DIR)/netlist_tb.v
