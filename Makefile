@@ -61,7 +61,7 @@ MACROS := fakeram7_64x256 fakeram7_128x64 fakeram_256x64 fakeram7_256x32 fakeram
 MACRO_LIBS := $(foreach macro,$(MACROS),$(LIB_DIR)/$(macro).lib)
 MACRO_STUBS := $(BUILD)/macros/fz_macros.sv
 
-.PHONY: ci lint lint-unit test coverage elab formal synth synth-units pnr pnr-synth pnr-layout pnr-equiv pnr-gates model mutants mutants-ci pcap-check versions clean check-platform
+.PHONY: ci lint lint-unit test coverage elab formal synth synth-units pnr pnr-synth pnr-layout pnr-equiv pnr-gates pnr-gates-routed model mutants mutants-ci pcap-check versions clean check-platform
 
 CI_STEPS := lint test elab coverage formal mutants-ci
 
@@ -253,6 +253,38 @@ pnr-gates: check-platform
 	$(GATE_SIM) -f $(GATE_DIR)/e2e.f --top tb_e2e +seed=1 $(GATE_SIM_RANDOM) > $(GATE_DIR)/e2e.log 2>&1 || status=1; \
 	tail -5 $(GATE_DIR)/e2e.log; \
 	if [ $$status = 0 ]; then echo "pnr: gate-level runs passed"; else echo "pnr: gate-level runs FAILED"; fi; \
+	exit $$status
+
+# the same two runs on the routed netlist of the laid-out block, with the memory macros as the RAM
+# wrappers' models; the netlist keeps the block's own post-reset drain window, which tb_e2e then
+# waits out, so its run stops after GATE_ROUTED_TIMEOUT seconds
+GATE_ROUTED_DIR = $(PNR_DIR)/gates
+GATE_ROUTED_PORTS = $(or $(patsubst fz_ports%,%,$(filter fz_ports%,$(PNR_BUILD))),8)
+GATE_ROUTED_TIMEOUT ?= 3600
+GATE_ROUTED_PARAMETERS = parameter int NUM_PORTS = $(GATE_ROUTED_PORTS), parameter int TS_DEPTH = 64, \
+  parameter bit USE_TC = 1, parameter bit USE_P2P = 1, parameter bit USE_IPV6 = 1
+
+pnr-gates-routed: check-platform
+	@test -f $(PNR_NETLIST) || { echo "pnr: no routed netlist $(PNR_NETLIST)"; false; }
+	@mkdir -p $(GATE_ROUTED_DIR)
+	@sed -E '0,/^module $(TOP) ?\(/s//module $(TOP) #($(GATE_ROUTED_PARAMETERS)) (/' $(PNR_NETLIST) \
+	  > $(GATE_ROUTED_DIR)/netlist_tb.v
+	@printf '%s\n' $(SYNTH_UNIT_PACKAGES) rtl/fz_ram_1p.sv rtl/fz_ram_1r1w.sv dv/gate/fz_gate_macros.sv \
+	  $(GATE_CELLS) > $(GATE_ROUTED_DIR)/design.f
+	@{ cat $(GATE_ROUTED_DIR)/design.f; echo $(PNR_NETLIST); echo -GNUM_PORTS=$(GATE_ROUTED_PORTS); \
+	  echo dv/gate/tb_gate_reset.sv; } > $(GATE_ROUTED_DIR)/reset.f
+	@{ cat $(GATE_ROUTED_DIR)/design.f; echo $(GATE_ROUTED_DIR)/netlist_tb.v; echo +define+FZ_DEFAULT_DRAIN; \
+	  echo -GNUM_PORTS=$(GATE_ROUTED_PORTS); printf '%s\n' $(GATE_TB_FILES); } > $(GATE_ROUTED_DIR)/e2e.f
+	@status=0; \
+	echo "pnr: gate-level reset from unknown state, routed $(PNR_BUILD)"; \
+	$(call MEASURE,$(GATE_ROUTED_DIR)/reset.time) $(GATE_SIM) -f $(GATE_ROUTED_DIR)/reset.f --top tb_gate_reset \
+	  > $(GATE_ROUTED_DIR)/reset.log 2>&1 || status=1; \
+	grep -E '^tb_gate_reset:|[Ee]rror' $(GATE_ROUTED_DIR)/reset.log | head -20; \
+	echo "pnr: gate-level tb_e2e, routed $(PNR_BUILD)"; \
+	$(call MEASURE,$(GATE_ROUTED_DIR)/e2e.time) timeout $(GATE_ROUTED_TIMEOUT) $(GATE_SIM) -f $(GATE_ROUTED_DIR)/e2e.f \
+	  --top tb_e2e +seed=1 $(GATE_SIM_RANDOM) > $(GATE_ROUTED_DIR)/e2e.log 2>&1 || status=1; \
+	tail -5 $(GATE_ROUTED_DIR)/e2e.log; \
+	if [ $$status = 0 ]; then echo "pnr: routed gate-level runs passed"; else echo "pnr: routed gate-level runs FAILED"; fi; \
 	exit $$status
 
 # every step runs even after a failure, and the table reads whatever reports exist

@@ -1,9 +1,9 @@
-// The synthesized one-port block starts from unknown state with idle inputs. After reset ends,
+// The synthesized or routed block starts from unknown state with idle inputs. After reset ends,
 // every handshake, last, interrupt, 1PPS output and XGMII control lane must be known.
 module tb_gate_reset;
   import fz_pkg::*;
 
-  localparam int NUM_PORTS = 1;
+  parameter int NUM_PORTS = 1;
   localparam int RESET_CYCLES = 16;
   localparam int CHECK_CYCLES = 2000;
 
