@@ -296,6 +296,7 @@ pnr: check-platform
 	$(PYTHON) scripts/pnr_report.py --reports $(PNR_REPORTS) --equivalence $(PNR_EQUIV_DIR) \
 	  --units $(SYNTH_UNIT_LIST) | tee $(PNR_DIR)/summary.txt || status=1; \
 	$(MAKE) --no-print-directory pnr-gates || status=1; \
+	$(MAKE) --no-print-directory pnr-gates-routed || status=1; \
 	if [ $$status = 0 ]; then echo "pnr passed"; else echo "pnr FAILED"; fi; \
 	exit $$status
 
