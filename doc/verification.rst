@@ -991,11 +991,13 @@ The following properties of this group are not proved, and each is listed in the
 * every frame on the generated-frame stream ending with ``tlast`` within 64 beats (``fz_msg_gen``). abc pdr had not finished after six minutes, so ``a_frame_ends`` checks it in simulation only.
 * the service of a waiting software request within 64 frames of other classes (``fz_msg_gen``). The generator's send-request queue (two entries) and its output queue (four entries) are ``fz_fifo`` instances in flops, whose order and ready properties are proved on ``fz_fifo`` itself at these depths. The descriptor slots of the generator have no proof of their own.
 * the token bucket that limits each port's frames for software, which is part of ``fz_msg_rx`` rather than ``fz_msg_rx_swq``, and the order, loss and duplication of records in the software queue. The queue's output buffer is an ``fz_fifo`` in flops (four entries), but its metadata queue is built on a memory, which ``read_slang`` elaborates with the macro branch of ``fz_ram_1r1w``, and its frame data sit in a memory of 1,024 words addressed by pointers of the unit.
-=======
+
 Gate level
 ==========
 
-``make pnr`` ends with two runs of the synthesized one-port block (``rtl/fz_ports1.f``) in the simulator, with the ASAP7 cell models and no timing checks. The whole default block (920,974 cells) is too large for a gate-level run in reasonable time, so the one-port build stands in for it. The RAM wrappers ``fz_ram_1p`` and ``fz_ram_1r1w`` are left as boxes in this synthesis and run as their behavioural model, since the macros have no simulation model. The time unit and the servo are kept whole, so that the testbench's probes of their ports still reach them. Everything else is the flat netlist.
+``make pnr-gates`` runs two tests on the synthesized one-port block (``rtl/fz_ports1.f``) in the simulator, with the ASAP7 cell models and no timing checks. The one-port build stands in for the default block, whose netlist is too large for a gate-level run in reasonable time. The RAM wrappers ``fz_ram_1p`` and ``fz_ram_1r1w`` are left as boxes in this synthesis and run as their behavioural model, since the macros have no simulation model. The time unit and the servo are kept whole, so that the testbench's probes of their ports still reach them. Everything else is the flat netlist. The netlist is synthesized with the testbench's short post-reset drain window (``SHORT_RESET_DRAIN``, 1,024 cycles, read from the testbench package), so that the model's predictions hold for it.
+
+``make pnr-gates-routed`` runs the same two tests on the routed netlist of the laid-out block (``PNR_BUILD`` selects the build). There the memory macros are instances in the netlist, and ``dv/gate/fz_gate_macros.sv`` gives each macro name the RAM wrapper's behavioural model at the macro's size. The routed netlist keeps the block's own drain window of 2^19 cycles, so ``tb_e2e`` is built with ``FZ_DEFAULT_DRAIN`` and waits it out, and its run is stopped after an hour.
 
 .. list-table::
    :header-rows: 1
@@ -1004,13 +1006,15 @@ Gate level
    * - test
      - stimulus and checks
    * - ``tb_gate_reset`` (``dv/gate``)
-     - The netlist starts from unknown state, with no random start, and every input idle (XGMII idle on every lane, no valid on any stream or AXI channel, every ready high). Reset is held for 16 cycles. In each of the 2,000 cycles after reset ends, every valid, ready and last output, ``o_irq``, every ``o_pps`` bit and every XGMII control lane (``o_mac_rx`` and ``o_pcs_tx``) must be 0 or 1. Any X or Z fails the test, which names the first outputs found.
+     - The netlist starts from unknown state, with no random start, and every input idle (XGMII idle on every lane, no valid on any stream or AXI channel, every ready high). Reset is held for 16 cycles. In each of the 2,000 cycles after reset ends, every valid, ready and last output, ``o_irq``, every ``o_pps`` bit and every XGMII control lane (``o_mac_rx`` and ``o_pcs_tx``) must be 0 or 1. Any X or Z fails the test, which names the first outputs found. ``NUM_PORTS`` follows the netlist.
    * - ``tb_e2e`` on the netlist
      - The one-port run of ``tb_e2e`` (``dv/top/tb_ports1_e2e.f``) with the netlist in place of the source, from a random start as ``make test`` runs it. The netlist's top module gets the block's parameters as unused declarations, so that the testbench instantiates it unchanged.
 
 The gate-level runs are not part of CI and run only in the simulator, not in Verilator.
 
-A first run of ``tb_gate_reset`` failed. ``o_cpu_out_tlast`` was X in 1,999 of the 2,000 cycles after reset, because the generated stream's last flag was read from the generator's output queue, whose array has no reset, and the RAM wrapper's assertion on a known enable fired at the first clock edge of reset in the two software transmit buffers of the generator, whose write enable came from registers that the reset had not yet set. The generator now holds ``tlast`` low while ``tvalid`` is low and keeps the buffers' write enables low in reset. With these changes the synthesis and the reset run of ``make pnr-gates``, run by hand without ``tb_e2e``, passed: 21 control outputs were known in each of the 2,000 cycles after reset and no assertion fired. The gate-level ``tb_e2e`` did not finish: it was stopped after 81 minutes of wall time (29 minutes of processor time) on a heavily loaded host, before it reported any check.
+A first run of ``tb_gate_reset`` failed. ``o_cpu_out_tlast`` was X in 1,999 of the 2,000 cycles after reset, because the generated stream's last flag was read from the generator's output queue, whose array has no reset, and the RAM wrapper's assertion on a known enable fired at the first clock edge of reset in the two software transmit buffers of the generator, whose write enable came from registers that the reset had not yet set. The generator now holds ``tlast`` low while ``tvalid`` is low and keeps the buffers' write enables low in reset.
+
+With these changes ``make pnr-gates`` passed ``tb_gate_reset`` on a netlist of 284,580 cells: 21 control outputs were known in each of the 2,000 cycles after reset and no assertion fired. In the same run ``tb_e2e`` had not finished when its results were last read, after about 60 minutes of wall time and 9 minutes of processor time on a host loaded far past its eight cores, and had reported no check by then. ``make pnr-gates-routed`` has not been run, because no layout of the block was complete.
 
 Mutants
 =======
