@@ -37,7 +37,7 @@ and is instantiated in `fz_top`.
 |---|---|---|
 | `fz_phc` | free-running count with the five-cycle residue, continuous count, four time bases with rate word, bounded slew, step, set-time, 64-bit step epoch that advances on every step, set-time and slew, snapshot and shadowed commands | own bench `tb_phc`, top-level tests |
 | `fz_rx_shim` | 12-cycle RX shim: header walker (untagged, one or two tags; Ethernet, UDP/IPv4, UDP/IPv6), every parse check with a counter per drop reason, RX timestamps, transparent edit with the ingress link delay on P2P time bases | `tb_line_rate`, `tb_drops`, `tb_tc`, `tb_reset`, `tb_p2p_4`, `tb_review_*` |
-| `fz_edit` | edit engine of both shims in three registered steps (decode, difference, apply): field overwrite, 64-bit correction add, incremental UDP checksum, zeroed IPv4 checksum, IPv6 trailer, FCS update by CRC difference, FCS spoil | own bench `tb_edit`, top-level tests |
+| `fz_edit` | edit engine of both shims in three registered steps (decode, difference, apply): field overwrite, 64-bit correction add, incremental UDP checksum, zeroed IPv4 checksum, IPv6 trailer, FCS update by CRC difference, FCS spoil; two request sets held per frame, so a request never reaches another frame, and a frame that finds neither free is left unedited with its FCS spoiled and counted (TX_EDIT_REFUSED, RX_EDIT_REFUSED) | own bench `tb_edit` (with runt bursts), `tb_runts`, top-level tests |
 | `fz_tx_shim` | 12-cycle TX shim: egress capture, one-step Sync and Pdelay_Resp edits, transparent edit, store inserts, drain window | `tb_tc`, `tb_master`, `tb_follow_up`, `tb_drain`, `tb_review_*` |
 | `fz_ts_store` | one bank of 64 entries per port, full-key compare in flops with one comparator per bank shared by inserts and lookups, data in the RAM wrapper, duplicate, overflow, aging, flush, notifications, occupancy per bank (STORE_OCCUPANCY) | own benches `tb_ts_store`, `tb_ts_store_ports1`, `tb_ts_store_ports4`; `tb_burst`, `tb_corner_overflow`, `tb_overflow_same_cycle`, `tb_note_overflow`, `tb_note_load`, `tb_note_load_2`, `tb_note_load_3`, `tb_review_3` |
 | `fz_msg_rx` | trapped-frame parser at 64 bits, timestamp lookup, correctionField restore, classification, untouched software copy of timed messages that carry TLVs, rate-limited software queue | `tb_swq`, `tb_swq_tlv`, `tb_e2e`, `tb_master` |
@@ -45,8 +45,8 @@ and is instantiated in `fz_top`.
 | `fz_xchg` | 32 contexts in a RAM with a same-context interlock, Sync launch slots and Follow_Up credits, stateless Delay_Resp responder, slave matching across wrap, exact meanPathDelay and offset, epoch-checked pairing, counts of Syncs and Delay_Reqs without a timestamp | own bench `tb_xchg_ctx`; `tb_e2e`, `tb_wrap`, `tb_slaves`, `tb_corner_*`, `tb_review_4`, `tb_review_5` |
 | `fz_servo` | shared datapath: epoch check, outlier gate, sub-window minima, step, slew and PI filter, slew at the first decision after a window clear with a slew guard, holdover | `tb_servo_target`, `tb_servo_step`, `tb_servo_modes_*`, `tb_servo_sw_slew`, `tb_corner_negative*` against the NumPy model |
 | `fz_p2p` | peer-delay requester on the continuous count with a counter per discard reason, link delay to +-1 ms with saturation, readable link delay; one-step or two-step responder | own benches `tb_p2p`, `tb_p2p_store`; `tb_p2p_1` to `tb_p2p_6`, `tb_peer`, `tb_follow_up_peer` |
-| `fz_pps` | 1PPS outputs per time base, synchronized, filtered and windowed 1PPS and event inputs, servo measurements from the 1PPS input | `tb_pps`, `tb_pps_in`, `tb_pps_edges_*`, `tb_corner_pps`, `tb_pps_servo`; the slice bench `tb_pps_loop` (`make pps-servo`) |
-| `fz_regs` | AXI4-Lite registers, shadowed time-base commands, counters, interrupts, software queues and transmit buffer | own benches `tb_regs`, `tb_regs_lean`; `tb_swq`, `tb_env_reset`, top-level tests |
+| `fz_pps` | 1PPS outputs per time base, synchronized, filtered and windowed 1PPS and event inputs with the synchronizer's mean delay (4.8 ns) removed, servo measurements from the 1PPS input | `tb_pps`, `tb_pps_in`, `tb_pps_edges_*`, `tb_corner_pps`, `tb_pps_servo`; the slice bench `tb_pps_loop` (`make pps-servo`) |
+| `fz_regs` | AXI4-Lite registers, shadowed time-base commands, counters, interrupts, software queues and transmit buffer, the full 64-bit step epoch of each time base (TB_EPOCH_LO and TB_EPOCH_HI) and in every timestamp record | own benches `tb_regs`, `tb_regs_lean`; `tb_swq`, `tb_epoch_bits`, `tb_env_reset`, top-level tests |
 
 The exchange messages and the store with the exchange pipeline are model-checked in Murphi
 (`make model`, `doc/spec/protocol_models.rst`). Design review findings and their tests are in
@@ -83,7 +83,9 @@ installs the packages that the tests use and then runs `make ci`.
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on every build, and a check that every RTL file is in Verible's format |
 | `make lint-unit UNIT=fz_name` | the same on one module and the modules it instantiates |
-| `make test` | unit and top-level benches in Verilator and the simulator, from random initial state; in Verilator the top-level benches of one build share one binary and the test is chosen by `+test=`; `TESTS=`, `SIMS=` and `SEEDS=` select |
+| `make test` | unit and top-level benches in Verilator and the simulator, from random initial state; in Verilator the top-level benches of one build share one binary and the test is chosen by `+test=`, and the long benches run the shortened stimulus or reduced-port block that their file lists give (verification chapter, Shortened Verilator runs); `TESTS=`, `SIMS=` and `SEEDS=` select |
+| `make regress` | every bench with its whole stimulus on its own block in both simulators, the long ones included (not in CI) |
+| `make coverage-full` | the Verilator runs that `make test` shortens, run in full, and the coverage points that only one of the two sets hits, in `build/full/compare.txt` (not in CI) |
 | `make coverage` | merges the Verilator coverage files that `make test` left and fails below 90 % of line or branch points of `rtl/` or on an unhit cover point not listed as a known issue; summary in `build/coverage/summary.txt` |
 | `make servo-target` | the servo target test alone in the simulator (6.7 million cycles; `make test` runs it too) |
 | `make pps-servo` | the time unit, the 1PPS unit and the servo alone, steered from an ideal 1PPS source for four simulated seconds in the simulator and three in Verilator, against the NumPy model (long, not in `make test`) |
@@ -92,7 +94,8 @@ installs the packages that the tests use and then runs `make ci`.
 | `make formal` | every SymbiYosys proof in `dv/formal/` at reduced sizes, one verdict line per property; `FORMAL_JOBS=`, `FORMAL_TIMEOUT=` and `FORMAL_ONLY=` |
 | `make synth` | synthesis at 312.5 MHz, ASAP7 slow corner, results and every failing endpoint in `build/synth/` |
 | `make synth-units` | each unit synthesized alone with the same script and constraints, table in `build/synth-units/units.md` |
-| `make pnr` | each unit synthesized alone, placed and routed at both ASAP7 corners, its routed netlist proved equal to the source, then the gate-level runs of the one-port block; `PNR_UNITS=` selects units, table in `build/pnr/summary.txt` (not in CI) |
+| `make pnr` | the whole block synthesized with its units kept as modules, placed and routed as one block at both ASAP7 corners, the routed netlist proved equal to the source unit by unit, then the gate-level runs; `PNR_BUILD=fz_ports4` or `fz_ports2` lays out a reduced build, table in `build/pnr/<build>/summary.txt` (not in CI) |
+| `make pnr-gates` | `tb_gate_reset` and `tb_e2e` on the synthesized one-port block, built with the testbench's short post-reset drain window |
 | `make model` | the Murphi models in `dv/model/murphi/` |
 | `make mutants` | the mutants of `dv/mutants/mutants.tsv` (deliberate test bugs) against their tests; `MUTANT_UNIT=` selects units |
 | `make mutants-ci` | the mutant rows of the units listed in `CI_MUTANT_UNITS` (`dv/tests.mk`), as CI runs them |
