@@ -331,7 +331,27 @@ module `SERVO_MODES_TOP;
   int jump_rejects[$];
   string decisions_path;
 
+  // Servo registers are written mid-run only once the measurement that ended the exchange loop has left
+  // the datapath. The block decides that measurement with the old values, while the model applies a
+  // logged configuration to every measurement from its cycle on.
+  localparam int CONFIG_CLEARANCE = 100;
+
+  task automatic clear_datapath();
+    run_edges(CONFIG_CLEARANCE);
+  endtask
+
+  function automatic void check_config_clear();
+    if (meas_edges.size() != 0)
+      env.checks.check(probe_cycle >= meas_edges[$] + CONFIG_CLEARANCE, $sformatf(
+                       "configuration at cycle %0d, %0d cycles after the measurement of cycle %0d",
+                       probe_cycle,
+                       probe_cycle - meas_edges[$],
+                       meas_edges[$]
+                       ));
+  endfunction
+
   function automatic void log_config();
+    check_config_clear();
     $fwrite(servo_log, "config %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d\n", TB, probe_cycle,
             cfg.tb[TB].servo.window, cfg.tb[TB].servo.interval_log2, cfg.tb[TB].servo.kp, cfg.tb[TB].servo.ki,
             cfg.tb[TB].servo.gate, cfg.tb[TB].servo.step_threshold, cfg.tb[TB].servo.slew_threshold,
@@ -425,6 +445,7 @@ module `SERVO_MODES_TOP;
     run_exchanges(CONVERGE, watchdog_edges - 1_000);
 
     // holdover off, master 1.3 s behind: W rejects by the gate clear the window, then the same steps
+    clear_datapath();
     cfg.tb[TB].servo.holdover_timeout = 0;
     env.host.write(tb_reg(TB, 16'h20), 32'd0);
     log_config();
@@ -434,6 +455,7 @@ module `SERVO_MODES_TOP;
     run_exchanges(meas_seen.size() + 96, watchdog_edges - 1_000);
 
     // gate off and quiet links, so that the next jumps are not rejected and aim exactly
+    clear_datapath();
     cfg.tb[TB].servo.gate = 0;
     env.host.write(tb_reg(TB, 16'h10), 32'd0);
     log_config();
@@ -442,6 +464,7 @@ module `SERVO_MODES_TOP;
     run_exchanges(meas_seen.size() + 16, watchdog_edges - 1_000);
 
     // step threshold off: an estimate above 5,000 ns slews
+    clear_datapath();
     cfg.tb[TB].servo.step_threshold = 0;
     env.host.write(tb_reg(TB, 16'h14), 32'd0);
     log_config();
@@ -451,6 +474,7 @@ module `SERVO_MODES_TOP;
     run_exchanges(meas_seen.size() + 90, watchdog_edges - 1_000);
 
     // slew threshold off with the step threshold back: an estimate above 1,000 ns goes to the PI filter
+    clear_datapath();
     cfg.tb[TB].servo.step_threshold = 5000;
     cfg.tb[TB].servo.slew_threshold = 0;
     env.host.write(tb_reg(TB, 16'h14), 32'd5000);
@@ -476,6 +500,8 @@ module `SERVO_MODES_TOP;
     run_exchanges(CONVERGE, watchdog_edges - 1_000);
 
     // L = 31, above 23, so the integral term is rounded down
+    clear_datapath();
+    check_config_clear();
     cfg.tb[TB].servo.interval_log2 = 5'd31;
     write_servo_config();
     run_until_idle(5_000);
@@ -485,6 +511,8 @@ module `SERVO_MODES_TOP;
 
     // interval_log2 5 is taken as 8, and the largest gains with both thresholds off drive e, P, I, y and
     // the rate word to their limits
+    clear_datapath();
+    check_config_clear();
     cfg.tb[TB].servo.interval_log2 = 5'd5;
     cfg.tb[TB].servo.kp = 16'hFFFF;
     cfg.tb[TB].servo.ki = 16'hFFFF;
