@@ -158,10 +158,14 @@
     return slave_ns(edge_number) - master_ns(edge_number);
   endfunction
 
+  function automatic bit master_behind();
+    return (seed / 2) % 2 != 0;
+  endfunction
+
   // master clock placed OFFSET_NS ahead of the time base at this edge for seeds 1, 4, 5, 8, ...
   // and behind it for the others
   function automatic void place_master(longint unsigned edge_number);
-    real sign = ((seed / 2) % 2 == 0) ? 1.0 : -1.0;
+    real sign = master_behind() ? -1.0 : 1.0;
     master.clock.offset_ns = 0.0;
     master.clock.offset_ns = slave_ns(edge_number) + sign * OFFSET_NS - master_ns(edge_number);
   endfunction
@@ -245,6 +249,10 @@
 
     // Delay_Req would leave with a spoiled FCS until the post-reset drain window ends
     wait_reset_drain();
+
+    // A master placed behind the time base waits until the time base has passed the offset, since the
+    // master's time must not start below zero. The short drain window ends long before that.
+    if (master_behind()) while (slave_ns(env.edge_count - 2) < OFFSET_NS + 1_000.0) run_edges(1_000);
     env.time_checker.domains_follow_free = 0;
     place_master(env.edge_count - 2);
     cfg.ctx[PORT][TB].role = ROLE_SLAVE;
