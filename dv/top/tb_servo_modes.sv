@@ -289,6 +289,11 @@ module `SERVO_MODES_TOP;
     int rates;
     longint unsigned step_cycle;
     run_exchanges(CONVERGE, watchdog_edges - 1_000);
+
+    // The estimate of the first decision after the clear comes from S measurements, which under delay
+    // variation can miss by a few tens of nanoseconds, and the PI filter then takes the rest with its time
+    // constant. Quiet links from here keep that estimate exact, so the recovery bound is what is checked.
+    quiet_links();
     software_step(0, STEP_NS);
     step_cycle  = probe_cycle;
     first_after = meas_seen.size();
