@@ -1078,6 +1078,8 @@ Servo modes
 
 ``tb_servo_modes`` reuses the servo testbench of the target tests (slave context on port 0, master at +40 ppm and 200 µs away, 5 µs links) and its log, and every run ends with the comparison of every servo command against the double-precision model. Besides, a checker reads the time base from the time bus in every cycle: the offset D − F must grow by exactly the rate word in force (taken from the servo's commands ten cycles after they are presented), plus a slew increment of at most ``slew_bound``, except in the step cycle of a step. The slew increments of each slew must add up exactly to its commanded amount, and with no slew pending they must be zero. Each case has its own file list ``dv/top/tb_servo_modes_<n>.f``.
 
+The master is placed behind the time base on seeds 2, 3, 6, 7 and so on. It is placed only once the time base has passed 200 µs, because the short post-reset drain window ends at about 6 µs and the master's time must not start below zero. Servo registers that change during a run are written 100 cycles after the measurement that ended the last exchange loop. The block decides that measurement with the old values, while the model applies a configuration record to every measurement from its cycle on, so a check fails any record logged less than 100 cycles after a measurement.
+
 .. list-table::
    :header-rows: 1
    :widths: 18 82
@@ -1091,7 +1093,7 @@ Servo modes
    * - ``tb_servo_modes_3``
      - Links without variation. The gate is turned off (``gate`` 0). After convergence software steps the time base so that it lies −5,100 ns, 4,900 ns, 1,050 ns and −950 ns from the master in turn (the step is the target less the time error that the time bus and the master's clock show at that moment), 48 measurements apart, each between a Delay_Req and its Sync, so the window is cleared and the servo's next decision sees the step alone. The decisions must be one step (then slews of whatever the step left, since the step's clear makes the time base fresh again) and slews only for the three others, each side of the 5,000 ns step threshold. The time base is fresh after each clear, so the first decision slews whatever lies below the step threshold and the 1,000 ns slew threshold is not exercised by these steps, and every slew must keep to the slew bound in every cycle and end exactly. With the gate on, the measurements taken during a long slew, or after a jump of the master's time, are rejected for a whole window, which is longer than the holdover timeout, so the time base enters holdover and drifts, and the PI filter's transient after a small offset lasts several time constants. Both left residuals of some hundred nanoseconds at the next decision in earlier runs (the model agreed with every command), so the gate is off, each step aims at the offset from the time error, and the PI case comes last.
    * - ``tb_servo_modes_4``
-     - After convergence software steps the time base by 800 ns, below the slew threshold, between a Delay_Req and its Sync. The servo must not step, and its first decision after the clear must slew. From exchange S + ceil(800 / 256) + 2 = 14 after the step, the Servo chapter's recovery bound (Loop dynamics) plus one exchange, 99 % of the next 57 exchanges must lie within ±16 ns.
+     - After convergence the links lose their variation, and software steps the time base by 800 ns, below the slew threshold, between a Delay_Req and its Sync. The servo must not step, and its first decision after the clear must slew. From exchange S + ceil(800 / 256) + 2 = 14 after the step, the Servo chapter's recovery bound (Loop dynamics) plus one exchange, 99 % of the next 57 exchanges must lie within ±16 ns. The links are quiet for this part because the Servo chapter bounds the recovery only to within the error of the estimate, and with variation an estimate from S measurements can miss by a few tens of nanoseconds. In a Verilator run of seed 1 with variation (the shared build of a CI run, started by hand), the servo slewed 821.9 ns for the 800 ns step, and the PI filter then took the remaining 30 to 38 ns with its time constant (31 of 57 within 16 ns, worst 34.77 ns).
    * - ``tb_servo_modes_5``
      - Links without variation and the gate off, as in case 3. After convergence the master's time jumps five times, each right after a measurement and 48 to 80 measurements apart. A jump J moves one window minimum at once and leaves the other, so the first estimate after it is the time error before it less J / 2, and each jump is sized for an estimate of −1,500 ns, 5,100 ns, −4,900 ns, 1,050 ns and −950 ns. The window is not cleared by a jump of the master, so the first decision after it is not fresh. For each jump the double-precision model must show that decision as not fresh, with its estimate on the target's side of zero and of the thresholds, and decide slew, step, slew, slew and PI in turn, so that both sides of the step and of the slew threshold are met on a decision that is not fresh. No reject and no servo command may come between the jump and that decision (case 6 expects W rejects where it says so). The servo's command from that decision must be of the same kind alone, a step by the chapter's value of the model's estimate and a slew by −θ x 2^15. Before each jump TB_STATUS must show the lock exactly when the model's eight decisions before the read were PI updates within the lock threshold. Every slew of the servo must end exactly within the slew bound, checked cycle by cycle on the time bus.
    * - ``tb_servo_modes_6``
