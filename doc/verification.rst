@@ -1097,7 +1097,7 @@ The master is placed behind the time base on seeds 2, 3, 6, 7 and so on. It is p
    * - ``tb_servo_modes_5``
      - Links without variation and the gate off, as in case 3. After convergence the master's time jumps five times, each right after a measurement and 48 to 80 measurements apart. A jump J moves one window minimum at once and leaves the other, so the first estimate after it is the time error before it less J / 2, and each jump is sized for an estimate of −1,500 ns, 5,100 ns, −4,900 ns, 1,050 ns and −950 ns. The window is not cleared by a jump of the master, so the first decision after it is not fresh. For each jump the double-precision model must show that decision as not fresh, with its estimate on the target's side of zero and of the thresholds, and decide slew, step, slew, slew and PI in turn, so that both sides of the step and of the slew threshold are met on a decision that is not fresh. No reject and no servo command may come between the jump and that decision (case 6 expects W rejects where it says so). The servo's command from that decision must be of the same kind alone, a step by the chapter's value of the model's estimate and a slew by −θ x 2^15. Before each jump TB_STATUS must show the lock exactly when the model's eight decisions before the read were PI updates within the lock threshold. Every slew of the servo must end exactly within the slew bound, checked cycle by cycle on the time bus.
    * - ``tb_servo_modes_6``
-     - Limits and switches of the decision, with the case 5 checks after each change. The master's time jumps 1.3 s ahead after the first measurement, beyond the one-way limit of 2^47 − 1 (2^-17 ns). The gate then rejects W measurements in a row, which clears the window, since no rate command has yet armed holdover. The first decision must be fresh, with both one-way terms limited, so that the model's estimate is exactly −(2^47 − 1), and the servo must step by the limit of 10^9 − 1 ns. After convergence holdover is turned off (``holdover_timeout`` 0) and the master's time jumps 1.3 s back, so W rejects clear the window again and the first decision must step by −(10^9 − 1) ns. With the gate then off and quiet links, ``step_threshold`` 0 turns a jump aimed at an estimate of 6,000 ns into a slew, and ``slew_threshold`` 0 with the step threshold back at 5,000 ns turns one aimed at −1,500 ns into a PI update. Neither of those two decisions is fresh.
+     - Limits and switches of the decision, with the case 5 checks after each change. The master's time jumps 1.3 s ahead after the first measurement, beyond the one-way limit of 2^47 − 1 (2^-17 ns). The gate then rejects W measurements in a row, which clears the window, since no rate command has yet armed holdover. The first decision must be fresh, with both one-way terms limited, so that the model's estimate is exactly −(2^47 − 1), and the servo must step by the limit of 10^9 − 1 ns. The rejects, steps and slew that follow take up to about 63 measurements, and a jump into the empty window after that slew is not rejected, so the bench waits 64 measurements after the jump. After convergence holdover is turned off (``holdover_timeout`` 0) and the master's time jumps 1.3 s back, so W rejects clear the window again and the first decision must step by −(10^9 − 1) ns. With the gate then off and quiet links, ``step_threshold`` 0 turns a jump aimed at an estimate of 6,000 ns into a slew, and ``slew_threshold`` 0 with the step threshold back at 5,000 ns turns one aimed at −1,500 ns into a PI update. Neither of those two decisions is fresh.
    * - ``tb_servo_modes_7``
      - The PI filter away from the defaults, with the gate off and quiet links. After convergence ``interval_log2`` is set to 31, above 23, so the integral term is rounded down, and a jump aimed at an estimate of −400 ns must give a PI update that is not fresh. Then ``interval_log2`` 5, which the servo takes as 8, kp and ki of 65,535 and both thresholds off, and a jump aimed at −20,000 ns, beyond the 32-bit limit of e. That decision must be a PI update, and at least one rate command after it must carry a limit of the rate word. Every rate word must agree with the double-precision model, which limits P, I, y and the rate word as the chapter does.
 

@@ -447,7 +447,10 @@ module `SERVO_MODES_TOP;
     // has armed holdover yet, then both one-way terms are limited and the step to 10^9 - 1 ns
     expect_jump(DECIDE_STEP, 1, 1, ONE_WAY_LIMIT, ONE_WAY_LIMIT + 1, int'(cfg.tb[TB].servo.window));
     jump_master(FAR_NS, 0);
-    run_exchanges(CONVERGE, watchdog_edges - 1_000);
+
+    // The rejects, steps and slew after this jump ran to the 63rd measurement on seed 3, and a jump into
+    // the empty window after that slew is not rejected, so the next jump waits CONVERGE measurements more.
+    run_exchanges(meas_seen.size() + CONVERGE, watchdog_edges - 1_000);
 
     // holdover off, master 1.3 s behind: W rejects by the gate clear the window, then the same steps
     clear_datapath();
