@@ -1101,6 +1101,8 @@ The master is placed behind the time base on seeds 2, 3, 6, 7 and so on. It is p
    * - ``tb_servo_modes_7``
      - The PI filter away from the defaults, with the gate off and quiet links. After convergence ``interval_log2`` is set to 31, above 23, so the integral term is rounded down, and a jump aimed at an estimate of −400 ns must give a PI update that is not fresh. Then ``interval_log2`` 5, which the servo takes as 8, kp and ki of 65,535 and both thresholds off, and a jump aimed at −20,000 ns, beyond the 32-bit limit of e. That decision must be a PI update, and at least one rate command after it must carry a limit of the rate word. Every rate word must agree with the double-precision model, which limits P, I, y and the rate word as the chapter does.
 
+Cases 4 and 6 passed for seeds 1 to 3 in the simulator (``make test TESTS="tb_servo_modes_4 tb_servo_modes_6" SIMS=simulator SEEDS="1 2 3"``). In Verilator on the one-port block, from a copy of their file lists with ``// block verilator: rtl/fz_ports1.f``, case 4 passed for seeds 1 to 3 and case 6 for seeds 1 and 2. Case 6 failed on seed 3 there, with 31 rejects after the jump back where 32 are expected, while the model agreed with every command. The measurement just before that jump was a gate reject of its own, so the run of W rejects that clears the window began one measurement early. The check does not yet count such a reject. The two cases have not yet been run in Verilator on the default block. Before the changes above, seeds 2 and 3 of case 6 also failed in the simulator.
+
 In the simulator (``make test TESTS=tb_servo_modes_5 SIMS=simulator``, 1,219,585 checks passed), the model's first decisions after the jumps aimed at −1,500 ns, 1,050 ns and −950 ns were a slew on −1,499.3 ns, a slew on 1,049.9 ns and a PI update on −948.5 ns, none of them fresh, and the servo's commands agreed. So case 5 meets both sides of the slew threshold on decisions that are not the first after a window clear, and no further case is needed for that rule.
 
 Software slews
