@@ -1078,6 +1078,8 @@ Servo modes
 
 ``tb_servo_modes`` reuses the servo testbench of the target tests (slave context on port 0, master at +40 ppm and 200 µs away, 5 µs links) and its log, and every run ends with the comparison of every servo command against the double-precision model. Besides, a checker reads the time base from the time bus in every cycle: the offset D − F must grow by exactly the rate word in force (taken from the servo's commands ten cycles after they are presented), plus a slew increment of at most ``slew_bound``, except in the step cycle of a step. The slew increments of each slew must add up exactly to its commanded amount, and with no slew pending they must be zero. Each case has its own file list ``dv/top/tb_servo_modes_<n>.f``.
 
+The master is placed behind the time base on seeds 2, 3, 6, 7 and so on. It is placed only once the time base has passed 200 µs, because the short post-reset drain window ends at about 6 µs and the master's time must not start below zero. Servo registers that change during a run are written 100 cycles after the measurement that ended the last exchange loop. The block decides that measurement with the old values, while the model applies a configuration record to every measurement from its cycle on, so a check fails any record logged less than 100 cycles after a measurement.
+
 .. list-table::
    :header-rows: 1
    :widths: 18 82
@@ -1091,13 +1093,15 @@ Servo modes
    * - ``tb_servo_modes_3``
      - Links without variation. The gate is turned off (``gate`` 0). After convergence software steps the time base so that it lies −5,100 ns, 4,900 ns, 1,050 ns and −950 ns from the master in turn (the step is the target less the time error that the time bus and the master's clock show at that moment), 48 measurements apart, each between a Delay_Req and its Sync, so the window is cleared and the servo's next decision sees the step alone. The decisions must be one step (then slews of whatever the step left, since the step's clear makes the time base fresh again) and slews only for the three others, each side of the 5,000 ns step threshold. The time base is fresh after each clear, so the first decision slews whatever lies below the step threshold and the 1,000 ns slew threshold is not exercised by these steps, and every slew must keep to the slew bound in every cycle and end exactly. With the gate on, the measurements taken during a long slew, or after a jump of the master's time, are rejected for a whole window, which is longer than the holdover timeout, so the time base enters holdover and drifts, and the PI filter's transient after a small offset lasts several time constants. Both left residuals of some hundred nanoseconds at the next decision in earlier runs (the model agreed with every command), so the gate is off, each step aims at the offset from the time error, and the PI case comes last.
    * - ``tb_servo_modes_4``
-     - After convergence software steps the time base by 800 ns, below the slew threshold, between a Delay_Req and its Sync. The servo must not step, and its first decision after the clear must slew. From exchange S + ceil(800 / 256) + 2 = 14 after the step, the Servo chapter's recovery bound (Loop dynamics) plus one exchange, 99 % of the next 57 exchanges must lie within ±16 ns.
+     - After convergence the links lose their variation, and software steps the time base by 800 ns, below the slew threshold, between a Delay_Req and its Sync. The servo must not step, and its first decision after the clear must slew. From exchange S + ceil(800 / 256) + 2 = 14 after the step, the Servo chapter's recovery bound (Loop dynamics) plus one exchange, 99 % of the next 57 exchanges must lie within ±16 ns. The links are quiet for this part because the Servo chapter bounds the recovery only to within the error of the estimate, and with variation an estimate from S measurements can miss by a few tens of nanoseconds. In a Verilator run of seed 1 with variation (the shared build of a CI run, started by hand), the servo slewed 821.9 ns for the 800 ns step, and the PI filter then took the remaining 30 to 38 ns with its time constant (31 of 57 within 16 ns, worst 34.77 ns).
    * - ``tb_servo_modes_5``
      - Links without variation and the gate off, as in case 3. After convergence the master's time jumps five times, each right after a measurement and 48 to 80 measurements apart. A jump J moves one window minimum at once and leaves the other, so the first estimate after it is the time error before it less J / 2, and each jump is sized for an estimate of −1,500 ns, 5,100 ns, −4,900 ns, 1,050 ns and −950 ns. The window is not cleared by a jump of the master, so the first decision after it is not fresh. For each jump the double-precision model must show that decision as not fresh, with its estimate on the target's side of zero and of the thresholds, and decide slew, step, slew, slew and PI in turn, so that both sides of the step and of the slew threshold are met on a decision that is not fresh. No reject and no servo command may come between the jump and that decision (case 6 expects W rejects where it says so). The servo's command from that decision must be of the same kind alone, a step by the chapter's value of the model's estimate and a slew by −θ x 2^15. Before each jump TB_STATUS must show the lock exactly when the model's eight decisions before the read were PI updates within the lock threshold. Every slew of the servo must end exactly within the slew bound, checked cycle by cycle on the time bus.
    * - ``tb_servo_modes_6``
-     - Limits and switches of the decision, with the case 5 checks after each change. The master's time jumps 1.3 s ahead after the first measurement, beyond the one-way limit of 2^47 − 1 (2^-17 ns). The gate then rejects W measurements in a row, which clears the window, since no rate command has yet armed holdover. The first decision must be fresh, with both one-way terms limited, so that the model's estimate is exactly −(2^47 − 1), and the servo must step by the limit of 10^9 − 1 ns. After convergence holdover is turned off (``holdover_timeout`` 0) and the master's time jumps 1.3 s back, so W rejects clear the window again and the first decision must step by −(10^9 − 1) ns. With the gate then off and quiet links, ``step_threshold`` 0 turns a jump aimed at an estimate of 6,000 ns into a slew, and ``slew_threshold`` 0 with the step threshold back at 5,000 ns turns one aimed at −1,500 ns into a PI update. Neither of those two decisions is fresh.
+     - Limits and switches of the decision, with the case 5 checks after each change. The master's time jumps 1.3 s ahead after the first measurement, beyond the one-way limit of 2^47 − 1 (2^-17 ns). The gate then rejects W measurements in a row, which clears the window, since no rate command has yet armed holdover. The first decision must be fresh, with both one-way terms limited, so that the model's estimate is exactly −(2^47 − 1), and the servo must step by the limit of 10^9 − 1 ns. The rejects, steps and slew that follow take up to about 63 measurements, and a jump into the empty window after that slew is not rejected, so the bench waits 64 measurements after the jump. After convergence holdover is turned off (``holdover_timeout`` 0) and the master's time jumps 1.3 s back, so W rejects clear the window again and the first decision must step by −(10^9 − 1) ns. With the gate then off and quiet links, ``step_threshold`` 0 turns a jump aimed at an estimate of 6,000 ns into a slew, and ``slew_threshold`` 0 with the step threshold back at 5,000 ns turns one aimed at −1,500 ns into a PI update. Neither of those two decisions is fresh.
    * - ``tb_servo_modes_7``
      - The PI filter away from the defaults, with the gate off and quiet links. After convergence ``interval_log2`` is set to 31, above 23, so the integral term is rounded down, and a jump aimed at an estimate of −400 ns must give a PI update that is not fresh. Then ``interval_log2`` 5, which the servo takes as 8, kp and ki of 65,535 and both thresholds off, and a jump aimed at −20,000 ns, beyond the 32-bit limit of e. That decision must be a PI update, and at least one rate command after it must carry a limit of the rate word. Every rate word must agree with the double-precision model, which limits P, I, y and the rate word as the chapter does.
+
+Cases 4 and 6 passed for seeds 1 to 3 in the simulator (``make test TESTS="tb_servo_modes_4 tb_servo_modes_6" SIMS=simulator SEEDS="1 2 3"``). In Verilator on the one-port block, from a copy of their file lists with ``// block verilator: rtl/fz_ports1.f``, case 4 passed for seeds 1 to 3 and case 6 for seeds 1 and 2. Case 6 failed on seed 3 there, with 31 rejects after the jump back where 32 are expected, while the model agreed with every command. The measurement just before that jump was a gate reject of its own, so the run of W rejects that clears the window began one measurement early. The check does not yet count such a reject. The two cases have not yet been run in Verilator on the default block. Before the changes above, seeds 2 and 3 of case 6 also failed in the simulator.
 
 In the simulator (``make test TESTS=tb_servo_modes_5 SIMS=simulator``, 1,219,585 checks passed), the model's first decisions after the jumps aimed at −1,500 ns, 1,050 ns and −950 ns were a slew on −1,499.3 ns, a slew on 1,049.9 ns and a PI update on −948.5 ns, none of them fresh, and the servo's commands agreed. So case 5 meets both sides of the slew threshold on decisions that are not the first after a window clear, and no further case is needed for that rule.
 
