@@ -207,7 +207,7 @@ The gate reads the line and branch points of ``rtl/`` and the testbench's cover 
 Shortened Verilator runs
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
-Every bench runs in full in the simulator in CI. In Verilator, which is there for coverage, the servo benches run on the one-port block (``// block verilator: rtl/fz_ports1.f``), since their subject is one time base steered through port 0 and does not depend on the port count, and ``tb_servo_target`` also stops after its first 128 exchanges (``// args verilator: +exchanges=128``). That run still checks every servo command against the double-precision model and every Sync's edge, and it writes ``servo target not judged`` to its log, since the simulator's full run judges the target. The thirteen servo benches were run once in the simulator on a copy of their file lists with ``rtl/fz_ports1.f`` in place of ``rtl/fz.f`` (by hand, seed 1, ``tb_servo_target`` with ``+exchanges=128``), and every one passed. In Verilator on the one-port block (``make test BUILD=build/p1v TESTS="tb_servo_* tb_cov_servo_* tb_ports1_*" SIMS=verilator``, seed 1) the shared build took 345 s of processor time, ``tb_servo_target`` 24 s (against 2,679 s in full on eight ports in the earlier CI run) and the other servo benches 28 to 102 s each, against 450 to 800 s on eight ports. Two of them failed there: ``tb_servo_modes_4`` (31 of 57 exchanges within 16 ns from the 14th after the step, worst 34.77 ns) and ``tb_servo_modes_6`` (servo commands differ from the double-precision model). Their cause was not found, so both run in Verilator on the default block as before, and they are listed as known issues of the one-port block.
+Every bench runs in full in the simulator in CI. In Verilator, which is there for coverage, the servo benches run on the one-port block (``// block verilator: rtl/fz_ports1.f``), since their subject is one time base steered through port 0 and does not depend on the port count, and ``tb_servo_target`` also stops after its first 128 exchanges (``// args verilator: +exchanges=128``). That run still checks every servo command against the double-precision model and every Sync's edge, and it writes ``servo target not judged`` to its log, since the simulator's full run judges the target. The thirteen servo benches were run once in the simulator on a copy of their file lists with ``rtl/fz_ports1.f`` in place of ``rtl/fz.f`` (by hand, seed 1, ``tb_servo_target`` with ``+exchanges=128``), and every one passed. In Verilator on the one-port block (``make test BUILD=build/p1v TESTS="tb_servo_* tb_cov_servo_* tb_ports1_*" SIMS=verilator``, seed 1) the shared build took 345 s of processor time, ``tb_servo_target`` 24 s (against 2,679 s in full on eight ports in the earlier CI run) and the other servo benches 28 to 102 s each, against 450 to 800 s on eight ports. Two of them failed there: ``tb_servo_modes_4`` (31 of 57 exchanges within 16 ns from the 14th after the step, worst 34.77 ns) and ``tb_servo_modes_6`` (servo commands differ from the double-precision model). Both failures came from the benches, not the block (Servo modes), and after the benches were mended both run on the one-port block in Verilator with the others.
 
 .. list-table::
    :header-rows: 1
@@ -219,7 +219,7 @@ Every bench runs in full in the simulator in CI. In Verilator, which is there fo
    * - ``tb_servo_target``
      - one port, 128 of 1,512 exchanges
      - eight ports, 1,512 exchanges
-   * - ``tb_servo_modes_1`` to ``tb_servo_modes_3``, ``tb_servo_modes_5``, ``tb_servo_modes_7``, ``tb_cov_servo_tb1`` to ``tb_cov_servo_tb3``, ``tb_servo_step``, ``tb_servo_sw_slew``
+   * - ``tb_servo_modes_1`` to ``tb_servo_modes_7``, ``tb_cov_servo_tb1`` to ``tb_cov_servo_tb3``, ``tb_servo_step``, ``tb_servo_sw_slew``
      - one port, whole stimulus
      - eight ports, whole stimulus
 

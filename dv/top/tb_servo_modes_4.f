@@ -1,5 +1,6 @@
 // sims: simulator
 // timeout: 1200
+// block verilator: rtl/fz_ports1.f
 +define+SERVO_MODES_TOP=tb_servo_modes_4
 +define+SERVO_MODES_CASE=4
 -f rtl/fz.f
