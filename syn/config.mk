@@ -32,7 +32,9 @@ export IO_CONSTRAINTS = $(DESIGN_DIR)/pins.tcl
 
 # timing repair
 export TNS_END_PERCENT = 100
-export HOLD_SLACK_MARGIN = 0
+# Hold is repaired with 5 ps to spare, because the repair times the wires of global routing and
+# detailed routing left two paths into memory write-data pins just under zero at BC.
+export HOLD_SLACK_MARGIN = 5
 export PRE_CTS_TCL = $(DESIGN_DIR)/reset_timing.tcl
 
 # figures for the layout table, after the flow's own final report
