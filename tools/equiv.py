@@ -1,12 +1,14 @@
 #!/usr/bin/env python3
-"""Prove a routed netlist equal to its source with eqcheck, one kept unit at a time.
+"""Prove a routed netlist equal to its source with eqcheck, whole or one kept unit at a time.
 
-The top module is checked with every unit as a box, then each unit module of the netlist against the
-source of its unit at the parameters of its instance. The result of each check goes to
-WORK/MODULE.result, and WORK/checks.txt lists the checks as unit and module.
+The whole block is checked first, flat. Only if that check gives no verdict is the top module checked
+with every unit as a box, then each unit module of the netlist against the source of its unit at the
+parameters of its instance. The result of each check goes to WORK/MODULE.result, and WORK/checks.txt
+lists the checks as unit and module; the whole check stands for every unit.
 """
 
 import argparse
+import gzip
 import os
 import pathlib
 import re
@@ -21,6 +23,9 @@ MODULE = re.compile(r"^module\s+(\S+?)\s*\(", re.M)
 INSTANCE = re.compile(r"^\s*(\S+)\s+(\\\S+|\S+)\s*\(", re.M)
 BOX_COMMENT = re.compile(r"^// (\S+): (\S+) #\((.*)\)$")
 PARAMETER = re.compile(r"\.(\w+)\((\d+)'s?([bhd])([0-9a-fA-F_]+)\)")
+LIBERTY_CELL = re.compile(r"^\s*cell\s*\(\s*\"?(\w+)\"?\s*\)", re.M)
+LIBERTY_OUTPUT = re.compile(r"\b(?:pin|bus)\s*\(\s*\"?(\w+)\"?\s*\)\s*\{[^{}]*?direction\s*:\s*output", re.S)
+WIRE = re.compile(r"^\s*(?:wire|output)\s+\[(\d+):(\d+)\]\s+(\\\S+|\S+)\s*;", re.M)
 
 
 def quote_list(items):
@@ -66,6 +71,87 @@ def read_boxes(path):
             raise ValueError(f"{path}: cannot read the parameters of {box}")
         boxes[box] = (unit, options)
     return boxes
+
+
+def macro_outputs(libraries):
+    """Macro name to its output pins, for the cells of libraries that are not the kit's own."""
+    outputs = {}
+    for library in libraries:
+        if os.path.basename(library).startswith("asap7sc7p5t"):
+            continue
+        opener = gzip.open if library.endswith(".gz") else open
+        with opener(library, "rt") as handle:
+            text = handle.read()
+        cells = list(LIBERTY_CELL.finditer(text))
+        for number, match in enumerate(cells):
+            end = cells[number + 1].start() if number + 1 < len(cells) else len(text)
+            outputs[match.group(1)] = LIBERTY_OUTPUT.findall(text[match.start():end])
+    return outputs
+
+
+def macro_paths(modules, top, macros):
+    """Hierarchical names of the macro instances of a netlist, through the top's instances."""
+    paths = set()
+    for instance_type, instance in INSTANCE.findall(modules[top]):
+        if instance_type in macros:
+            paths.add(instance_name(instance))
+        elif instance_type in modules:
+            for inner_type, inner in INSTANCE.findall(modules[instance_type]):
+                if inner_type in macros:
+                    paths.add(f"{instance_name(instance)}.{instance_name(inner)}")
+    return paths
+
+
+def add_input(text, top, name, width):
+    """Add an input port to the top module of a netlist or reference."""
+    start = re.search(rf"^module\s+{re.escape(top)}\s*\(", text, re.M)
+    header_end = text.index(");", start.end()) + 2
+    declaration = f"\n  input [{width - 1}:0] {name};"
+    return text[:start.end()] + f"{name}, " + text[start.end():header_end] + declaration + text[header_end:]
+
+
+def free_unread_macros(reference, candidate, top, libraries):
+    """Replace each macro of the reference that the netlist lacks by a new input of both designs.
+
+    Synthesis removes a macro whose outputs nothing needs. Its outputs then come from an input that
+    the netlist ignores, so a proof holds for every value that the macro could read out.
+    """
+    macros = macro_outputs(libraries)
+    reference_text = reference.read_text()
+    candidate_text = candidate
+    kept = macro_paths(split_modules(candidate_text), top, macros)
+    widths = {instance_name(name): int(high) - int(low) + 1 for high, low, name in WIRE.findall(reference_text)}
+    freed = []
+    for match in list(INSTANCE.finditer(reference_text))[::-1]:
+        macro, instance = match.group(1), instance_name(match.group(2))
+        if macro not in macros or instance in kept:
+            continue
+        end = reference_text.index("\n  );", match.end()) + len("\n  );")
+        block = reference_text[match.start():end]
+        assigns = []
+        for pin in macros[macro]:
+            connection = re.search(rf"\.{pin}\((\\\S+ |[^()\s]+)\)", block)
+            if not connection:
+                raise ValueError(f"{reference}: cannot read pin {pin} of {instance}")
+            net = connection.group(1).strip()
+            if instance_name(net) not in widths:
+                raise ValueError(f"{reference}: no width of {net}")
+            port = f"unread_macro_{len(freed)}_{pin}"
+            assigns.append(f"  assign {net} = {port};")
+            freed.append((port, widths[instance_name(net)], instance))
+        reference_text = reference_text[:match.start()] + "\n".join(assigns) + reference_text[end:]
+    for port, width, instance in freed:
+        print(f"equiv: {instance} is not in the netlist, its outputs are the free input {port}", flush=True)
+        reference_text = add_input(reference_text, top, port, width)
+        candidate_text = add_input(candidate_text, top, port, width)
+    reference.write_text(reference_text)
+    return candidate_text
+
+
+def unit_file_list(files, options):
+    """The source's file list without the top's parameters, then those of the unit's instance."""
+    lines = [line for line in files.read_text().splitlines() if not line.strip().startswith("-G")]
+    return "".join(f"{line}\n" for line in lines + options)
 
 
 def write_reference(args, top, files, output, blackboxes=()):
@@ -134,6 +220,7 @@ def main():
     parser.add_argument("--clock", default="i_clk")
     parser.add_argument("--threads", type=int, default=3)
     parser.add_argument("--wall", type=int, default=3600)
+    parser.add_argument("--by-unit", action="store_true", help="the unit checks even after a verdict on the whole")
     parser.add_argument("--libs", nargs="+", required=True)
     args = parser.parse_args()
 
@@ -156,6 +243,24 @@ def main():
         print(f"equiv: no module {args.top} in {netlist}")
         return 1
     instances = unit_instances(modules[args.top], set(args.units))
+
+    # the whole block, flat
+    whole = f"{args.top}.whole"
+    whole_inputs = work / whole / "in"
+    if not args.only or whole in args.only:
+        shutil.rmtree(work / whole, ignore_errors=True)
+        whole_inputs.mkdir(parents=True)
+        (work / f"{whole}.result").unlink(missing_ok=True)
+        if write_reference(args, args.top, files, whole_inputs / "ref.v"):
+            candidate = free_unread_macros(whole_inputs / "ref.v", netlist.read_text(), args.top, args.libs)
+            verdict = check(args, work, whole, args.top, args.top, candidate, False)
+        else:
+            print("equiv: no reference of the whole block written")
+            verdict = "undecided"
+        (work / f"{whole}.result").write_text(verdict + "\n")
+        if verdict != "undecided" and not args.by_unit:
+            listing.write_text("".join(f"{unit} {whole}\n" for unit in [args.top] + args.units))
+            return 0 if verdict == "equivalent" else 1
 
     # the top with every unit as a box, named by its parameters as the reference names it
     top_inputs = work / args.top / "in"
@@ -202,7 +307,7 @@ def main():
             shutil.rmtree(work / module, ignore_errors=True)
             inputs.mkdir(parents=True)
             unit_files = inputs.parent / "files.f"
-            unit_files.write_text(files.read_text() + "".join(f"{option}\n" for option in options))
+            unit_files.write_text(unit_file_list(files, options))
             if write_reference(args, unit, unit_files, inputs / "ref.v"):
                 verdict = check(args, work, module, unit, module, modules[module] + "\n", False)
             else:
