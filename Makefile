@@ -230,8 +230,8 @@ pnr-layout: check-platform
 	  WORK_HOME=$$dir/flow NUM_CORES=$(PNR_CORES) $(LAYOUT_FLOW_TOOLS) finish > $$dir/flow.log 2>&1 || \
 	  { echo "pnr: $(PNR_BUILD) layout FAILED"; tail -20 $$dir/flow.log; false; }
 
-# the routed netlist against the source, the top with the units as boxes, then each unit;
-# PNR_EQUIV_ONLY="modules" reruns a few checks
+# the routed netlist against the source, whole and flat, and only where that gives no verdict the
+# top with the units as boxes, then each unit; PNR_EQUIV_ONLY="modules" reruns a few checks
 PNR_NETLIST ?= $(PNR_RESULTS)/6_final.v
 PNR_EQUIV_DIR ?= $(PNR_DIR)/equiv
 
