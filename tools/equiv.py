@@ -190,8 +190,11 @@ def check(args, work, name, reference_top, candidate_top, candidate_text, boxes_
         f"golden_x: {golden_x}",
         "coarse_cells: true",
         f"clock: ['{args.clock}']",
+        f"reset: {{{args.reset}: 0}}",
+        f"reset_cycles: {args.reset_cycles}",
         "hints: ['in/stages']",
         "report_json: report.json",
+        "trace_vcd: difference.vcd",
         "log_file: check.log",
         f"threads: {args.threads}",
         f"budget_wall_s: {args.wall}",
@@ -218,6 +221,10 @@ def main():
     parser.add_argument("--units", nargs="+", required=True)
     parser.add_argument("--only", nargs="*", default=[], help="modules to check, all if none")
     parser.add_argument("--clock", default="i_clk")
+    # Compare from the end of a reset held as long as the testbenches hold it. Without one the
+    # netlist's power-up states include some that the source has none like.
+    parser.add_argument("--reset", default="i_rst_n", help="active-low reset input")
+    parser.add_argument("--reset-cycles", type=int, default=16)
     parser.add_argument("--threads", type=int, default=3)
     parser.add_argument("--wall", type=int, default=3600)
     parser.add_argument("--by-unit", action="store_true", help="the unit checks even after a verdict on the whole")
