@@ -687,6 +687,10 @@ Test plan
      - ``tb_servo_modes_1`` (holdover and its end) on time bases 1, 2 and 3, with all of its checks
      - as ``tb_servo_modes_1``
      - every servo decision on time bases 1 to 3
+   * - ``tb_collide``
+     - requests that meet on one register or resource, each placed by cycle with accesses driven straight onto the AXI4-Lite pins. A read of DROP_NONE and a write of CONTROL bit 0 executed two cycles before to two after the counter's pulse (four cycles after a good frame's terminate), a read and a write of CLOCK_ID_LO offered up to two cycles apart, a write of one to DRAIN_DONE executed three cycles before to two after the cycle in which its condition holds (found from ``o_irq`` after one reset and checked to lie at the end of the post-reset window), a CTX_ROLE write that restarts a drain window two cycles before to two after its last cycle with DRAIN_STATUS read in the last cycle of the new window and the one after, one TB_COMMAND write with a snapshot, a set-time and a step of time base 0 and a step of time base 1, TB_EPOCH_LO read two cycles before to two after a step reaches the bus, a SWTX_SEND write in each of 64 cycles after the generated stream is released with a request held, and SWQ_DATA read back to back at three phases while records arrive. Every outcome is the Registers or Time bases chapter's, and the set-time, step and snapshot values come from the time unit's arithmetic and the time bus. Each SWTX_SEND write must be refused with the held request standing or be taken and sent, and both must occur in the window. Every software frame and record must arrive whole and in order. In Verilator it runs on the one-port block (``// block verilator: rtl/fz_ports1.f``), since it uses port 0 alone
+     - Registers chapter (Bus interface, Concurrent requests, Drain windows, Counters, Interrupts, Step epochs, Software transmit buffer), Time bases chapter (Commands, Snapshot), CPU path chapter (Software queue)
+     - read and write offered together, clear and increment in one cycle, write of one and set in one cycle, window restarted in its last cycle, set-time with step, snapshot with commands
 
 The benches that use the stand-in under ``dv/top/selfcheck`` (an ideal delay line with the block's ports, an abort beat after reset and a simple register responder) check the testbench code itself. They are not part of ``make test``.
 
