@@ -362,7 +362,7 @@ The IPv4 header checksum is computed. The UDP checksum is zero on IPv4. On IPv6 
 Software frames
 ^^^^^^^^^^^^^^^
 
-The transmit buffer holds two frames of up to 512 octets. ``i_swtx_write`` writes ``i_swtx_data`` into word ``i_swtx_addr`` (bit 7 selects the buffer, bits 6:0 the word). Word k of a buffer holds frame octets 4k to 4k+3, octet 4k in bits 7:0. A send request (``i_swtx_send_valid``) names the buffer, the length in octets (1 to 512) and the egress port. It is taken when ``o_swtx_send_ready`` is high, which holds while fewer than two requests are pending, and it sets ``o_swtx_busy`` for its buffer. The bit clears in the cycle after the last beat of the frame has been read from the buffer. A request with length 0 or above 512 is taken and discarded, and does not set the busy bit. Software must not write a buffer while its busy bit is set. A write to a busy buffer can appear in the frame being sent. The frame is sent as written, without padding or checks.
+The transmit buffer holds two frames of up to 512 octets. ``i_swtx_write`` writes ``i_swtx_data`` into word ``i_swtx_addr`` (bit 7 selects the buffer, bits 6:0 the word). Word k of a buffer holds frame octets 4k to 4k+3, octet 4k in bits 7:0. A send request (``i_swtx_send_valid``) names the buffer, the length in octets (1 to 512) and the egress port. It is taken when ``o_swtx_send_ready`` is high, and it sets ``o_swtx_busy`` for its buffer. The ready is high in every cycle in which fewer than two requests are pending. A request is pending from the cycle after it is taken up to and including the cycle in which the generator takes it for sending (Arbitration and output). The ready is therefore low in a cycle in which the generator takes one of two pending requests, and rises in the next. While a software frame is taken and not fully sent, two more requests can be pending, so the generator holds at most three requests at once. The bit clears in the cycle after the last beat of the frame has been read from the buffer. A request with length 0 or above 512 is taken and discarded. It is never pending and does not set the busy bit. Software must not write a buffer while its busy bit is set. A write to a busy buffer can appear in the frame being sent. The frame is sent as written, without padding or checks.
 
 Arbitration and output
 ^^^^^^^^^^^^^^^^^^^^^^

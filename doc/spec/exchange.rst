@@ -131,7 +131,7 @@ The message generator splits ``timestamp`` into seconds and nanoseconds for the 
 Follow_Up path
 ~~~~~~~~~~~~~~
 
-Two-step Syncs are owed a Follow_Up. A global count of owed Follow_Ups gains one when a two-step Sync is launched and loses one when the generator reports a Follow_Up sent (``i_follow_up_sent``) or when the oldest owed credit times out. Credits are returned oldest first in both cases. A credit times out between ``follow_up_timeout`` and ``follow_up_timeout + 4`` cycles after its launch, and a credit returned by timeout is counted (``o_follow_up_timeout``). A report that finds no credit recorded is ignored. A two-step Sync is launched only while fewer than eight are owed. Because credits are matched to reports by age alone, a lost Sync's credit can be returned by a later Sync's report, and the later credit then times out, so the timeout count is the number of credits returned by timeout rather than the number of lost Syncs.
+Two-step Syncs are owed a Follow_Up. A global count of owed Follow_Ups gains one when a two-step Sync is launched and loses one when the generator reports a Follow_Up sent (``i_follow_up_sent``) or when the oldest owed credit times out. Credits are returned oldest first in both cases. A credit times out between ``follow_up_timeout`` and ``follow_up_timeout + 4`` cycles after its launch, and a credit returned by timeout is counted (``o_follow_up_timeout``). When a report and the timeout of the oldest credit fall in one cycle, that credit alone returns, as sent, and ``o_follow_up_timeout`` does not pulse, so the counter FOLLOW_UP_TIMEOUT does not gain. A report that finds no credit recorded is ignored. A two-step Sync is launched only while fewer than eight are owed. Because credits are matched to reports by age alone, a lost Sync's credit can be returned by a later Sync's report, and the later credit then times out, so the timeout count is the number of credits returned by timeout rather than the number of lost Syncs.
 
 A store notification of a two-step Sync egress timestamp becomes a lookup of that entry (the notification's port and key). A hit becomes a Follow_Up descriptor. A miss produces nothing, and its credit returns by timeout. This path reads no context and never waits for the context pipeline, and Follow_Up descriptors leave in notification order. At most four lookups are outstanding, and a notification waits while four are.
 

@@ -34,7 +34,7 @@ unmapped address           SLVERR. A write changes nothing, a read returns zero.
 write to a read-only       OKAY, the write is ignored
 read of a write-only       OKAY, zero
 write to SWTX_SEND while   SLVERR, the write is ignored (see Software transmit buffer)
-a request is pending
+a request is held
 =========================  ===================================================================
 
 Byte strobes (``i_axil_wstrb``) select the byte lanes that a write changes in read-write
@@ -279,8 +279,9 @@ DRAIN_STATUS.
 
 Each window is a down-counter. The post-reset counter is loaded by reset with the parameter
 ``RESET_DRAIN_CYCLES`` of ``fz_top`` (2^19 by default), so ``o_drain.all`` is high during reset and
-for exactly ``RESET_DRAIN_CYCLES`` cycles after it. The product is built with the default. A
-shorter window exists for simulation only and must not be taped out, because the post-reset window
+for exactly ``RESET_DRAIN_CYCLES`` cycles after it. With cycle 0 the first cycle after reset, as
+the Time bases chapter counts cycles, these are cycles 0 to ``RESET_DRAIN_CYCLES`` − 1. The
+product is built with the default. A shorter window exists for simulation only and must not be taped out, because the post-reset window
 must exceed the switch's maximum residence as DRAIN_CYCLES does. The counter of time
 base *t* is zero after reset and is loaded with the value of DRAIN_CYCLES in the cycle in which a
 write to TB_TC_MODE of *t* (only when ``USE_TC`` is 1), or to CTX_ROLE of any context of *t*,
@@ -396,7 +397,8 @@ bit     name               condition
 8       SW_TS_OVERFLOW     a software transmit timestamp is lost
 9       PPS_REJECTED       a 1PPS edge is rejected
 10      EVENT_REJECTED     an event input edge is rejected
-11      DRAIN_DONE         the post-reset drain window ends
+11      DRAIN_DONE         cycle ``RESET_DRAIN_CYCLES`` after reset, the first in which
+                           ``o_drain.all`` is low (see Drain windows)
 15:12   LOCKED             ``locked`` of time base 3 to 0 rises
 19:16   LOCK_LOST          ``locked`` of time base 3 to 0 falls
 23:20   HOLDOVER           ``holdover`` of time base 3 to 0 rises
@@ -531,9 +533,11 @@ octets 4 *k* to 4 *k* + 3, the first in bits 7:0. Reads of the window return zer
 
 A write to SWTX_SEND raises ``o_swtx_send_valid`` from the next cycle with the written length,
 buffer and port, and holds it until the message generator takes the request
-(``i_swtx_send_ready``). Bit 31 of SWTX_SEND reads one while the request is held. A write to
-SWTX_SEND while a request is held is refused with SLVERR and changes nothing. The generator
-discards a request of length zero or above 512 and sends every other as written. SWTX_STATUS
+(``i_swtx_send_ready``). A request is held from the cycle after its write executes up to and
+including the cycle in which the generator takes it, and bit 31 of SWTX_SEND reads one while it
+is held. A write to SWTX_SEND while a request is held is refused with SLVERR and changes nothing.
+The generator takes a request only while fewer than two are pending in it (CPU path, Software
+frames). It discards a request of length zero or above 512 and sends every other as written. SWTX_STATUS
 shows ``i_swtx_busy``, and software must not write a buffer whose busy bit is set. Interrupt bit
 SWTX_DONE tells when a buffer becomes free.
 
@@ -567,7 +571,9 @@ read and write of one register      never in one cycle, the read executes first
 configuration change while a unit   each unit's chapter says in which cycle it samples its fields.
 uses it                             The register unit drives a new value from the cycle after
                                     the write executes.
-SWTX_SEND while a request is held   SLVERR, the earlier request stands
+SWTX_SEND while a request is held   SLVERR, the earlier request stands. In the cycle in which
+                                    the generator takes the held request, that request is taken
+                                    and the write is refused.
 ==================================  ==============================================================
 
 Reset
