@@ -204,6 +204,12 @@ A build of one bench is therefore compiled at ``-O0`` (``VERILATOR_BENCH_CFLAGS`
 
 The gate reads the line and branch points of ``rtl/`` and the testbench's cover points only. ``dv/coverage_scope.vlt`` turns line coverage off in the testbench, in the shared builds' wrappers and in Verilator's own std package, and the covergroups and cover statements, which are user coverage, are still counted. This took the coverage counters of ``tb_ts_store`` from 87,634 to 35,203.
 
+The compiler cache pays only for Verilator's runtime library. After the shared build of the one-port block and part of that of the default block in one ``make test`` run, ``ccache -s`` on ``build/ccache`` counted 5 hits in 23 compiles, and the 5 were the runtime library's objects (``verilated``, ``verilated_cov``, ``verilated_covergroup``, ``verilated_threads`` and ``verilated_timing``). The model's own files differ from one file list to the next and are compiled in every build. ``.ci/run`` installs ccache, and the cache starts empty in a clean build folder.
+
+Verilator's ``-fno-inline-funcs`` was tried on ``tb_ts_store`` to shrink its C++, and the build stopped with 28 errors, because the bench's tasks reach the module's variables by hierarchical reference. The unit benches therefore keep Verilator's inlining.
+
+Processor seconds are a fair measure of a run on a loaded host, but not of a build. ``tb_ts_store`` built by hand with the flags of ``make test`` (``OPT_FAST=-O0``, no compiler cache) at a load average of 30 to 40 took 720 s of processor time to build and 45 s to run, against 267 s and 42 s in the table above. In the same hour ``make test`` spent 994 s of processor time on the shared build of the one-port block. Build figures are therefore compared only between builds made side by side on the same host.
+
 Shortened Verilator runs
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
