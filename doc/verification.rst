@@ -215,6 +215,8 @@ Shortened Verilator runs
 
 Every bench runs in full in the simulator in CI. In Verilator, which is there for coverage, the servo benches run on the one-port block (``// block verilator: rtl/fz_ports1.f``), since their subject is one time base steered through port 0 and does not depend on the port count, and ``tb_servo_target`` also stops after its first 128 exchanges (``// args verilator: +exchanges=128``). That run still checks every servo command against the double-precision model and every Sync's edge, and it writes ``servo target not judged`` to its log, since the simulator's full run judges the target. The thirteen servo benches were run once in the simulator on a copy of their file lists with ``rtl/fz_ports1.f`` in place of ``rtl/fz.f`` (by hand, seed 1, ``tb_servo_target`` with ``+exchanges=128``), and every one passed. In Verilator on the one-port block (``make test BUILD=build/p1v TESTS="tb_servo_* tb_cov_servo_* tb_ports1_*" SIMS=verilator``, seed 1) the shared build took 345 s of processor time, ``tb_servo_target`` 24 s (against 2,679 s in full on eight ports in the earlier CI run) and the other servo benches 28 to 102 s each, against 450 to 800 s on eight ports. Two of them failed there: ``tb_servo_modes_4`` (31 of 57 exchanges within 16 ns from the 14th after the step, worst 34.77 ns) and ``tb_servo_modes_6`` (servo commands differ from the double-precision model). Both failures came from the benches, not the block (Servo modes), and after the benches were mended both run on the one-port block in Verilator with the others.
 
+The five negative path delay benches (``tb_corner_negative``, ``tb_corner_negative_tlv`` and ``tb_corner_negative_tb1`` to ``tb_corner_negative_tb3``) also run on the one-port block in Verilator. Their subject is one slave context on port 0 that steers one time base, with that time base's interrupts and, in the TLV case, the software copies of port 0's messages, while the other seven ports stay idle. In Verilator on the one-port block (``make test BUILD=build/p1 TESTS="tb_corner_negative*" SIMS=verilator``, seed 1) all five passed, each in 14 to 15 s of processor time, and the shared build of the one-port block, which then held 20 tests, took 544 s. Their Verilator runs on eight ports have not been measured since the drain window became short, so the saving is not known.
+
 .. list-table::
    :header-rows: 1
    :widths: 40 30 30
@@ -226,6 +228,9 @@ Every bench runs in full in the simulator in CI. In Verilator, which is there fo
      - one port, 128 of 1,512 exchanges
      - eight ports, 1,512 exchanges
    * - ``tb_servo_modes_1`` to ``tb_servo_modes_7``, ``tb_cov_servo_tb1`` to ``tb_cov_servo_tb3``, ``tb_servo_step``, ``tb_servo_sw_slew``
+     - one port, whole stimulus
+     - eight ports, whole stimulus
+   * - ``tb_corner_negative``, ``tb_corner_negative_tlv``, ``tb_corner_negative_tb1`` to ``tb_corner_negative_tb3``
      - one port, whole stimulus
      - eight ports, whole stimulus
 

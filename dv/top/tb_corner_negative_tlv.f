@@ -1,3 +1,4 @@
+// block verilator: rtl/fz_ports1.f
 +define+NEGATIVE_TOP=tb_corner_negative_tlv
 +define+NEGATIVE_TLV
 -f rtl/fz.f
