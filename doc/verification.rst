@@ -215,7 +215,7 @@ Shortened Verilator runs
 
 Every bench runs in full in the simulator in CI. In Verilator, which is there for coverage, the servo benches run on the one-port block (``// block verilator: rtl/fz_ports1.f``), since their subject is one time base steered through port 0 and does not depend on the port count, and ``tb_servo_target`` also stops after its first 128 exchanges (``// args verilator: +exchanges=128``). That run still checks every servo command against the double-precision model and every Sync's edge, and it writes ``servo target not judged`` to its log, since the simulator's full run judges the target. The thirteen servo benches were run once in the simulator on a copy of their file lists with ``rtl/fz_ports1.f`` in place of ``rtl/fz.f`` (by hand, seed 1, ``tb_servo_target`` with ``+exchanges=128``), and every one passed. In Verilator on the one-port block (``make test BUILD=build/p1v TESTS="tb_servo_* tb_cov_servo_* tb_ports1_*" SIMS=verilator``, seed 1) the shared build took 345 s of processor time, ``tb_servo_target`` 24 s (against 2,679 s in full on eight ports in the earlier CI run) and the other servo benches 28 to 102 s each, against 450 to 800 s on eight ports. Two of them failed there: ``tb_servo_modes_4`` (31 of 57 exchanges within 16 ns from the 14th after the step, worst 34.77 ns) and ``tb_servo_modes_6`` (servo commands differ from the double-precision model). Both failures came from the benches, not the block (Servo modes), and after the benches were mended both run on the one-port block in Verilator with the others.
 
-The five negative path delay benches (``tb_corner_negative``, ``tb_corner_negative_tlv`` and ``tb_corner_negative_tb1`` to ``tb_corner_negative_tb3``) also run on the one-port block in Verilator. Their subject is one slave context on port 0 that steers one time base, with that time base's interrupts and, in the TLV case, the software copies of port 0's messages, while the other seven ports stay idle. In Verilator on the one-port block (``make test BUILD=build/p1 TESTS="tb_corner_negative*" SIMS=verilator``, seed 1) all five passed, each in 14 to 15 s of processor time, and the shared build of the one-port block, which then held 20 tests, took 544 s. Their Verilator runs on eight ports have not been measured since the drain window became short, so the saving is not known.
+The five negative path delay benches (``tb_corner_negative``, ``tb_corner_negative_tlv`` and ``tb_corner_negative_tb1`` to ``tb_corner_negative_tb3``) were tried on the one-port block in Verilator, and they still run on eight ports there. Their subject is one slave context on port 0 that steers one time base, and the other seven ports stay idle. On the one-port block (a copy of their file lists with ``// block verilator: rtl/fz_ports1.f``, ``make test BUILD=build/p1 TESTS="tb_corner_negative*" SIMS=verilator``, seed 1) all five passed, each in 14 to 15 s of processor time, and the shared build, which then held 20 tests, took 544 s. ``tb_corner_negative_tb2`` built alone by hand on eight ports at ``OPT_FAST=-O0`` took 383 s of processor time to build and 503 s to run (no make target measures this, and the shared builds compile at ``-O1``, so the run is not a figure of ``make test``). Its eight-port run hit 44 line and branch points of ``rtl/`` that its one-port run missed, in the edit units, the header walker, the peer-delay units, the receive parser, the exchange context and the servo, and 40 of them were hit by none of the five one-port runs. Whether the other runs of ``make test`` hit them was not measured, so the benches move only once ``make coverage`` passes on a whole ``make test`` with them on the one-port block.
 
 .. list-table::
    :header-rows: 1
@@ -230,9 +230,6 @@ The five negative path delay benches (``tb_corner_negative``, ``tb_corner_negati
    * - ``tb_servo_modes_1`` to ``tb_servo_modes_7``, ``tb_cov_servo_tb1`` to ``tb_cov_servo_tb3``, ``tb_servo_step``, ``tb_servo_sw_slew``
      - one port, whole stimulus
      - eight ports, whole stimulus
-   * - ``tb_corner_negative``, ``tb_corner_negative_tlv``, ``tb_corner_negative_tb1`` to ``tb_corner_negative_tb3``
-     - one port, whole stimulus
-     - eight ports, whole stimulus
 
 ``make coverage-full`` runs the benches that a line shortens in Verilator, in full and on their own block, into ``build/full``, and compares the two sets of runs, each merged with the other Verilator runs of ``make test`` (which must have run). It writes the line, branch and cover points that only one of the two sets hits to ``build/full/compare.txt``. It has not been run yet, so the points that only the full Verilator runs hit are not known, and ``make coverage`` has not yet judged a CI run with the shortened benches in place.
 
@@ -244,6 +241,8 @@ CI
 CI has a hard limit of 120 minutes, and a CI machine may have two cores. ``make ci`` must therefore spend at most about 7,200 processor seconds on the eight-core host and end within 90 minutes on two cores (``taskset -c 0,1 .ci/run``).
 
 The run of ``make ci`` that measured these changes (``make ci TEST_JOBS=4 VERILATOR_JOBS=2 VERILATOR_BUILDS=1 FORMAL_JOBS=4``, started on a clean build folder) shared the eight-core host with other work at a load average of 60 to 75, and ran with raised wall-clock limits (``TEST_TIMEOUT=20000 BUILD_TIMEOUT=20000 MUTANT_TIMEOUT=3000 FORMAL_TIMEOUT=3000``), since its figure is processor time. ``make lint`` passed in 124 s of wall time and 88 s of processor time. The run was stopped after 48 minutes. By then ``make test`` had passed 35 benches in the simulator, with no failure, in 2,099 s of processor time (``tb_corner_negative_tb3`` the longest at 287 s), and the shared Verilator build of the default block, the first build, had not ended after 46 minutes of wall time on two jobs. Its two C++ files, into which Verilator groups the model when it builds with two jobs, had each been given about four minutes of processor time in their last 29 minutes. No Verilator run had ended, and the later steps had not started. The processor time of the whole of ``make ci`` is therefore not measured, the target of about 7,200 processor seconds is not shown to be met, and the two-core run has not been made.
+
+``make ci`` has not been run since, so its processor time is still not measured. The measurements made after that run are given under Verilator builds and Shortened Verilator runs.
 
 Post-reset drain window
 -----------------------

@@ -1,5 +1,4 @@
 // timeout simulator: 780
-// block verilator: rtl/fz_ports1.f
 +define+NEGATIVE_TOP=tb_corner_negative_tb1
 +define+SERVO_TB=1
 -f rtl/fz.f

@@ -1,5 +1,4 @@
 // timeout simulator: 2460
-// block verilator: rtl/fz_ports1.f
 +define+NEGATIVE_TOP=tb_corner_negative_tb2
 +define+SERVO_TB=2
 -f rtl/fz.f

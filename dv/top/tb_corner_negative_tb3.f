@@ -1,5 +1,4 @@
 // timeout simulator: 1860
-// block verilator: rtl/fz_ports1.f
 +define+NEGATIVE_TOP=tb_corner_negative_tb3
 +define+SERVO_TB=3
 -f rtl/fz.f

@@ -1,4 +1,3 @@
-// block verilator: rtl/fz_ports1.f
 +define+NEGATIVE_TOP=tb_corner_negative_tlv
 +define+NEGATIVE_TLV
 -f rtl/fz.f
