@@ -204,10 +204,18 @@ A build of one bench is therefore compiled at ``-O0`` (``VERILATOR_BENCH_CFLAGS`
 
 The gate reads the line and branch points of ``rtl/`` and the testbench's cover points only. ``dv/coverage_scope.vlt`` turns line coverage off in the testbench, in the shared builds' wrappers and in Verilator's own std package, and the covergroups and cover statements, which are user coverage, are still counted. This took the coverage counters of ``tb_ts_store`` from 87,634 to 35,203.
 
+The compiler cache pays only for Verilator's runtime library. After the shared build of the one-port block and part of that of the default block in one ``make test`` run, ``ccache -s`` on ``build/ccache`` counted 5 hits in 23 compiles, and the 5 were the runtime library's objects (``verilated``, ``verilated_cov``, ``verilated_covergroup``, ``verilated_threads`` and ``verilated_timing``). The model's own files differ from one file list to the next and are compiled in every build. ``.ci/run`` installs ccache, and the cache starts empty in a clean build folder.
+
+Verilator's ``-fno-inline-funcs`` was tried on ``tb_ts_store`` to shrink its C++, and the build stopped with 28 errors, because the bench's tasks reach the module's variables by hierarchical reference. The unit benches therefore keep Verilator's inlining.
+
+Processor seconds are a fair measure of a run on a loaded host, but not of a build. ``tb_ts_store`` built by hand with the flags of ``make test`` (``OPT_FAST=-O0``, no compiler cache) at a load average of 30 to 40 took 720 s of processor time to build and 45 s to run, against 267 s and 42 s in the table above. In the same hour ``make test`` spent 994 s of processor time on the shared build of the one-port block. Build figures are therefore compared only between builds made side by side on the same host.
+
 Shortened Verilator runs
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
 Every bench runs in full in the simulator in CI. In Verilator, which is there for coverage, the servo benches run on the one-port block (``// block verilator: rtl/fz_ports1.f``), since their subject is one time base steered through port 0 and does not depend on the port count, and ``tb_servo_target`` also stops after its first 128 exchanges (``// args verilator: +exchanges=128``). That run still checks every servo command against the double-precision model and every Sync's edge, and it writes ``servo target not judged`` to its log, since the simulator's full run judges the target. The thirteen servo benches were run once in the simulator on a copy of their file lists with ``rtl/fz_ports1.f`` in place of ``rtl/fz.f`` (by hand, seed 1, ``tb_servo_target`` with ``+exchanges=128``), and every one passed. In Verilator on the one-port block (``make test BUILD=build/p1v TESTS="tb_servo_* tb_cov_servo_* tb_ports1_*" SIMS=verilator``, seed 1) the shared build took 345 s of processor time, ``tb_servo_target`` 24 s (against 2,679 s in full on eight ports in the earlier CI run) and the other servo benches 28 to 102 s each, against 450 to 800 s on eight ports. Two of them failed there: ``tb_servo_modes_4`` (31 of 57 exchanges within 16 ns from the 14th after the step, worst 34.77 ns) and ``tb_servo_modes_6`` (servo commands differ from the double-precision model). Both failures came from the benches, not the block (Servo modes), and after the benches were mended both run on the one-port block in Verilator with the others.
+
+The five negative path delay benches (``tb_corner_negative``, ``tb_corner_negative_tlv`` and ``tb_corner_negative_tb1`` to ``tb_corner_negative_tb3``) were tried on the one-port block in Verilator, and they still run on eight ports there. Their subject is one slave context on port 0 that steers one time base, and the other seven ports stay idle. On the one-port block (a copy of their file lists with ``// block verilator: rtl/fz_ports1.f``, ``make test BUILD=build/p1 TESTS="tb_corner_negative*" SIMS=verilator``, seed 1) all five passed, each in 14 to 15 s of processor time, and the shared build, which then held 20 tests, took 544 s. ``tb_corner_negative_tb2`` built alone by hand on eight ports at ``OPT_FAST=-O0`` took 383 s of processor time to build and 503 s to run (no make target measures this, and the shared builds compile at ``-O1``, so the run is not a figure of ``make test``). Its eight-port run hit 44 line and branch points of ``rtl/`` that its one-port run missed, in the edit units, the header walker, the peer-delay units, the receive parser, the exchange context and the servo, and 40 of them were hit by none of the five one-port runs. Whether the other runs of ``make test`` hit them was not measured, so the benches move only once ``make coverage`` passes on a whole ``make test`` with them on the one-port block.
 
 .. list-table::
    :header-rows: 1
@@ -233,6 +241,8 @@ CI
 CI has a hard limit of 120 minutes, and a CI machine may have two cores. ``make ci`` must therefore spend at most about 7,200 processor seconds on the eight-core host and end within 90 minutes on two cores (``taskset -c 0,1 .ci/run``).
 
 The run of ``make ci`` that measured these changes (``make ci TEST_JOBS=4 VERILATOR_JOBS=2 VERILATOR_BUILDS=1 FORMAL_JOBS=4``, started on a clean build folder) shared the eight-core host with other work at a load average of 60 to 75, and ran with raised wall-clock limits (``TEST_TIMEOUT=20000 BUILD_TIMEOUT=20000 MUTANT_TIMEOUT=3000 FORMAL_TIMEOUT=3000``), since its figure is processor time. ``make lint`` passed in 124 s of wall time and 88 s of processor time. The run was stopped after 48 minutes. By then ``make test`` had passed 35 benches in the simulator, with no failure, in 2,099 s of processor time (``tb_corner_negative_tb3`` the longest at 287 s), and the shared Verilator build of the default block, the first build, had not ended after 46 minutes of wall time on two jobs. Its two C++ files, into which Verilator groups the model when it builds with two jobs, had each been given about four minutes of processor time in their last 29 minutes. No Verilator run had ended, and the later steps had not started. The processor time of the whole of ``make ci`` is therefore not measured, the target of about 7,200 processor seconds is not shown to be met, and the two-core run has not been made.
+
+``make ci`` has not been run since, so its processor time is still not measured. The measurements made after that run are given under Verilator builds and Shortened Verilator runs.
 
 Post-reset drain window
 -----------------------
