@@ -688,8 +688,12 @@ Test plan
      - as ``tb_servo_modes_1``
      - every servo decision on time bases 1 to 3
    * - ``tb_collide``
-     - requests that meet on one register or resource, each placed by cycle with accesses driven straight onto the AXI4-Lite pins. A read of DROP_NONE and a write of CONTROL bit 0 executed two cycles before to two after the counter's pulse (four cycles after a good frame's terminate), a read and a write of CLOCK_ID_LO offered up to two cycles apart, a write of one to DRAIN_DONE executed three cycles before to two after the cycle in which its condition holds (found from ``o_irq`` after one reset and checked to lie at the end of the post-reset window), a CTX_ROLE write that restarts a drain window two cycles before to two after its last cycle with DRAIN_STATUS read in the last cycle of the new window and the one after, one TB_COMMAND write with a snapshot, a set-time and a step of time base 0 and a step of time base 1, TB_EPOCH_LO read two cycles before to two after a step reaches the bus, a SWTX_SEND write in each of 64 cycles after the generated stream is released with a request held, and SWQ_DATA read back to back at three phases while records arrive. Every outcome is the Registers or Time bases chapter's, and the set-time, step and snapshot values come from the time unit's arithmetic and the time bus. Each SWTX_SEND write must be refused with the held request standing or be taken and sent, and both must occur in the window. Every software frame and record must arrive whole and in order. In Verilator it runs on the one-port block (``// block verilator: rtl/fz_ports1.f``), since it uses port 0 alone
-     - Registers chapter (Bus interface, Concurrent requests, Drain windows, Counters, Interrupts, Step epochs, Software transmit buffer), Time bases chapter (Commands, Snapshot), CPU path chapter (Software queue)
+     - requests that meet on one register or resource, each placed by cycle with accesses driven straight onto the AXI4-Lite pins. A read of DROP_NONE and a write of CONTROL bit 0 executed two cycles before to two after the counter's pulse (four cycles after a good frame's terminate), a read and a write of CLOCK_ID_LO offered up to two cycles apart, and a write of one to DRAIN_DONE executed three cycles before to two after its condition in cycle ``RESET_DRAIN_CYCLES``. After further resets ``o_irq`` must first be high in cycle ``RESET_DRAIN_CYCLES`` + 2, DRAIN_STATUS bit 0 must read one in cycle ``RESET_DRAIN_CYCLES`` − 1 and zero in the next, and DRAIN_DONE zero in cycle ``RESET_DRAIN_CYCLES`` and one in the next. A CTX_ROLE write restarts a drain window two cycles before to two after its last cycle with DRAIN_STATUS read in the last cycle of the new window and the one after. One TB_COMMAND write carries a snapshot, a set-time and a step of time base 0 and a step of time base 1, and TB_EPOCH_LO is read two cycles before to two after a step reaches the bus. SWQ_DATA is read back to back at three phases while records arrive. Every outcome is the Registers or Time bases chapter's, and the set-time, step and snapshot values come from the time unit's arithmetic and the time bus. Every software frame and record must arrive whole and in order.
+
+       For SWTX_SEND the generated stream is held and requests are written until one is held. That must be the fourth, since the generator keeps one frame taken and unsent and two requests pending, and a further write must be refused with SLVERR. After the release one more write is made in each of 64 cycles. The cycle in which the generator takes the held request shows at no pin, and the specification gives no latency from a take to a first beat while a frame is ahead, so the bench bounds it. A write executed up to the cycle after frame 0's first beat must be refused, one executed after frame 1's first beat must be accepted, the refused writes must all come before the accepted ones and meet them in adjacent cycles, and every accepted request must be sent as written. A write in the take cycle being refused and the next accepted is therefore checked only as that single step inside the bound, not against a known cycle. The pending count and the generator's ready are not seen either.
+
+       A Follow_Up report in the cycle of its credit's timeout is not tested. The report's cycle follows from the pins (the cycle after the Follow_Up's last beat), but the launch is not shown at a pin and the timeout falls anywhere from ``follow_up_timeout`` to ``follow_up_timeout`` + 4 cycles after it. A sweep of the release would find the step from no FOLLOW_UP_TIMEOUT gain to one gain, and a block that counted the meeting as a timeout would give the same step one cycle earlier, so no check of the rule could fail. In Verilator the bench runs on the one-port block (``// block verilator: rtl/fz_ports1.f``), since it uses port 0 alone
+     - Registers chapter (Bus interface, Concurrent requests, Drain windows, Counters, Interrupts, Step epochs, Software transmit buffer), Time bases chapter (Commands, Snapshot), CPU path chapter (Software queue, Software frames, Arbitration and output)
      - read and write offered together, clear and increment in one cycle, write of one and set in one cycle, window restarted in its last cycle, set-time with step, snapshot with commands
 
 The benches that use the stand-in under ``dv/top/selfcheck`` (an ideal delay line with the block's ports, an abort beat after reset and a simple register responder) check the testbench code itself. They are not part of ``make test``.

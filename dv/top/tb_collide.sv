@@ -220,35 +220,60 @@ module tb_collide;
     env.checks.check(terminate_cycle > seen_before, "frame terminate seen on port 0");
   endtask
 
-  // The interrupt status bit and its write of one. DRAIN_DONE is set once per reset, in the cycle
-  // after the post-reset window ends, and o_irq rises in the cycle after the bit. A first reset
-  // finds that cycle through o_irq, and six more execute the write of one in the cycles around it.
-  task automatic case_irq_clear();
-    longint condition;
-    logic [31:0] status;
-
+  // DRAIN_DONE holds its condition in cycle RESET_DRAIN_CYCLES, the first after the post-reset
+  // window, so the bit reads one from the cycle after and o_irq rises one cycle later still. One
+  // reset checks o_irq, four more read DRAIN_STATUS and IRQ_STATUS on either side of the edge, and
+  // six execute the write of one in the cycles around the condition.
+  task automatic reset_with_drain_done();
     env.assert_reset(8);
     run_edges(12);
     env.host.write(REG_IRQ_ENABLE, 32'(1) << IRQ_DRAIN_DONE);
+  endtask
+
+  task automatic case_irq_clear();
+    localparam longint CONDITION = RESET_DRAIN_CYCLES;
+    logic [31:0] status;
+
+    reset_with_drain_done();
     run_until_idle(1_000);
     run_edges(RESET_DRAIN_CYCLES + 20 - raw_cycle);
-    env.checks.check(irq_first >= 0, "o_irq rises after the post-reset window ends");
-    condition = irq_first - 2;
     env.checks.note($sformatf("o_irq first high in cycle %0d after a post-reset window of %0d cycles", irq_first,
                               RESET_DRAIN_CYCLES));
-    env.checks.check(condition == RESET_DRAIN_CYCLES - 1 || condition == RESET_DRAIN_CYCLES, $sformatf(
-                     "DRAIN_DONE condition in cycle %0d, at the end of a window of %0d cycles", condition,
-                     RESET_DRAIN_CYCLES));
+    env.checks.check(irq_first == CONDITION + 2, $sformatf(
+                     "o_irq first high in cycle %0d, two after the DRAIN_DONE condition in %0d (%0d)", CONDITION + 2,
+                     CONDITION, irq_first));
+
+    for (int probe = 0; probe <= 1; probe++)
+    for (int which = 0; which <= 1; which++) begin
+      access_t read;
+      longint read_cycle = which ? CONDITION + probe : CONDITION - 1 + probe;
+      logic [15:0] addr = which ? REG_IRQ_STATUS : REG_DRAIN_STATUS;
+      reset_with_drain_done();
+      raw_start();
+      raw_read(addr, read_cycle - 1);
+      while (raw_cycle < CONDITION + 4) run_edges(1);
+      raw_finish();
+      read = finished_at(addr, 0);
+      check_shown(read, which ? "IRQ_STATUS read" : "DRAIN_STATUS read");
+      env.checks.check(read.taken + 1 == read_cycle, $sformatf("read executes in cycle %0d (%0d)", read_cycle,
+                                                              read.taken + 1));
+      if (which)
+        env.checks.check(read.rdata[IRQ_DRAIN_DONE] === (read_cycle > CONDITION), $sformatf(
+                         "DRAIN_DONE read in cycle %0d gives %b", read_cycle, read.rdata[IRQ_DRAIN_DONE]));
+      else
+        env.checks.check(read.rdata[0] === (read_cycle < RESET_DRAIN_CYCLES), $sformatf(
+                         "post-reset window read in cycle %0d gives %b", read_cycle, read.rdata[0]));
+      env.checks.check(irq_first == CONDITION + 2, $sformatf("o_irq first high in cycle %0d beside a read (%0d)",
+                                                            CONDITION + 2, irq_first));
+    end
 
     for (int offset = -SWEEP - 1; offset <= SWEEP; offset++) begin
       access_t clear;
       longint executed;
-      env.assert_reset(8);
-      run_edges(12);
-      env.host.write(REG_IRQ_ENABLE, 32'(1) << IRQ_DRAIN_DONE);
+      reset_with_drain_done();
       raw_start();
-      raw_write(REG_IRQ_STATUS, 32'(1) << IRQ_DRAIN_DONE, condition + offset - 1);
-      while (raw_cycle < condition + offset + 4) run_edges(1);
+      raw_write(REG_IRQ_STATUS, 32'(1) << IRQ_DRAIN_DONE, CONDITION + offset - 1);
+      while (raw_cycle < CONDITION + offset + 4) run_edges(1);
       raw_finish();
       clear = finished_at(REG_IRQ_STATUS, 1);
       check_shown(clear, $sformatf("IRQ_STATUS clear %0d", offset));
@@ -257,9 +282,9 @@ module tb_collide;
                        "IRQ_STATUS clear executes in cycle %0d, the cycle after it is offered (%0d)", clear.offer + 1,
                        executed));
       read_register(REG_IRQ_STATUS, status);
-      env.checks.check(status[IRQ_DRAIN_DONE] === (executed <= condition), $sformatf(
+      env.checks.check(status[IRQ_DRAIN_DONE] === (executed <= CONDITION), $sformatf(
                        "DRAIN_DONE after a clear executed %0d cycles from its condition: %b, expected %b",
-                       executed - condition, status[IRQ_DRAIN_DONE], executed <= condition));
+                       executed - CONDITION, status[IRQ_DRAIN_DONE], executed <= CONDITION));
     end
   endtask
 
@@ -503,11 +528,13 @@ module tb_collide;
     return 32'(request_length(k)) | 32'(k % 2) << 12;
   endfunction
 
-  // A send request written while another is held, around the cycle in which the generator takes
-  // the held one. The stream is held and requests are written until one waits in SWTX_SEND, and one
-  // more is written in each cycle of a window after the release. The cycle of the take shows at no
-  // pin, so every write must either be refused with the held request standing or be taken and
-  // sent, and the window must hold both outcomes.
+  // A send request written around the cycle in which the generator takes a held one. With the
+  // stream held the generator keeps one software frame taken and unsent and two requests pending,
+  // so the fourth request waits in SWTX_SEND and a fifth is refused. After the release the generator
+  // takes request 1 for sending once frame 0 has begun to leave and the held request in the cycle
+  // after, which shows at no pin. A SWTX_SEND write is made in each cycle of a window. It must be
+  // refused up to the cycle after frame 0's first beat, accepted after frame 1's first beat, and
+  // the two outcomes must meet in adjacent cycles.
   task automatic case_send_held();
     localparam int WINDOW = 64;
     localparam int MOST_REQUESTS = 6;
@@ -515,6 +542,8 @@ module tb_collide;
     int taken = 0;
     int held_at = -1;
     bit taken_before = 0;
+    longint last_refused = -1;
+    longint first_taken = -1;
     logic [31:0] value;
 
     for (int buffer = 0; buffer < 2; buffer++)
@@ -524,8 +553,11 @@ module tb_collide;
     run_until_idle(5_000);
 
     for (int offset = 0; offset < WINDOW; offset++) begin
+      access_t refused_write;
       access_t request;
+      access_t writes[$];
       longint release_cycle;
+      longint executed;
       int first_frame = env.cpu_out.frames.size();
       int expected[$];
       int held = -1;
@@ -538,21 +570,28 @@ module tb_collide;
         read_register(REG_SWTX_SEND, value);
         if (value[31]) held = k;
       end
-      env.checks.check(held >= 0 && value[9:0] == 10'(request_length(held)), $sformatf(
-                       "a request held in SWTX_SEND while the stream is held (%08h)", value));
+      env.checks.check(held == 3 && value[9:0] == 10'(request_length(held)), $sformatf(
+                       "request 3 held in SWTX_SEND behind one frame taken and two pending (%0d, %08h)", held, value));
       env.checks.check(held_at < 0 || held == held_at, "the same request waits in every trial");
       held_at = held;
 
       raw_start();
-      release_cycle = raw_cycle + 4;
+      release_cycle = raw_cycle + 10;
+      raw_write(REG_SWTX_SEND, send_word(held + 2), release_cycle - 6);
       raw_write(REG_SWTX_SEND, send_word(held + 1), release_cycle + offset);
       while (raw_cycle < release_cycle) run_edges(1);
       env.cpu_out.ready_percent = 100;
       raw_finish();
-      request = finished_at(REG_SWTX_SEND, 1);
+      foreach (finished[i]) if (finished[i].write) writes.push_back(finished[i]);
+      refused_write = writes[0];
+      request = writes[1];
+      env.checks.check(refused_write.shown == refused_write.offer && refused_write.answered <= release_cycle,
+                       "request written with the stream held shown in its cycle");
+      env.checks.check(refused_write.resp === 2'b10, $sformatf(
+                       "request written while request %0d is held and the stream held refused with SLVERR (%b)", held,
+                       refused_write.resp));
       env.checks.check(request.shown == request.offer, "next request shown in its cycle");
-      env.checks.check(request.resp === 2'b00 || request.resp === 2'b10, $sformatf(
-                       "next request answered OKAY or SLVERR (%b)", request.resp));
+      executed = request.answered - 1;
       if (request.resp === 2'b00) taken++;
       else refused++;
       env.checks.check(!(taken_before && request.resp !== 2'b00), $sformatf(
@@ -574,10 +613,34 @@ module tb_collide;
         env.checks.check(same, $sformatf("software frame of request %0d leaves as written, %0d octets", k,
                                          request_length(k)));
       end
+
+      // bounds on the take of the held request, one cycle after the take of request 1
+      if (env.cpu_out.frames.size() - first_frame >= 2) begin
+        longint frame_0_first = env.cycle_of(env.cpu_out.frames[first_frame].first_cycle);
+        longint frame_1_first = env.cycle_of(env.cpu_out.frames[first_frame+1].first_cycle);
+        if (offset == 0)
+          env.checks.note($sformatf("frame 0 in cycles %0d to %0d after the release, frame 1 from %0d",
+                                    frame_0_first - release_cycle,
+                                    env.cycle_of(env.cpu_out.frames[first_frame].last_cycle) - release_cycle,
+                                    frame_1_first - release_cycle));
+        if (executed <= frame_0_first + 1)
+          env.checks.check(request.resp === 2'b10, $sformatf(
+                           "SWTX_SEND write executed %0d cycles after frame 0's first beat refused (%b)",
+                           executed - frame_0_first, request.resp));
+        if (executed > frame_1_first)
+          env.checks.check(request.resp === 2'b00, $sformatf(
+                           "SWTX_SEND write executed %0d cycles after frame 1's first beat accepted (%b)",
+                           executed - frame_1_first, request.resp));
+        if (request.resp === 2'b10) last_refused = executed - frame_0_first;
+        else if (first_taken < 0) first_taken = executed - frame_0_first;
+      end
     end
     env.checks.note($sformatf("request %0d waited in SWTX_SEND, the next was refused %0d times and taken %0d times",
                               held_at, refused, taken));
-    env.checks.check(refused > 0 && taken > 0, "the window met the take of the held request");
+    env.checks.note($sformatf("last refused write %0d cycles after frame 0's first beat, first accepted %0d", last_refused,
+                              first_taken));
+    env.checks.check(refused > 0 && taken > 0 && first_taken == last_refused + 1,
+                     "the window met the take of the held request, one cycle between the outcomes");
   endtask
 
   // SWQ_DATA pops against the arrival of records. Four Announce records wait in the queue, four more
