@@ -368,8 +368,8 @@ package fz_model_pkg;
           ((cfg.tb[tb].tc_mode == TC_E2E && parsed.ptp.msg_type inside {MSG_SYNC, MSG_DELAY_REQ}) ||
            (cfg.tb[tb].tc_mode == TC_P2P && parsed.ptp.msg_type == MSG_SYNC));
 
-      // edits
-      if (parsed.early_ok) begin
+      // edits, whose correction apply waits for the whole common header to be read (o_hdr_valid)
+      if (parsed.early_ok && parsed.ptp_seen >= 36) begin
         if (result.own && parsed.ptp.msg_type == MSG_SYNC && !parsed.ptp.two_step()) begin
           result.one_step_sync = 1;
           result.out = edit_one_step(data, parsed, result.egress, result.no_trailer);
