@@ -619,6 +619,10 @@ Test plan
      - on every port both ways, 80 bursts of one to six runts of 1 to 15 words and crowds of runts nine or ten words apart ahead of a whole Sync (with and without a terminate, with error characters, starts two words apart, a start with no terminate, a terminate with no start) between one-step, two-step and transparent Syncs over Ethernet, UDP/IPv4 and UDP/IPv6, half inside the post-reset drain window. Every word on ``o_mac_rx`` and ``o_pcs_tx`` equals the model of the shims' requests and the edit engine's two request sets, every data and control lane, and every port counter (drop reasons, ``TX_DRAINED``, ``TX_NO_TRAILER``, ``RX_EDIT_REFUSED``, ``TX_EDIT_REFUSED``), every global counter and STORE_OCCUPANCY read over AXI4-Lite equal the model. The run fails unless the model predicts refusals, drain spoils and edits with a set
      - Edit engine chapter (Request sets, Short frames, FCS), Receive shim and Transmit shim chapters (Request timing, Drain), Receive parsing chapter (Framing, drop reasons of runts), invariant on malformed frames
      - runts of every length, refused frames, cut frames with a spoil request
+   * - ``tb_malformed``
+     - on every port in both directions, event and general messages of every type over Ethernet (untagged, one tag, two tags), UDP/IPv4 and UDP/IPv6, each with one fault that a receive check names: versionPTP, messageLength below its type or past the frame or UDP length, an unmapped domain, IPv4 options, a first IPv4 fragment, a UDP length that differs from the IP payload, IPv6 extension headers, an error character inside the frame or in place of the terminate, a body cut short under a correct FCS, and a wrong FCS. Other frames stop being PTP through a changed EtherType (also a length below 0x0600), an unknown outer TPID, an inner 0x88A8 tag or a third tag, the IP protocol, the UDP destination port, the IP version, a later IPv4 fragment or an IHL below 5. Each of 110 rounds sends one frame per port and direction. After each round every port and global counter, DRAIN_STATUS, IRQ_STATUS, IRQ_PENDING, TB_STATUS, SWQ_STATUS, SWTX_STATUS, the first word of both timestamp records, PORT_PEER_STATUS and PORT_LINK_DELAY of every port, TB_EPOCH_LO of every time base and STORE_OCCUPANCY of every bank must read as before, except the receive drop counter of the model's reason, which gains exactly one (none for a frame that is not PTP). The reason that the chapter gives for each fault must agree with the model's. Every frame must leave 12 cycles later equal to the receive or transmit model's frame, including the transparent edit of an E2E time base where the model makes one (a bad FCS stays bad), and a frame with an error character must leave as it entered. No measurement may reach the servo and no frame may appear on the generated stream. Three rounds of good frames then show that a received Sync raises DROP_NONE and STORE_OCCUPANCY, a Follow_Up raises DROP_NONE, and a transmitted Sync fills the software timestamp record. Frames with an error character are sent only in a time base without transparent edits, and the CPU path does not see these frames
+     - Receive parsing chapter (Recognition, Checks and drop reasons), Receive shim chapter (Transparent edit, Timestamp insertion), Transmit shim chapter (Classification, Timestamp insertion), invariant on malformed frames
+     - each drop reason and each change that stops a frame being PTP, in every encapsulation, on every port, both ways
    * - ``tb_tc``
      - end-to-end transparent time base, Syncs and Delay_Reqs in every encapsulation flooded from port 0 to seven ports with random residence, roles rewritten while copies wait in the switch, a disabled port among the egress ports. Every output frame equals the model, every copy gains exactly its residence, zero IPv4 checksums stay zero, and one IPv4 and one IPv6 copy are planned so that the updated checksum computes to zero and must leave as 0xFFFF. Copies inside the post-reset drain window (with the default window) must leave with the FCS spoiled and be counted
      - design review findings 1 (as changed to a per-time-base mode) and 4, transparent-clock invariant, drain window

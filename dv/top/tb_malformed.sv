@@ -34,6 +34,7 @@ module tb_malformed;
     DAMAGE_IPV6_EXTENSION,
     DAMAGE_XGMII,
     DAMAGE_TRUNCATED,
+    DAMAGE_SHORT_HEADER,
     DAMAGE_FCS,
     DAMAGE_ETHERTYPE,
     DAMAGE_TPID,
@@ -105,6 +106,7 @@ module tb_malformed;
       DAMAGE_IPV6_EXTENSION: drop = DROP_IPV6_EXT;
       DAMAGE_XGMII: drop = DROP_XGMII;
       DAMAGE_TRUNCATED: drop = is_ip(item.carrier) ? DROP_UDP_LEN : DROP_LEN_FRAME;
+      DAMAGE_SHORT_HEADER: drop = DROP_LEN_FRAME;
       DAMAGE_FCS: drop = DROP_FCS;
       DAMAGE_NONE: drop = DROP_NONE;
       default: return 0;
@@ -186,7 +188,7 @@ module tb_malformed;
       DAMAGE_UDP_PORT: frame.udp_dst = item.event_msg ? 16'd318 : 16'd321;
       default: ;
     endcase
-    frame.no_pad = item.damage == DAMAGE_TRUNCATED;
+    frame.no_pad = item.damage inside {DAMAGE_TRUNCATED, DAMAGE_SHORT_HEADER};
     data = frame.build();
     offset = ip_offset(data);
 
@@ -211,6 +213,12 @@ module tb_malformed;
         int keep;
         parsed = parse_frame(data);
         keep = parsed.ptp_off + 38 + $urandom_range(frame.ptp.natural_len() - 39);
+        while (data.size() > keep) void'(data.pop_back());
+      end
+      DAMAGE_SHORT_HEADER: begin
+        int keep;
+        parsed = parse_frame(data);
+        keep = parsed.ptp_off + $urandom_range(4, 33);
         while (data.size() > keep) void'(data.pop_back());
       end
       default: ;
@@ -360,9 +368,9 @@ module tb_malformed;
                                      result.spoiled));
           outcomes[$sformatf("transmit %s drop %0d", result.parsed.is_ptp ? "PTP" : "other", result.parsed.drop)]++;
           if (result.insert) tx_timestamps = 1;
-          if (result.transparent && result.parsed.early_ok) tx_edited++;
+          tx_edited += result.out != data;
           if (sent.error_char) begin
-            env.checks.check(!(result.transparent && result.parsed.early_ok) && same_framing(sent, seen),
+            env.checks.check(result.out == data && same_framing(sent, seen),
                              $sformatf("%s: port %0d frame with an error character towards the PCS as it entered",
                                        where, p));
           end else begin
@@ -419,7 +427,7 @@ module tb_malformed;
   task automatic run_test();
     fz_config_writer writer;
     harness_setup("tb_malformed");
-    watchdog_edges = 1_500_000;
+    watchdog_edges = 500_000;
     rx_model = new();
     tx_model = new();
     setup_config();
