@@ -620,7 +620,7 @@ Test plan
      - Edit engine chapter (Request sets, Short frames, FCS), Receive shim and Transmit shim chapters (Request timing, Drain), Receive parsing chapter (Framing, drop reasons of runts), invariant on malformed frames
      - runts of every length, refused frames, cut frames with a spoil request
    * - ``tb_malformed``
-     - on every port in both directions, event and general messages of every type over Ethernet (untagged, one tag, two tags), UDP/IPv4 and UDP/IPv6, each with one fault that a receive check names: versionPTP, messageLength below its type or past the frame or UDP length, an unmapped domain, IPv4 options, a first IPv4 fragment, a UDP length that differs from the IP payload, IPv6 extension headers, an error character inside the frame or in place of the terminate, a body cut short under a correct FCS, and a wrong FCS. Other frames stop being PTP through a changed EtherType (also a length below 0x0600), an unknown outer TPID, an inner 0x88A8 tag or a third tag, the IP protocol, the UDP destination port, the IP version, a later IPv4 fragment or an IHL below 5. Each of 110 rounds sends one frame per port and direction. After each round every port and global counter, DRAIN_STATUS, IRQ_STATUS, IRQ_PENDING, TB_STATUS, SWQ_STATUS, SWTX_STATUS, the first word of both timestamp records, PORT_PEER_STATUS and PORT_LINK_DELAY of every port, TB_EPOCH_LO of every time base and STORE_OCCUPANCY of every bank must read as before, except the receive drop counter of the model's reason, which gains exactly one (none for a frame that is not PTP). The reason that the chapter gives for each fault must agree with the model's. Every frame must leave 12 cycles later equal to the receive or transmit model's frame, including the transparent edit of an E2E time base where the model makes one (a bad FCS stays bad), and a frame with an error character must leave as it entered. No measurement may reach the servo and no frame may appear on the generated stream. Three rounds of good frames then show that a received Sync raises DROP_NONE and STORE_OCCUPANCY, a Follow_Up raises DROP_NONE, and a transmitted Sync fills the software timestamp record. Frames with an error character are sent only in a time base without transparent edits, and the CPU path does not see these frames
+     - on every port in both directions, event and general messages of every type over Ethernet (untagged, one tag, two tags), UDP/IPv4 and UDP/IPv6, each with one fault that a receive check names: versionPTP, messageLength below its type or past the frame or UDP length, an unmapped domain, IPv4 options, a first IPv4 fragment, a UDP length that differs from the IP payload, IPv6 extension headers, an error character inside the frame or in place of the terminate, a frame cut inside its common header or inside the body under a correct FCS, and a wrong FCS. Other frames stop being PTP through a changed EtherType (also a length below 0x0600), an unknown outer TPID, an inner 0x88A8 tag or a third tag, the IP protocol, the UDP destination port, the IP version, a later IPv4 fragment or an IHL below 5. Each of 120 rounds sends one frame per port and direction, and the message type and time base turn with the port, so every fault meets every message type. After each round every port and global counter, DRAIN_STATUS, IRQ_STATUS, IRQ_PENDING, TB_STATUS, SWQ_STATUS, SWTX_STATUS, the first word of both timestamp records, PORT_PEER_STATUS and PORT_LINK_DELAY of every port, TB_EPOCH_LO of every time base and STORE_OCCUPANCY of every bank must read as before, except the receive drop counter of the model's reason, which gains exactly one (none for a frame that is not PTP). The reason that the chapter gives for each fault must agree with the model's. Every frame must leave 12 cycles later equal to the receive or transmit model's frame, including the transparent edit of an E2E time base where the model makes one (a bad FCS stays bad), and a frame with an error character must leave as it entered. No measurement may reach the servo and no frame may appear on the generated stream. Three rounds of good frames then show that a received Sync raises DROP_NONE and STORE_OCCUPANCY, a Follow_Up raises DROP_NONE, and a transmitted Sync fills the software timestamp record. Frames with an error character are sent only in a time base without transparent edits, and the CPU path does not see these frames
      - Receive parsing chapter (Recognition, Checks and drop reasons), Receive shim chapter (Transparent edit, Timestamp insertion), Transmit shim chapter (Classification, Timestamp insertion), invariant on malformed frames
      - each drop reason and each change that stops a frame being PTP, in every encapsulation, on every port, both ways
    * - ``tb_tc``

@@ -12,6 +12,8 @@ module tb_malformed;
   localparam int TB_TC = 1;
   localparam logic [63:0] CLOCK_ID = 64'h00AA_BBFF_FECC_DD00;
   localparam int SETTLE_CYCLES = SHIM_LATENCY + 64;
+  localparam logic [15:0] REG_IRQ_PENDING = 16'h0018;
+  localparam logic [15:0] REG_SWTX_STATUS = 16'h0104;
 
   typedef enum int {
     CARRIER_UNTAGGED,
@@ -247,8 +249,8 @@ module tb_malformed;
       addresses.push_back(port_reg(p, PORT_LINK_DELAY));
     end
     for (int t = 0; t < NUM_DOMAINS; t++) addresses.push_back(tb_reg(t, TB_EPOCH_LO));
-    addresses.push_back(16'h0018);
-    addresses.push_back(16'h0104);
+    addresses.push_back(REG_IRQ_PENDING);
+    addresses.push_back(REG_SWTX_STATUS);
     addresses.push_back(REG_SW_TS);
     addresses.push_back(REG_INPUT_TS);
   endfunction
