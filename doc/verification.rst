@@ -150,6 +150,33 @@ Lines at the head of a file list steer the runner.
 
 ``FULL=1`` leaves out the ``args`` and ``block`` lines, so every bench runs its whole stimulus on its own block. ``make regress`` runs ``make test`` with ``FULL=1`` and ``LONG=1`` into ``build/regress``, which is every bench in full in both simulators, ``tb_pps_loop`` included. It is not part of CI.
 
+``make regress`` has been run once, on the RTL of the branch point of this revision, with ``nice -n 15 make regress TEST_JOBS=3 VERILATOR_BUILDS=1 VERILATOR_JOBS=3`` on the eight-core host while other work held it at a load average of 13 to 37 and at times left no free memory. It ended with ``137 passed, 77 failed`` after 6,422 s of wall time and 11,220 s of processor time as the runner counts it (``build/regress/test/times.tsv``).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 13 13 26 26
+
+   * - simulator
+     - passed
+     - failed
+     - of which build stopped
+     - processor seconds
+   * - the simulator
+     - 107
+     - 0
+     - 0
+     - 4,865 (runs)
+   * - Verilator
+     - 30
+     - 77
+     - 76
+     - 3,479 (runs), 2,876 (builds)
+
+Every bench passed in the simulator, ``tb_pps_loop`` included (4 simulated seconds, 763 s of processor time and 1,981 s of wall time). In Verilator the other unit benches, ``tb_env`` and the tests of the lean block and of the blocks of one, two and four ports passed. The other 77 failures are not failures of the design:
+
+* The shared Verilator build of the default block, which the other 76 top-level benches need, was started on one job, since the two runs of ``tb_pps_loop`` held the other two cores, and a build keeps the jobs it is started with. After 49 minutes it had compiled 5 of its 403 C++ files and held 3.3 GB on a host out of memory, and it was stopped by hand so that the builds queued behind it could start. Those 76 benches were therefore not run in Verilator, and this run gives no Verilator result for the default block and no full Verilator run of the servo benches on eight ports. The processor time of the stopped build (about 700 s) is not in the figures above.
+* ``tb_pps_loop`` reached its wall-clock limit of 5,400 s after 3,151 s of processor time. The last progress line in its log is cycle 50,331,648 of the 937,508,283 of its 4 simulated seconds, and what it printed after that was lost with the process. ``make regress`` builds it with the flags of ``make test`` (``-O0``, line and user coverage), which ran about 16,000 cycles a processor second, where ``make pps-servo`` builds it at ``-O3`` without coverage. At that rate the whole run needs about 59,000 processor seconds in Verilator, so the failure comes from the bench's build and wall-clock limit and is not a kill by its cycle watchdog.
+
 Wall-clock limits
 ~~~~~~~~~~~~~~~~~
 
@@ -223,7 +250,7 @@ Every bench runs in full in the simulator in CI. In Verilator, which is there fo
      - one port, whole stimulus
      - eight ports, whole stimulus
 
-``make coverage-full`` runs the benches that a line shortens in Verilator, in full and on their own block, into ``build/full``, and compares the two sets of runs, each merged with the other Verilator runs of ``make test`` (which must have run). It writes the line, branch and cover points that only one of the two sets hits to ``build/full/compare.txt``. It has not been run yet, so the points that only the full Verilator runs hit are not known, and ``make coverage`` has not yet judged a CI run with the shortened benches in place.
+``make coverage-full`` runs the benches that a line shortens in Verilator, in full and on their own block, into ``build/full``, and compares the two sets of runs, each merged with the other Verilator runs of ``make test`` (which must have run). It writes the line, branch and cover points that only one of the two sets hits to ``build/full/compare.txt``. It has not been run. It needs the Verilator runs of ``make test`` first, which took 20,281 s of processor time in runs and 5,163 s in builds in the run described under CI, and its own full runs need the shared Verilator build of the default block, which did not finish in the ``make regress`` run described under Running. The points that only the full Verilator runs hit are therefore not known, and ``make coverage`` has not yet judged a CI run with the shortened benches in place.
 
 CI
 ~~

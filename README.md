@@ -121,6 +121,7 @@ figures are pre-layout, at the ASAP7 slow corner.
 | synthesis, 312.5 MHz, whole default design | no negative slack | 920,974 cells, 229,580 registers, 153,993 um2, worst slack +169.9 ps, no failing endpoint, on the RTL before notifications were held in the bank (not rerun since) | `make synth` |
 | 1PPS-steered time base | within the servo chapter's bound once settled (-1.1 ns to +4.3 ns) | three-unit slice, 4 simulated seconds at 0.1 ppb, every measurement and command equal to the NumPy model, time error 0.1 to 0.3 ns at the settled edges | `make pps-servo` (simulator) |
 | every test in both simulators | self-checking tests pass | 210 of 210 runs pass (105 benches, each in Verilator and the simulator), none listed as a known issue | `make test` |
+| every bench in full in both simulators | self-checking tests pass | not met: 137 passed, 77 failed; all 107 benches passed in the simulator, and in Verilator 30 passed, 76 were not run because the shared build of the default block was stopped unfinished, and `tb_pps_loop` reached its wall-clock limit (verification chapter, Running) | `make regress` |
 | coverage | 90 % of line points and 90 % of branch points of `rtl/`, every exclusion with its reason, every cover point of the test plan hit | 1,008 of 1,025 line points (98.3 %) and 1,234 of 1,268 branch points (97.3 %) over the 105 Verilator runs of the CI run below, 9 points excluded for 2 reasons; 321 of 324 cover points hit, the other three being the NOTE_OVERFLOW interrupt bins, since removed because no stimulus reaches them (the gate itself failed in that run, see below) | `make coverage` |
 | formal proofs | each property proved, or bounded with its depth stated | 26 proved, 3 bounded (depths 28, 30 and 40), none failed, 481 s of processor time | `make formal` |
 | CI time | about half an hour on eight cores, about 7,200 processor seconds | missed: 4,382 s (73 minutes) of wall time and 30,764 s of processor time on eight cores, of which `make test` took 4,052 s and 29,439 s | `.ci/run` |
