@@ -157,6 +157,9 @@ module tb_e2e;
 
   task automatic run_test();
     int phase = 0;
+    // +tag_rotation runs each encapsulation and step mode with one tag count instead of all three,
+    // six phases in place of eighteen, for the gate-level run
+    bit tag_rotation = $test$plusargs("tag_rotation");
     harness_setup("tb_e2e");
     watchdog_edges = RESET_DRAIN_CYCLES + 1_500_000;
     rx_model = new();
@@ -182,7 +185,8 @@ module tb_e2e;
         // a build without IPv6 does not time UDP/IPv6 frames
         if (!USE_IPV6 && fz_enc_e'(enc) == ENC_IPV6) continue;
         for (int vlans = 0; vlans < 3; vlans++)
-        run_phase(fz_enc_e'(enc), vlans, two_step[0], phase++);
+        if (!tag_rotation || vlans == (two_step + enc) % 3)
+          run_phase(fz_enc_e'(enc), vlans, two_step[0], phase++);
       end
     run_edges(2_000);
 
