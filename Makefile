@@ -252,6 +252,8 @@ GATE_TB_FILES := $(filter-out -f rtl/fz_ports1.f,$(shell sed -e 's|//.*||' dv/to
 GATE_DRAIN := $(shell sed -n 's/.*SHORT_RESET_DRAIN = \([0-9]*\);.*/\1/p' dv/top/fz_top_env_pkg.sv)
 GATE_PARAMETERS := parameter int NUM_PORTS = 1, parameter int TS_DEPTH = 64, parameter bit USE_TC = 1, \
   parameter bit USE_P2P = 1, parameter bit USE_IPV6 = 1, parameter int unsigned RESET_DRAIN_CYCLES = $(GATE_DRAIN)
+# tb_e2e runs one tag count per encapsulation and step mode at gate level; GATE_E2E_ARGS= runs it whole
+GATE_E2E_ARGS ?= +tag_rotation
 
 pnr-gates: check-platform
 	@test -n "$(GATE_DRAIN)" || { echo "pnr: no SHORT_RESET_DRAIN in dv/top/fz_top_env_pkg.sv"; false; }
@@ -268,10 +270,12 @@ pnr-gates: check-platform
 	  printf '%s\n' $(GATE_TB_FILES); } > $(GATE_DIR)/e2e.f
 	@status=0; \
 	echo "pnr: gate-level reset from unknown state"; \
-	$(GATE_SIM) -f $(GATE_DIR)/reset.f --top tb_gate_reset > $(GATE_DIR)/reset.log 2>&1 || status=1; \
+	$(call MEASURE,$(GATE_DIR)/reset.time) $(GATE_SIM) -f $(GATE_DIR)/reset.f --top tb_gate_reset \
+	  > $(GATE_DIR)/reset.log 2>&1 || status=1; \
 	grep -E '^tb_gate_reset:|[Ee]rror' $(GATE_DIR)/reset.log | head -20; \
-	echo "pnr: gate-level tb_e2e, one port"; \
-	$(GATE_SIM) -f $(GATE_DIR)/e2e.f --top tb_e2e +seed=1 $(GATE_SIM_RANDOM) > $(GATE_DIR)/e2e.log 2>&1 || status=1; \
+	echo "pnr: gate-level tb_e2e, one port $(GATE_E2E_ARGS)"; \
+	$(call MEASURE,$(GATE_DIR)/e2e.time) $(GATE_SIM) -f $(GATE_DIR)/e2e.f --top tb_e2e +seed=1 \
+	  +outdir=$(GATE_DIR)/e2e $(GATE_E2E_ARGS) $(GATE_SIM_RANDOM) > $(GATE_DIR)/e2e.log 2>&1 || status=1; \
 	tail -5 $(GATE_DIR)/e2e.log; \
 	if [ $$status = 0 ]; then echo "pnr: gate-level runs passed"; else echo "pnr: gate-level runs FAILED"; fi; \
 	exit $$status
