@@ -254,6 +254,9 @@ GATE_PARAMETERS := parameter int NUM_PORTS = 1, parameter int TS_DEPTH = 64, par
   parameter bit USE_P2P = 1, parameter bit USE_IPV6 = 1, parameter int unsigned RESET_DRAIN_CYCLES = $(GATE_DRAIN)
 # tb_e2e runs one tag count per encapsulation and step mode at gate level; GATE_E2E_ARGS= runs it whole
 GATE_E2E_ARGS ?= +tag_rotation
+# The netlist starts tb_e2e from unknown state, as it does tb_gate_reset, because the random start
+# runs the netlist at less than an eighth of the pace. GATE_E2E_RANDOM=1 gives it the random start.
+GATE_E2E_RANDOM ?=
 
 pnr-gates: check-platform
 	@test -n "$(GATE_DRAIN)" || { echo "pnr: no SHORT_RESET_DRAIN in dv/top/fz_top_env_pkg.sv"; false; }
@@ -275,7 +278,8 @@ pnr-gates: check-platform
 	grep -E '^tb_gate_reset:|[Ee]rror' $(GATE_DIR)/reset.log | head -20; \
 	echo "pnr: gate-level tb_e2e, one port $(GATE_E2E_ARGS)"; \
 	$(call MEASURE,$(GATE_DIR)/e2e.time) $(GATE_SIM) -f $(GATE_DIR)/e2e.f --top tb_e2e +seed=1 \
-	  +outdir=$(GATE_DIR)/e2e $(GATE_E2E_ARGS) $(GATE_SIM_RANDOM) > $(GATE_DIR)/e2e.log 2>&1 || status=1; \
+	  +outdir=$(GATE_DIR)/e2e $(GATE_E2E_ARGS) $(if $(GATE_E2E_RANDOM),$(GATE_SIM_RANDOM)) \
+	  > $(GATE_DIR)/e2e.log 2>&1 || status=1; \
 	tail -5 $(GATE_DIR)/e2e.log; \
 	if [ $$status = 0 ]; then echo "pnr: gate-level runs passed"; else echo "pnr: gate-level runs FAILED"; fi; \
 	exit $$status
