@@ -1362,7 +1362,7 @@ Gate level
 
 ``make pnr-gates`` runs two tests on the synthesized one-port block (``rtl/fz_ports1.f``) in the simulator, with the ASAP7 cell models and no timing checks. The one-port build stands in for the default block, whose netlist is too large for a gate-level run in reasonable time. The RAM wrappers ``fz_ram_1p`` and ``fz_ram_1r1w`` are left as boxes in this synthesis and run as their behavioural model, since the macros have no simulation model. The time unit and the servo are kept whole, so that the testbench's probes of their ports still reach them. Everything else is the flat netlist. The netlist is synthesized with the testbench's short post-reset drain window (``SHORT_RESET_DRAIN``, 1,024 cycles, read from the testbench package), so that the model's predictions hold for it.
 
-``make pnr-gates-routed`` runs the same two tests on the routed netlist of the laid-out block (``PNR_BUILD`` selects the build). There the memory macros are instances in the netlist, and ``dv/gate/fz_gate_macros.sv`` gives each macro name the RAM wrapper's behavioural model at the macro's size. The routed netlist keeps the block's own drain window of 2^19 cycles, so ``tb_e2e`` is built with ``FZ_DEFAULT_DRAIN`` and waits it out, and its run is stopped after an hour.
+``make pnr-gates-routed`` runs the same two tests on the routed netlist of the laid-out block (``PNR_BUILD`` selects the build). There the memory macros are instances in the netlist, and ``dv/gate/fz_gate_macros.sv`` gives each macro name the RAM wrapper's behavioural model at the macro's size. The routed netlist keeps the block's own drain window of 2^19 cycles, so ``tb_e2e`` is built with ``FZ_DEFAULT_DRAIN`` and waits it out, and its run is stopped after an hour. That run keeps the random start and all 18 phases.
 
 .. list-table::
    :header-rows: 1
@@ -1373,13 +1373,42 @@ Gate level
    * - ``tb_gate_reset`` (``dv/gate``)
      - The netlist starts from unknown state, with no random start, and every input idle (XGMII idle on every lane, no valid on any stream or AXI channel, every ready high). Reset is held for 16 cycles. In each of the 2,000 cycles after reset ends, every valid, ready and last output, ``o_irq``, every ``o_pps`` bit and every XGMII control lane (``o_mac_rx`` and ``o_pcs_tx``) must be 0 or 1. Any X or Z fails the test, which names the first outputs found. ``NUM_PORTS`` follows the netlist.
    * - ``tb_e2e`` on the netlist
-     - The one-port run of ``tb_e2e`` (``dv/top/tb_ports1_e2e.f``) with the netlist in place of the source, from a random start as ``make test`` runs it. The netlist's top module gets the block's parameters as unused declarations, so that the testbench instantiates it unchanged.
+     - The one-port run of ``tb_e2e`` (``dv/top/tb_ports1_e2e.f``) with the netlist in place of the source, from unknown state as in ``tb_gate_reset``, and with ``+tag_rotation``. That plusarg runs each encapsulation in both step modes with one tag count (none, one and two in turn), which gives 6 of the 18 phases and 12 exchanges, with the same checks in each phase. The shortened run still holds a negative Sync correctionField, a negative Follow_Up correctionField, a Delay_Resp correction that makes the path delay negative and the large asymmetry. The netlist's top module gets the block's parameters as unused declarations, so that the testbench instantiates it unchanged.
 
 The gate-level runs are not part of CI and run only in the simulator, not in Verilator.
 
 A first run of ``tb_gate_reset`` failed. ``o_cpu_out_tlast`` was X in 1,999 of the 2,000 cycles after reset, because the generated stream's last flag was read from the generator's output queue, whose array has no reset, and the RAM wrapper's assertion on a known enable fired at the first clock edge of reset in the two software transmit buffers of the generator, whose write enable came from registers that the reset had not yet set. The generator now holds ``tlast`` low while ``tvalid`` is low and keeps the buffers' write enables low in reset.
 
-With these changes ``make pnr-gates`` passed ``tb_gate_reset`` on a netlist of 284,580 cells: 21 control outputs were known in each of the 2,000 cycles after reset and no assertion fired. In the same run ``tb_e2e`` had not finished when its results were last read, after about 60 minutes of wall time and 9 minutes of processor time on a host loaded far past its eight cores, and had reported no check by then. ``make pnr-gates-routed`` has not been run, because no layout of the block was complete.
+With these changes ``make pnr-gates`` passed ``tb_gate_reset`` on a netlist of 284,580 cells, but ``tb_e2e`` on the netlist, then from the random start and with all 18 phases, did not finish. The random start made the netlist slow. Started from it, the netlist had not reached the first frame of ``tb_e2e`` (cycle 3,642) after more than 130 s of processor time spent in simulation, and ``tb_gate_reset`` with the random start had not finished its 2,016 cycles after more than 40 s, against about 5 s from unknown state. From unknown state ``tb_e2e`` runs at about 600 cycles per processor second. The full stimulus is 259,418 cycles, against 89,149 with ``+tag_rotation`` (both counted on the source in the simulator with seed 1, where the shortened run passed with 64 checks). ``GATE_E2E_RANDOM=1`` gives the netlist the random start again, and ``GATE_E2E_ARGS=`` runs all 18 phases.
+
+``make pnr-gates`` then passed both tests, each run on one core of a host with a load average of about 25. The times are those of the make target's own measurement of each step.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 44 12 10 10
+
+   * - step
+     - result
+     - cycles
+     - processor time
+     - wall time
+   * - synthesis of the one-port block
+     - 293,632 cells, 83,662 of them registers
+     -
+     - 134 s
+     - 319 s
+   * - ``tb_gate_reset``
+     - passed, 21 control outputs known in each of the 2,000 cycles after reset, no assertion fired
+     - 2,016
+     - 19 s
+     - 48 s
+   * - ``tb_e2e`` with ``+tag_rotation``
+     - passed, 64 checks, 12 exchanges (2 with a negative path delay), pcap checks of 42 link frames and 12 generated frames clean
+     - 89,149
+     - 171 s
+     - 442 s
+
+The tests were not run on the netlist with the random start to the end. At the pace measured with it (under 30 cycles per processor second), ``make pnr-gates-routed`` cannot get past the routed netlist's drain window of 2^19 cycles within its hour, so its ``tb_e2e`` will end at the time limit until its start changes as well. ``make pnr-gates-routed`` has not been run, because no layout of the block was complete.
 
 Mutants
 =======
