@@ -252,8 +252,9 @@ GATE_TB_FILES := $(filter-out -f rtl/fz_ports1.f,$(shell sed -e 's|//.*||' dv/to
 GATE_DRAIN := $(shell sed -n 's/.*SHORT_RESET_DRAIN = \([0-9]*\);.*/\1/p' dv/top/fz_top_env_pkg.sv)
 GATE_PARAMETERS := parameter int NUM_PORTS = 1, parameter int TS_DEPTH = 64, parameter bit USE_TC = 1, \
   parameter bit USE_P2P = 1, parameter bit USE_IPV6 = 1, parameter int unsigned RESET_DRAIN_CYCLES = $(GATE_DRAIN)
-# tb_e2e runs one tag count per encapsulation and step mode at gate level; GATE_E2E_ARGS= runs it whole
-GATE_E2E_ARGS ?= +tag_rotation
+# tb_e2e runs whole at gate level; GATE_E2E_ARGS=+tag_rotation runs one tag count per encapsulation
+# and step mode, a third of the cycles
+GATE_E2E_ARGS ?=
 # The netlist starts tb_e2e from unknown state, as it does tb_gate_reset, because the random start
 # runs the netlist at less than an eighth of the pace. GATE_E2E_RANDOM=1 gives it the random start.
 GATE_E2E_RANDOM ?=
