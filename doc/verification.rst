@@ -1373,15 +1373,15 @@ Gate level
    * - ``tb_gate_reset`` (``dv/gate``)
      - The netlist starts from unknown state, with no random start, and every input idle (XGMII idle on every lane, no valid on any stream or AXI channel, every ready high). Reset is held for 16 cycles. In each of the 2,000 cycles after reset ends, every valid, ready and last output, ``o_irq``, every ``o_pps`` bit and every XGMII control lane (``o_mac_rx`` and ``o_pcs_tx``) must be 0 or 1. Any X or Z fails the test, which names the first outputs found. ``NUM_PORTS`` follows the netlist.
    * - ``tb_e2e`` on the netlist
-     - The one-port run of ``tb_e2e`` (``dv/top/tb_ports1_e2e.f``) with the netlist in place of the source, from unknown state as in ``tb_gate_reset``, and with ``+tag_rotation``. That plusarg runs each encapsulation in both step modes with one tag count (none, one and two in turn), which gives 6 of the 18 phases and 12 exchanges, with the same checks in each phase. The shortened run still holds a negative Sync correctionField, a negative Follow_Up correctionField, a Delay_Resp correction that makes the path delay negative and the large asymmetry. The netlist's top module gets the block's parameters as unused declarations, so that the testbench instantiates it unchanged.
+     - The one-port run of ``tb_e2e`` (``dv/top/tb_ports1_e2e.f``) with the netlist in place of the source, from unknown state as in ``tb_gate_reset``, with all 18 phases. ``GATE_E2E_ARGS=+tag_rotation`` shortens it for a slow host. That plusarg runs each encapsulation in both step modes with one tag count (none, one and two in turn), which gives 6 of the 18 phases and 12 exchanges, with the same checks in each phase. The shortened run still holds a negative Sync correctionField, a negative Follow_Up correctionField, a Delay_Resp correction that makes the path delay negative and the large asymmetry. The netlist's top module gets the block's parameters as unused declarations, so that the testbench instantiates it unchanged.
 
 The gate-level runs are not part of CI and run only in the simulator, not in Verilator.
 
 A first run of ``tb_gate_reset`` failed. ``o_cpu_out_tlast`` was X in 1,999 of the 2,000 cycles after reset, because the generated stream's last flag was read from the generator's output queue, whose array has no reset, and the RAM wrapper's assertion on a known enable fired at the first clock edge of reset in the two software transmit buffers of the generator, whose write enable came from registers that the reset had not yet set. The generator now holds ``tlast`` low while ``tvalid`` is low and keeps the buffers' write enables low in reset.
 
-With these changes ``make pnr-gates`` passed ``tb_gate_reset`` on a netlist of 284,580 cells, but ``tb_e2e`` on the netlist, then from the random start and with all 18 phases, did not finish. The random start made the netlist slow. Started from it, the netlist had not reached the first frame of ``tb_e2e`` (cycle 3,642) after more than 130 s of processor time spent in simulation, and ``tb_gate_reset`` with the random start had not finished its 2,016 cycles after more than 40 s, against about 5 s from unknown state. From unknown state ``tb_e2e`` runs at about 600 cycles per processor second. The full stimulus is 259,418 cycles, against 89,149 with ``+tag_rotation`` (both counted on the source in the simulator with seed 1, where the shortened run passed with 64 checks). ``GATE_E2E_RANDOM=1`` gives the netlist the random start again, and ``GATE_E2E_ARGS=`` runs all 18 phases.
+With these changes ``make pnr-gates`` passed ``tb_gate_reset`` on a netlist of 284,580 cells, but ``tb_e2e`` on the netlist, then from the random start and with all 18 phases, did not finish. The random start made the netlist slow. Started from it, the netlist had not reached the first frame of ``tb_e2e`` (cycle 3,642) after more than 130 s of processor time spent in simulation, and ``tb_gate_reset`` with the random start had not finished its 2,016 cycles after more than 40 s, against about 5 s from unknown state. From unknown state ``tb_e2e`` ran at 600 to 800 cycles per processor second. The full stimulus is 259,418 cycles, against 89,149 with ``+tag_rotation`` (both counted on the source in the simulator with seed 1, where the shortened run passed with 64 checks). ``GATE_E2E_RANDOM=1`` gives the netlist the random start again.
 
-``make pnr-gates`` then passed both tests, each run on one core of a host with a load average of about 25. The times are those of the make target's own measurement of each step.
+``make pnr-gates`` then passed both tests twice, first with ``+tag_rotation`` and then with all 18 phases, each run on one core of a host with a load average of about 25. The times are those of the make target's own measurement of each step, and the synthesis and ``tb_gate_reset`` rows are those of the first run (the second gave the same cell count and result in 133 s and 17 s of processor time).
 
 .. list-table::
    :header-rows: 1
@@ -1407,6 +1407,11 @@ With these changes ``make pnr-gates`` passed ``tb_gate_reset`` on a netlist of 2
      - 89,149
      - 171 s
      - 442 s
+   * - ``tb_e2e``, all 18 phases
+     - passed, 172 checks, 36 exchanges (8 with a negative path delay), pcap checks of 126 link frames and 36 generated frames clean
+     - 259,418
+     - 344 s
+     - 836 s
 
 The tests were not run on the netlist with the random start to the end. At the pace measured with it (under 30 cycles per processor second), ``make pnr-gates-routed`` cannot get past the routed netlist's drain window of 2^19 cycles within its hour, so its ``tb_e2e`` will end at the time limit until its start changes as well. ``make pnr-gates-routed`` has not been run, because no layout of the block was complete.
 
