@@ -1,3 +1,4 @@
+// block verilator: rtl/fz_ports1.f
 -f rtl/fz.f
 +incdir+dv/top
 dv/top/fz_tb_util_pkg.sv
