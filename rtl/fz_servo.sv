@@ -501,10 +501,10 @@ module fz_servo
       window_r <= min_pair(pair_low_r, pair_high_r);
     end
 
-    if (stage_r == ST_GATE_DIFF) begin
-      diff_a_r <= add64(ext48(meas_a_r), ~ext48(window_r.a), 1'b1);
-      diff_b_r <= add64(ext48(meas_b_r), ~ext48(window_r.b), 1'b1);
-    end
+    // the gate differences load in every cycle and are read only in ST_GATE_CMP, so synthesis cannot
+    // share their adders with the estimate's behind the stage decode
+    diff_a_r <= add64(ext48(meas_a_r), ~ext48(window_r.a), 1'b1);
+    diff_b_r <= add64(ext48(meas_b_r), ~ext48(window_r.b), 1'b1);
 
     if (stage_r == ST_EST_DIFF) begin
       theta_r <= 48'(add64(ext48(window_r.a), ~ext48(window_r.b), 1'b1) >> 1);
