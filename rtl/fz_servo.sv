@@ -748,6 +748,12 @@ module fz_servo
   assert property (@(posedge i_clk) disable iff (!i_rst_n) window_update |-> guard_r[tb_r] == '0)
   else $error("fz_servo: measurement entered the window during the servo's own slew");
 
+  a_gate_after_diff :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) stage_r == ST_GATE_CMP |-> $past(
+      stage_r
+  ) == ST_GATE_DIFF)
+  else $error("fz_servo: gate decision without its differences");
+
   a_take_one :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(take_pps && take_meas))
   else $error("fz_servo: two measurements taken at once");
