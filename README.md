@@ -139,9 +139,9 @@ period as input and output delay on the unit's own ports (`make synth-units`):
 | trapped-frame path | `fz_msg_rx` | 1 | 38,589 | 10,797 | 10,047.5 | 465.3 |
 | time bases | `fz_phc` | 1 | 32,049 | 12,231 | 5,230.2 | 111.3 |
 | exchange | `fz_xchg` | 1 | 32,105 | 10,120 | 7,476.6 | 392.4 |
-| servo | `fz_servo` | 1 | 23,421 | 4,755 | 3,372.4 | 150.7 |
+| servo | `fz_servo` | 1 | 23,399 | 4,755 | 3,362.7 | 312.1 |
 | 1PPS | `fz_pps` | 1 | 22,977 | 8,678 | 3,838.7 | 367.8 |
-| every copy of every unit | | | 985,682 | 250,007 | 164,962.6 | |
+| every copy of every unit | | | 985,660 | 250,007 | 164,952.9 | |
 
 The store's two full-key comparators per bank became one shared by inserts and lookups, which took
 the store alone from 386,887 to 326,857 cells (`make synth TOP=fz_ts_store`, measured before the
@@ -153,6 +153,20 @@ held notifications added 41,280 cells to the store, and the total row adds these
 earlier figures of the others. The time unit missed by 37.8 ps alone under the unit constraints above, on the path from the slew bound input through the compare with the pending slew to the pending amount's high word. That word now takes the same decrement on both sides of the compare, which leaves the slew bound off its path and the unit's port timing unchanged. Measured after that change alone, the unit met the clock with 346.8 ps to spare (`make synth-units SYNTH_UNITS=fz_phc`), and with the software slew answer alone with 111.3 ps (the row above); the two changes together were not synthesized alone. Both synthesis
 figures were measured on the RTL before the store status read's one-port index mask, the last RTL
 change, which adds no logic at eight ports.
+
+With the units kept as modules (`make pnr-synth`), synthesis shared one adder between the servo's
+gate difference of the slave-to-master term and its offset estimate, which both subtract the
+slave-to-master window minimum, and chose the other operand by the stage register. That path, from
+the stage register to bit 48 of the difference, missed the clock by 205.6 ps at eight ports and by
+218.0 ps at two (`make pnr-synth PNR_BUILD=fz_ports2`). The gate differences now load in every
+cycle, since only the gate decision reads them, so the adder can no longer be shared and every
+result of the servo is unchanged. The two-port run then listed no failing endpoint in the servo,
+and its worst slack, -53.7 ps, is a path that was already there and did not change. It runs from
+the exchange's queue of finished notifications through the frame generator into the peer delay's
+request register. At eight ports 144 endpoints fail on that path, by up to 75.2 ps. The eight-port
+run has not been repeated since the change, and the figures at eight ports come from before it.
+The servo alone now meets the clock with 312.1 ps to spare (the row above), against 150.7 ps
+before.
 
 `make elab` passes on all five builds with no warning. `make lint` passes on all five builds with the format check.
 
@@ -283,6 +297,10 @@ that its synthesis writes, from the same sources and options.
   of processor time), because the merged coverage of a full and a shortened Verilator run has not
   been compared. On a loaded host the Verilator build of the default block can pass
   `BUILD_TIMEOUT` (2,700 s), and every test of that group then fails as "build timed out".
+- Synthesis with the units kept as modules misses the clock on the path from the exchange's queue
+  of finished notifications through the frame generator into the peer delay's request register, by
+  75.2 ps at eight ports (144 endpoints) and 53.7 ps at two (`make pnr-synth`). The path crosses
+  three units and is not yet mended. The servo has no rows in the mutant table and no formal proof.
 - The coverage gate failed in the last `.ci/run` on an exclusion row whose servo line had moved.
   With the row corrected, `make coverage` over that run's coverage files met both targets and left
   only the three NOTE_OVERFLOW interrupt bins unhit, which were then removed from the covergroup.
