@@ -300,7 +300,9 @@ that its synthesis writes, from the same sources and options.
 - Synthesis with the units kept as modules misses the clock on the path from the exchange's queue
   of finished notifications through the frame generator into the peer delay's request register, by
   75.2 ps at eight ports (144 endpoints) and 53.7 ps at two (`make pnr-synth`). The path crosses
-  three units and is not yet mended. The servo has no rows in the mutant table and no formal proof.
+  three units and is not yet mended.
+- The servo has no rows in the mutant table and no formal proof, so `make mutants MUTANT_UNIT=fz_servo`
+  judges nothing and `make formal FORMAL_ONLY='fz_servo*'` finds no proof.
 - The coverage gate failed in the last `.ci/run` on an exclusion row whose servo line had moved.
   With the row corrected, `make coverage` over that run's coverage files met both targets and left
   only the three NOTE_OVERFLOW interrupt bins unhit, which were then removed from the covergroup.
