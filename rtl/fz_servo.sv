@@ -159,16 +159,6 @@ module fz_servo
     return (value < 5'(MIN_LOG2)) ? 5'(MIN_LOG2) : value;
   endfunction
 
-  // guard less one slew bound, zero once the bound covers what is left
-  function automatic logic [63:0] guard_next(input logic [63:0] guard, input logic [30:0] bound);
-    logic [32:0] low;
-    logic [31:0] high;
-    low  = {1'b0, guard[31:0]} - {2'b0, bound};
-    high = low[32] ? guard[63:32] - 32'd1 : guard[63:32];
-    if (guard[63:32] == '0 && low[32]) return '0;
-    return {high, low[31:0]};
-  endfunction
-
   function automatic logic [31:0] rate_from(input logic [63:0] y);
     logic [31:0] high;
     high = y[63:32];
@@ -191,7 +181,13 @@ module fz_servo
   logic [NUM_DOMAINS-1:0][31:0] idle_cycles_r;
   logic [NUM_DOMAINS-1:0][3:0] blackout_r;
   logic [NUM_DOMAINS-1:0] fresh_r;
+  // The borrow out of the low word of the guard reaches the high word a cycle later, because
+  // the two chains in series missed the clock. The guard's value is the high word less that
+  // borrow, with the low word.
   logic [NUM_DOMAINS-1:0][63:0] guard_r;
+  logic [NUM_DOMAINS-1:0] guard_borrow_r;
+  logic [NUM_DOMAINS-1:0] guard_high_zero;
+  logic [NUM_DOMAINS-1:0] guard_busy;
   logic [NUM_DOMAINS-1:0][30:0] guard_bound_r;
   logic [NUM_DOMAINS-1:0][63:0] guard_span_r;
 
@@ -380,7 +376,7 @@ module fz_servo
           end
 
           ST_CHECK: begin
-            if (!i_cfg.tb[tb_r].servo_enable || i_cfg.tb[tb_r].source_pps != from_pps_r || guard_r[tb_r] != '0) begin
+            if (!i_cfg.tb[tb_r].servo_enable || i_cfg.tb[tb_r].source_pps != from_pps_r || guard_busy[tb_r]) begin
               stage_r <= ST_IDLE;
             end else if (epoch_r != i_time_bus.epoch[tb_r] || blackout_r[tb_r] != '0 || i_phase_change[tb_r]) begin
               o_epoch_discard <= 1'b1;
@@ -597,6 +593,14 @@ module fz_servo
     end
   end
 
+  // guard state
+  always_comb begin
+    for (int tb = 0; tb < NUM_DOMAINS; tb++) begin
+      guard_high_zero[tb] = guard_r[tb][63:32] == (guard_borrow_r[tb] ? 32'd1 : 32'd0);
+      guard_busy[tb] = !guard_high_zero[tb] || guard_r[tb][31:0] != '0;
+    end
+  end
+
   // gate
   assign gate_reject = window_r.valid && cfg_gate_r != '0 && (!diff_a_r[63] && at_least64(
       diff_a_r, gate_bound
@@ -621,6 +625,7 @@ module fz_servo
       blackout_r      <= '0;
       fresh_r         <= '1;
       guard_r         <= '0;
+      guard_borrow_r  <= '0;
       guard_bound_r   <= '0;
       guard_span_r    <= '0;
     end else begin
@@ -632,7 +637,7 @@ module fz_servo
             i_cfg.tb[tb].servo.interval_log2
         )) + 6'd1);
 
-        if (!i_cfg.tb[tb].servo_enable || holdover_r[tb] || !tracking_r[tb] || guard_r[tb] != '0) begin
+        if (!i_cfg.tb[tb].servo_enable || holdover_r[tb] || !tracking_r[tb] || guard_busy[tb]) begin
           idle_cycles_r[tb] <= '0;
         end else if (here && window_update) begin
           idle_cycles_r[tb] <= '0;
@@ -644,6 +649,7 @@ module fz_servo
         if (here && stage_r == ST_WAIT && i_cmd_done && slew_sent_r) begin
           fresh_r[tb] <= 1'b0;
           guard_r[tb] <= guard_load_r;
+          guard_borrow_r[tb] <= 1'b0;
         end else begin
           if (i_phase_change[tb] || (here && window_clear)) begin
             fresh_r[tb] <= 1'b1;
@@ -653,8 +659,18 @@ module fz_servo
           // a software slew loads the guard like the servo's own, a cycle after its answer
           if (sw_load_r[tb]) begin
             guard_r[tb] <= {sw_high_r[tb] + sw_span_high_r[tb] + 32'(sw_carry_r[tb]), sw_low_r[tb]};
-          end else if (guard_r[tb] != '0) begin
-            guard_r[tb] <= guard_next(guard_r[tb], guard_bound_r[tb]);
+            guard_borrow_r[tb] <= 1'b0;
+          end else if (guard_busy[tb]) begin
+            logic [32:0] low;
+            low = {1'b0, guard_r[tb][31:0]} - {2'b0, guard_bound_r[tb]};
+            // zero once the bound covers what is left
+            if (guard_high_zero[tb] && low[32]) begin
+              guard_r[tb] <= '0;
+              guard_borrow_r[tb] <= 1'b0;
+            end else begin
+              guard_r[tb] <= {guard_r[tb][63:32] - 32'(guard_borrow_r[tb]), low[31:0]};
+              guard_borrow_r[tb] <= low[32];
+            end
           end
         end
 
@@ -745,7 +761,7 @@ module fz_servo
   else $error("fz_servo: command answer while not waiting");
 
   a_guard_holds_window :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) window_update |-> guard_r[tb_r] == '0)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) window_update |-> !guard_busy[tb_r])
   else $error("fz_servo: measurement entered the window during the servo's own slew");
 
   a_take_one :
@@ -779,6 +795,11 @@ module fz_servo
         sw_expected_r[tb][64]
     ))
     else $error("fz_servo: guard of a software slew on time base %0d", tb);
+
+    a_guard_borrow :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      guard_borrow_r[tb] |-> guard_r[tb][63:32] != '0)
+    else $error("fz_servo: borrow into an empty high guard word on time base %0d", tb);
   end
 `endif
 
