@@ -3,8 +3,10 @@
 
 The whole block is checked first, flat. Only if that check gives no verdict is the top module checked
 with every unit as a box, then each unit module of the netlist against the source of its unit at the
-parameters of its instance. The result of each check goes to WORK/MODULE.result, and WORK/checks.txt
-lists the checks as unit and module; the whole check stands for every unit.
+parameters of its instance. The result of each check goes to WORK/MODULE.result (the verdict, then
+the checker's exit and last line), and WORK/checks.txt lists the checks as unit and module. A verdict
+on the whole stands for every unit. Where the unit checks run, the whole check stays in the list
+under the unit '-', since they decide in its place.
 """
 
 import argparse
@@ -202,11 +204,20 @@ def check(args, work, name, reference_top, candidate_top, candidate_text, boxes_
     (folder / "job.yaml").write_text("\n".join(job) + "\n")
     command = [args.checker, "--config", "job.yaml"]
     print("equiv:", " ".join(command), "in", folder, flush=True)
-    code = subprocess.run(command, cwd=folder).returncode
+    run = subprocess.run(command, cwd=folder, stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True)
+    (folder / "checker.out").write_text(run.stdout)
+    print(run.stdout, end="", flush=True)
+    code = run.returncode
     # only exit 0 is a proof; 2 may hide a real difference
     verdict = {0: "equivalent", 1: "not-equivalent"}.get(code, "undecided")
     print(f"equiv: {name} {verdict} (exit {code})", flush=True)
-    return verdict
+    lines = [line.strip() for line in run.stdout.splitlines() if line.strip()]
+    return verdict, f"exit {code}: {lines[-1] if lines else 'no output'}"
+
+
+def write_result(work, module, verdict, detail):
+    """The verdict on the first line, for the report, then the checker's exit and last line."""
+    (work / f"{module}.result").write_text(f"{verdict}\n{detail}\n")
 
 
 def main():
@@ -240,75 +251,80 @@ def main():
     listing = work / "checks.txt"
 
     netlist = pathlib.Path(args.netlist)
-    if not netlist.is_file():
-        print(f"equiv: no netlist {netlist}")
-        listing.write_text(f"{args.top} {args.top}\n")
-        (work / f"{args.top}.result").write_text("undecided\n")
+    whole = f"{args.top}.whole"
+    if not netlist.is_file() or args.top not in split_modules(netlist.read_text()):
+        print(f"equiv: no netlist of {args.top} in {netlist}")
+        listing.write_text(f"{args.top} {whole}\n")
+        write_result(work, whole, "undecided", f"no netlist of {args.top}")
         return 1
     modules = split_modules(netlist.read_text())
-    if args.top not in modules:
-        print(f"equiv: no module {args.top} in {netlist}")
-        return 1
     instances = unit_instances(modules[args.top], set(args.units))
 
     # the whole block, flat
-    whole = f"{args.top}.whole"
     whole_inputs = work / whole / "in"
     if not args.only or whole in args.only:
         shutil.rmtree(work / whole, ignore_errors=True)
         whole_inputs.mkdir(parents=True)
         (work / f"{whole}.result").unlink(missing_ok=True)
-        if write_reference(args, args.top, files, whole_inputs / "ref.v"):
+        try:
+            if not write_reference(args, args.top, files, whole_inputs / "ref.v"):
+                raise ValueError("no reference written")
             candidate = free_unread_macros(whole_inputs / "ref.v", netlist.read_text(), args.top, args.libs)
-            verdict = check(args, work, whole, args.top, args.top, candidate, False)
-        else:
-            print("equiv: no reference of the whole block written")
-            verdict = "undecided"
-        (work / f"{whole}.result").write_text(verdict + "\n")
+            verdict, detail = check(args, work, whole, args.top, args.top, candidate, False)
+        except ValueError as error:
+            print(f"equiv: {whole}: {error}")
+            verdict, detail = "undecided", str(error)
+        write_result(work, whole, verdict, detail)
         if verdict != "undecided" and not args.by_unit:
             listing.write_text("".join(f"{unit} {whole}\n" for unit in [args.top] + args.units))
             return 0 if verdict == "equivalent" else 1
 
+    # The unit checks stand for the whole from here on. Its own result stays in the list under the
+    # unit name '-', which the report shows and does not count.
+    rows = [f"- {whole}\n"]
+
     # the top with every unit as a box, named by its parameters as the reference names it
     top_inputs = work / args.top / "in"
-    top_inputs.mkdir(parents=True, exist_ok=True)
+    shutil.rmtree(work / args.top, ignore_errors=True)
+    top_inputs.mkdir(parents=True)
+    problem = None
     if not write_reference(args, args.top, files, top_inputs / "ref.v", args.units):
-        print("equiv: no reference of the top written")
-        listing.write_text(f"{args.top} {args.top}\n")
-        (work / f"{args.top}.result").write_text("undecided\n")
-        return 1
-    shutil.copy(top_inputs / "ref.v.boxes", top_inputs / "boxes.v")
-    boxes = read_boxes(top_inputs / "ref.v.boxes")
-    reference_instances = unit_instances((top_inputs / "ref.v").read_text(), set(args.units))
-
-    checks = [(args.top, args.top, None)]
-    top_text = modules[args.top]
-    renames = {}
-    for instance, module in sorted(instances.items()):
-        box = reference_instances.get(instance)
-        if box is None:
-            print(f"equiv: the reference has no instance {instance}")
-            return 1
-        unit, options = boxes.get(box, (box, []))
-        renames[module] = box
-        if module not in [name for _, name, _ in checks]:
-            checks.append((unit, module, options))
-    missing = set(args.units) - {unit for unit, _, _ in checks}
-    if missing:
-        print(f"equiv: no instance of {', '.join(sorted(missing))} in {args.top}")
+        problem = "no reference written"
+    else:
+        shutil.copy(top_inputs / "ref.v.boxes", top_inputs / "boxes.v")
+        boxes = read_boxes(top_inputs / "ref.v.boxes")
+        reference_instances = unit_instances((top_inputs / "ref.v").read_text(), set(args.units))
+        checks = [(args.top, args.top, None)]
+        top_text = modules[args.top]
+        renames = {}
+        for instance, module in sorted(instances.items()):
+            box = reference_instances.get(instance)
+            if box is None:
+                problem = f"the reference has no instance {instance}"
+                break
+            unit, options = boxes.get(box, (box, []))
+            renames[module] = box
+            if module not in [name for _, name, _ in checks]:
+                checks.append((unit, module, options))
+        missing = set(args.units) - {unit for unit, _, _ in checks}
+        if not problem and missing:
+            problem = f"no instance of {', '.join(sorted(missing))} in the netlist's {args.top}"
+    if problem:
+        print(f"equiv: {problem}")
+        listing.write_text("".join(rows) + f"{args.top} {args.top}\n")
+        write_result(work, args.top, "undecided", problem)
         return 1
     for module, box in renames.items():
         top_text = re.sub(rf"^(\s*){re.escape(module)}(\s)", rf"\g<1>{box}\g<2>", top_text, flags=re.M)
-    listing.write_text("".join(f"{unit} {module}\n" for unit, module, _ in checks))
+    listing.write_text("".join(rows + [f"{unit} {module}\n" for unit, module, _ in checks]))
 
     failed = False
     for unit, module, options in checks:
         if args.only and module not in args.only:
             continue
-        result = work / f"{module}.result"
-        result.unlink(missing_ok=True)
+        (work / f"{module}.result").unlink(missing_ok=True)
         if unit == args.top:
-            verdict = check(args, work, module, args.top, args.top, top_text + "\n", True)
+            verdict, detail = check(args, work, module, args.top, args.top, top_text + "\n", True)
         else:
             inputs = work / module / "in"
             shutil.rmtree(work / module, ignore_errors=True)
@@ -316,14 +332,13 @@ def main():
             unit_files = inputs.parent / "files.f"
             unit_files.write_text(unit_file_list(files, options))
             if write_reference(args, unit, unit_files, inputs / "ref.v"):
-                verdict = check(args, work, module, unit, module, modules[module] + "\n", False)
+                verdict, detail = check(args, work, module, unit, module, modules[module] + "\n", False)
             else:
                 print(f"equiv: no reference of {module} written")
-                verdict = "undecided"
-        result.write_text(verdict + "\n")
+                verdict, detail = "undecided", "no reference written"
+        write_result(work, module, verdict, detail)
         failed |= verdict != "equivalent"
     return 1 if failed else 0
-
 
 if __name__ == "__main__":
     sys.exit(main())
