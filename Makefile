@@ -231,14 +231,17 @@ pnr-layout: check-platform
 	  { echo "pnr: $(PNR_BUILD) layout FAILED"; tail -20 $$dir/flow.log; false; }
 
 # the routed netlist against the source, whole and flat, and only where that gives no verdict the
-# top with the units as boxes, then each unit; PNR_EQUIV_ONLY="modules" reruns a few checks
+# top with the units as boxes, then each unit; PNR_EQUIV_ONLY="modules" reruns a few checks, and
+# each check stops undecided after PNR_EQUIV_WALL seconds
 PNR_NETLIST ?= $(PNR_RESULTS)/6_final.v
 PNR_EQUIV_DIR ?= $(PNR_DIR)/equiv
+PNR_EQUIV_WALL ?= 3600
 
 pnr-equiv: check-platform
 	@echo "pnr: $(PNR_BUILD) equivalence"; mkdir -p $(PNR_EQUIV_DIR); \
 	$(EQUIV_RUN) --top $(TOP) --files rtl/$(PNR_BUILD).f --stages $(PNR_DIR)/synth/stages \
 	  --netlist $(PNR_NETLIST) --work $(PNR_EQUIV_DIR) --units $(SYNTH_UNITS) \
+	  --threads $(PNR_CORES) --wall $(PNR_EQUIV_WALL) \
 	  $(if $(PNR_EQUIV_ONLY),--only $(PNR_EQUIV_ONLY)) --libs $(STD_LIBS) $(MACRO_LIBS) \
 	  > $(PNR_EQUIV_DIR).log 2>&1 || { echo "pnr: $(PNR_BUILD) equivalence FAILED"; grep '^equiv: .* (exit' $(PNR_EQUIV_DIR).log; false; }
 

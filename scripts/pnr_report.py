@@ -58,7 +58,11 @@ def read_drc(path):
 
 
 def read_equivalence(folder, units):
-    """One verdict per check that pnr-equiv listed; every unit must have at least one check."""
+    """One verdict per check that pnr-equiv listed, and undecided for a unit that has no check.
+
+    A check listed under the unit '-' is one that the unit checks decide in place of, so it is
+    shown and not counted.
+    """
     listing = folder / "checks.txt"
     if not listing.is_file():
         raise ReportError(f"no list of checks {listing}")
@@ -68,13 +72,15 @@ def read_equivalence(folder, units):
     results = {}
     for unit, module in checks:
         path = folder / f"{module}.result"
-        verdict = path.read_text().strip() if path.is_file() else "undecided"
+        lines = path.read_text().splitlines() if path.is_file() else []
+        verdict = lines[0].strip() if lines else "undecided"
+        detail = lines[1].strip() if len(lines) > 1 else ("no result" if not lines else "")
         if verdict not in VERDICTS:
             raise ReportError(f"{path}: cannot read '{verdict}'")
-        results.setdefault(unit, []).append((module, verdict))
-    missing = [unit for unit in units if unit not in results]
-    if missing:
-        raise ReportError(f"{listing}: no check of {', '.join(missing)}")
+        results.setdefault(unit, []).append((module, verdict, detail))
+    for unit in units:
+        if unit not in results:
+            results[unit] = [("-", "undecided", "no check listed")]
     return results
 
 
@@ -133,11 +139,15 @@ def main():
         print(f"pnr_report: {error}", file=sys.stderr)
         print("equivalence FAILED")
         return 1
-    print("| unit | module | equivalence |")
-    print("|---|---|---|")
+    print("| unit | module | equivalence | checker |")
+    print("|---|---|---|---|")
     for unit, modules in results.items():
-        for module, verdict in modules:
-            print(f"| {unit} | `{module}` | {verdict} |")
+        for module, verdict, detail in modules:
+            detail = detail.replace("|", "/")
+            if unit == "-":
+                print(f"| (decided by the unit checks) | `{module}` | {verdict} | {detail} |")
+                continue
+            print(f"| {unit} | `{module}` | {verdict} | {detail} |")
             failed |= verdict != "equivalent"
     print()
     print("pnr report FAILED" if failed else "pnr report passed")
