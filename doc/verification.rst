@@ -257,6 +257,12 @@ The five negative path delay benches (``tb_corner_negative``, ``tb_corner_negati
    * - ``tb_servo_modes_1`` to ``tb_servo_modes_7``, ``tb_cov_servo_tb1`` to ``tb_cov_servo_tb3``, ``tb_servo_step``, ``tb_servo_sw_slew``
      - one port, whole stimulus
      - eight ports, whole stimulus
+   * - ``tb_malformed``
+     - one port, whole stimulus (1,854 checks)
+     - eight ports, whole stimulus (10,447 checks)
+   * - ``tb_collide``
+     - one port, whole stimulus
+     - eight ports, whole stimulus
 
 ``make coverage-full`` runs the benches that a line shortens in Verilator, in full and on their own block, into ``build/full``, and compares the two sets of runs, each merged with the other Verilator runs of ``make test`` (which must have run). It writes the line, branch and cover points that only one of the two sets hits to ``build/full/compare.txt``. It has not been run. It needs the Verilator runs of ``make test`` first, which took 20,281 s of processor time in runs and 5,163 s in builds in the run described under CI, and its own full runs need the shared Verilator build of the default block, which did not finish in the ``make regress`` run described under Running. The points that only the full Verilator runs hit are therefore not known, and ``make coverage`` has not yet judged a CI run with the shortened benches in place.
 
@@ -276,7 +282,7 @@ Post-reset drain window
 
 The block's post-reset drain window lasts ``RESET_DRAIN_CYCLES`` cycles, 2^19 in the product. The testbench builds the block with a window of 1,024 cycles (``SHORT_RESET_DRAIN`` in ``fz_top_env_pkg``), so a test that waits for the end of the window before its traffic waits about 2,000 cycles instead of 525,000. The harness parameter ``RESET_DRAIN_CYCLES`` holds the length that the block was built with. Every wait for the end of the window (``wait_reset_drain``), every watchdog and every prediction of a frame spoiled by the window is derived from it, and so is the environment's allowance for spoiled transparent frames.
 
-The testbench predicts that the post-reset window spoils an event message when the shim reads the window for it in a cycle below ``RESET_DRAIN_CYCLES``, counted from the first cycle after reset (``reset_drain_for`` in the harness). It takes that cycle from the Transmit shim chapter (Classification), which reads the drain windows when the walker pulses ``o_type_valid``, one cycle after the word that completes PTP octets 4 to 7 (Receive parsing chapter). The Drain section of the Transmit shim chapter names the cycle after the word that holds domainNumber instead, which is one cycle earlier in every encapsulation, because domainNumber is never the last octet of its word. The block follows Classification, and the difference is listed among the known issues.
+The testbench predicts that the post-reset window spoils an event message when the shim reads the window for it in a cycle below ``RESET_DRAIN_CYCLES``, counted from the first cycle after reset (``reset_drain_for`` in the harness). It takes that cycle from the Transmit shim chapter (Classification), which reads the drain windows when the walker pulses ``o_type_valid``, one cycle after the word that completes PTP octets 4 to 7 (Receive parsing chapter). The Drain section of that chapter names the same cycle.
 
 A test of the window carries ``+define+FZ_DEFAULT_DRAIN`` in its file list. The simulator compiles every test on its own, and there the block of such a test keeps its default length while the testbench expects the registers chapter's 2^19 cycles, so the product's window is checked against a value that does not come from the design. Verilator builds the same test with the other top-level tests around one block, whose window is the short one, and runs the same stimulus against 1,024 cycles. A second Verilator build of the whole block for these tests would cost several hundred processor seconds.
 
@@ -327,7 +333,7 @@ The table gives the processor seconds of ``tb_corner_epoch4``, which is mostly t
      - not measured
      - not measured
 
-The Verilator builds of the whole block that these figures need did not finish on that host. One was stopped by the kernel when memory ran out, after 960 processor seconds, one reached the build limit of 2,700 s of wall time, and a third was stopped unfinished. At the 4,350 cycles per processor second of ``tb_servo_target`` above, a window of 2^19 cycles costs Verilator about 120 processor seconds per test that waits it out, but that is an estimate and not a measurement. For the same reason no test has yet run the short window in Verilator. Verilator's lint pass over the shared build's file list reports no error, and the five tests that keep the default length in the simulator were also built there by hand without ``FZ_DEFAULT_DRAIN``, as Verilator builds them, and passed (``tb_drain`` 660 checks, ``tb_tc`` 1,322, ``tb_review_6`` 38, ``tb_cov_tags`` 115, ``tb_cov_roles`` 1,531).
+The Verilator builds of the whole block that these figures need did not finish on that host. One was stopped by the kernel when memory ran out, after 960 processor seconds, one reached the build limit of 2,700 s of wall time, and a third was stopped unfinished. At the 4,350 cycles per processor second of ``tb_servo_target`` above, a window of 2^19 cycles costs Verilator about 120 processor seconds per test that waits it out, but that is an estimate and not a measurement. Every top-level test has since run the short window in Verilator in ``make test`` (Results). Verilator's lint pass over the shared build's file list reports no error, and the five tests that keep the default length in the simulator were also built there by hand without ``FZ_DEFAULT_DRAIN``, as Verilator builds them, and passed (``tb_drain`` 660 checks, ``tb_tc`` 1,322, ``tb_review_6`` 38, ``tb_cov_tags`` 115, ``tb_cov_roles`` 1,531).
 
 With the short window, every top-level test of ``dv/top`` was run once in the simulator with three jobs (``make test SIMS=simulator TEST_JOBS=3`` with ``TESTS`` set to the 90 names). They took 3,045 processor seconds together, and all passed except ``tb_review_4``, whose step case assumed a time base past 200 us when it starts, which only the default window gave. That case now waits for 125,000 cycles after reset, and ``tb_review_1`` to ``tb_review_6`` and ``tb_drain`` passed again on their own afterwards.
 
