@@ -94,8 +94,9 @@ installs the packages that the tests use and then runs `make ci`.
 | `make formal` | every SymbiYosys proof in `dv/formal/` at reduced sizes, one verdict line per property; `FORMAL_JOBS=`, `FORMAL_TIMEOUT=` and `FORMAL_ONLY=` |
 | `make synth` | synthesis at 312.5 MHz, ASAP7 slow corner, results and every failing endpoint in `build/synth/` |
 | `make synth-units` | each unit synthesized alone with the same script and constraints, table in `build/synth-units/units.md` |
-| `make pnr` | the whole block synthesized with its units kept as modules, placed and routed as one block at both ASAP7 corners, the routed netlist proved equal to the source unit by unit, then the gate-level runs; `PNR_BUILD=fz_ports4` or `fz_ports2` lays out a reduced build, table in `build/pnr/<build>/summary.txt` (not in CI) |
+| `make pnr` | the whole block synthesized with its units kept as modules, placed and routed as one block at both ASAP7 corners, the routed netlist proved equal to the source (whole, then unit by unit where the whole check gives no verdict), then the gate-level runs; `PNR_BUILD=fz_ports4` or `fz_ports2` lays out a reduced build, table in `build/pnr/<build>/summary.txt` (not in CI) |
 | `make pnr-gates` | `tb_gate_reset` and `tb_e2e` on the synthesized one-port block, built with the testbench's short post-reset drain window |
+| `make pnr-gates-routed` | the same two tests on the routed netlist of the laid-out build (`PNR_BUILD=`), stopped after an hour |
 | `make model` | the Murphi models in `dv/model/murphi/` |
 | `make mutants` | the mutants of `dv/mutants/mutants.tsv` (deliberate test bugs) against their tests; `MUTANT_UNIT=` selects units |
 | `make mutants-ci` | the mutant rows of the units listed in `CI_MUTANT_UNITS` (`dv/tests.mk`), as CI runs them |
@@ -108,243 +109,173 @@ the ASAP7 platform. The tools that run each step and their versions are listed i
 
 Each figure was measured on seed 1, starting from random state, by the make target given. Test
 figures come from the simulator named in `tools/` unless the row says otherwise, and synthesis
-figures are pre-layout, at the ASAP7 slow corner.
+figures are pre-layout, at the ASAP7 slow corner. The test, coverage, formal and mutant rows come
+from the CI run described in the verification chapter (Results).
 
 | target | requirement | measured | make target |
 |---|---|---|---|
 | shim latency and gaps | exactly 12 cycles, gaps unchanged, back-to-back minimum frames | 4,800 frames on all ports both ways, every one 12 cycles, no gap changed | `make test TESTS=tb_line_rate` |
-| Delay_Req burst | 32 per port on 8 ports, each response within 20 us | 256 of 256 answered, worst 3,109 cycles (9.95 us), also on seed 2 | `make test TESTS=tb_burst` |
+| Delay_Req burst | 32 per port on 8 ports, each response within 20 us | 256 of 256 answered, worst 3,109 cycles (9.95 us) | `make test TESTS=tb_burst` |
 | Follow_Up latency | last beat within 312 cycles (1 us) of the Sync's egress | worst 108 cycles over 32 two-step master contexts | `make test TESTS=tb_follow_up` |
-| Follow_Up latency with peer responders | as above, for Follow_Up and Pdelay_Resp_Follow_Up | worst 111 cycles (Follow_Up) and 173 cycles (Pdelay_Resp_Follow_Up) with two-step peer responders on all eight ports (126 and 154 cycles in Verilator) | `make test TESTS=tb_follow_up_peer` |
+| Follow_Up latency with peer responders | as above, for Follow_Up and Pdelay_Resp_Follow_Up | worst 111 cycles (Follow_Up) and 173 cycles (Pdelay_Resp_Follow_Up) with two-step peer responders on all eight ports | `make test TESTS=tb_follow_up_peer` |
 | many slaves | every Delay_Req answered within 20 us | 32 slaves behind one port with equal sequenceIds, each answered once, worst 92 cycles | `make test TESTS=tb_slaves` |
-| servo | within +-16 ns on at least 99 % of exchanges 513 to 1,512 | 1,000 of 1,000 within +-16 ns, 99th percentile 5.75 ns, worst 6.00 ns, commands equal to the NumPy model (in Verilator, with its own start state: 1,000 of 1,000, 9.52 ns, 10.17 ns) | `make servo-target` |
-| synthesis, 312.5 MHz, whole default design | no negative slack | 920,974 cells, 229,580 registers, 153,993 um2, worst slack +169.9 ps, no failing endpoint, on the RTL before notifications were held in the bank (not rerun since) | `make synth` |
-| 1PPS-steered time base | within the servo chapter's bound once settled (-1.1 ns to +4.3 ns) | three-unit slice, 4 simulated seconds at 0.1 ppb, every measurement and command equal to the NumPy model, time error 0.1 to 0.3 ns at the settled edges | `make pps-servo` (simulator) |
-| every test in both simulators | self-checking tests pass | 210 of 210 runs pass (105 benches, each in Verilator and the simulator), none listed as a known issue | `make test` |
-| every bench in full in both simulators | self-checking tests pass | not met: 137 passed, 77 failed; all 107 benches passed in the simulator, and in Verilator 30 passed, 76 were not run because the shared build of the default block was stopped unfinished, and `tb_pps_loop` reached its wall-clock limit (verification chapter, Running) | `make regress` |
-| coverage | 90 % of line points and 90 % of branch points of `rtl/`, every exclusion with its reason, every cover point of the test plan hit | 1,008 of 1,025 line points (98.3 %) and 1,234 of 1,268 branch points (97.3 %) over the 105 Verilator runs of the CI run below, 9 points excluded for 2 reasons; 321 of 324 cover points hit, the other three being the NOTE_OVERFLOW interrupt bins, since removed because no stimulus reaches them (the gate itself failed in that run, see below) | `make coverage` |
-| formal proofs | each property proved, or bounded with its depth stated | 26 proved, 3 bounded (depths 28, 30 and 40), none failed, 481 s of processor time | `make formal` |
-| CI time | about half an hour on eight cores, about 7,200 processor seconds | missed: 4,382 s (73 minutes) of wall time and 30,764 s of processor time on eight cores, of which `make test` took 4,052 s and 29,439 s | `.ci/run` |
+| servo | within +-16 ns on at least 99 % of exchanges 513 to 1,512 | 1,000 of 1,000 within +-16 ns, 99th percentile 5.75 ns, worst 6.00 ns, commands equal to the NumPy model (Verilator runs 128 exchanges on one port and does not judge the target) | `make servo-target` |
+| 1PPS-steered time base | within the Servo chapter's bound once settled (-2.7 ns to +2.7 ns) | three-unit slice, 4 simulated seconds at 0.1 ppb, 38 checks, every measurement and command equal to the NumPy model, time error +1.29 ns to +1.49 ns at the edges; model sweep -2.62 ns to +2.51 ns | `make pps-servo`, `make pps-servo-model` |
+| synthesis, 312.5 MHz, whole default design | no negative slack | 989,690 cells, 238,633 registers, 163,665.9 µm², worst slack +93.2 ps, no failing endpoint, 404 s of processor time and 3.2 GB | `make synth` |
+| every test in both simulators | self-checking tests pass | TESTPENDING | `make test` |
+| coverage | 90 % of line points and 90 % of branch points of `rtl/`, every exclusion with its reason, every cover point of the test plan hit | COVPENDING | `make coverage` |
+| formal proofs | each property proved, or bounded with its depth stated | FORMALPENDING | `make formal` |
+| mutants | 30 or more drawn rows killed, at most two waived | MUTPENDING | `make mutants-ci` |
+| CI time on eight cores | about 7,200 processor seconds for `make ci` | missed: CI8PENDING | `.ci/run` |
+| CI time on two cores | `.ci/run` within 90 minutes | CI2PENDING | `taskset -c 0,1 .ci/run` |
+| every bench in full in both simulators | passes | not met: 137 passed and 77 failed. All 107 benches passed in the simulator. In Verilator 30 passed, 76 did not run because the shared build of the default block was stopped unfinished to leave the host memory for the layout, and `tb_pps_loop` reached its wall-clock limit of 5,400 s after 3,151 s of processor time (verification chapter, Running) | `make regress` |
+| layout of the whole block | every net routed, no DRC violation, no negative setup or hold slack at WC and BC | not met. The eight-port block did not reach GDS in two attempts (Layout). The two-port build reached GDS with every net routed, no DRC violation, setup met at both corners and hold met at WC, and missed hold at BC by 0.8 ps on one path | `make pnr` |
+| equivalence of the routed netlist | proved equal to the source | not met: no verdict on the routed two-port netlist (Layout). EQUIVROWPENDING | `make pnr-equiv` |
+| gate level | `tb_gate_reset` and `tb_e2e` pass on the synthesized one-port netlist | passed: `tb_gate_reset` (21 control outputs known in each of 2,000 cycles) and `tb_e2e` in full (172 checks, 36 exchanges, 259,418 cycles, 344 s of processor time) on a netlist of 293,632 cells. The routed netlist was not run | `make pnr-gates` |
+
+The synthesis figures are before layout, with ideal clocks and wires estimated by fan-out. On the RTL before the servo's two timing changes, `make synth` missed the clock by 333.5 ps on the slew guard of the servo, where the 33-bit subtract of the low word and the decrement of the high word ran in series, and synthesis with the units kept (`make pnr-synth`) missed it by 205.6 ps on the gate difference, whose adder synthesis shared with the offset estimate behind the stage decode. The borrow into the guard's high word now comes a cycle later, and the gate differences load in every cycle. Neither change alters a result of the servo, and the servo benches passed after each. A run of `make synth` with the guard change alone missed the clock by 118.5 ps on five endpoints of the exchange context's job output, behind a context register whose fan-out of 42 synthesis leaves unbuffered for layout to repair. The run on the final RTL above lists no failing endpoint.
 
 Per unit, each synthesized alone with the same script and constraints, and a fifth of the clock
-period as input and output delay on the unit's own ports (`make synth-units`):
+period as input and output delay on the unit's own ports (`make synth-units`, measured on earlier RTL as the paragraph below says):
 
-| unit | module | copies | cells | registers | area (um²) | worst slack (ps) |
-|---|---|---:|---:|---:|---:|---:|
-| timestamp store | `fz_ts_store` | 1 | 379,802 | 83,246 | 65,915.3 | 963.5 |
-| TX shim | `fz_tx_shim` | 8 | 17,012 | 4,586 | 2,683.0 | 474.3 |
-| RX shim | `fz_rx_shim` | 8 | 14,524 | 4,222 | 2,318.5 | 200.6 |
-| registers | `fz_regs` | 1 | 104,420 | 24,140 | 14,165.6 | 465.0 |
-| frame generator | `fz_msg_gen` | 1 | 53,488 | 13,029 | 7,946.7 | 714.2 |
-| peer delay | `fz_p2p` | 1 | 46,543 | 12,547 | 6,957.7 | 121.0 |
-| trapped-frame path | `fz_msg_rx` | 1 | 38,589 | 10,797 | 10,047.5 | 465.3 |
-| time bases | `fz_phc` | 1 | 32,049 | 12,231 | 5,230.2 | 111.3 |
-| exchange | `fz_xchg` | 1 | 32,105 | 10,120 | 7,476.6 | 392.4 |
-| servo | `fz_servo` | 1 | 23,399 | 4,755 | 3,362.7 | 312.1 |
-| 1PPS | `fz_pps` | 1 | 22,977 | 8,678 | 3,838.7 | 367.8 |
-| every copy of every unit | | | 985,660 | 250,007 | 164,952.9 | |
-
-The store's two full-key comparators per bank became one shared by inserts and lookups, which took
-the store alone from 386,887 to 326,857 cells (`make synth TOP=fz_ts_store`, measured before the
-step epoch grew to 64 bits, which the table above includes). The store's occupancy count (a
-registered population count per bank) added 1,431 cells. The rows of the store, the time unit and
-the servo were measured again after notifications came to be held in the bank and software slews
-came to load the slew guard (`make synth-units SYNTH_UNITS="fz_ts_store fz_phc fz_servo"`); the
-held notifications added 41,280 cells to the store, and the total row adds these three rows to the
-earlier figures of the others. The time unit missed by 37.8 ps alone under the unit constraints above, on the path from the slew bound input through the compare with the pending slew to the pending amount's high word. That word now takes the same decrement on both sides of the compare, which leaves the slew bound off its path and the unit's port timing unchanged. Measured after that change alone, the unit met the clock with 346.8 ps to spare (`make synth-units SYNTH_UNITS=fz_phc`), and with the software slew answer alone with 111.3 ps (the row above); the two changes together were not synthesized alone. Both synthesis
-figures were measured on the RTL before the store status read's one-port index mask, the last RTL
-change, which adds no logic at eight ports.
-
-With the units kept as modules (`make pnr-synth`), synthesis shared one adder between the servo's
-gate difference of the slave-to-master term and its offset estimate, which both subtract the
-slave-to-master window minimum, and chose the other operand by the stage register. That path, from
-the stage register to bit 48 of the difference, missed the clock by 205.6 ps at eight ports and by
-218.0 ps at two (`make pnr-synth PNR_BUILD=fz_ports2`). The gate differences now load in every
-cycle, since only the gate decision reads them, so the adder can no longer be shared and every
-result of the servo is unchanged. The two-port run then listed no failing endpoint in the servo,
-and its worst slack, -53.7 ps, is a path that was already there and did not change. It runs from
-the exchange's queue of finished notifications through the frame generator into the peer delay's
-request register. At eight ports 144 endpoints fail on that path, by up to 75.2 ps. The eight-port
-run has not been repeated since the change, and the figures at eight ports come from before it.
-The servo alone now meets the clock with 312.1 ps to spare (the row above), against 150.7 ps
-before.
-
-`make elab` passes on all five builds with no warning. `make lint` passes on all five builds with the format check.
-
-The mutant table `dv/mutants/mutants.tsv` (deliberate test bugs) holds 30 rows drawn by
-`scripts/mutants.py`. Every unit is now in `CI_MUTANT_UNITS`, and `make mutants-ci` killed 29 of
-the 30 rows. Row 22 survives and is waived, because it is proved equivalent. Row 15 is killed by
-`tb_swq`, which reads the rate-drop counters, and row 20 (the peer-delay unit's store lookups) by
-the unit bench `tb_p2p_store`, which drives the store traffic that no top-level test reaches.
-
-The last full `.ci/run` (clean clone, empty home folder, eight-core host, seed 1) took 4,382 s of
-wall time and 30,764 s of processor time. Lint (101 s), 210 of 210 test runs (4,052 s of wall time;
-20,281 s of processor time in Verilator runs, 5,163 s in Verilator builds and 3,976 s in simulator
-runs), elab on the five builds (3 s), `make formal` (109 s) and the 30 mutant rows (100 s, 29 killed
-and row 22 waived) passed. `make coverage` failed, because one row of `dv/coverage_exclusions.tsv`
-named a line of the servo that had moved, and the gate would then have failed on the three
-NOTE_OVERFLOW interrupt bins. The row was corrected and the bins removed (verification chapter,
-Cover points), and `make coverage` over the same coverage files with the corrected row gave the
-figures above. After that run the generator's software transmit buffers took write enables that are
-low in reset, and mutant row 16 followed its moved line (`make mutants MUTANT_UNIT=fz_msg_gen`,
-both rows killed; `tb_swtx`, `tb_swtx_order`, `tb_lean_master` and `tb_ports1_e2e` passed in the
-simulator). `make ci` was not run on two cores.
+UNITSTABLEPENDING
 
 ## Layout
 
-`make pnr` takes each unit of `syn/units.tsv` alone through synthesis and the stock
-OpenROAD-flow-scripts flow on ASAP7 at 312.5 MHz, with the slow corner (WC) for optimization and
-both corners (WC and BC) for the figures. The settings are in `syn/config.mk` and the constraints in
-`syn/layout.sdc`. `syn/layout_report.tcl` runs after the flow's final report and writes the cells,
-area, utilization, the worst setup and hold slack at each corner and the unrouted nets, and
-`scripts/pnr_report.py` reads these with the router's DRC report and the equivalence result into
-`build/pnr/summary.txt`. The routed netlist of every unit is proved equal to its source at the same
-parameters, and a non-equivalent or undecided result fails `make pnr`. The tools of each step are
-named in `tools/`.
+`make pnr` synthesizes the block with its units kept as modules (`make pnr-synth`), takes the
+netlist through the stock OpenROAD-flow-scripts flow on ASAP7 at 312.5 MHz as one block
+(`make pnr-layout`), proves the routed netlist equal to the source (`make pnr-equiv`) and runs the
+gate-level tests. The router optimizes at the slow corner (WC) and reports both corners (WC and
+BC). The settings are in `syn/config.mk`, the constraints in `syn/layout.sdc`, the pin placement in
+`syn/pins.tcl` and the reset's timing after placement in `syn/reset_timing.tcl`.
+`syn/layout_report.tcl` runs after the flow's final report and writes the cells, area,
+utilization, macros, worst and total negative slack for setup and hold at each corner, the three
+worst paths and the unrouted nets, and `scripts/pnr_report.py` reads these with the router's DRC
+report and the equivalence results into `build/pnr/<build>/summary.txt`. It fails on a missing or
+unparsed report. The tools of each step are named in `tools/`.
 
-The default design holds 920,974 cells, and a layout run here takes about 40,000, so the units are
-laid out one at a time. A unit past 40,000 cells is laid out at a smaller size that its parameters
-give:
+The floorplan sizes the core for 50 % cell utilization with a placement density of 0.60. The
+memory macros of the RAM wrapper are placed with a halo of 2 µm. The PCS side of every port has its
+pins on the left edge of the die, the MAC side on the right, and the CPU stream and the register bus
+along the top. The layout constraints time every input and output against
+a virtual copy of the clock, with a maximum delay of 640 ps (a fifth of the period) and a minimum of
+0. Setup keeps 50 ps of clock uncertainty for the source's jitter and the extraction error, and
+hold keeps 20 ps, since launch and capture share one edge. Hold is repaired with 5 ps to spare. The
+reset is not timed until placement has buffered it, and is then timed as data. The only other
+exception is a false path from `i_pps` and `i_event`, which enter the 1PPS unit through a two-flop
+synchronizer.
 
-| unit | module | laid out at | cells at that size | why |
-|---|---|---|---:|---|
-| RX shim | `fz_rx_shim` | as in the design | 14,524 | |
-| TX shim | `fz_tx_shim` | as in the design | 17,012 | |
-| servo | `fz_servo` | as in the design | 20,324 | |
-| 1PPS | `fz_pps` | as in the design | 22,977 | |
-| time bases | `fz_phc` | as in the design | 31,292 | |
-| exchange | `fz_xchg` | as in the design | 32,105 | |
-| trapped-frame path | `fz_msg_rx` | as in the design | 38,589 | |
-| peer delay | `fz_p2p` | `NUM_PORTS` 4 | 29,371 | 46,543 cells at eight ports |
-| frame generator | `fz_msg_gen` | `NUM_PORTS` 1, `USE_IPV6` 0 | 41,532 | 53,488 cells at eight ports, and again at four, since little of it scales with the ports. This is the smallest size its parameters give, still 4 % past the limit |
-| registers | `fz_regs` | `NUM_PORTS` 1 | 39,746 | 104,420 cells at eight ports and 49,333 at two |
-| timestamp store | `fz_ts_store` | `NUM_PORTS` 1, `TS_DEPTH` 32 | 33,838 | 338,522 cells at eight ports and 49,856 at one port with 64 entries per bank |
+The default build (eight ports) did not reach GDS in two attempts. The first was stopped by the
+kernel in global placement when the shared host ran out of memory, at 7.1 GB, with a die of
+583.3 µm square. The second (`make pnr-synth pnr-layout PNR_BUILD=fz PNR_CORES=4`, resumed once
+after the kernel stopped its global placement at 4.7 GB, again for the host's memory) was stopped
+after 53 minutes of wall time in the clock tree step, with these figures:
 
-The cell counts are those of the synthesis that `make pnr` runs before the layout (slow corner,
-no layout). The configuration bus reaches every unit whole (14,613 bits), so every unit has about
-16,000 pins, most of which have no load. The die is sized by the pins, one 48 nm track apart on its
-four edges with a quarter spare and 20 µm for the corners (259 µm square for the RX shim), which
-leaves the cells at about 5 % of the core. That utilization says nothing of the density that the
-units would have in the whole design.
+| stage | wall (s) | peak memory (GB) | figures |
+|---|---:|---:|---|
+| synthesis, units kept | 1,600 | 5.5 | 1,023,833 cells, 253,020 registers, 170,082.2 µm², worst slack -205.6 ps (servo gate difference, since mended) and 168 failing endpoints before layout |
+| floorplan | 177 | 4.6 | die 587.9 µm square, 57 macros (20,093 µm²), 50.1 % utilization |
+| global placement | 1,128 | 7.7 | 1,129,949 instances, 51.9 %, setup +553.7 ps, hold -19.1 ps |
+| resize and detailed placement | 653 | 6.1 | setup +535.5 ps, 734 hold failures at BC, worst -19.9 ps |
+| clock tree (stopped) | about 660 | 10.0 | 251,936 sinks, 8,734 clock buffers, insertion delay 588.5 to 620.2 ps, skew 31.7 ps; setup repaired from -1,416.6 ps to +684.6 ps; 110,127 hold buffers took hold from -588.6 ps to +5.0 ps and setup to -5.3 ps |
 
-The layout constraints time every input and output against the clock, with a maximum delay of
-640 ps (a fifth of the period) on every input and output, a minimum of 0 on every output and a
-minimum of 250 ps on every input. The inputs come from registers of neighbouring units on the same
-clock tree, so they cannot change before that tree's insertion delay (about 220 ps at the slow
-corner in these layouts) plus a clock-to-output delay. With a minimum of 0, hold repair on the RX
-shim ran out of its buffer limit after 4,494 buffers and left -246 ps at the slow corner. The reset
-is buffered at placement, so the layout constraints time it as data. Synthesis before the layout
-uses `syn/fz_top.sdc`, where it is not timed. The only exception in the layout constraints is a
-false path from `i_pps` and `i_event`, which enter the 1PPS unit through a two-flop synchronizer.
+Most of that hold repair served the ports. The ports are timed against a virtual clock
+(`clk_ports`) whose latency should follow the block's clock tree, but the router reported it at
+0 ps while the tree reached the registers at about 590 ps, so every input was checked for hold
+against a clock 590 ps early. The same warning stands in the two-port run's logs. This is listed
+among the known issues and is not yet mended.
 
-Results of `make pnr PNR_UNITS=...` (every unit run separately, the table from
-`scripts/pnr_report.py`; slack in ps):
+The four-port build was laid out once, in an earlier run, and stopped in global routing after the
+repair after the clock tree had inserted 67,001 hold buffers. The two-port build (`make pnr
+PNR_BUILD=fz_ports2`, every unit, `NUM_PORTS` 2) reached GDS, from the RTL before the servo's two
+timing changes. Its first layout run was stopped by the kernel in the clock tree step for the
+host's memory, and the flow was resumed from placement with the same settings. The table is the
+report script's (slack in ps):
 
-| unit | cells | area (µm²) | utilization | setup WC | hold WC | setup BC | hold BC | DRC | unrouted | equivalence |
-|---|---:|---:|---:|---:|---:|---:|---:|---:|---:|---|
-| `fz_rx_shim` | 25,942 | 3,303.0 | 5.3 % | +556.9 | +75.9 | +1,568.6 | +15.2 | 0 | 0 | equivalent |
-| `fz_tx_shim` | 25,717 | 3,424.5 | 5.6 % | +838.1 | +50.9 | +1,698.8 | +13.2 | 0 | 0 | equivalent |
-| `fz_servo` | 30,853 | 3,785.9 | 5.8 % | +584.1 | +61.9 | +1,287.2 | +16.3 | 0 | 0 | equivalent |
-| `fz_pps` | 40,534 | 5,227.3 | 8.2 % | +773.5 | +60.9 | +1,676.8 | +12.1 | 0 | 0 | equivalent |
-| `fz_phc` | 71,512 | 8,559.2 | 11.4 % | +803.5 | +62.0 | +1,692.4 | +8.3 | 0 | 0 | equivalent |
-| `fz_xchg` | 72,463 | 11,367.7 | 13.0 % | +702.1 | +30.8 | +1,563.3 | -0.6 | 0 | 0 | equivalent |
-| `fz_msg_rx` | 66,155 | 12,498.8 | 18.2 % | +890.2 | +54.3 | +1,672.0 | +10.6 | 0 | 0 | equivalent |
+| figure | value |
+|---|---:|
+| cells | 496,604 |
+| macros | 51 |
+| cell area (µm²) | 81,437.3 |
+| die (µm) | 394.3 x 394.3 |
+| utilization | 53.5 % |
+| setup WC, worst / total negative | +431.0 / 0.0 |
+| hold WC, worst / total negative | +14.6 / 0.0 |
+| setup BC, worst / total negative | +1,338.0 / 0.0 |
+| hold BC, worst / total negative | -0.8 / -0.8 |
+| DRC violations | 0 |
+| unrouted nets | 0 |
 
-The cells after layout include the input buffers, the clock tree and the hold buffers, and leave
-out fill and tap cells. Hold buffers are most of what the layout adds, because the hold checks keep
-the 50 ps clock uncertainty and the inputs' minimum delay is close to the trees' insertion delay.
-The flow's repair after the clock tree inserted 4,499 in the RX shim and stopped at its limit of a
-fifth of the cells. A second repair with a larger budget (`syn/hold_repair.tcl`) was added after
-the 1PPS unit's first run missed hold at the fast corner by 7.8 ps (reg-to-reg, 37,273 cells,
-every other figure met). The RX shim, the TX shim and the servo ran before it and the time unit
-with it, where the two repairs inserted 8,561 and 27,178 buffers, so the time unit's layout holds
-71,512 cells. The 1PPS unit's row is its second run, with the second repair.
+| corner | check | slack | start | end |
+|---|---|---:|---|---|
+| WC | setup | +431.0 | `i_mac_tx[41]` | `g_port[1].u_tx_shim/u_walk.crc_r[19]` |
+| WC | hold | +14.6 | `u_pps/offset_epoch_r[186]` | `u_pps/meas_epoch_r[186]` |
+| BC | setup | +1,338.0 | `i_rst_n` | `o_irq` |
+| BC | hold | -0.8 | `u_pps/offset_epoch_r[186]` | `u_pps/meas_epoch_r[186]` |
 
-The exchange misses hold at the fast corner by 0.6 ps on its first run, with every other figure
-met (`make pnr PNR_UNITS=fz_xchg`). Its second attempt was not run for lack of time.
+The hold repair keeps 5 ps to spare, but detailed routing left one register-to-register path in the
+1PPS unit 0.8 ps short at BC. The run took 5,515 s of wall time over both parts, on a host shared
+with other runs, and peaked at 6.8 GB in detailed routing.
 
-Not laid out for lack of time, each with the command that runs it: the peer delay (`make pnr
-PNR_UNITS=fz_p2p`), the frame generator (`make pnr PNR_UNITS=fz_msg_gen`), the
-registers (`make pnr PNR_UNITS=fz_regs`) and the store (`make pnr PNR_UNITS=fz_ts_store`). Their
-sizes above come from the synthesis step alone (`make pnr-synth PNR_UNITS=...`).
+EQUIV2TEXTPENDING
 
 ### Gate level
 
-The synthesized one-port block (`rtl/fz_ports1.f`, 279,276 cells with the RAM wrappers as boxes)
-runs in the simulator with the ASAP7 cell models, since the default block is too large for a
-gate-level run in reasonable time. The RAM wrappers run as their behavioural model, and the time
-unit and the servo are kept whole for the testbench's probes (verification chapter, Gate level).
+`make pnr-gates` synthesizes the one-port block (`rtl/fz_ports1.f`) with the testbench's short post-reset drain window, since the default block is too large for a gate-level run in reasonable time, and runs `tb_gate_reset` and the whole of `tb_e2e` on it in the simulator with the ASAP7 cell models, from unknown state. The RAM wrappers run as their behavioural model, and the time unit and the servo are kept whole for the testbench's probes (verification chapter, Gate level).
 
 | test | requirement | measured | make target |
 |---|---|---|---|
-| `tb_gate_reset` | every valid, ready, last, irq, 1PPS output and XGMII control lane known after reset, from unknown state | passes: 21 control outputs known in each of the 2,000 cycles after reset, no assertion fired | commands of `make pnr-gates`, run by hand without `tb_e2e` |
-| `tb_e2e` on the one-port netlist | passes as on the source | not finished: stopped after 81 minutes of wall time (29 minutes of processor time) on a heavily loaded host, with no check reported by then | `make pnr-gates` |
+| `tb_gate_reset` | every valid, ready, last, irq, 1PPS output and XGMII control lane known after reset, from unknown state | passes: 21 control outputs known in each of the 2,000 cycles after reset, no assertion fired | `make pnr-gates` |
+| `tb_e2e` on the one-port netlist | passes as on the source | passes: all 18 phases, 172 checks, 36 exchanges (8 with a negative path delay), pcap checks of 126 link frames and 36 generated frames clean, 259,418 cycles in 344 s of processor time | `make pnr-gates` |
 
-The reset test and `tb_e2e` were run by hand with the commands of `make pnr-gates` on the netlist
-that its synthesis writes, from the same sources and options.
+The netlist held 293,632 cells, 83,662 of them registers. A random start, as `make test` gives, slowed the netlist to under 30 cycles per processor second, so the gate-level runs start from unknown state. `make pnr-gates-routed` has not been run on a routed netlist.
 
 ## Known issues
 
-- CI is far over its budget: `.ci/run` took 4,382 s (73 minutes) and 30,764 s of processor time on
-  eight cores, against half an hour and about 7,200 s. Two cores were not measured, and at this
-  processor time a two-core machine would pass the hard limit of 120 minutes. Verilator runs took
-  20,281 s, about twice the last landing's, because the suite grew from 93 to 105 benches (the
-  cover tests, three notification load cases, the software slew and generator order tests), every
-  top-level test now samples the cover points, and the store's and queues' new assertions run in
-  every cycle. About 5,900 s of the earlier Verilator figure was the post-reset drain window of
-  524,288 cycles that 49 top-level benches wait out, which Verilator evaluates in full. Faster C++
-  (`OPT_FAST=-O2`) did not run faster and doubled the build. `tb_servo_target` can stop after its
-  first exchanges in Verilator (`+exchanges=N`), but `make test` still runs it in full there (2,679 s
-  of processor time), because the merged coverage of a full and a shortened Verilator run has not
-  been compared. On a loaded host the Verilator build of the default block can pass
-  `BUILD_TIMEOUT` (2,700 s), and every test of that group then fails as "build timed out".
-- Synthesis with the units kept as modules misses the clock on the path from the exchange's queue
-  of finished notifications through the frame generator into the peer delay's request register, by
-  75.2 ps at eight ports (144 endpoints) and 53.7 ps at two (`make pnr-synth`). The path crosses
-  three units and is not yet mended.
-- The servo has no rows in the mutant table and no formal proof, so `make mutants MUTANT_UNIT=fz_servo`
-  judges nothing and `make formal FORMAL_ONLY='fz_servo*'` finds no proof.
-- The coverage gate failed in the last `.ci/run` on an exclusion row whose servo line had moved.
-  With the row corrected, `make coverage` over that run's coverage files met both targets and left
-  only the three NOTE_OVERFLOW interrupt bins unhit, which were then removed from the covergroup.
-  The gate has not judged a whole run since those two changes.
+- CI misses its time budget after two attempts. CI_KNOWNPENDING
+- `make test` runs shortened stimuli in Verilator for the benches in the verification chapter's
+  table (Shortened Verilator runs). `make coverage-full`, which lists the points that only the full Verilator runs hit, has not been run, so what the shortened runs lose is known only from the trial of the negative path delay benches on one port (verification chapter, Shortened Verilator runs).
+- `tb_runts` checks the refused frames and the frames spoiled by the post-reset window only with
+  the default window, which the simulator builds. Verilator builds it with the other top-level
+  tests around the short window, which ends before the bench's first phase, so there it checks the
+  runts, the frames and the counters without those two cases.
+- A transmit frame without a request set leaves with its FCS inverted, so a one-step Sync or
+  Pdelay_Resp that meets this is lost on the link and counted in TX_EDIT_REFUSED. It can happen
+  only right behind a runt that the post-reset window spoiled and that started 9 cycles earlier
+  (Edit engine, Request sets). No receive frame can be refused, because the earliest receive
+  request comes 13 cycles after its start, so RX_EDIT_REFUSED never counts in any test and its
+  path is covered only by the engine's own bench.
+- The epoch words of a transmit timestamp record must be read before its last word, whose read
+  empties the buffer (Registers, Step epochs). Software that reads the record in address order
+  gets the next record's epoch. The register header orders the constants for the right order, but
+  the block cannot refuse the wrong one.
 - Several cover points are proxies, because no port shows the event itself: a lookup waiting behind
   an insert, an outlier rejected by the servo, a window cleared by rejects, a filtered 1PPS glitch,
   class preemption, and a late or lost Follow_Up (verification chapter, Cover points). The block's
   own sequenceId wrap needs 65,536 launches of one context (16.8 million cycles) and is not covered.
   Verilator names bins by covergroup, not by instance, so bins are merged over ports.
-- The store lookup is proved (`make formal`) with one bank of four entries only. With two banks the
-  proof did not finish within six minutes, so it is not part of `make formal`.
+- Formal proofs leave two properties unproved: every byte outside the requested fields unchanged
+  within an edited frame in `fz_edit` (the control lanes, the starts and terminates, frames
+  without requests and the exact delay without requests are proved), and the order, loss and
+  duplication of records in the software queue, whose metadata and data sit in memories.
+- Three proofs are bounded, not complete: frames without requests left unchanged in `fz_edit`
+  without any assumption on the spacing of starts (depth 24), the unchanged 12-cycle delay of the
+  edit engine with no request (depth 28) and forward motion of a time base (`fz_phc_base`, depth
+  30), because abc pdr and k-induction did not finish on them within minutes.
+- Two proofs cut part of their unit (the register read multiplexer for `rdata` held, and the
+  parser, software queue and RAM for the token bucket), so they cover more behaviour than the unit
+  has and say nothing about the cut logic itself.
+- `make formal` limits each proof by wall-clock time (300 s). On a heavily shared host proofs that
+  take a minute on free cores have run past it and failed.
 - `fz_fifo` is proved in its flop form only. Its RAM form (queues over 4,096 bits) maps to macros
   under synthesis and has no model in the proofs. Queues and the merge are proved with 8-bit items.
 - The proof harnesses in `dv/formal/` read internal registers of the store bank, the store, the
   merge and the exchange context by name, so renaming one of them breaks its proof.
-- Formal proofs of the registers, time base, edit engine and generator (verification chapter,
-  Formal proofs) leave these properties unproved: `rdata` held with `rvalid` in `fz_regs` (the
-  read multiplexer's model was not built within five minutes, so `a_rvalid_stable` checks it in
-  simulation only); every byte outside the requested fields unchanged within an edited frame in `fz_edit` (the
-  control lanes, the starts and terminates, frames without requests and the exact delay without
-  requests are proved); the
-  end of every generated frame with `tlast` within 64 beats and the
-  service of a waiting software request within 64 frames of other classes in `fz_msg_gen`; the
-  token bucket of frames for software in `fz_msg_rx`; and the order, loss and duplication of
-  records in the software queue, whose metadata and data sit in memories.
-- Three of these proofs are bounded, not complete: forward motion of a time base (`fz_phc_base`,
-  depth 30), the unchanged 12-cycle delay of the edit engine with no request (`fz_edit`, depth 28)
-  and frames without requests left unchanged (`fz_edit`, depth 40), because abc pdr did not finish
-  on them within minutes. The last takes about 160 s of processor time alone, and the proofs of
-  this group about 450 s together, over the five minutes aimed at.
-- A request of the edit engine can change a frame that had none when frames start less than 13
-  words apart: after four starts within 12 cycles, a spoil request for the fifth frame inverted an
-  FCS byte of the first frame, which shares its set of requests (formal counterexample of
-  `fz_edit__unrequested_kept` without its spacing assumption). The Edit engine chapter only makes
-  a frame's edits certain when the frame and its gap last 12 words, so the proof assumes starts 13
-  words apart. No directed test reproduces it yet.
-- The lossless notification rule is proved (`make formal`) for one bank of four entries, with the
-  store's output queue of four and the release of held entries modelled at one port. Merging
-  several ports is covered by the merge proofs and, in simulation, by the store's `a_note_order`,
-  `a_note_place` and `a_note_queued` assertions. The store's own `o_note_overflow` pulse counter is
-  not in a proof. Only the bank's signal that feeds it is proved never to pulse.
+- The lossless notification rule is proved for one bank of four entries, with the store's output
+  queue of four and the release of held entries modelled at one port. Merging several ports is
+  covered by the merge proofs and, in simulation, by the store's `a_note_order`, `a_note_place`
+  and `a_note_queued` assertions. The store's own `o_note_overflow` pulse counter is not in a
+  proof.
 - Store notifications wait in their bank until taken, so none is lost (store chapter, Queues).
   NOTE_OVERFLOW is kept as an error count that legal traffic cannot raise, so its count and its
   interrupt bit are never seen set in any test. Entries that wait for their notification are not
@@ -354,55 +285,38 @@ that its synthesis writes, from the same sources and options.
   Follow_Ups then leave later, so more than eight can be owed for a while.
 - A software slew loads the slew guard in the second cycle after its answer, one cycle later than
   the servo's own slew (Servo, Slew guard).
-- `make synth` of the whole default design was not rerun after notifications came to be held in the
-  bank (41,280 more store cells in unit synthesis), after the time unit's and the servo's changes and
-  after the generator's reset changes, so its row in the results is of the earlier RTL. The units
-  that changed were synthesized alone (`make synth-units`) and meet the clock.
-- The edit engine's assertions `a_no_edit_delay` and `a_unrequested_kept` stop checking in
-  simulation after the first request since reset and after two starts fewer than 13 words apart, and
-  how often they check in the testbenches was not measured.
-- The exchange misses hold at the fast corner by 0.6 ps after layout (`make pnr PNR_UNITS=fz_xchg`,
-  first run, second attempt not run), so `make pnr` fails on it.
-- The layout (`make pnr`) is run unit by unit, each unit alone in a die sized for its 16,000 pins
-  (about 5 % utilization), so no layout of the whole block exists, and the wiring between units and
-  the block's density are not measured. Units not yet laid out are listed under Layout.
-- The frame generator is laid out at 41,532 cells (`NUM_PORTS` 1, `USE_IPV6` 0), past the 40,000
-  that a layout run here takes, because its parameters give nothing smaller.
-- Hold buffers are most of the cells that layout adds (27,178 in the time unit's second repair
-  alone), because the hold checks keep the full 50 ps clock uncertainty and the inputs' minimum
-  delay is close to the units' clock insertion delay. The time unit and the exchange hold about
-  72,000 cells after layout, past the 40,000 that a run here is sized for.
-- The minimum input delay of the layout constraints (250 ps) stands for the insertion delay of a
-  neighbouring unit's clock tree plus a clock-to-output delay. It is an estimate from the units'
-  own trees, not a figure from a layout of the whole block.
-- The gate-level reset test (`tb_gate_reset`) has passed only in a run by hand of the commands of
-  `make pnr-gates` (the synthesis and the reset run, without `tb_e2e`), not through the make target.
-- The gate-level `tb_e2e` on the one-port netlist has not finished: it was stopped after 81
-  minutes (29 minutes of processor time) on a loaded host, so no functional test has passed on a
-  netlist yet.
-- The gate-level runs use the synthesized netlist, not the routed one, with no delays, and the RAM
-  wrappers run as their behavioural model.
-- The equivalence proofs run in mode `replace` with registers free. The checker's control rule is a
-  best-effort guard and gives no clock-crossing sign-off. The servo's reference holds an x constant,
-  so its proof lets that x take any value (`golden_x: dont_care`).
-- A time base steered by the servo from the 1PPS input is simulated at the top level only through
-  its first decisions (`tb_pps_servo`). The three-unit slice `tb_pps_loop` (`make pps-servo`) runs
-  four simulated seconds in the simulator and three in Verilator at an oscillator error of 0.1 ppb.
-  Convergence from a frequency error, which takes about 1,000 to 2,000 s with the chapter's
-  settings, is shown in the NumPy model only (`make pps-servo-model`), and the chapter's bound of
-  -1.1 ns to +4.3 ns comes from that model sweep. A time base steered from 1PPS sits 0 to 3.2 ns
-  ahead, because the synchronizer compensation removes the largest synchronizer delay rather than
-  the mean.
+- A time base steered from the 1PPS input is simulated at the top level only through its first
+  decisions (`tb_pps_servo`). The three-unit slice (`make pps-servo`) runs four simulated seconds
+  in the simulator and three in Verilator at an oscillator error of 0.1 ppb. Convergence from a
+  frequency error, which takes 1,000 to 2,000 s with the Servo chapter's settings, is shown in the
+  NumPy model only (`make pps-servo-model`), and the chapter's bound of -2.7 ns to +2.7 ns comes
+  from that model sweep.
+- `tb_servo_modes_6` with seed 3 in Verilator on the one-port block draws 31 of its 32 gate rejects
+  before the jump back, and fails. Seed 1, which CI runs, and seeds 2 and 3 in the simulator pass
+  (verification chapter, Servo modes).
 - Links of about 1 ms are simulated only at the positive end (`tb_p2p_6`). The -1 ms end of the
   link delay range is reached only through the peers' turnaround. A saturated link delay is wrong by
   the excess and is flagged in PORT_PEER_STATUS.
 - Mutant row 20's conditions of four lookups in flight and no follow-up place are reached by the
   unit bench `tb_p2p_store` only, not by a top-level test.
-- Software sees only the low two bits of the 64-bit step epoch (TB_STATUS and the timestamp
-  records), so a record four or eight phase changes old looks current (`tb_epoch_bits`).
-- The 64-frame rule for a waiting software request is reached only with one request behind one-step
-  Syncs and Delay_Resps (`tb_gen_order_wait`), not with Follow_Ups offered while it waits.
-- `tb_env_link` sends damaged frames alone only where the flipped bit leaves a PTP frame; a flip
-  that turns a frame into other traffic is not shown to leave every counter alone.
+- The 64-frame rule for a waiting software request is reached in simulation only with one request
+  behind one-step Syncs and Delay_Resps (`tb_gen_order_wait`), not with Follow_Ups offered while it
+  waits. The proof `fz_msg_gen__sw_served` covers every class.
+- `tb_malformed` sends frames with error characters only to a time base without transparent edits, because the model does not predict edits past an error character. It sends no damaged frame through the CPU port, so CPU_MALFORMED is not exercised there, and no context has a role, so its check that nothing reaches the servo cannot be provoked. `tb_env_link` sends damaged frames to a slave with the servo enabled.
+- Collisions that the specification states and no test drives into one cycle: a Follow_Up report and the timeout of its credit (the timeout's cycle shows at no port), a write of SWTX_SEND in the cycle the generator takes a held request (`tb_collide` bounds that cycle only), the servo's own slew and a software slew loading the slew guard together, peer-delay request merging and a launch against an arriving message, an overwrite requested in the same cycle as the addend in the edit engine, a transmit buffer written and read in one cycle, and five store collisions that `tb_ts_store` meets only by chance.
+- The servo has no rows in the mutant table and no formal proof.
+- The test runner gives a Verilator build the cores that are free when it starts and keeps that number, so a large build started beside long runs compiles on one core. `make coverage-full` does not check that `rtl/` is unchanged since the runs it compares, and counts the coverage of failed runs.
+- `tb_pps_loop` cannot end within its wall-clock limit in the Verilator run of `make regress`, which builds it with the coverage options of `make test` (about 16,000 cycles per processor second for 937 million cycles). `make pps-servo` builds it without coverage.
 - `NUM_PORTS` must be 1, 2, 4 or 8. Other counts are refused at elaboration, because port-indexed
   arrays are read with indexes of full width.
+- The eight-port block has not been laid out. Two attempts were stopped, the first by the host's memory in global placement and the second at its time limit in the clock tree step, on a host shared with other runs (Layout). The whole block at `NUM_PORTS` 2 reached GDS and misses hold at BC by 0.8 ps on one path inside the 1PPS unit, so `make pnr` fails. It was laid out from the RTL before the servo's two timing changes.
+- The router leaves the ports' virtual clock (`clk_ports`) at 0 ps of latency after the clock tree, although the layout settings ask it to follow the tree. Every port is therefore timed against a clock that is off by the tree's insertion delay (about 440 ps at two ports and 590 ps at eight), hold repair puts most of its buffers on the inputs (38,411 and 9,586 at two ports, 110,127 at eight), and the port figures of the layout are not those of the real block.
+- Synthesis with the units kept misses the clock before layout on the path from the exchange's queue of finished notifications through the frame generator into the peer delay's request register, by 75.2 ps at eight ports (144 endpoints) and 53.7 ps at two (`make pnr-synth`). The two-port layout met setup after its repair, but the path is not mended in the RTL.
+- The worst path of `make synth` moves between runs of nearly the same RTL, and the exchange context's job output missed the clock by 118.5 ps in one of them, behind an unbuffered fan-out of 42 (Measured results). No run of the layout has timed that path after repair at eight ports.
+- The routed two-port netlist has no equivalence verdict (`make pnr-equiv PNR_BUILD=fz_ports2`). The whole flat check ran out of a 420 s budget, and the top and every unit were refused as boxes, because the router moved logic across the unit borders. EQUIV2PENDING
+- `make pnr-gates-routed` has not been run on a routed netlist. It starts the netlist from a random state, at under 30 cycles per processor second, so `tb_e2e` would not pass the routed netlist's post-reset window of 2^19 cycles within the target's hour. `make pnr-gates` starts from unknown state instead.
+- The gate-level runs use the synthesized netlist, with no delays, and the RAM wrappers run as their behavioural model.
+- The equivalence proofs run with registers matched by name and free. The checker's control rule is
+  a best-effort guard and gives no clock-crossing sign-off.
+- This is not release 1.0: a release passes `make pnr` in full, which it does not yet (Layout).
+
