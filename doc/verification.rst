@@ -264,7 +264,7 @@ The five negative path delay benches (``tb_corner_negative``, ``tb_corner_negati
      - one port, whole stimulus
      - eight ports, whole stimulus
 
-``make coverage-full`` runs the benches that a line shortens in Verilator, in full and on their own block, into ``build/full``, and compares the two sets of runs, each merged with the other Verilator runs of ``make test`` (which must have run). It writes the line, branch and cover points that only one of the two sets hits to ``build/full/compare.txt``. It has not been run. It needs the Verilator runs of ``make test`` first, which took 20,281 s of processor time in runs and 5,163 s in builds in the run described under CI, and its own full runs need the shared Verilator build of the default block, which did not finish in the ``make regress`` run described under Running. The points that only the full Verilator runs hit are therefore not known, and ``make coverage`` has not yet judged a CI run with the shortened benches in place.
+``make coverage-full`` runs the benches that a line shortens in Verilator, in full and on their own block, into ``build/full``, and compares the two sets of runs, each merged with the other Verilator runs of ``make test`` (which must have run). It writes the line, branch and cover points that only one of the two sets hits to ``build/full/compare.txt``. It has not been run. It needs the Verilator runs of ``make test`` first, which took 20,281 s of processor time in runs and 5,163 s in builds in the run described under Results, and its own full runs need the shared Verilator build of the default block, which did not finish in the ``make regress`` run described under Running. The points that only the full Verilator runs hit are therefore not known, and ``make coverage`` has not yet judged a CI run with the shortened benches in place.
 
 CI
 ~~
