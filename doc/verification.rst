@@ -1371,7 +1371,7 @@ The word taken is the input word, or an idle word up to the first start after re
 
 The depth of the time base proof covers a set-time in cycle 1 to any value, which reaches ``o_time`` by cycle 11 (four command stages, the offset stage, four load stages and the skew), followed by 16 checked cycles in which every rate and slew command given from cycle 2 reaches the output. The depth of the edit engine proof without requests covers two passes of the 12-word line after reset. Without requests the RTL loads no slot, select, difference or CRC register, so the output depends only on the words in the line. Both are bounded because abc pdr did not finish on them within the five to seven minutes of wall-clock time tried on a shared host. The proof of frames without requests makes no assumption on the spacing of start characters. A word checked in step 24 entered the line in step 12, so every frame that started before it, up to 11 of them one cycle apart, has taken, kept, given back or been refused a request set inside the trace. The same harness run on the earlier design, whose two sets served alternate frames, fails at step 15: after four starts within 12 cycles a spoil request for the fifth frame inverted an FCS byte of the first. abc pdr ran for 10 minutes on the property without a result, on a shared host, so the proof is bounded. It took 43 s of processor time, and the three edit engine proofs 131 s together (``make formal FORMAL_ONLY='fz_edit*' FORMAL_JOBS=2``).
 
-In simulation the engine numbers frames at their start and keeps, for each, whether it has had a request and whether it has had an edit request (``i_corr_apply``, ``i_ovr_valid`` or ``i_spoil``) while it was the head frame. ``a_no_edit_delay`` checks every gap word and every word of a frame without an edit request, and ``a_unrequested_kept`` every word of a frame without any request, for every frame of the run. Built with ``FZ_EDIT_CHECK_COUNT`` defined, each engine prints at the end of the run how many frames left with every word checked by each assertion. In ``tb_line_rate`` (``make test TESTS=tb_line_rate SIMS=simulator``, seed 1) each of the 16 engines checked 299 frames with both assertions, 4,784 in all, since that traffic carries no request. In ``tb_follow_up`` (same command, seed 1) ``a_no_edit_delay`` checked 793 frames and ``a_unrequested_kept`` 30, all in the transmit engines, and the receive engines checked none.
+In simulation the engine numbers frames at their start and keeps, for each, whether it has had a request and whether it has had an edit request (``i_corr_apply``, ``i_ovr_valid`` or ``i_spoil``) while it was the head frame. ``a_no_edit_delay`` checks every gap word and every word of a frame without an edit request, and ``a_unrequested_kept`` every word of a frame without any request, for every frame of the run. Each engine prints at the end of every run how many frames left with every word checked by each assertion. In ``tb_line_rate`` (``make test TESTS=tb_line_rate SIMS=simulator``, seed 1) each of the 16 engines checked 299 frames with both assertions, 4,784 in all, since that traffic carries no request. In ``tb_follow_up`` (same command, seed 1) ``a_no_edit_delay`` checked 793 frames and ``a_unrequested_kept`` 30, all in the transmit engines, and the receive engines checked none.
 
 Cut points and lemmas
 ~~~~~~~~~~~~~~~~~~~~~
