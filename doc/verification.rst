@@ -1167,7 +1167,7 @@ The slew guard applies to every slew of a time base: when the time unit answers 
 
 ``tb_servo_sw_slew`` runs the servo bench of the modes tests (default links and gate) and, after 64 measurements, writes a software slew of 2,500 ns and, 48 measurements later, one of −3,000 ns, each between a Delay_Req and its Sync. For each slew the guard's end is computed from the chapter's formula, and the model must drop exactly the measurements checked before it, at least one. No servo command may come from the slew's answer up to the model's first decision after the guard, which must be a slew of the software slew's sign between the slew and step thresholds, and the servo's next command must be that slew, −θ x 2^15. Every servo command must agree with the model.
 
-In the simulator (``make test TESTS=tb_servo_sw_slew SIMS=simulator``) the test failed, as expected of a servo that loads the guard only for its own slews. The model dropped 11 and 13 measurements in the two guards and then decided slews of −2,489 ns and +3,005 ns, while the servo answered each with a rate command, and the model comparison found 6 differences (19 checks passed, 3 failed). The test is listed in ``dv/known_issues.txt`` until the servo applies the guard to software slews.
+Before the servo loaded the guard for software slews, the test failed in the simulator (``make test TESTS=tb_servo_sw_slew SIMS=simulator``), as expected of a servo that loads the guard only for its own slews. The model dropped 11 and 13 measurements in the two guards and then decided slews of −2,489 ns and +3,005 ns, while the servo answered each with a rate command, and the model comparison found 6 differences (19 checks passed, 3 failed). With the guard loaded for every slew, the test passed in both simulators with 22 checks in the run described under Results, and it is not listed in ``dv/known_issues.txt``.
 
 Pulse per second
 ================
