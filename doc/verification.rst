@@ -310,6 +310,10 @@ A test of the window carries ``+define+FZ_DEFAULT_DRAIN`` in its file list. The 
      - 2^19
      - 1,024
      - The whole run lies inside the default window, which DRAIN_STATUS must show. With the short window DRAIN_STATUS must show it closed, and the time-base windows that the configuration opens still spoil every event message of a mapped domain.
+   * - ``tb_runts``
+     - 2^19
+     - 1,024
+     - Its first phase must end inside the window, where drain spoils leave frames behind them without a request set, and the run fails unless the model predicts refusals and drain spoils. The short window ends before the configuration does, so both phases run after it and neither case is checked there.
    * - every other top-level test
      - 1,024
      - 1,024
@@ -333,7 +337,7 @@ The table gives the processor seconds of ``tb_corner_epoch4``, which is mostly t
      - not measured
      - not measured
 
-The Verilator builds of the whole block that these figures need did not finish on that host. One was stopped by the kernel when memory ran out, after 960 processor seconds, one reached the build limit of 2,700 s of wall time, and a third was stopped unfinished. At the 4,350 cycles per processor second of ``tb_servo_target`` above, a window of 2^19 cycles costs Verilator about 120 processor seconds per test that waits it out, but that is an estimate and not a measurement. Every top-level test has since run the short window in Verilator in ``make test`` (Results). Verilator's lint pass over the shared build's file list reports no error, and the five tests that keep the default length in the simulator were also built there by hand without ``FZ_DEFAULT_DRAIN``, as Verilator builds them, and passed (``tb_drain`` 660 checks, ``tb_tc`` 1,322, ``tb_review_6`` 38, ``tb_cov_tags`` 115, ``tb_cov_roles`` 1,531).
+The Verilator builds of the whole block that these figures need did not finish on that host. One was stopped by the kernel when memory ran out, after 960 processor seconds, one reached the build limit of 2,700 s of wall time, and a third was stopped unfinished. At the 4,350 cycles per processor second of ``tb_servo_target`` above, a window of 2^19 cycles costs Verilator about 120 processor seconds per test that waits it out, but that is an estimate and not a measurement. Every top-level test has since run the short window in Verilator in ``make test`` (Results). Verilator's lint pass over the shared build's file list reports no error, and five of the tests that keep the default length in the simulator were also built there by hand without ``FZ_DEFAULT_DRAIN``, as Verilator builds them, and passed (``tb_drain`` 660 checks, ``tb_tc`` 1,322, ``tb_review_6`` 38, ``tb_cov_tags`` 115, ``tb_cov_roles`` 1,531).
 
 With the short window, every top-level test of ``dv/top`` was run once in the simulator with three jobs (``make test SIMS=simulator TEST_JOBS=3`` with ``TESTS`` set to the 90 names). They took 3,045 processor seconds together, and all passed except ``tb_review_4``, whose step case assumed a time base past 200 us when it starts, which only the default window gave. That case now waits for 125,000 cycles after reset, and ``tb_review_1`` to ``tb_review_6`` and ``tb_drain`` passed again on their own afterwards.
 
