@@ -1472,7 +1472,7 @@ With these changes ``make pnr-gates`` passed ``tb_gate_reset`` on a netlist of 2
      - 344 s
      - 836 s
 
-The tests were not run on the netlist with the random start to the end. At the pace measured with it (under 30 cycles per processor second), ``make pnr-gates-routed`` cannot get past the routed netlist's drain window of 2^19 cycles within its hour, so its ``tb_e2e`` will end at the time limit until its start changes as well. ``make pnr-gates-routed`` has not been run, because no layout of the block was complete.
+The tests were not run on the netlist with the random start to the end. At the pace measured with it (under 30 cycles per processor second), ``make pnr-gates-routed`` cannot get past the routed netlist's drain window of 2^19 cycles within its hour, so its ``tb_e2e`` will end at the time limit until its start changes as well. ``make pnr-gates-routed`` has not been run on a routed netlist.
 
 Mutants
 =======
