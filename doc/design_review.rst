@@ -170,7 +170,7 @@ The rows below were found after the design was built, by directed tests, formal 
      - Frames whose start characters are fewer than 13 words apart share one set of edit requests in the edit engine, so a request for the fifth of five such frames changed the FCS of the first (counterexample of the proof ``fz_edit__unrequested_kept`` without its spacing assumption).
      - low
      - None at first, because legal XGMII traffic has frames and gaps of at least 21 words. L5 showed that such spacing does reach the shims, and its fix covers this case.
-     - ``fz_edit__unrequested_kept`` (bounded, depth 40, with starts 13 words apart)
+     - ``fz_edit__unrequested_kept``, which now makes no assumption on the spacing of starts (bounded, depth 24, as for L5)
    * - L5
      - Runts, fragments, frames cut by error characters and starts after a damaged block reach the shims from links that the switch does not control, so frames closer than 13 words do occur. A spoil, correction or overwrite request then reached a frame that shared its set, and a shim's decision about a frame cut by the next start was applied to the new frame (receive correction of a cut runt, ``tb_runts``). The walker also ignored a whole frame that began with the start character cutting the frame before it, so a transparent Sync there left without its correction.
      - high
