@@ -838,7 +838,7 @@ Verilator counts the bins with ``--coverage-user`` in each run's coverage file, 
 
 The last column is taken from runs of seed 1 in the simulator with ``+cover_log``: the eight new cover tests and 58 of the other 77 top-level tests, all of which passed. Not run this way were ``tb_servo_target``, ``tb_p2p_3``, ``tb_p2p_5``, ``tb_p2p_6``, ``tb_follow_up_peer``, ``tb_line_rate``, ``tb_corner_negative_tlv``, the runs on one, two and four ports, and the runs without options other than ``tb_lean_tc`` and ``tb_lean_ipv6``. Every bin of the table was hit in those runs. The servo bins come only from runs made after the servo cover point was changed to read the time bus to 2^-32 ns (``tb_servo_modes_1``, the three ``tb_cov_servo`` tests, ``tb_corner_negative_tb1`` to ``tb_corner_negative_tb3``, ``tb_pps_servo`` and ``tb_pps_edges_4``), since an earlier version rounded the bus to 2^-16 ns and took the rounding for rate changes. Other runs made before a later change of the sampling count only for the bins that the change left as they were.
 
-In Verilator, one shared build with ``--coverage-line --coverage-user``, made from an earlier state of the cover points without the new tests, ran ``tb_drops``, ``tb_burst``, ``tb_env_reset``, ``tb_e2e`` and ``tb_master``, which passed. Their coverage files hold all 324 bins (the table's and those of each coverpoint under a cross), and 109 were hit. These agree with the simulator's lists of the same tests, except that beat 15 of ``cg_gen_held`` and the pair of a response after an event message in ``cg_gen_preempt`` were hit only in the simulator, because the two simulators draw different random values and these bins depend on the timing of the generated stream. ``tb_cov_exchange`` has since been given a stalled stream that makes the second of these deterministic. ``tb_tc`` and ``tb_p2p_1`` were stopped after 900 s of wall-clock time on the loaded host. Verilator also translated ``tb_cov_irq``, ``tb_cov_store``, ``tb_cov_exchange`` and ``tb_cov_roles`` each on its own (``--cc`` with the flags of the shared build, not compiled) without an error. ``make coverage`` has not been run with the cover points.
+In Verilator, one shared build with ``--coverage-line --coverage-user``, made from an earlier state of the cover points without the new tests, ran ``tb_drops``, ``tb_burst``, ``tb_env_reset``, ``tb_e2e`` and ``tb_master``, which passed. Their coverage files hold all 324 bins (the table's and those of each coverpoint under a cross), and 109 were hit. These agree with the simulator's lists of the same tests, except that beat 15 of ``cg_gen_held`` and the pair of a response after an event message in ``cg_gen_preempt`` were hit only in the simulator, because the two simulators draw different random values and these bins depend on the timing of the generated stream. ``tb_cov_exchange`` has since been given a stalled stream that makes the second of these deterministic. ``tb_tc`` and ``tb_p2p_1`` were stopped after 900 s of wall-clock time on the loaded host. Verilator also translated ``tb_cov_irq``, ``tb_cov_store``, ``tb_cov_exchange`` and ``tb_cov_roles`` each on its own (``--cc`` with the flags of the shared build, not compiled) without an error. ``make coverage`` has since judged the cover points over the Verilator runs of the CI run described under Results.
 
 Bins that no port shows directly
 --------------------------------
