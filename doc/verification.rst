@@ -175,7 +175,7 @@ Lines at the head of a file list steer the runner.
 Every bench passed in the simulator, ``tb_pps_loop`` included (4 simulated seconds, 763 s of processor time and 1,981 s of wall time). In Verilator the other unit benches, ``tb_env`` and the tests of the lean block and of the blocks of one, two and four ports passed. The other 77 failures are not failures of the design:
 
 * The shared Verilator build of the default block, which the other 76 top-level benches need, was started on one job, since the two runs of ``tb_pps_loop`` held the other two cores, and a build keeps the jobs it is started with. After 49 minutes it had compiled 5 of its 403 C++ files and held 3.3 GB on a host out of memory, and it was stopped by hand so that the builds queued behind it could start. Those 76 benches were therefore not run in Verilator, and this run gives no Verilator result for the default block and no full Verilator run of the servo benches on eight ports. The processor time of the stopped build (about 700 s) is not in the figures above.
-* ``tb_pps_loop`` reached its wall-clock limit of 5,400 s after 3,151 s of processor time. The last progress line in its log is cycle 50,331,648 of the 937,508,283 of its 4 simulated seconds, and what it printed after that was lost with the process. ``make regress`` builds it with the flags of ``make test`` (``-O0``, line and user coverage), which ran about 16,000 cycles a processor second, where ``make pps-servo`` builds it at ``-O3`` without coverage. At that rate the whole run needs about 59,000 processor seconds in Verilator, so the failure comes from the bench's build and wall-clock limit and is not a kill by its cycle watchdog.
+* ``tb_pps_loop`` reached its wall-clock limit of 5,400 s after 3,151 s of processor time. The last progress line in its log is cycle 50,331,648 of the 625,008,283 of the 3 simulated seconds that the bench runs in Verilator, and what it printed after that was lost with the process. ``make regress`` builds it with the flags of ``make test`` (``-O0``, line and user coverage), which ran about 16,000 cycles a processor second, where ``make pps-servo`` builds it at ``-O3`` without coverage. At that rate the whole run needs about 39,000 processor seconds in Verilator, so the failure comes from the bench's build and wall-clock limit and is not a kill by its cycle watchdog.
 
 Wall-clock limits
 ~~~~~~~~~~~~~~~~~

@@ -306,7 +306,7 @@ The netlist held 293,632 cells, 83,662 of them registers. A random start, as `ma
 - Collisions that the specification states and no test drives into one cycle: a Follow_Up report and the timeout of its credit (the timeout's cycle shows at no port), a write of SWTX_SEND in the cycle the generator takes a held request (`tb_collide` bounds that cycle only), the servo's own slew and a software slew loading the slew guard together, peer-delay request merging and a launch against an arriving message, an overwrite requested in the same cycle as the addend in the edit engine, a transmit buffer written and read in one cycle, and five store collisions that `tb_ts_store` meets only by chance.
 - The servo has no rows in the mutant table and no formal proof.
 - The test runner gives a Verilator build the cores that are free when it starts and keeps that number, so a large build started beside long runs compiles on one core. `make coverage-full` does not check that `rtl/` is unchanged since the runs it compares, and counts the coverage of failed runs.
-- `tb_pps_loop` cannot end within its wall-clock limit in the Verilator run of `make regress`, which builds it with the coverage options of `make test` (about 16,000 cycles per processor second for 937 million cycles). `make pps-servo` builds it without coverage.
+- `tb_pps_loop` cannot end within its wall-clock limit in the Verilator run of `make regress`, which builds it with the coverage options of `make test` (about 16,000 cycles per processor second for 625 million cycles). `make pps-servo` builds it without coverage.
 - `NUM_PORTS` must be 1, 2, 4 or 8. Other counts are refused at elaboration, because port-indexed
   arrays are read with indexes of full width.
 - The eight-port block has not been laid out. Two attempts were stopped, the first by the host's memory in global placement and the second at its time limit in the clock tree step, on a host shared with other runs (Layout). The whole block at `NUM_PORTS` 2 reached GDS and misses hold at BC by 0.8 ps on one path inside the 1PPS unit, so `make pnr` fails. It was laid out from the RTL before the servo's two timing changes.
