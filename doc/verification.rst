@@ -1011,7 +1011,7 @@ With seed 1 in the simulator (``make test TESTS=tb_runts SIMS=simulator``) the b
 Links, the software queue and counters
 ======================================
 
-Four top-level tests cover the environment's faulty links, resets in mid-traffic and the software side of the CPU path.
+Six top-level tests cover the environment's faulty links, resets in mid-traffic and the software side of the CPU path.
 
 .. list-table::
    :header-rows: 1
