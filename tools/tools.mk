@@ -27,9 +27,11 @@ TOOL_VERSIONS = $(POPPY) --version; $(GATESYN) --version; $(LAYPNR) -version; $(
 SYNTH_NONE_FAILING := no path is found
 
 # layout: the stock flow runs on the layout tool, which takes OpenROAD's commands and variables.
-# The ports' virtual clock follows the block's own tree, and the units keep their module ports, so
-# that the routed netlist can be proved unit by unit.
-LAYOUT_FLOW_TOOLS = OPENROAD_EXE=$(shell command -v $(LAYPNR)) PNR_ALIGN_VIRTUAL_CLOCKS=1 PNR_KEEP_MODULES=1
+# The ports' virtual clock follows the block's own tree from detailed placement on, by a hook,
+# because the tool took no PNR_ALIGN_VIRTUAL_CLOCKS from the flow. The units keep their module
+# ports, so that the routed netlist can be proved unit by unit.
+LAYOUT_FLOW_TOOLS = OPENROAD_EXE=$(shell command -v $(LAYPNR)) \
+  POST_DETAIL_PLACE_TCL=$(CURDIR)/tools/follow_tree.tcl PNR_KEEP_MODULES=1
 
 # equivalence of a routed netlist with the source, from the synthesis run's inner stages
 EQUIV_RUN = $(PYTHON) $(CURDIR)/tools/equiv.py --synthesis $(GATESYN) --checker $(EQCHECK)
