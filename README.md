@@ -302,6 +302,16 @@ that its synthesis writes, from the same sources and options.
   of finished notifications through the frame generator into the peer delay's request register, by
   75.2 ps at eight ports (144 endpoints) and 53.7 ps at two (`make pnr-synth`). The path crosses
   three units and is not yet mended.
+- The two-port layout misses hold at the fast corner (BC) by 29.0 ps, 215.9 ps in total, on the TX
+  shims' outputs (`o_pcs_tx`), in the layout flow of `make pnr PNR_BUILD=fz_ports2` resumed at
+  detailed placement from an earlier run's placement. The ports' virtual clock follows the clock
+  tree, but the flow times both corners in one mode, so it has one latency for both: the fast
+  corner's arrival as its early value and the slow corner's as its late value. An output's hold
+  check at BC then launches on the fast tree and captures at the slow tree's arrival, which is
+  pessimistic by the difference of the two trees (about 200 ps). A mode for each corner would give
+  each its own latency and has not been set up. The run's other figures met (setup +468.7 ps at WC
+  and +1,110.3 ps at BC, hold +6.0 ps at WC, no DRC violation, no unrouted net), and its
+  equivalence step was not run.
 - The servo has no rows in the mutant table and no formal proof, so `make mutants MUTANT_UNIT=fz_servo`
   judges nothing and `make formal FORMAL_ONLY='fz_servo*'` finds no proof.
 - The coverage gate failed in the last `.ci/run` on an exclusion row whose servo line had moved.
