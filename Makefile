@@ -203,7 +203,7 @@ synth-units: check-platform
 	exit $$status
 
 # layout of the whole block: synthesis with the units of syn/units.tsv kept as modules, the stock
-# flow at both ASAP7 corners, then equivalence of the routed netlist with the source, unit by unit;
+# flow at both ASAP7 corners, then equivalence of the routed netlist with the source, whole and then by unit;
 # PNR_BUILD=fz_ports4 lays out another build of rtl/
 PNR_BUILD ?= fz
 PNR_DIR = $(BUILD)/pnr/$(PNR_BUILD)
