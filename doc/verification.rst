@@ -273,9 +273,7 @@ CI
 
 CI has a hard limit of 120 minutes, and a CI machine may have two cores. ``make ci`` must therefore spend at most about 7,200 processor seconds on the eight-core host and end within 90 minutes on two cores (``taskset -c 0,1 .ci/run``).
 
-The run of ``make ci`` that measured these changes (``make ci TEST_JOBS=4 VERILATOR_JOBS=2 VERILATOR_BUILDS=1 FORMAL_JOBS=4``, started on a clean build folder) shared the eight-core host with other work at a load average of 60 to 75, and ran with raised wall-clock limits (``TEST_TIMEOUT=20000 BUILD_TIMEOUT=20000 MUTANT_TIMEOUT=3000 FORMAL_TIMEOUT=3000``), since its figure is processor time. ``make lint`` passed in 124 s of wall time and 88 s of processor time. The run was stopped after 48 minutes. By then ``make test`` had passed 35 benches in the simulator, with no failure, in 2,099 s of processor time (``tb_corner_negative_tb3`` the longest at 287 s), and the shared Verilator build of the default block, the first build, had not ended after 46 minutes of wall time on two jobs. Its two C++ files, into which Verilator groups the model when it builds with two jobs, had each been given about four minutes of processor time in their last 29 minutes. No Verilator run had ended, and the later steps had not started. The processor time of the whole of ``make ci`` is therefore not measured, the target of about 7,200 processor seconds is not shown to be met, and the two-core run has not been made.
-
-``make ci`` has not been run since, so its processor time is still not measured. The measurements made after that run are given under Verilator builds and Shortened Verilator runs.
+The budget was worked on twice. The first attempt made the post-reset drain window a parameter, ran the servo benches on the one-port block in Verilator, shortened ``tb_servo_target`` there and gave each block file list one shared Verilator build. A clean ``.ci/run`` on the eight-core host after it spent 11,552 s of processor time in 2,480 s of wall time. The second attempt measured the compiler cache, Verilator's inlining and build costs on a loaded host (Verilator builds), and tried the negative path delay benches on the one-port block, which lost coverage points and was taken back (Shortened Verilator runs). It changed nothing that CI runs. The run given under Results spent 11,748 s of processor time, with two more benches than the first, so the target is missed. Held to two cores, ``.ci/run`` took 96 minutes against the 90 of the target (Results).
 
 Post-reset drain window
 -----------------------
@@ -1484,34 +1482,87 @@ Rows 11 to 30 were drawn across the exchange, servo, frame generator, trapped-fr
 Results
 =======
 
-The results below come from one run of ``.ci/run`` (``make lint``, ``make test`` in both simulators, ``make elab``, ``make coverage``, ``make formal`` and ``make mutants-ci``) on a clean copy of the design with an empty home folder, with seed 1 on an eight-core host. ``make lint`` passed on the five builds with the format check (101 s). ``make test`` ended with 210 passed and 0 failed (105 benches, each in Verilator and the simulator), no failure listed as a known issue, in 4,052 s of wall time and 29,439 s of processor time: 20,281 s in Verilator's runs, 5,163 s in its builds and 3,976 s in the simulator's runs. ``make elab`` passed on every build. ``make formal`` proved 26 properties and bounded 3, in 481 s of processor time. ``make mutants-ci`` ran all 30 rows: 29 were killed, and row 22, which survives, is waived as proved equivalent. ``make coverage`` failed: a row of ``dv/coverage_exclusions.tsv`` named line 467 of ``rtl/fz_servo.sv``, which had moved to line 481 with the slew guard of software slews. With the row corrected, ``make coverage`` over the coverage files of the same run gave 1,008 of 1,025 line points (98.3 %) and 1,234 of 1,268 branch points (97.3 %) of ``rtl/``, 9 points excluded, and 321 of 324 cover points hit. The three unhit bins were the NOTE_OVERFLOW interrupt bins, which no stimulus reaches once notifications wait in the bank, and they were then removed from ``cg_irq`` (see Cover points). The whole run took 4,382 s of wall time and 30,764 s of processor time.
-
-After this run the generator's software transmit buffers took write enables that are low in reset (gate-level run, see Gate level), and mutant row 16 followed its moved line. ``make mutants MUTANT_UNIT=fz_msg_gen`` killed both rows of the generator, and ``tb_swtx``, ``tb_swtx_order``, ``tb_lean_master`` and ``tb_ports1_e2e`` passed in the simulator on that RTL. ``tb_cov_irq`` and ``tb_swtx`` were run in both simulators after the cover point change.
-
-After this run the edit engine came to hold a request set per frame and to refuse a set when neither is free (Edit engine, Request sets), the shims came to drop a request decided about the previous frame, the header walker came to begin a frame at a start character that ends the one before (Receive parsing, Framing), and port counters 27 and 28 were added. On the final RTL ``tb_edit`` passed with 52,189 checks in the simulator and 53,118 in Verilator, and ``tb_edit_no_ipv6`` with 49,825 and 49,386 (``make test TESTS="tb_edit tb_edit_no_ipv6"``). ``tb_regs`` passed in both simulators before the walker change, which it does not contain. ``tb_line_rate``, ``tb_tc``, ``tb_drops``, ``tb_master``, ``tb_follow_up``, ``tb_review_1`` to ``tb_review_6``, ``tb_env_link``, ``tb_p2p_4`` and ``tb_e2e`` passed in the simulator with seed 1 on the final RTL (``SIMS=simulator``). ``tb_tc`` and ``tb_review_6`` first ended at the 600 s limit with no processor time used, on a host with a load of about 60, and passed when run again with ``TEST_TIMEOUT=1800`` in 459 s and 450 s of wall time. These tests were not run in Verilator, and the other top-level tests were not run. ``make mutants MUTANT_UNIT=fz_edit,fz_tx_shim,fz_rx_shim`` killed rows 5 to 7, 13 and 29 and three rows then written by hand for the request sets (since replaced by the drawn rows 31 to 33; the RX shim has none) in 55 s of processor time. ``make formal FORMAL_ONLY='fz_edit*' FORMAL_JOBS=2`` proved ``framing_kept`` and bounded the other two, in 131 s of processor time, and ``make formal FORMAL_ONLY='fz_regs*'`` proved the three register properties with 29 port counters. ``make lint`` and ``make elab`` passed.
-
-The runner shares the host's cores between builds and runs. The build holding the longest test (the default block, with ``tb_servo_target``) goes first with every core, and the other builds take the cores that runs leave free.
+The results below come from one run of ``.ci/run`` (``make lint``, ``make test`` in both simulators, ``make elab``, ``make coverage``, ``make formal`` and ``make mutants-ci``) on a clean copy of the design with an empty home folder, with seed 1, held to six cores of the eight-core host (``taskset -c 2-7``) while other work shared the host. Later commits changed the coverage exclusion row named below and the documents only.
 
 .. list-table::
    :header-rows: 1
-   :widths: 60 40
+   :widths: 16 16 16 52
+
+   * - step
+     - wall (s)
+     - processor (s)
+     - result
+   * - ``make lint``
+     - 104
+     - 104
+     - passed on the five builds with the format check
+   * - ``make test``
+     - 2,585
+     - 10,549
+     - 216 passed, 0 failed (108 benches, each in Verilator and the simulator), none listed as a known issue. Verilator's builds took 4,250 s of processor time, its runs 3,095 s and the simulator's runs 3,186 s
+   * - ``make elab``
+     - 0
+     - 0
+     - failed, because the run's environment had been cleared and held no ``FLOW_HOME``. On the same copy with ``FLOW_HOME`` set it passed on the five builds in 6 s
+   * - ``make coverage``
+     - 6
+     - 5
+     - failed on the exclusion row of the servo's default stage arm, which the servo's timing changes had moved by four lines. With the row corrected, ``make coverage`` over the same coverage files passed: 1,025 of 1,040 line points (98.6 %) and 1,275 of 1,306 branch points (97.6 %) over 108 Verilator runs, 9 points excluded for 2 reasons, 321 of 321 cover points hit
+   * - ``make formal``
+     - 158
+     - 575
+     - 31 proved, 3 bounded (depths 24, 28 and 30), none failed, 538 s of processor time in the proofs
+   * - ``make mutants-ci``
+     - 126
+     - 514
+     - 32 of 33 rows killed, row 22 survives and is waived as proved equivalent
+   * - all
+     - 2,979
+     - 11,748
+     - over the target of about 7,200 processor seconds
+
+A second run of the same copy, started at the same time and held to two other cores (``taskset -c 0,1 .ci/run``, with the job counts following the two cores), took 5,781 s (96 minutes) of wall time and 10,953 s of processor time for ``make ci``. ``make lint`` passed in 98 s, ``make test`` passed 216 runs and failed none in 5,136 s of wall time (Verilator's builds 3,804 s, its runs 3,089 s and the simulator's runs 2,889 s of processor time), ``make formal`` passed in 312 s and ``make mutants-ci`` in 223 s, and ``make elab`` and ``make coverage`` failed for the same two reasons as above. The target of 90 minutes is missed by six minutes, and the hard limit of 120 minutes is met.
+
+The runner shares the host's cores between builds and runs. The build holding the longest test (the default block) goes first, and the other builds take the cores that runs leave free. A build keeps the job count it started with, so in this run the default block's shared build compiled on two jobs. The Verilator builds of the run:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 52 16 16 16
 
    * - Verilator build
-     - wall time
-   * - shared build of the default block
-     - 446 s
+     - tests
+     - wall (s)
+     - processor (s)
+   * - shared build of the default block (``rtl/fz.f``)
+     - 63
+     - 1,530
+     - 1,454
    * - shared build without options (``rtl/fz_lean.f``)
-     - 671 s
+     - 8
+     - 915
+     - 683
    * - shared build with 1 port
-     - 292 s
+     - 17
+     - 224
+     - 526
    * - shared build with 2 ports
-     - 329 s
+     - 2
+     - 526
+     - 332
    * - shared build with 4 ports
-     - 443 s
-   * - ``tb_env`` and the 15 unit tests, each on its own
-     - 5 to 730 s (``tb_ts_store`` the longest)
+     - 2
+     - 651
+     - 453
+   * - ``tb_ts_store``, ``tb_ts_store_ports4`` and ``tb_ts_store_ports1``
+     - 3
+     - 305, 184, 73
+     - 274, 160, 72
+   * - ``tb_env`` and the 12 other unit tests, each on its own
+     - 13
+     - 5 to 262
+     - 4 to 73
 
-The check count of a test can differ between the simulators, since each draws its random stimulus from the seed with its own generator.
+The check count of a test can differ between the simulators, since each draws its random stimulus from the seed with its own generator, and a test that runs on the one-port block in Verilator checks fewer items there.
 
 .. list-table::
    :header-rows: 1
@@ -1522,81 +1573,16 @@ The check count of a test can differ between the simulators, since each draws it
      - checks
      - simulator
      - checks
-   * - ``tb_fifo``
-     - passed
-     - 89,913
-     - passed
-     - 89,949
-   * - ``tb_ram``
-     - passed
-     - 65,741
-     - passed
-     - 66,223
-   * - ``tb_sync``
-     - passed
-     - 4,972
-     - passed
-     - 4,970
-   * - ``tb_util``
-     - passed
-     - 60,801
-     - passed
-     - 60,801
-   * - ``tb_edit``
-     - passed
-     - 45,953
-     - passed
-     - 46,808
-   * - ``tb_edit_no_ipv6``
-     - passed
-     - 43,588
-     - passed
-     - 43,546
-   * - ``tb_p2p``
-     - passed
-     - 71
-     - passed
-     - 71
-   * - ``tb_phc``
-     - passed
-     - 2,520,000
-     - passed
-     - 2,520,000
-   * - ``tb_regs``
-     - passed
-     - 2,661,898
-     - passed
-     - 2,662,110
-   * - ``tb_regs_lean``
-     - passed
-     - 2,654,550
-     - passed
-     - 2,654,618
-   * - ``tb_ts_store``
-     - passed
-     - 994,811
-     - passed
-     - 994,662
-   * - ``tb_ts_store_ports1``
-     - passed
-     - 248,748
-     - passed
-     - 248,509
-   * - ``tb_ts_store_ports4``
-     - passed
-     - 569,587
-     - passed
-     - 569,843
-   * - ``tb_xchg_ctx``
-     - passed
-     - 246
-     - passed
-     - 246
    * - ``tb_burst``
      - passed
      - 546
      - passed
      - 546
+   * - ``tb_collide``
+     - passed
+     - 2,618
+     - passed
+     - 2,618
    * - ``tb_corner_epoch4``
      - passed
      - 20
@@ -1629,9 +1615,9 @@ The check count of a test can differ between the simulators, since each draws it
      - 55
    * - ``tb_corner_negative_tlv``
      - passed
-     - 476
+     - 596
      - passed
-     - 476
+     - 596
    * - ``tb_corner_overflow``
      - passed
      - 84
@@ -1652,21 +1638,71 @@ The check count of a test can differ between the simulators, since each draws it
      - 24
      - passed
      - 24
+   * - ``tb_cov_exchange``
+     - passed
+     - 16
+     - passed
+     - 16
+   * - ``tb_cov_irq``
+     - passed
+     - 43
+     - passed
+     - 43
+   * - ``tb_cov_roles``
+     - passed
+     - 1,531
+     - passed
+     - 1,531
+   * - ``tb_cov_servo_tb1``
+     - passed
+     - 556,692
+     - passed
+     - 556,727
+   * - ``tb_cov_servo_tb2``
+     - passed
+     - 556,825
+     - passed
+     - 556,735
+   * - ``tb_cov_servo_tb3``
+     - passed
+     - 556,672
+     - passed
+     - 556,743
+   * - ``tb_cov_store``
+     - passed
+     - 28
+     - passed
+     - 28
+   * - ``tb_cov_tags``
+     - passed
+     - 115
+     - passed
+     - 115
    * - ``tb_drain``
      - passed
-     - 674
+     - 660
      - passed
-     - 674
+     - 660
    * - ``tb_drops``
      - passed
-     - 1,056
+     - 1,088
      - passed
-     - 1,056
+     - 1,088
    * - ``tb_e2e``
      - passed
      - 172
      - passed
      - 172
+   * - ``tb_edit``
+     - passed
+     - 53,496
+     - passed
+     - 52,189
+   * - ``tb_edit_no_ipv6``
+     - passed
+     - 50,631
+     - passed
+     - 49,825
    * - ``tb_env``
      - passed
      - 11,217
@@ -1679,9 +1715,19 @@ The check count of a test can differ between the simulators, since each draws it
      - 617
    * - ``tb_env_reset``
      - passed
-     - 80
+     - 86
      - passed
-     - 80
+     - 86
+   * - ``tb_epoch_bits``
+     - passed
+     - 215
+     - passed
+     - 215
+   * - ``tb_fifo``
+     - passed
+     - 89,913
+     - passed
+     - 89,949
    * - ``tb_follow_up``
      - passed
      - 1,164
@@ -1692,11 +1738,21 @@ The check count of a test can differ between the simulators, since each draws it
      - 1,358
      - passed
      - 1,358
+   * - ``tb_gen_order``
+     - passed
+     - 49
+     - passed
+     - 49
+   * - ``tb_gen_order_wait``
+     - passed
+     - 16
+     - passed
+     - 16
    * - ``tb_lean_drops``
      - passed
-     - 1,050
+     - 1,082
      - passed
-     - 1,050
+     - 1,082
    * - ``tb_lean_e2e``
      - passed
      - 118
@@ -1704,9 +1760,9 @@ The check count of a test can differ between the simulators, since each draws it
      - 118
    * - ``tb_lean_ipv6``
      - passed
-     - 304
+     - 332
      - passed
-     - 304
+     - 332
    * - ``tb_lean_line_rate``
      - passed
      - 14,433
@@ -1714,37 +1770,72 @@ The check count of a test can differ between the simulators, since each draws it
      - 14,433
    * - ``tb_lean_master``
      - passed
-     - 414
+     - 438
      - passed
      - 430
    * - ``tb_lean_p2p``
      - passed
-     - 275
+     - 299
      - passed
-     - 275
+     - 299
    * - ``tb_lean_reset``
      - passed
-     - 82
+     - 107
      - passed
      - 119
    * - ``tb_lean_tc``
      - passed
-     - 328
+     - 352
      - passed
-     - 328
+     - 352
    * - ``tb_line_rate``
      - passed
      - 14,433
      - passed
      - 14,433
+   * - ``tb_malformed``
+     - passed
+     - 1,854
+     - passed
+     - 10,447
    * - ``tb_master``
      - passed
      - 510
      - passed
      - 510
+   * - ``tb_note_load``
+     - passed
+     - 463
+     - passed
+     - 473
+   * - ``tb_note_load_2``
+     - passed
+     - 463
+     - passed
+     - 470
+   * - ``tb_note_load_3``
+     - passed
+     - 463
+     - passed
+     - 470
+   * - ``tb_note_overflow``
+     - passed
+     - 90
+     - passed
+     - 90
+   * - ``tb_overflow_same_cycle``
+     - passed
+     - 163
+     - passed
+     - 163
+   * - ``tb_p2p``
+     - passed
+     - 71
+     - passed
+     - 71
    * - ``tb_p2p_1``
      - passed
-     - 625
+     - 628
      - passed
      - 619
    * - ``tb_p2p_2``
@@ -1754,7 +1845,7 @@ The check count of a test can differ between the simulators, since each draws it
      - 469
    * - ``tb_p2p_3``
      - passed
-     - 614
+     - 626
      - passed
      - 626
    * - ``tb_p2p_4``
@@ -1762,11 +1853,31 @@ The check count of a test can differ between the simulators, since each draws it
      - 838
      - passed
      - 838
+   * - ``tb_p2p_5``
+     - passed
+     - 628
+     - passed
+     - 619
+   * - ``tb_p2p_6``
+     - passed
+     - 352
+     - passed
+     - 352
+   * - ``tb_p2p_store``
+     - passed
+     - 13,422
+     - passed
+     - 13,161
    * - ``tb_peer``
      - passed
-     - 837
+     - 853
      - passed
-     - 837
+     - 853
+   * - ``tb_phc``
+     - passed
+     - 2,520,000
+     - passed
+     - 2,520,000
    * - ``tb_ports1_e2e``
      - passed
      - 172
@@ -1827,9 +1938,29 @@ The check count of a test can differ between the simulators, since each draws it
      - 40
      - passed
      - 40
+   * - ``tb_pps_servo``
+     - passed
+     - 25
+     - passed
+     - 25
+   * - ``tb_ram``
+     - passed
+     - 65,741
+     - passed
+     - 66,223
+   * - ``tb_regs``
+     - passed
+     - 2,662,512
+     - passed
+     - 2,662,547
+   * - ``tb_regs_lean``
+     - passed
+     - 2,655,232
+     - passed
+     - 2,655,019
    * - ``tb_reset``
      - passed
-     - 82
+     - 107
      - passed
      - 119
    * - ``tb_review_1``
@@ -1859,17 +1990,22 @@ The check count of a test can differ between the simulators, since each draws it
      - 26
    * - ``tb_review_6``
      - passed
-     - 40
+     - 38
      - passed
      - 40
+   * - ``tb_runts``
+     - passed
+     - 1,017
+     - passed
+     - 979
    * - ``tb_servo_modes_1``
      - passed
-     - 556,948
+     - 556,695
      - passed
      - 556,719
    * - ``tb_servo_modes_2``
      - passed
-     - 556,992
+     - 556,883
      - passed
      - 556,955
    * - ``tb_servo_modes_3``
@@ -1882,14 +2018,34 @@ The check count of a test can differ between the simulators, since each draws it
      - 13
      - passed
      - 13
+   * - ``tb_servo_modes_5``
+     - passed
+     - 1,219,586
+     - passed
+     - 1,219,586
+   * - ``tb_servo_modes_6``
+     - passed
+     - 1,077,306
+     - passed
+     - 1,076,933
+   * - ``tb_servo_modes_7``
+     - passed
+     - 434,269
+     - passed
+     - 434,269
    * - ``tb_servo_step``
      - passed
      - 17
      - passed
      - 17
+   * - ``tb_servo_sw_slew``
+     - passed
+     - 22
+     - passed
+     - 22
    * - ``tb_servo_target``
      - passed
-     - 12
+     - 11
      - passed
      - 12
    * - ``tb_slaves``
@@ -1899,154 +2055,65 @@ The check count of a test can differ between the simulators, since each draws it
      - 2,030
    * - ``tb_swq``
      - passed
-     - 433
+     - 486
      - passed
-     - 433
+     - 486
    * - ``tb_swq_tlv``
      - passed
-     - 79
+     - 87
      - passed
-     - 79
+     - 87
    * - ``tb_swtx``
      - passed
-     - 1,701
+     - 1,690
      - passed
-     - 1,777
+     - 1,797
    * - ``tb_swtx_order``
      - passed
-     - 2,090
+     - 2,074
      - passed
-     - 2,163
+     - 2,182
+   * - ``tb_sync``
+     - passed
+     - 4,972
+     - passed
+     - 4,970
    * - ``tb_tc``
      - passed
-     - 1,266
+     - 1,322
      - passed
      - 1,266
+   * - ``tb_ts_store``
+     - passed
+     - 994,811
+     - passed
+     - 994,662
+   * - ``tb_ts_store_ports1``
+     - passed
+     - 248,748
+     - passed
+     - 248,509
+   * - ``tb_ts_store_ports4``
+     - passed
+     - 569,587
+     - passed
+     - 569,843
+   * - ``tb_util``
+     - passed
+     - 60,801
+     - passed
+     - 60,801
    * - ``tb_wrap``
      - passed
      - 21
      - passed
      - 21
-   * - ``tb_p2p_5``
+   * - ``tb_xchg_ctx``
      - passed
-     - 625
+     - 246
      - passed
-     - 619
-   * - ``tb_epoch_bits``
-     - passed
-     - 61
-     - passed
-     - 61
-   * - ``tb_gen_order``
-     - passed
-     - 49
-     - passed
-     - 49
-   * - ``tb_note_load``
-     - passed
-     - 493
-     - passed
-     - 473
-   * - ``tb_note_overflow``
-     - passed
-     - 90
-     - passed
-     - 90
-   * - ``tb_overflow_same_cycle``
-     - passed
-     - 163
-     - passed
-     - 163
-   * - ``tb_p2p_6``
-     - passed
-     - 352
-     - passed
-     - 352
-   * - ``tb_p2p_store``
-     - passed
-     - 13,422
-     - passed
-     - 13,161
-   * - ``tb_pps_servo``
-     - passed
-     - 21
-     - passed
-     - 21
-   * - ``tb_servo_modes_5``
-     - passed
-     - 1,219,585
-     - passed
-     - 1,219,585
-   * - ``tb_servo_modes_6``
-     - passed
-     - 1,073,395
-     - passed
-     - 1,072,836
-   * - ``tb_servo_modes_7``
-     - passed
-     - 434,267
-     - passed
-     - 434,267
-   * - ``tb_cov_exchange``
-     - passed
-     - 16
-     - passed
-     - 16
-   * - ``tb_cov_irq``
-     - passed
-     - 43
-     - passed
-     - 43
-   * - ``tb_cov_roles``
-     - passed
-     - 1,531
-     - passed
-     - 1,531
-   * - ``tb_cov_servo_tb1``
-     - passed
-     - 556,717
-     - passed
-     - 556,727
-   * - ``tb_cov_servo_tb2``
-     - passed
-     - 556,987
-     - passed
-     - 556,735
-   * - ``tb_cov_servo_tb3``
-     - passed
-     - 556,889
-     - passed
-     - 556,743
-   * - ``tb_cov_store``
-     - passed
-     - 28
-     - passed
-     - 28
-   * - ``tb_cov_tags``
-     - passed
-     - 114
-     - passed
-     - 114
-   * - ``tb_gen_order_wait``
-     - passed
-     - 16
-     - passed
-     - 16
-   * - ``tb_note_load_2``
-     - passed
-     - 493
-     - passed
-     - 470
-   * - ``tb_note_load_3``
-     - passed
-     - 493
-     - passed
-     - 470
-   * - ``tb_servo_sw_slew``
-     - passed
-     - 22
-     - passed
-     - 22
+     - 246
+
 
 The four target tests passed in both simulators. ``tb_burst`` and ``tb_follow_up`` gave the same figures in each, shown below.
 
@@ -2067,9 +2134,9 @@ The four target tests passed in both simulators. ``tb_burst`` and ``tb_follow_up
      - worst 108 cycles, 33 software frames requested among them
      - ``make test TESTS=tb_follow_up``
 
-``tb_follow_up_peer`` gave a worst of 111 cycles for the Follow_Ups and 173 cycles from a Pdelay_Resp's start character to the last beat of its follow-up in the simulator, and 126 and 154 cycles in Verilator. ``tb_servo_target`` gave 1,000 of 1,000 exchanges within ±16 ns in both, with every servo command equal to the double model: a 99th percentile of 5.75 ns and a worst of 6.00 ns in the simulator, and 9.52 ns and 10.17 ns in Verilator, whose random start state and stimulus differ. It took 228 s of processor time in the simulator and 2,679 s in Verilator.
+``tb_follow_up_peer`` gave a worst of 111 cycles for the Follow_Ups and 173 cycles from a Pdelay_Resp's start character to the last beat of its follow-up in the simulator, and 141 and 155 cycles in Verilator. ``tb_servo_target`` gave 1,000 of 1,000 exchanges within ±16 ns in the simulator, with every servo command equal to the double model, a 99th percentile of 5.75 ns and a worst of 6.00 ns. In Verilator it ran on the one-port block and stopped after 128 exchanges, as Shortened Verilator runs gives, with every command equal to the model and the target not judged.
 
-The coverage of the run is given above, per unit in ``build/coverage/summary.txt``. The lowest units are the header walker (95.5 % of line points and 89.1 % of branch points) and the servo (100 % and 90.8 %), whose unhit branches are saturation arms (the measurement limit, the PI terms and the rate word) that no test drives to their limits.
+The coverage of the run is given above, per unit in ``build/coverage/summary.txt``. The lowest units are the header walker (96.9 % of line points and 93.8 % of branch points) and the servo (100 % and 90.5 %), whose unhit branches are saturation arms (the measurement limit, the PI terms and the rate word) that no test drives to their limits.
 
 Not run for these results: seeds other than 1, ``make model``, synthesis (run separately, see the README), ``make pps-servo`` and ``make pps-servo-model`` (see their own results), the stand-in benches under ``dv/top/selfcheck``, and ``servo_model.py closed-loop``.
 

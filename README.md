@@ -122,23 +122,36 @@ from the CI run described in the verification chapter (Results).
 | servo | within +-16 ns on at least 99 % of exchanges 513 to 1,512 | 1,000 of 1,000 within +-16 ns, 99th percentile 5.75 ns, worst 6.00 ns, commands equal to the NumPy model (Verilator runs 128 exchanges on one port and does not judge the target) | `make servo-target` |
 | 1PPS-steered time base | within the Servo chapter's bound once settled (-2.7 ns to +2.7 ns) | three-unit slice, 4 simulated seconds at 0.1 ppb, 38 checks, every measurement and command equal to the NumPy model, time error +1.29 ns to +1.49 ns at the edges; model sweep -2.62 ns to +2.51 ns | `make pps-servo`, `make pps-servo-model` |
 | synthesis, 312.5 MHz, whole default design | no negative slack | 989,690 cells, 238,633 registers, 163,665.9 µm², worst slack +93.2 ps, no failing endpoint, 404 s of processor time and 3.2 GB | `make synth` |
-| every test in both simulators | self-checking tests pass | TESTPENDING | `make test` |
-| coverage | 90 % of line points and 90 % of branch points of `rtl/`, every exclusion with its reason, every cover point of the test plan hit | COVPENDING | `make coverage` |
-| formal proofs | each property proved, or bounded with its depth stated | FORMALPENDING | `make formal` |
-| mutants | 30 or more drawn rows killed, at most two waived | MUTPENDING | `make mutants-ci` |
-| CI time on eight cores | about 7,200 processor seconds for `make ci` | missed: CI8PENDING | `.ci/run` |
-| CI time on two cores | `.ci/run` within 90 minutes | CI2PENDING | `taskset -c 0,1 .ci/run` |
+| every test in both simulators | self-checking tests pass | 216 of 216 runs pass (108 benches, each in Verilator and the simulator), none listed as a known issue | `make test` |
+| coverage | 90 % of line points and 90 % of branch points of `rtl/`, every exclusion with its reason, every cover point of the test plan hit | 1,025 of 1,040 line points (98.6 %) and 1,275 of 1,306 branch points (97.6 %) over the 108 Verilator runs of the CI run, 9 points excluded for 2 reasons, 321 of 321 cover points hit. The gate failed in that run on an exclusion row whose line had moved, and passed over the same coverage files with the row corrected | `make coverage` |
+| formal proofs | each property proved, or bounded with its depth stated | 31 proved, 3 bounded (depths 24, 28 and 30), none failed, 538 s of processor time | `make formal` |
+| mutants | 30 or more drawn rows killed, at most two waived | 32 of 33 rows killed, row 22 survives and is waived as proved equivalent, 502 s of processor time | `make mutants-ci` |
+| CI time on eight cores | about 7,200 processor seconds for `make ci` | missed: `make ci` spent 11,748 s of processor time and 2,979 s of wall time on six cores of the host, shared with other work: lint 104 s, test 10,549 s (Verilator builds 4,250 s, Verilator runs 3,095 s, simulator runs 3,186 s), formal 575 s, mutants 514 s | `.ci/run` |
+| CI time on two cores | `.ci/run` within 90 minutes | missed: 5,781 s (96 minutes) of wall time and 10,953 s of processor time, with all 216 test runs passing, for the same copy held to two cores of the host. `make elab` and `make coverage` failed in that run for the two reasons that the verification chapter gives under Results | `taskset -c 0,1 .ci/run` |
 | every bench in full in both simulators | passes | not met: 137 passed and 77 failed. All 107 benches passed in the simulator. In Verilator 30 passed, 76 did not run because the shared build of the default block was stopped unfinished to leave the host memory for the layout, and `tb_pps_loop` reached its wall-clock limit of 5,400 s after 3,151 s of processor time (verification chapter, Running) | `make regress` |
-| layout of the whole block | every net routed, no DRC violation, no negative setup or hold slack at WC and BC | not met. The eight-port block did not reach GDS in two attempts (Layout). The two-port build reached GDS with every net routed, no DRC violation, setup met at both corners and hold met at WC, and missed hold at BC by 0.8 ps on one path | `make pnr` |
-| equivalence of the routed netlist | proved equal to the source | not met: no verdict on the routed two-port netlist (Layout). EQUIVROWPENDING | `make pnr-equiv` |
+| layout of the whole block | every net routed, no DRC violation, no negative setup or hold slack at WC and BC | not met. The eight-port block did not reach GDS in two attempts (Layout). The two-port build reached GDS with every net routed, no DRC violation and setup met at both corners. Hold met at WC and missed at BC by 0.8 ps on one path, and, run again from its placement with the ports' virtual clock following the tree, by 29.0 ps on outputs | `make pnr` |
+| equivalence of the routed netlist | proved equal to the source | not met: no verdict on the routed two-port netlist against the source (Layout). A check run by hand proved the routed netlist equal to its synthesized netlist, and the check of the source against that netlist did not end within 1,500 s | `make pnr-equiv` |
 | gate level | `tb_gate_reset` and `tb_e2e` pass on the synthesized one-port netlist | passed: `tb_gate_reset` (21 control outputs known in each of 2,000 cycles) and `tb_e2e` in full (172 checks, 36 exchanges, 259,418 cycles, 344 s of processor time) on a netlist of 293,632 cells. The routed netlist was not run | `make pnr-gates` |
 
 The synthesis figures are before layout, with ideal clocks and wires estimated by fan-out. On the RTL before the servo's two timing changes, `make synth` missed the clock by 333.5 ps on the slew guard of the servo, where the 33-bit subtract of the low word and the decrement of the high word ran in series, and synthesis with the units kept (`make pnr-synth`) missed it by 205.6 ps on the gate difference, whose adder synthesis shared with the offset estimate behind the stage decode. The borrow into the guard's high word now comes a cycle later, and the gate differences load in every cycle. Neither change alters a result of the servo, and the servo benches passed after each. A run of `make synth` with the guard change alone missed the clock by 118.5 ps on five endpoints of the exchange context's job output, behind a context register whose fan-out of 42 synthesis leaves unbuffered for layout to repair. The run on the final RTL above lists no failing endpoint.
 
 Per unit, each synthesized alone with the same script and constraints, and a fifth of the clock
-period as input and output delay on the unit's own ports (`make synth-units`, measured on earlier RTL as the paragraph below says):
+period as input and output delay on the unit's own ports (`make synth-units`, on the RTL of the CI run in the verification chapter, Results):
 
-UNITSTABLEPENDING
+| unit | module | copies | cells | registers | area (um²) | worst slack (ps) |
+|---|---|---:|---:|---:|---:|---:|
+| timestamp store | `fz_ts_store` | 1 | 379,802 | 83,246 | 65,915.3 | 963.5 |
+| TX shim | `fz_tx_shim` | 8 | 17,263 | 4,625 | 2,712.1 | 263.5 |
+| RX shim | `fz_rx_shim` | 8 | 14,761 | 4,262 | 2,352.3 | 172.9 |
+| registers | `fz_regs` | 1 | 109,472 | 25,098 | 14,785.9 | 420.6 |
+| frame generator | `fz_msg_gen` | 1 | 53,441 | 13,029 | 7,952.6 | 653.2 |
+| peer delay | `fz_p2p` | 1 | 46,543 | 12,547 | 6,957.7 | 121.0 |
+| trapped-frame path | `fz_msg_rx` | 1 | 39,165 | 10,925 | 10,344.2 | 490.4 |
+| time bases | `fz_phc` | 1 | 32,040 | 12,231 | 5,228.6 | 200.7 |
+| exchange | `fz_xchg` | 1 | 32,105 | 10,120 | 7,476.6 | 392.4 |
+| servo | `fz_servo` | 1 | 23,279 | 4,759 | 3,351.4 | 152.7 |
+| 1PPS | `fz_pps` | 1 | 25,787 | 9,958 | 4,380.5 | 373.3 |
+| every copy of every unit | | | 997,826 | 253,009 | 166,908.7 | |
 
 ## Layout
 
@@ -158,7 +171,8 @@ The floorplan sizes the core for 50 % cell utilization with a placement density 
 memory macros of the RAM wrapper are placed with a halo of 2 µm. The PCS side of every port has its
 pins on the left edge of the die, the MAC side on the right, and the CPU stream and the register bus
 along the top. The layout constraints time every input and output against
-a virtual copy of the clock, with a maximum delay of 640 ps (a fifth of the period) and a minimum of
+a virtual copy of the clock, whose latency a hook makes follow the block's clock tree after detailed
+placement, with a maximum delay of 640 ps (a fifth of the period) and a minimum of
 0. Setup keeps 50 ps of clock uncertainty for the source's jitter and the extraction error, and
 hold keeps 20 ps, since launch and capture share one edge. Hold is repaired with 5 ps to spare. The
 reset is not timed until placement has buffered it, and is then timed as data. The only other
@@ -182,8 +196,9 @@ after 53 minutes of wall time in the clock tree step, with these figures:
 Most of that hold repair served the ports. The ports are timed against a virtual clock
 (`clk_ports`) whose latency should follow the block's clock tree, but the router reported it at
 0 ps while the tree reached the registers at about 590 ps, so every input was checked for hold
-against a clock 590 ps early. The same warning stands in the two-port run's logs. This is listed
-among the known issues and is not yet mended.
+against a clock 590 ps early. The router did not read the flow's setting for this, and a hook
+(`tools/`) now aligns the virtual clock with the tree after detailed placement. Only the second
+two-port run below has used it.
 
 The four-port build was laid out once, in an earlier run, and stopped in global routing after the
 repair after the clock tree had inserted 67,001 hold buffers. The two-port build (`make pnr
@@ -217,7 +232,24 @@ The hold repair keeps 5 ps to spare, but detailed routing left one register-to-r
 1PPS unit 0.8 ps short at BC. The run took 5,515 s of wall time over both parts, on a host shared
 with other runs, and peaked at 6.8 GB in detailed routing.
 
-EQUIV2TEXTPENDING
+The virtual clock was still at 0 ps in that run, so most of its 49,090 hold buffers served the
+inputs. The flow was run again from the same placement, resumed at detailed placement with the
+hook in place, and reached GDS with 485,265 cells (52.8 % utilization) and 14,432 hold buffers.
+Setup met at both corners (+468.7 ps at WC, +1,110.3 ps at BC), hold met at WC (+6.0 ps), and hold
+at BC missed by 29.0 ps (215.9 ps in total) on outputs of the TX shims (`o_pcs_tx`), with no DRC
+violation and no unrouted net. The flow times both corners in one mode, so the virtual clock has a
+single latency, the fast tree's arrival as its early value and the slow tree's as its late value,
+and an output's hold check at BC launches on the fast tree and captures at the slow tree's arrival.
+That check is pessimistic by the difference of the two trees, about 200 ps. A mode for each corner
+would give each corner its own latency and has not been set up.
+
+`make pnr-equiv PNR_BUILD=fz_ports2` gave no verdict on the first run's routed netlist. With a
+budget of 420 s the whole flat check ran out of time, and the checks of the top with the units as
+boxes and of every unit were refused, because the router moved logic across the unit borders.
+Runs of the whole check with its full hour were stopped twice for the host's memory, at 6 to 9 GB.
+In checks run by hand with the same checker, the routed netlist was proved equal to the build's
+synthesized netlist (240,715 compared points, 135 s), and the source against the synthesized
+netlist did not end within 1,500 s, so the step that lacks a verdict is the synthesis.
 
 ### Gate level
 
@@ -232,7 +264,7 @@ The netlist held 293,632 cells, 83,662 of them registers. A random start, as `ma
 
 ## Known issues
 
-- CI misses its time budget after two attempts. CI_KNOWNPENDING
+- CI misses its time budget after two attempts. `make ci` spent 11,748 s of processor time on six cores of the host against about 7,200, and `.ci/run` held to two cores took 96 minutes against 90, which is within CI's hard limit of 120 minutes by 24 (Measured results). The two attempts are described in the verification chapter (CI). Most of the time goes to Verilator's builds and runs of the whole block, which coverage needs, and to the simulator's full runs, which CI must keep. A two-core machine slower than this host could pass the hard limit.
 - `make test` runs shortened stimuli in Verilator for the benches in the verification chapter's
   table (Shortened Verilator runs). `make coverage-full`, which lists the points that only the full Verilator runs hit, has not been run, so what the shortened runs lose is known only from the trial of the negative path delay benches on one port (verification chapter, Shortened Verilator runs).
 - `tb_runts` checks the refused frames and the frames spoiled by the post-reset window only with
@@ -261,7 +293,7 @@ The netlist held 293,632 cells, 83,662 of them registers. A random start, as `ma
 - Three proofs are bounded, not complete: frames without requests left unchanged in `fz_edit`
   without any assumption on the spacing of starts (depth 24), the unchanged 12-cycle delay of the
   edit engine with no request (depth 28) and forward motion of a time base (`fz_phc_base`, depth
-  30), because abc pdr and k-induction did not finish on them within minutes.
+  30), because complete proofs did not finish on them within minutes.
 - Two proofs cut part of their unit (the register read multiplexer for `rdata` held, and the
   parser, software queue and RAM for the token bucket), so they cover more behaviour than the unit
   has and say nothing about the cut logic itself.
@@ -301,7 +333,7 @@ The netlist held 293,632 cells, 83,662 of them registers. A random start, as `ma
   unit bench `tb_p2p_store` only, not by a top-level test.
 - The 64-frame rule for a waiting software request is reached in simulation only with one request
   behind one-step Syncs and Delay_Resps (`tb_gen_order_wait`), not with Follow_Ups offered while it
-  waits. The proof `fz_msg_gen__sw_served` covers every class.
+  waits.
 - `tb_malformed` sends frames with error characters only to a time base without transparent edits, because the model does not predict edits past an error character. It sends no damaged frame through the CPU port, so CPU_MALFORMED is not exercised there, and no context has a role, so its check that nothing reaches the servo cannot be provoked. `tb_env_link` sends damaged frames to a slave with the servo enabled.
 - Collisions that the specification states and no test drives into one cycle: a Follow_Up report and the timeout of its credit (the timeout's cycle shows at no port), a write of SWTX_SEND in the cycle the generator takes a held request (`tb_collide` bounds that cycle only), the servo's own slew and a software slew loading the slew guard together, peer-delay request merging and a launch against an arriving message, an overwrite requested in the same cycle as the addend in the edit engine, a transmit buffer written and read in one cycle, and five store collisions that `tb_ts_store` meets only by chance.
 - The servo has no rows in the mutant table and no formal proof.
@@ -309,14 +341,22 @@ The netlist held 293,632 cells, 83,662 of them registers. A random start, as `ma
 - `tb_pps_loop` cannot end within its wall-clock limit in the Verilator run of `make regress`, which builds it with the coverage options of `make test` (about 16,000 cycles per processor second for 625 million cycles). `make pps-servo` builds it without coverage.
 - `NUM_PORTS` must be 1, 2, 4 or 8. Other counts are refused at elaboration, because port-indexed
   arrays are read with indexes of full width.
-- The eight-port block has not been laid out. Two attempts were stopped, the first by the host's memory in global placement and the second at its time limit in the clock tree step, on a host shared with other runs (Layout). The whole block at `NUM_PORTS` 2 reached GDS and misses hold at BC by 0.8 ps on one path inside the 1PPS unit, so `make pnr` fails. It was laid out from the RTL before the servo's two timing changes.
-- The router leaves the ports' virtual clock (`clk_ports`) at 0 ps of latency after the clock tree, although the layout settings ask it to follow the tree. Every port is therefore timed against a clock that is off by the tree's insertion delay (about 440 ps at two ports and 590 ps at eight), hold repair puts most of its buffers on the inputs (38,411 and 9,586 at two ports, 110,127 at eight), and the port figures of the layout are not those of the real block.
-- Synthesis with the units kept misses the clock before layout on the path from the exchange's queue of finished notifications through the frame generator into the peer delay's request register, by 75.2 ps at eight ports (144 endpoints) and 53.7 ps at two (`make pnr-synth`). The two-port layout met setup after its repair, but the path is not mended in the RTL.
+- The eight-port block has not been laid out. Two attempts were stopped, the first by the host's memory in global placement and the second at its time limit in the clock tree step, on a host shared with other runs (Layout). The whole block at `NUM_PORTS` 2 reached GDS and misses hold at BC, by 0.8 ps on one path inside the 1PPS unit in its first run and by 29.0 ps on outputs in its second (below), so `make pnr` fails. It was laid out from the RTL before the servo's two timing changes.
+- The layout flow times both corners in one mode, so the ports' virtual clock has one latency, early from the fast tree and late from the slow one. Output hold at BC is then pessimistic by about 200 ps, and the two-port block misses it by 29.0 ps on the TX shims' outputs. The eight-port attempt and the first two-port run were made before the virtual clock followed the tree at all, so their port timing is off by the tree's insertion delay and most of their hold buffers (110,127 at eight ports, 49,090 at two) serve the inputs.
+- The router reads neither the flow's setting for the virtual clock, which a hook now replaces, nor the one that keeps the units' module ports (`tools/`). The second is the likely reason why the routed units gain ports and fail their unit equivalence checks, and it is not mended.
+- Synthesis with the units kept misses the clock before layout on the path from the exchange's queue of finished notifications through the frame generator into the peer delay's request register, by 75.2 ps at eight ports (144 endpoints, before the servo's gate-difference change, which does not touch that path) and 53.7 ps at two (`make pnr-synth`). The two-port layout met setup after its repair, but the path is not mended in the RTL.
 - The worst path of `make synth` moves between runs of nearly the same RTL, and the exchange context's job output missed the clock by 118.5 ps in one of them, behind an unbuffered fan-out of 42 (Measured results). No run of the layout has timed that path after repair at eight ports.
-- The routed two-port netlist has no equivalence verdict (`make pnr-equiv PNR_BUILD=fz_ports2`). The whole flat check ran out of a 420 s budget, and the top and every unit were refused as boxes, because the router moved logic across the unit borders. EQUIV2PENDING
+- The routed two-port netlist has no equivalence verdict (`make pnr-equiv PNR_BUILD=fz_ports2`). The whole flat check ran out of a 420 s budget, and the top and every unit were refused as boxes, because the router moved logic across the unit borders. Runs with the full hour were stopped for the host's memory (the check needs 8 to 9 GB). By hand, the routed netlist was proved equal to its synthesized netlist, and the source against the synthesized netlist did not end within 1,500 s. The eight-port netlist has no check at all.
 - `make pnr-gates-routed` has not been run on a routed netlist. It starts the netlist from a random state, at under 30 cycles per processor second, so `tb_e2e` would not pass the routed netlist's post-reset window of 2^19 cycles within the target's hour. `make pnr-gates` starts from unknown state instead.
 - The gate-level runs use the synthesized netlist, with no delays, and the RAM wrappers run as their behavioural model.
-- The equivalence proofs run with registers matched by name and free. The checker's control rule is
-  a best-effort guard and gives no clock-crossing sign-off.
+- The equivalence checker's control rule is a best-effort guard and gives no clock-crossing
+  sign-off.
+- Cases that no test reaches: the fourth and fifth cases of the exchange message model (a t3 after
+  the Delay_Resp, a t3 miss and a stale t3), which need the store held back (`tb_wrap`); the
+  expected-flag clearing of the 1PPS input after 10^9 + w ns, and a comparison of the servo's
+  commands with the model in `tb_pps_edges_2`; copies of peer-delay messages; and design review
+  rows M2 (an entry reserved until its row is read), M4 (the context pipeline's interlock) and M5
+  (a sequenceId reused within the age limit), which the Murphi models cover and no RTL test reaches
+  on purpose (the proof `fz_xchg_ctx__one_in_flight` covers M4's interlock).
 - This is not release 1.0: a release passes `make pnr` in full, which it does not yet (Layout).
 
