@@ -27,14 +27,16 @@ TOOL_VERSIONS = $(POPPY) --version; $(GATESYN) --version; $(LAYPNR) -version; $(
 SYNTH_NONE_FAILING := no path is found
 
 # layout: the stock flow runs on the layout tool, which takes OpenROAD's commands and variables.
-# Three hooks stand in for flow variables that the tool does not read or steps that the stock
+# Hooks stand in for flow variables that the tool does not read or steps that the stock
 # flow lacks: the units keep their module ports from the first step on (keep_ports.tcl), so that
 # the routed netlist can be proved unit by unit; the ports' virtual clock follows the block's own
 # tree from detailed placement on (follow_tree.tcl); and setup and hold are repaired once more on
-# extracted wires after detailed routing (routed_repair.tcl).
+# extracted wires after detailed routing (routed_repair.tcl), with the hold margin that the route
+# step would otherwise have dropped (route_margin.tcl).
 LAYOUT_FLOW_TOOLS = OPENROAD_EXE=$(shell command -v $(LAYPNR)) \
   POST_SYNTH_TCL=$(CURDIR)/tools/keep_ports.tcl \
   POST_DETAIL_PLACE_TCL=$(CURDIR)/tools/follow_tree.tcl \
+  PRE_DETAIL_ROUTE_TCL=$(CURDIR)/tools/route_margin.tcl \
   POST_DETAIL_ROUTE_TCL=$(CURDIR)/tools/routed_repair.tcl
 
 # equivalence of a routed netlist with the source, from the synthesis run's inner stages
