@@ -1131,8 +1131,9 @@ package fz_model_pkg;
       request_used = 0;
     endfunction
 
+    // a result for another request, or a second one for this request, is ignored
     function void on_t3(logic [15:0] seq_number, bit hit, fz_ts_t value, fz_epoch_t epoch);
-      if (!request_valid || seq_number != request_seq) return;
+      if (!request_valid || seq_number != request_seq || t3_valid) return;
       if (!hit) begin
         request_valid = 0;
         return;
