@@ -686,12 +686,20 @@ Test plan
      - one-step and two-step, negative Delay_Req correctionField, all encapsulations
    * - ``tb_wrap``
      - a two-step master whose sequenceId wraps: Sync 65534 with its Follow_Up lost, a late Follow_Up 65534 after Sync 65535, a held Follow_Up that completes a waiting Sync, a Follow_Up from a foreign clock, a duplicate one-step Sync, and a held Follow_Up released after the pending age has cleared the context. The slave context model (``fz_slave_model``) is fed the frames in wire order and must give exactly the measurements the servo takes and the identity discard count
-     - design review finding 8, requirement corner case on wrap, the exchange message model's first, second, third and sixth cases. The fourth and fifth cases (t3 after the Delay_Resp, a t3 miss, a stale t3) need the store held back and are not covered.
+     - design review finding 8, requirement corner case on wrap, the exchange message model's first, second, third and sixth cases. The fourth and fifth cases (t3 after the Delay_Resp, a t3 miss, a stale t3) are driven by ``tb_exchange_late``.
      - late, lost, early, duplicate and foreign messages across the wrap, and a two-step Sync whose body nanoseconds are out of range, which must not be discarded because its body is not used
+   * - ``tb_exchange_late``
+     - a slave context on port 0 of the two-port block, restarted for each case, takes one one-step Sync from its parent, and its first Delay_Req is kept in the switch. The generated stream is then held, twelve own two-step Syncs of a master context leave port 1, and the Delay_Req is let go, so its t3 waits in the store (see Late, missing and stale TX timestamps). STORE_OCCUPANCY of port 0 must read 1 while the stream is held and 0 once it moves, and every held Sync must get its Follow_Up, equal to the model's, after the release. Case 1: the parent's Delay_Resp and a copy of it arrive while t3 is held, IDENTITY_DISCARD must gain exactly one during the hold, no measurement may reach the servo before the release, and one after it. Case 2: port 0 is disabled for four cycles while the entry is held, and a Delay_Resp sent after the release must count as an identity discard with no measurement. Case 3: the hold lasts past the next Delay_Req launch, and the measurement must pair the Sync with Delay_Req 1 and its response. Case 4, without a hold: the switch sends Delay_Req 0 twice before the Delay_Resp. In every case each Delay_Req equals the generator's frame, and the measurements and IDENTITY_DISCARD equal ``fz_slave_model`` fed in the order that the case sets. TS_DUPLICATE, TS_OVERFLOW, TS_AGED, NOTE_OVERFLOW and EPOCH_DISCARD must read zero at the end
+     - the exchange message model's fourth and fifth cases, Exchange protocol chapter (Slave: Delay_Req and Delay_Resp), Timestamp store chapter (Queues, Port disable, Occupancy)
+     - t3 after the Delay_Resp, t3 missed after a port disable, stale t3 after a launch, second t3 for one request, second Delay_Resp while t3 is held
    * - ``tb_peer``
      - the peer-delay responder on every port, one-step on even ports and two-step on odd ones, with templates in every encapsulation. Six Pdelay_Req per port from peers with random identities, sequenceIds and correctionFields (some negative), taken by the switch to the CPU port. Every Pdelay_Resp and Pdelay_Resp_Follow_Up on the generated stream equals the frame built from the responder's descriptor (Peer delay chapter, Responder) and the port's template, and every Pdelay_Resp on the link equals the transmit model's output. The follow-up's correctionField is the request's plus the response's TX count less the request's RX count
      - Peer delay chapter (Responder), CPU path chapter (Message contents), Transmit shim chapter (Edits)
      - one-step and two-step answers, negative correctionField, every encapsulation
+   * - ``tb_peer_copies``
+     - a two-step responder and the requester on port 1 of the two-port block, with the port's token bucket off. A peer sends a Pdelay_Req with a 12-octet organization extension TLV and one without, and answers the block's first Pdelay_Req two-step with a Pdelay_Resp and a Pdelay_Resp_Follow_Up that carry TLVs. Each Pdelay_Req must be answered with a Pdelay_Resp and a follow-up equal to the responder's descriptors, PORT_PEER_STATUS and PORT_LINK_DELAY must show the requester model's result from the answers with TLVs, and counters 19 to 26 the model's counts. The three messages with TLVs must reach software byte for byte, with record word 0 bit 19 set and, for the two event messages, the looked-up receive entry in the record, and the Pdelay_Req without TLVs must not. The token bucket and the queue's room check are not exercised on these copies (``tb_swq_tlv`` does so for Delay_Req)
+     - CPU path chapter (Classification, Software receive queue), Peer delay chapter (Responder, Matching, Link delay)
+     - copies of Pdelay_Req, Pdelay_Resp and Pdelay_Resp_Follow_Up
    * - ``tb_pps``
      - each time base set by software a few microseconds before a second boundary, with compensation zero, small, and above 10^9 (taken as 999,999,999), widths of zero and random, and one output disabled. Every cycle of ``o_pps`` equals the waveform computed from the time bus history by the crossing rule, including the crossing that the set-time itself makes
      - Pulse per second chapter (1PPS outputs), Time bases chapter (set-time and epoch)
@@ -997,6 +1005,21 @@ Eleven top-level tests check corner cases of the requirements. Six share one tes
 
 The sequenceId wrap is covered in part by ``tb_wrap``: a two-step master from 65532 with a held Follow_Up released after the next Sync (before the wrap), a held Follow_Up released after a Follow_Up from another clock at sequenceId 0, a one-step Sync and its duplicate after the wrap, and the pending-age clear. ``tb_corner_wrap`` adds a Follow_Up lost at the wrap with the previous Follow_Up arriving after Sync 0, and a one-step master across the wrap with a lost Sync and late copies of the previous Sync. ``tb_e2e`` already includes exchanges with a negative path delay, without the servo.
 
+Late, missing and stale TX timestamps
+=====================================
+
+The exchange unit takes a store notification only while one of its four lookups is free, and a lookup whose hit becomes a Follow_Up descriptor keeps its place until the generator takes that descriptor (Exchange protocol, Follow_Up path, and Timestamp store, Queues). While ``i_cpu_out_tready`` is low the generator takes at most three frames (CPU path, Arbitration and output). ``tb_exchange_late`` therefore holds the generated stream and sends twelve own two-step Syncs out of port 1, more than the seven Follow_Ups that these places hold, before the switch model lets the slave's Delay_Req out of port 0. The Delay_Req left the generator before the hold, and the switch keeps it until the Syncs have passed. Its notification then waits in bank 0 until the stream moves, which STORE_OCCUPANCY shows as one entry.
+
+The cycle in which the context takes the held result is not seen at any pin, so each case fixes the order of events through what the ports show. In case 1 the copy of the Delay_Resp counts as an identity discard during the hold only if the first response was taken before t3. In case 2 the Delay_Resp is sent after the stream has drained and STORE_OCCUPANCY has fallen to zero, so the miss comes first. In case 3 the next launch is due 3,000 cycles after the first and the hold ends 3,600 cycles after the first Delay_Req's first beat, which leaves room for the scheduler's round of 64 cycles (Exchange protocol, Schedule). Had the launch come after the stale result, the measurement would pair the first Delay_Req's t3 and t4 and differ from the model's.
+
+At the top level a lookup of a Delay_Req's TX entry misses only after a port disable. No other client looks up that key (the receive unit looks up keys with ``tx`` 0 and the peer-delay unit only peer-delay keys), a pending entry does not age (Timestamp store, Aging), and an insert refused as a duplicate or for a full bank makes no notification, so the context gets no result at all. The bench does not check how many Follow_Ups the generator and the exchange unit take before notifications wait, only that the Delay_Req's entry stays in its bank.
+
+``fz_slave_model`` ignores a second result for the outstanding request, as the Exchange protocol chapter (Slave: Delay_Req and Delay_Resp) states. Case 4 is the only bench case that gives a request two results.
+
+The checks of both benches were made to fail once on scratch copies of the bench or model, which were not kept. For ``tb_exchange_late``: without the hold (the STORE_OCCUPANCY reads during the hold and the check that no measurement comes before the release), with the model told that the lookup of case 2 hits, without the launch of Delay_Req 1 in the model's order of case 3, with the Delay_Resp copy sent after the release, with the Follow_Ups expected before the release, with Delay_Req 0 or Delay_Req 1 expected with another sequenceId, with an occupancy of 1 expected after the release, with twelve Syncs of one sequenceId (the store counters and the Follow_Ups), with IDENTITY_DISCARD expected one higher, with NOTE_OVERFLOW expected at 1, and with a model that takes the second result of case 4 as t3. For ``tb_peer_copies``: the Pdelay_Req sent without its TLV, the Pdelay_Req without TLVs sent with one, the follow-up left out of the requester model, the follow-up's correctionField expected without the Pdelay_Resp's TX count, another requestingPortIdentity expected in the Pdelay_Resp, and record word 0 expected without bit 19. A first version of each bench gave its models a configuration without the slave role or ``peer_enable``, and the insertion checks of both, the measurement checks and the peer-delay counter checks failed there. The checks that the stimulus happened (a frame generated or seen on the link) and EPOCH_DISCARD's zero were not made to fail.
+
+In the simulator (``make test TESTS="tb_exchange_late tb_peer_copies" SIMS=simulator``) ``tb_exchange_late`` passed with 101 checks and ``tb_peer_copies`` with 59 on seeds 1 to 4, each run in about 6 s of processor time.
+
 Runts and request sets
 ~~~~~~~~~~~~~~~~~~~~~~
 
@@ -1025,7 +1048,7 @@ Six top-level tests cover the environment's faulty links, resets in mid-traffic 
      - General, TLV-carrying (Announce, Signaling with an organization TLV, Management), reserved-type, unmapped-domain and event messages enter two ports and are trapped by the switch, a Sync twice back to back, and a frame of no protocol comes straight from the switch. A host model reads the queue through SWQ_STATUS and SWQ_DATA. Each record must hold the frame byte for byte as it entered, with the metadata and receive timestamp of the CPU path chapter from the receive model (the second copy of the Sync has none, and counts once in TS_DUPLICATE). A Delay_Req sent twice back to back into a master context must be answered once, with the model's Delay_Resp, and the copy must count in TS_DUPLICATE and DELAY_REQ_NO_TS. A 10-octet frame and a PTP frame with versionPTP 1 must count in CPU_MALFORMED, beats without a start bit must be dropped uncounted, and a frame cut by the next start must count once while the next frame reaches software. Twenty frames about 400 cycles apart into a bucket of 3 tokens that gains one every 3,125 cycles (the reset period) must be admitted exactly as the model's bucket admits them, the rest counted in SW_RATE_DROP, and 70 frames into a queue that is not read must leave 64 records and count 6 in SW_QUEUE_DROP. A one-step IPv6 Sync of the port's own identity, sent by software without compensation octets, must equal the transmit model and count in TX_NO_TRAILER. Ten Delay_Req leave a port with software timestamps on while no record is read: the first seven records (record buffer, output queue and port queue) must equal the transmit model's key and entry, and the other three count in SW_TS_OVERFLOW. The DRAIN_DONE, SWQ, SW_TS, SWTX_DONE, SW_QUEUE_DROP and SW_TS_OVERFLOW interrupts are each raised, masked and cleared (IRQ_STATUS, IRQ_ENABLE, IRQ_PENDING and ``o_irq``), and the level sources stay set while their level holds. Every port and global counter is then read and compared with the model.
      - CPU path (Receive unit, Software receive queue), Registers (Counters, Interrupts, Software transmit buffer), Transmit shim
    * - ``tb_swq_tlv``
-     - A master context on port 2 receives eight Delay_Reqs 3,000 cycles apart (Ethernet and UDP/IPv4, zero to two tags), those with an even sequenceId carrying an organization extension TLV. Every Delay_Req must be answered by a Delay_Resp equal to the model's, built from the model's receive timestamp. Each one with a TLV must also reach software byte for byte, with record word 0 bit 19 set and the looked-up entry in its record as the model gives it, and none without TLVs may. Then the port's bucket is emptied (burst 0, period 3,125), three more Delay_Reqs with TLVs must still be answered while their copies are dropped, and SW_RATE_DROP must read 3 and SW_QUEUE_DROP 0. Copies of messages for a slave context are checked in ``tb_corner_negative_tlv``, and copies of peer-delay messages are not tested.
+     - A master context on port 2 receives eight Delay_Reqs 3,000 cycles apart (Ethernet and UDP/IPv4, zero to two tags), those with an even sequenceId carrying an organization extension TLV. Every Delay_Req must be answered by a Delay_Resp equal to the model's, built from the model's receive timestamp. Each one with a TLV must also reach software byte for byte, with record word 0 bit 19 set and the looked-up entry in its record as the model gives it, and none without TLVs may. Then the port's bucket is emptied (burst 0, period 3,125), three more Delay_Reqs with TLVs must still be answered while their copies are dropped, and SW_RATE_DROP must read 3 and SW_QUEUE_DROP 0. Copies of messages for a slave context are checked in ``tb_corner_negative_tlv``, and copies of peer-delay messages in ``tb_peer_copies``.
      - CPU path (Classification, Receive unit, Software receive queue)
    * - ``tb_env_reset``
      - Three resets, each while a 512-octet software frame is on the generated stream (ready 20 %), a 900-octet frame is on the trapped-frame stream, 1,500-octet frames are on both XGMII inputs of four ports and reads are queued. In the first cycle after each reset the environment offers an Announce on one receive input, a frame on one transmit input, a frame on the trapped-frame stream and a write of IRQ_ENABLE. Both XGMII frames must leave untouched 12 cycles later, the receive one counted once under its drop reason, the write must be taken in that cycle and read back, the generated stream must open with the abort beat, and the stream frame must reach software as a frame of no protocol. The environment checks every output while reset is held.

@@ -40,11 +40,11 @@ and is instantiated in `fz_top`.
 | `fz_edit` | edit engine of both shims in three registered steps (decode, difference, apply): field overwrite, 64-bit correction add, incremental UDP checksum, zeroed IPv4 checksum, IPv6 trailer, FCS update by CRC difference, FCS spoil; two request sets held per frame, so a request never reaches another frame, and a frame that finds neither free is left unedited with its FCS spoiled and counted (TX_EDIT_REFUSED, RX_EDIT_REFUSED) | own bench `tb_edit` (with runt bursts), `tb_runts`, top-level tests |
 | `fz_tx_shim` | 12-cycle TX shim: egress capture, one-step Sync and Pdelay_Resp edits, transparent edit, store inserts, drain window | `tb_tc`, `tb_master`, `tb_follow_up`, `tb_drain`, `tb_review_*` |
 | `fz_ts_store` | one bank of 64 entries per port, full-key compare in flops with one comparator per bank shared by inserts and lookups, data in the RAM wrapper, duplicate, overflow, aging, flush, notifications, occupancy per bank (STORE_OCCUPANCY) | own benches `tb_ts_store`, `tb_ts_store_ports1`, `tb_ts_store_ports4`; `tb_burst`, `tb_corner_overflow`, `tb_overflow_same_cycle`, `tb_note_overflow`, `tb_note_load`, `tb_note_load_2`, `tb_note_load_3`, `tb_review_3` |
-| `fz_msg_rx` | trapped-frame parser at 64 bits, timestamp lookup, correctionField restore, classification, untouched software copy of timed messages that carry TLVs, rate-limited software queue | `tb_swq`, `tb_swq_tlv`, `tb_e2e`, `tb_master` |
+| `fz_msg_rx` | trapped-frame parser at 64 bits, timestamp lookup, correctionField restore, classification, untouched software copy of timed messages that carry TLVs, rate-limited software queue | `tb_swq`, `tb_swq_tlv`, `tb_peer_copies`, `tb_e2e`, `tb_master` |
 | `fz_msg_gen` | Sync, Follow_Up, Delay_Req, Delay_Resp and peer-delay frames from per-port templates, IPv4 header and IPv6 UDP checksums, strict-priority classes, abort beat | `tb_burst`, `tb_follow_up`, `tb_follow_up_peer`, `tb_swtx`, `tb_swtx_order`, `tb_gen_order`, `tb_gen_order_wait`, `tb_master` |
-| `fz_xchg` | 32 contexts in a RAM with a same-context interlock, Sync launch slots and Follow_Up credits, stateless Delay_Resp responder, slave matching across wrap, exact meanPathDelay and offset, epoch-checked pairing, counts of Syncs and Delay_Reqs without a timestamp | own bench `tb_xchg_ctx`; `tb_e2e`, `tb_wrap`, `tb_slaves`, `tb_corner_*`, `tb_review_4`, `tb_review_5` |
+| `fz_xchg` | 32 contexts in a RAM with a same-context interlock, Sync launch slots and Follow_Up credits, stateless Delay_Resp responder, slave matching across wrap, exact meanPathDelay and offset, epoch-checked pairing, counts of Syncs and Delay_Reqs without a timestamp | own bench `tb_xchg_ctx`; `tb_e2e`, `tb_wrap`, `tb_exchange_late`, `tb_slaves`, `tb_corner_*`, `tb_review_4`, `tb_review_5` |
 | `fz_servo` | shared datapath: epoch check, outlier gate, sub-window minima, step, slew and PI filter, slew at the first decision after a window clear with a slew guard, holdover | `tb_servo_target`, `tb_servo_step`, `tb_servo_modes_*`, `tb_servo_sw_slew`, `tb_corner_negative*` against the NumPy model |
-| `fz_p2p` | peer-delay requester on the continuous count with a counter per discard reason, link delay to +-1 ms with saturation, readable link delay; one-step or two-step responder | own benches `tb_p2p`, `tb_p2p_store`; `tb_p2p_1` to `tb_p2p_6`, `tb_peer`, `tb_follow_up_peer` |
+| `fz_p2p` | peer-delay requester on the continuous count with a counter per discard reason, link delay to +-1 ms with saturation, readable link delay; one-step or two-step responder | own benches `tb_p2p`, `tb_p2p_store`; `tb_p2p_1` to `tb_p2p_6`, `tb_peer`, `tb_peer_copies`, `tb_follow_up_peer` |
 | `fz_pps` | 1PPS outputs per time base, synchronized, filtered and windowed 1PPS and event inputs with the synchronizer's mean delay (4.8 ns) removed, servo measurements from the 1PPS input | `tb_pps`, `tb_pps_in`, `tb_pps_edges_*`, `tb_corner_pps`, `tb_pps_servo`; the slice bench `tb_pps_loop` (`make pps-servo`) |
 | `fz_regs` | AXI4-Lite registers, shadowed time-base commands, counters, interrupts, software queues and transmit buffer, the full 64-bit step epoch of each time base (TB_EPOCH_LO and TB_EPOCH_HI) and in every timestamp record | own benches `tb_regs`, `tb_regs_lean`; `tb_swq`, `tb_epoch_bits`, `tb_env_reset`, top-level tests |
 
@@ -351,12 +351,14 @@ The netlist held 293,632 cells, 83,662 of them registers. A random start, as `ma
 - The gate-level runs use the synthesized netlist, with no delays, and the RAM wrappers run as their behavioural model.
 - The equivalence checker's control rule is a best-effort guard and gives no clock-crossing
   sign-off.
-- Cases that no test reaches: the fourth and fifth cases of the exchange message model (a t3 after
-  the Delay_Resp, a t3 miss and a stale t3), which need the store held back (`tb_wrap`); the
-  expected-flag clearing of the 1PPS input after 10^9 + w ns, and a comparison of the servo's
-  commands with the model in `tb_pps_edges_2`; copies of peer-delay messages; and design review
+- Cases that no test reaches: the expected-flag clearing of the 1PPS input after 10^9 + w ns, and
+  a comparison of the servo's commands with the model in `tb_pps_edges_2`; and design review
   rows M2 (an entry reserved until its row is read), M4 (the context pipeline's interlock) and M5
   (a sequenceId reused within the age limit), which the Murphi models cover and no RTL test reaches
   on purpose (the proof `fz_xchg_ctx__one_in_flight` covers M4's interlock).
+- `tb_exchange_late` holds a slave's t3 in the store by holding the generated stream behind
+  Follow_Ups, and sees the order of events at the context only through their outcomes. At the top
+  level a t3 lookup misses only after a port disable, so a miss by aging or by another lookup is not
+  driven (verification chapter, Late, missing and stale TX timestamps).
 - This is not release 1.0: a release passes `make pnr` in full, which it does not yet (Layout).
 
