@@ -689,7 +689,7 @@ Test plan
      - design review finding 8, requirement corner case on wrap, the exchange message model's first, second, third and sixth cases. The fourth and fifth cases (t3 after the Delay_Resp, a t3 miss, a stale t3) are driven by ``tb_exchange_late``.
      - late, lost, early, duplicate and foreign messages across the wrap, and a two-step Sync whose body nanoseconds are out of range, which must not be discarded because its body is not used
    * - ``tb_exchange_late``
-     - a slave context on port 0 of the two-port block, restarted for each case, takes one one-step Sync from its parent, and its first Delay_Req is kept in the switch. The generated stream is then held, twelve own two-step Syncs of a master context leave port 1, and the Delay_Req is let go, so its t3 waits in the store (see Late, missing and stale TX timestamps). STORE_OCCUPANCY of port 0 must read 1 while the stream is held and 0 once it moves, and every held Sync must get its Follow_Up, equal to the model's, after the release. Case 1: the parent's Delay_Resp and a copy of it arrive while t3 is held, IDENTITY_DISCARD must gain exactly one during the hold, no measurement may reach the servo before the release, and one after it. Case 2: port 0 is disabled for four cycles while the entry is held, and a Delay_Resp sent after the release must count as an identity discard with no measurement. Case 3: the hold lasts past the next Delay_Req launch, and the measurement must pair the Sync with Delay_Req 1 and its response. Case 4, without a hold: the switch sends Delay_Req 0 twice before the Delay_Resp. In every case each Delay_Req equals the generator's frame, and the measurements and IDENTITY_DISCARD equal ``fz_slave_model`` fed in the order that the case sets. TS_DUPLICATE, TS_OVERFLOW, TS_AGED, NOTE_OVERFLOW and EPOCH_DISCARD must read zero at the end
+     - a slave context on port 0 of the two-port block, restarted for each case, takes one one-step Sync from its parent, and its first Delay_Req is kept in the switch. The generated stream is then held, twelve own two-step Syncs of a master context leave port 1, and the Delay_Req is let go, so its t3 waits in the store (see Late, missing and stale TX timestamps). STORE_OCCUPANCY of port 0 must read 1 while the stream is held and 0 once it moves, and every held Sync must get its Follow_Up, equal to the model's, after the release. Case 1: the parent's Delay_Resp and a copy of it arrive while t3 is held, IDENTITY_DISCARD must gain exactly one during the hold, no measurement may reach the servo before the release, and one after it. Case 2: port 0 is disabled for a few cycles while the entry is held, and a Delay_Resp sent after the release must count as an identity discard with no measurement. Case 3: the hold lasts past the next Delay_Req launch, and the measurement must pair the Sync with Delay_Req 1 and its response. Case 4, without a hold: the switch sends Delay_Req 0 twice before the Delay_Resp. In every case each Delay_Req equals the generator's frame, and the measurements and IDENTITY_DISCARD equal ``fz_slave_model`` fed in the order that the case sets. TS_DUPLICATE, TS_OVERFLOW, TS_AGED, NOTE_OVERFLOW and EPOCH_DISCARD must read zero at the end
      - the exchange message model's fourth and fifth cases, Exchange protocol chapter (Slave: Delay_Req and Delay_Resp), Timestamp store chapter (Queues, Port disable, Occupancy)
      - t3 after the Delay_Resp, t3 missed after a port disable, stale t3 after a launch, second t3 for one request, second Delay_Resp while t3 is held
    * - ``tb_peer``
