@@ -1018,7 +1018,7 @@ At the top level a lookup of a Delay_Req's TX entry misses only after a port dis
 
 The checks of both benches were made to fail once on scratch copies of the bench or model, which were not kept. For ``tb_exchange_late``: without the hold (the STORE_OCCUPANCY reads during the hold and the check that no measurement comes before the release), with the model told that the lookup of case 2 hits, without the launch of Delay_Req 1 in the model's order of case 3, with the Delay_Resp copy sent after the release, with the Follow_Ups expected before the release, with Delay_Req 0 or Delay_Req 1 expected with another sequenceId, with an occupancy of 1 expected after the release, with twelve Syncs of one sequenceId (the store counters and the Follow_Ups), with IDENTITY_DISCARD expected one higher, with NOTE_OVERFLOW expected at 1, and with a model that takes the second result of case 4 as t3. For ``tb_peer_copies``: the Pdelay_Req sent without its TLV, the Pdelay_Req without TLVs sent with one, the follow-up left out of the requester model, the follow-up's correctionField expected without the Pdelay_Resp's TX count, another requestingPortIdentity expected in the Pdelay_Resp, and record word 0 expected without bit 19. A first version of each bench gave its models a configuration without the slave role or ``peer_enable``, and the insertion checks of both, the measurement checks and the peer-delay counter checks failed there. The checks that the stimulus happened (a frame generated or seen on the link) and EPOCH_DISCARD's zero were not made to fail.
 
-In the simulator (``make test TESTS="tb_exchange_late tb_peer_copies" SIMS=simulator``) ``tb_exchange_late`` passed with 101 checks and ``tb_peer_copies`` with 59 on seeds 1 to 4, each run in about 6 s of processor time.
+In the simulator (``make test TESTS="tb_exchange_late tb_peer_copies" SIMS=simulator``) ``tb_exchange_late`` passed with 101 checks and ``tb_peer_copies`` with 59 on seeds 1 to 4, each run in about 6 s of processor time. In Verilator (the same command with ``SIMS=verilator``, seed 1) both passed, in 3.8 s and 2.2 s of processor time, and the shared build of the two-port block, which then held four benches, took 499 s of processor time on two jobs. With the model's change, ``tb_env``, ``tb_wrap``, ``tb_corner_wrap`` and ``tb_corner_epoch4`` passed again in the simulator and ``tb_ports2_e2e`` and ``tb_ports2_line_rate`` in both simulators (seed 1). No other bench was run again.
 
 Runts and request sets
 ~~~~~~~~~~~~~~~~~~~~~~
