@@ -787,12 +787,12 @@ Verilator counts the bins with ``--coverage-user`` in each run's coverage file, 
      - ``cg_store.cp_event``
      - hit, miss, duplicate, overflow, aged, flush, full bank, RX and TX insert in one cycle, lookup behind an insert (9)
      - TS_DUPLICATE, TS_OVERFLOW, TS_AGED, SYNC_NO_TS and DELAY_REQ_NO_TS gains, STORE_OCCUPANCY of 64, and of 0 after a port disable that found it above 0, and the signs listed below
-     - hit: ``tb_burst``, ``tb_cov_roles``. Miss and duplicate: ``tb_swq``, ``tb_corner_wrap``. Overflow: ``tb_cov_store``, ``tb_corner_overflow``. Aged: ``tb_note_overflow``, ``tb_corner_overflow``. Flush, full bank, RX and TX in one cycle: ``tb_cov_store``. Lookup behind an insert: ``tb_burst``, ``tb_gen_order``, ``tb_p2p_1``
+     - hit: ``tb_burst``, ``tb_cov_roles``. Miss and duplicate: ``tb_swq``, ``tb_corner_wrap``. Overflow: ``tb_cov_store``, ``tb_corner_overflow``, ``tb_hold_room``. Aged: ``tb_note_overflow``, ``tb_corner_overflow``. Flush, RX and TX in one cycle: ``tb_cov_store``. Full bank: ``tb_cov_store``, ``tb_hold_room``. Lookup behind an insert: ``tb_burst``, ``tb_gen_order``, ``tb_p2p_1``
    * - exchange
      - ``cg_exchange.cp_event``
      - sequenceId wrap received at a slave, wrap of the requester's sequenceId in a Delay_Resp, late Follow_Up, lost Follow_Up, response for another requester, nanoseconds of 10^9 or more, epoch mismatch, Follow_Up credit returned by timeout (8)
      - frames entering slave ports and own Delay_Resps leaving, confirmed by gains of IDENTITY_DISCARD and NS_RANGE_DISCARD, and the gains of EPOCH_DISCARD and FOLLOW_UP_TIMEOUT
-     - wrap at a slave, late and lost Follow_Up: ``tb_wrap``, ``tb_corner_wrap``. Nanoseconds: ``tb_corner_wrap``. Requester's wrap, other requester: ``tb_cov_exchange``. Epoch mismatch: ``tb_cov_exchange``, ``tb_review_4``. Credit timeout: ``tb_corner_overflow``
+     - wrap at a slave, late and lost Follow_Up: ``tb_wrap``, ``tb_corner_wrap``. Nanoseconds: ``tb_corner_wrap``. Requester's wrap, other requester: ``tb_cov_exchange``. Epoch mismatch: ``tb_cov_exchange``, ``tb_review_4``. Credit timeout: ``tb_corner_overflow``, ``tb_hold_room``
    * - servo
      - ``cg_servo.x_tb_decision``
      - time base 0 to 3 by step, slew, rate, locked, outlier, holdover entered, holdover left, window cleared (32)
@@ -822,7 +822,7 @@ Verilator counts the bins with ``--coverage-user`` in each run's coverage file, 
      - ``cg_irq.x_bit_action``
      - bits 0 to 11 except NOTE_OVERFLOW (bit 7), and the four per-time-base groups (LOCKED, LOCK_LOST, HOLDOVER, STEPPED), by raised and cleared (30)
      - IRQ_STATUS reads and writes of one
-     - SWQ, SWTX_DONE, SW_QUEUE_DROP, SW_TS_OVERFLOW: ``tb_swq``. SW_TS and INPUT_TS cleared: ``tb_cov_irq``. TS_OVERFLOW: ``tb_cov_store``, ``tb_corner_overflow``. SERVO_CMD_DROPPED: ``tb_pps_edges_4``. PPS_REJECTED: ``tb_corner_pps``. EVENT_REJECTED: ``tb_pps_edges_3``. DRAIN_DONE, LOCKED, LOCK_LOST, HOLDOVER: ``tb_corner_negative_tb1`` to ``tb_corner_negative_tb3``. STEPPED: ``tb_servo_modes_1``, ``tb_pps_edges_4``
+     - SWQ, SWTX_DONE, SW_QUEUE_DROP, SW_TS_OVERFLOW: ``tb_swq``. SW_TS and INPUT_TS cleared: ``tb_cov_irq``. TS_OVERFLOW: ``tb_cov_store``, ``tb_corner_overflow``, ``tb_hold_room``. SERVO_CMD_DROPPED: ``tb_pps_edges_4``. PPS_REJECTED: ``tb_corner_pps``. EVENT_REJECTED: ``tb_pps_edges_3``. DRAIN_DONE, LOCKED, LOCK_LOST, HOLDOVER: ``tb_corner_negative_tb1`` to ``tb_corner_negative_tb3``. STEPPED: ``tb_servo_modes_1``, ``tb_pps_edges_4``
    * - interrupts
      - ``cg_irq_pin.cp_level``
      - ``o_irq`` rising and falling (2)
@@ -834,7 +834,7 @@ Verilator counts the bins with ``--coverage-user`` in each run's coverage file, 
      - the monitors and the register host in the cycle in which reset is asserted
      - ``tb_env_reset`` all but the access, which ``tb_cov_irq`` hits. ``tb_reset`` the four XGMII interfaces
 
-The last column is taken from runs of seed 1 in the simulator with ``+cover_log``: the eight new cover tests and 58 of the other 77 top-level tests, all of which passed. Not run this way were ``tb_servo_target``, ``tb_p2p_3``, ``tb_p2p_5``, ``tb_p2p_6``, ``tb_follow_up_peer``, ``tb_line_rate``, ``tb_corner_negative_tlv``, the runs on one, two and four ports, and the runs without options other than ``tb_lean_tc`` and ``tb_lean_ipv6``. Every bin of the table was hit in those runs. The servo bins come only from runs made after the servo cover point was changed to read the time bus to 2^-32 ns (``tb_servo_modes_1``, the three ``tb_cov_servo`` tests, ``tb_corner_negative_tb1`` to ``tb_corner_negative_tb3``, ``tb_pps_servo`` and ``tb_pps_edges_4``), since an earlier version rounded the bus to 2^-16 ns and took the rounding for rate changes. Other runs made before a later change of the sampling count only for the bins that the change left as they were.
+The last column is taken from runs of seed 1 in the simulator with ``+cover_log``: the eight new cover tests and 58 of the other 77 top-level tests, all of which passed. Not run this way were ``tb_servo_target``, ``tb_p2p_3``, ``tb_p2p_5``, ``tb_p2p_6``, ``tb_follow_up_peer``, ``tb_line_rate``, ``tb_corner_negative_tlv``, the runs on one, two and four ports, and the runs without options other than ``tb_lean_tc`` and ``tb_lean_ipv6``. Every bin of the table was hit in those runs. ``tb_hold_room`` was run the same way later, on its own. The servo bins come only from runs made after the servo cover point was changed to read the time bus to 2^-32 ns (``tb_servo_modes_1``, the three ``tb_cov_servo`` tests, ``tb_corner_negative_tb1`` to ``tb_corner_negative_tb3``, ``tb_pps_servo`` and ``tb_pps_edges_4``), since an earlier version rounded the bus to 2^-16 ns and took the rounding for rate changes. Other runs made before a later change of the sampling count only for the bins that the change left as they were.
 
 In Verilator, one shared build with ``--coverage-line --coverage-user``, made from an earlier state of the cover points without the new tests, ran ``tb_drops``, ``tb_burst``, ``tb_env_reset``, ``tb_e2e`` and ``tb_master``, which passed. Their coverage files hold all 324 bins (the table's and those of each coverpoint under a cross), and 109 were hit. These agree with the simulator's lists of the same tests, except that beat 15 of ``cg_gen_held`` and the pair of a response after an event message in ``cg_gen_preempt`` were hit only in the simulator, because the two simulators draw different random values and these bins depend on the timing of the generated stream. ``tb_cov_exchange`` has since been given a stalled stream that makes the second of these deterministic. ``tb_tc`` and ``tb_p2p_1`` were stopped after 900 s of wall-clock time on the loaded host. Verilator also translated ``tb_cov_irq``, ``tb_cov_store``, ``tb_cov_exchange`` and ``tb_cov_roles`` each on its own (``--cc`` with the flags of the shared build, not compiled) without an error. ``make coverage`` has since judged the cover points over the Verilator runs of the CI run described under Results.
 
@@ -1044,7 +1044,7 @@ Every port counter and every global counter is read over AXI4-Lite and compared 
 Store notifications and occupancy
 =================================
 
-Only an own event message that leaves a transmit shim makes a store notification: a two-step Sync or a Delay_Req for fz_xchg, and a Pdelay_Req or a two-step Pdelay_Resp for fz_p2p (Transmit shim, Timestamp insertion). Every receive timestamp is stored for the receive unit, which looks it up itself, so a Delay_Req received for a master context makes none. Own frames are built by the frame generator, one frame of at least eight beats at a time on one stream for all ports, and the switch holds each for at most 385 cycles. All ports together therefore see at most one own event message per eight cycles on average, in bursts that the switch's delay allows. The chapters give no intake rate of the two destinations from which a loss could be predicted for such traffic, only that each takes a notification while fewer than four of its lookups are outstanding. A notification waits in its bank until its destination takes it, so none can be lost (Timestamp store, Queues). ``tb_note_load`` measures how many notifications legal traffic keeps waiting and checks that none is lost, and ``tb_note_overflow`` holds fz_xchg back for longer than the queues outside the bank could cover.
+Only an own event message that leaves a transmit shim makes a store notification: a two-step Sync or a Delay_Req for fz_xchg, and a Pdelay_Req or a two-step Pdelay_Resp for fz_p2p (Transmit shim, Timestamp insertion). Every receive timestamp is stored for the receive unit, which looks it up itself, so a Delay_Req received for a master context makes none. Own frames are built by the frame generator, one frame of at least eight beats at a time on one stream for all ports, and the switch holds each for at most 385 cycles. All ports together therefore see at most one own event message per eight cycles on average, in bursts that the switch's delay allows. The chapters give no intake rate of the two destinations from which a loss could be predicted for such traffic, only that each takes a notification while fewer than four of its lookups are outstanding. A notification waits in its bank until its destination takes it, so none can be lost (Timestamp store, Queues). ``tb_note_load`` measures how many notifications legal traffic keeps waiting and checks that none is lost, and ``tb_note_overflow`` holds fz_xchg back for longer than the queues outside the bank could cover. ``tb_hold_room`` measures the room that waiting notifications leave in a bank, and the Follow_Up credits that time out while the stream is held.
 
 The tests watch the notification handshakes between the store and its destinations inside ``fz_top`` (``note_xchg_valid``, ``note_xchg_ready`` and ``note_xchg``, and the same for ``note_p2p``). Every expected notification comes from the transmit model's insert and consumer for each frame on the link.
 
@@ -1061,10 +1061,26 @@ The tests watch the notification handshakes between the store and its destinatio
    * - ``tb_note_overflow``
      - A two-step master context on port 5 launches nothing of its own. The test forces ``note_xchg_ready`` (as the store sees it) and ``note_xchg_valid`` (as fz_xchg sees it) low, so neither side sees a transfer, and sends 13 own two-step Syncs on the port's transmit input, more than the six places of the port stage and the output queue. NOTE_OVERFLOW must read zero while held and after the release, no notification may be taken while held and exactly 13 after. STORE_OCCUPANCY must read 13 for the port while held, also after 2,500 cycles of aging (limit 1, tick 1,000) during the hold, since pending entries do not age, and zero once the notifications have been taken. All 13 Syncs must get Follow_Ups equal to the model after the release, with no TS_AGED count and no Follow_Up credit timed out. Then the context launches Syncs every 3,000 cycles and a partner's Delay_Reqs arrive, and every generated Sync, Follow_Up and Delay_Resp must equal the model, NOTE_OVERFLOW must stay at zero and every bank must end empty.
      - Timestamp store (Queues, Occupancy), Registers (Global counters, Interrupts, Store status)
+   * - ``tb_hold_room``
+     - On the one-port block with aging off, the stream is held twice. In the first hold a two-step master context of time base 1 that launches nothing gets 20 own two-step Syncs on the port's transmit input. The generator takes three of their Follow_Ups and fz_xchg keeps four lookups, so STORE_OCCUPANCY must read the other 13 and the bank has room for 51 more. A partner then sends 56 Delay_Reqs for that master context, whose trapped copies the switch keeps until the release, and two more own Syncs follow. STORE_OCCUPANCY must read 64, TS_OVERFLOW 7, TS_DUPLICATE and NOTE_OVERFLOW zero, the TS_OVERFLOW interrupt is raised, masked and cleared, and no frame may leave the stream. After the release the 20 Syncs stored must get Follow_Ups equal to the model, in the order of the Syncs on the link, and the two refused none. The first 51 Delay_Reqs must get Delay_Resps equal to the model in request order, with the receive timestamps of the model, and the last five none. DELAY_REQ_NO_TS must read 5, FOLLOW_UP_TIMEOUT zero and STORE_OCCUPANCY zero. In the second hold a two-step master of time base 0 (Sync interval 256 cycles, ``follow_up_timeout`` 2,500 cycles) runs until four Syncs have their Follow_Ups, and the stream is held for 6,000 cycles while the switch sends each generated frame 380 cycles after it leaves the stream. FOLLOW_UP_TIMEOUT is read before the first credit can time out and between the later timeout windows, and each read must equal the credit model, while STORE_OCCUPANCY reads zero. After the release the seven held Syncs and eight more, one per free credit, must leave before the first Follow_Up, and the next Sync only after that Follow_Up's report, so 15 Syncs are owed a Follow_Up at once. Every Sync must equal the model, every Sync on the link up to 960 cycles before the last counter read must have exactly one Follow_Up equal to the model, in Sync order, and FOLLOW_UP_TIMEOUT must still read the model's count.
+     - Timestamp store (Insert, Occupancy, Queues), Exchange protocol (Schedule, Follow_Up path, Delay_Resp responder), CPU path (Arbitration and output), Registers (Counters, Interrupts, Store status)
 
-Both tests run in Verilator and in the simulator. The force and release of the two internal nets are made on a falling clock edge, and both simulators must give the same counts.
+These tests run in Verilator and in the simulator. ``tb_note_overflow`` forces and releases its two internal nets on a falling clock edge, and both simulators must give the same counts.
 
 The waits come from the held stream: a Follow_Up result of fz_xchg cannot leave while the generator is stopped, its four lookups stay outstanding, and Syncs and Delay_Reqs that the switch still holds keep arriving. Before notifications were held in the bank, seed 2 of ``tb_note_load`` lost one of them to a full port queue.
+
+Room and credits under a held stream
+------------------------------------
+
+``tb_hold_room`` watches no internal net. Its expected values come from the chapters' sizes and rules, applied to what the ports show.
+
+In the first hold the number of notifications left waiting in the bank is the number of own two-step Syncs less the three frames that the generator takes while no beat can leave (CPU path, Arbitration and output) and the four lookups that fz_xchg keeps outstanding while its Follow_Up descriptors cannot leave (Exchange protocol, Follow_Up path, and Timestamp store, Queues). The room for other inserts is the bank depth less those entries, and the inserts past it are refused in their arrival order, because nothing frees an entry while the stream and the trapped copies are held. The Syncs enter on the transmit input rather than from the generator, since Syncs that the block launches reach the link during a hold only when the switch kept them from before it, as in ``tb_note_load``, and their number then depends on the switch's timing.
+
+The credit model of the second hold applies the Follow_Up path's rules: one credit per launch of a two-step Sync, returned oldest first by a report (the cycle after a Follow_Up's last beat) or by a timeout between ``follow_up_timeout`` and ``follow_up_timeout`` + 4 cycles after the launch, and no launch while eight are owed. A launch shows at no port. Before the hold the generator is idle, so a launch is taken to lie 12 to 20 cycles before its Sync's first beat: the 12 cycles are the CPU path chapter's latency, and the 8 cycles allowed for the take are an assumption of the bench, which the chapters do not bound. While the stream is held, the launches follow the schedule at exact intervals, three into the generator and four into the Sync queue (Exchange protocol, Contexts and events), after which the scheduler waits. A read of FOLLOW_UP_TIMEOUT or a count that falls within 16 cycles of a possible timeout is undecided and fails the bench, so the reads are placed 128 cycles away from every window. After the release, the Syncs ahead of the first Follow_Up are the held ones and one per free credit, provided the catch-up, one launch per scheduler visit (every 32 cycles on one port), ends well before that Follow_Up, which the bench also requires. Held credits left at the release are replayed against the reports that follow. For a credit launched after the release the model uses a bound: a report finds no credit only while fewer credits are owed than Syncs wait for their Follow_Up, so owed credits never outnumber those Syncs, and with Follow_Ups in Sync order a credit is returned by its own Sync's report at the latest. No such credit times out when that report comes within the timeout of the earliest launch that the schedule allows, which the bench checks for every Sync.
+
+The bench does not check the notification handshake itself (``tb_note_load`` and ``tb_note_overflow`` do), the meeting of a report and a timeout in one cycle, which no test drives (``tb_collide`` gives the reason), aging of held entries (``tb_note_overflow``), or more than one port. Every check of the bench was made to fail once on a scratch copy, with a wrong expected value (sizes of the generator, the lookups, the Sync queue and the credit limit, counts, a timestamp fraction, a correctionField, a sequenceId, Follow_Ups paired with their neighbours) or with the event removed (either hold, or the trapped copies never handed over). Copies whose hold or timeout was changed (3,500 and 3,000 cycles, 8,000 and 2,000, and 15 own Syncs with 2 extra Delay_Reqs) passed, since the expected values follow the model. None of these copies is part of the project.
+
+In the simulator (``make test TESTS=tb_hold_room SIMS=simulator``) the bench passed with seeds 1 to 4, with 190 checks each, in 4.9 to 6.3 s of processor time per run (the runner's ``times.tsv``). The FOLLOW_UP_TIMEOUT reads gave 0 to 7, one more for each credit, at cycles 2,550 to 4,342 of the hold.
 
 Generator order, simultaneous inserts and epoch bits
 ===================================================

@@ -504,7 +504,7 @@ module tb_hold_room;
       end
     end
 
-    // at the release: credits left, and Syncs behind their schedule
+    // credits left at the release
     credits.advance(longint'(release_edge), READ_MARGIN);
     timeouts_at_release = credits.timed_out;
     env.checks.check(!credits.undecided && held == GENERATOR_TAKEN + SYNC_QUEUE, $sformatf(
