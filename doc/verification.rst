@@ -1080,7 +1080,7 @@ The credit model of the second hold applies the Follow_Up path's rules: one cred
 
 The bench does not check the notification handshake itself (``tb_note_load`` and ``tb_note_overflow`` do), the meeting of a report and a timeout in one cycle, which no test drives (``tb_collide`` gives the reason), aging of held entries (``tb_note_overflow``), or more than one port. Every check of the bench was made to fail once on a scratch copy, with a wrong expected value (sizes of the generator, the lookups, the Sync queue and the credit limit, counts, a timestamp fraction, a correctionField, a sequenceId, Follow_Ups paired with their neighbours) or with the event removed (either hold, or the trapped copies never handed over). Copies whose hold or timeout was changed (3,500 and 3,000 cycles, 8,000 and 2,000, and 15 own Syncs with 2 extra Delay_Reqs) passed, since the expected values follow the model. None of these copies is part of the project.
 
-In the simulator (``make test TESTS=tb_hold_room SIMS=simulator``) the bench passed with seeds 1 to 4, with 190 checks each, in 4.9 to 6.3 s of processor time per run (the runner's ``times.tsv``). The FOLLOW_UP_TIMEOUT reads gave 0 to 7, one more for each credit, at cycles 2,550 to 4,342 of the hold.
+In the simulator (``make test TESTS=tb_hold_room SIMS=simulator``) the bench passed with seeds 1 to 4, with 190 checks each, in 4.9 to 6.3 s of processor time per run (the runner's ``times.tsv``). The FOLLOW_UP_TIMEOUT reads gave 0 to 7, one more for each credit, at cycles 2,550 to 4,342 of the hold. In Verilator (``make test TESTS=tb_hold_room SIMS=verilator``, seed 1) it passed with the same 190 checks and the same reads in 2.1 s of processor time. It joins the shared build of the one-port block, which then held 18 tests and took 503 s of processor time on two jobs on the shared host. What the extra test module adds to that build was not measured.
 
 Generator order, simultaneous inserts and epoch bits
 ===================================================
