@@ -1479,6 +1479,35 @@ Mutants
 
 Rows 11 to 30 were drawn across the exchange, servo, frame generator, trapped-frame path, RX and TX shims, peer delay, 1PPS and register units (the servo drew no row). Earlier runs of ``make mutants`` found rows 11 and 27 killed by ``tb_peer``, row 26 by ``tb_pps_in``, row 29 by ``tb_master`` and row 19 by ``tb_wrap`` (its two-step Sync whose body is out of range). Row 22 is proved equivalent and waived for that reason. Row 20 (the peer-delay unit's store lookups) survived every top-level test tried, including ``tb_peer`` with every port answering two-step at once. It raises a lookup for a notification of another kind, while four lookups are outstanding, for a Pdelay_Resp with no follow-up place, and from the notification data while valid is low. Legal top-level traffic gives no notification of another kind, since the TX shim names ``CONS_P2P`` only for own Pdelay_Req and two-step Pdelay_Resp, and the store drives zero notification data while valid is low. The other two conditions need five peer-delay egress timestamps within a lookup's latency, or four follow-ups held by the generator, and no top-level test is known to reach them. The row now names the unit bench ``tb_p2p_store``, whose directed cases reach the first three conditions, and ``make mutants MUTANT_UNIT=fz_p2p`` killed rows 11 and 20, so the peer-delay unit is in ``CI_MUTANT_UNITS``. Those earlier runs are not part of the Results below. Rows 31 to 33 were drawn by ``scripts/mutants.py draw --unit fz_edit --files rtl/fz_edit.sv --count 3`` after the request sets changed that file, and ``make mutants MUTANT_UNIT=fz_edit`` killed rows 5 to 7 and 31 to 33 with ``tb_edit``.
 
+Rows 34 to 37 belong to the servo. By its share of the RTL lines it would hold about two of 30 rows, and it was given four, drawn by ``scripts/mutants.py draw --unit fz_servo --count 2``, once with ``--kind control`` and once with ``--kind data``. The table was committed before any of them ran. ``make mutants MUTANT_UNIT=fz_servo`` killed all four, each test having passed on the unchanged design first, so the servo is in ``CI_MUTANT_UNITS``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 44 18 30
+
+   * - row
+     - fault
+     - test
+     - first failing check
+   * - 34
+     - ``less48`` never returns true (``||`` to ``&&``), so the window keeps earlier values in place of its minima
+     - ``tb_servo_step``
+     - three servo steps after the software step, one expected
+   * - 35
+     - freshness is set in every cycle without a phase change or window clear, so every decision that does not step slews
+     - ``tb_servo_step``
+     - the time error does not recover after the software step
+   * - 36
+     - above ``interval_log2`` 23 the integral term is shifted right by log2 + 23 in place of log2 − 23, which loses it
+     - ``tb_servo_modes_7``
+     - rate words at ``interval_log2`` 31 outside the double-precision model's bound
+   * - 37
+     - the holdover count goes up by two in each cycle
+     - ``tb_servo_modes_1``
+     - a holdover rate command that the double-precision model does not yet request
+
+The servo's rows add to the time of ``make mutants-ci``. On two cores of the loaded host (``TEST_JOBS=2``), with every baseline judged from the simulator's logs of ``make test``, ``make mutants-ci`` killed 36 of the 37 rows, row 22 waived, in 326 s of wall time and 632 s of processor time. The same run with the earlier unit list, given as ``CI_MUTANT_UNITS`` on the command line, killed 32 of 33 in 240 s and 464 s, so the four rows add about 85 s of wall time and 168 s of processor time. The run described under Results was made before these rows were drawn.
+
 Results
 =======
 

@@ -125,7 +125,7 @@ from the CI run described in the verification chapter (Results).
 | every test in both simulators | self-checking tests pass | 216 of 216 runs pass (108 benches, each in Verilator and the simulator), none listed as a known issue | `make test` |
 | coverage | 90 % of line points and 90 % of branch points of `rtl/`, every exclusion with its reason, every cover point of the test plan hit | 1,025 of 1,040 line points (98.6 %) and 1,275 of 1,306 branch points (97.6 %) over the 108 Verilator runs of the CI run, 9 points excluded for 2 reasons, 321 of 321 cover points hit. The gate failed in that run on an exclusion row whose line had moved, and passed over the same coverage files with the row corrected | `make coverage` |
 | formal proofs | each property proved, or bounded with its depth stated | 31 proved, 3 bounded (depths 24, 28 and 30), none failed, 538 s of processor time | `make formal` |
-| mutants | 30 or more drawn rows killed, at most two waived | 32 of 33 rows killed, row 22 survives and is waived as proved equivalent, 502 s of processor time | `make mutants-ci` |
+| mutants | 30 or more drawn rows killed, at most two waived | 32 of 33 rows killed, row 22 survives and is waived as proved equivalent, 502 s of processor time. The servo's rows 34 to 37 were drawn after that run, and a later run on two cores killed 36 of 37 with row 22 waived, in 632 s of processor time (verification chapter, Mutants) | `make mutants-ci` |
 | CI time on eight cores | about 7,200 processor seconds for `make ci` | missed: `make ci` spent 11,748 s of processor time and 2,979 s of wall time on six cores of the host, shared with other work: lint 104 s, test 10,549 s (Verilator builds 4,250 s, Verilator runs 3,095 s, simulator runs 3,186 s), formal 575 s, mutants 514 s | `.ci/run` |
 | CI time on two cores | `.ci/run` within 90 minutes | missed: 5,781 s (96 minutes) of wall time and 10,953 s of processor time, with all 216 test runs passing, for the same copy held to two cores of the host. `make elab` and `make coverage` failed in that run for the two reasons that the verification chapter gives under Results | `taskset -c 0,1 .ci/run` |
 | every bench in full in both simulators | passes | not met: 137 passed and 77 failed. All 107 benches passed in the simulator. In Verilator 30 passed, 76 did not run because the shared build of the default block was stopped unfinished to leave the host memory for the layout, and `tb_pps_loop` reached its wall-clock limit of 5,400 s after 3,151 s of processor time (verification chapter, Running) | `make regress` |
@@ -336,7 +336,7 @@ The netlist held 293,632 cells, 83,662 of them registers. A random start, as `ma
   waits.
 - `tb_malformed` sends frames with error characters only to a time base without transparent edits, because the model does not predict edits past an error character. It sends no damaged frame through the CPU port, so CPU_MALFORMED is not exercised there, and no context has a role, so its check that nothing reaches the servo cannot be provoked. `tb_env_link` sends damaged frames to a slave with the servo enabled.
 - Collisions that the specification states and no test drives into one cycle: a Follow_Up report and the timeout of its credit (the timeout's cycle shows at no port), a write of SWTX_SEND in the cycle the generator takes a held request (`tb_collide` bounds that cycle only), the servo's own slew and a software slew loading the slew guard together, peer-delay request merging and a launch against an arriving message, an overwrite requested in the same cycle as the addend in the edit engine, a transmit buffer written and read in one cycle, and five store collisions that `tb_ts_store` meets only by chance.
-- The servo has no rows in the mutant table and no formal proof.
+- The servo has no formal proof.
 - The test runner gives a Verilator build the cores that are free when it starts and keeps that number, so a large build started beside long runs compiles on one core. `make coverage-full` does not check that `rtl/` is unchanged since the runs it compares, and counts the coverage of failed runs.
 - `tb_pps_loop` cannot end within its wall-clock limit in the Verilator run of `make regress`, which builds it with the coverage options of `make test` (about 16,000 cycles per processor second for 625 million cycles). `make pps-servo` builds it without coverage.
 - `NUM_PORTS` must be 1, 2, 4 or 8. Other counts are refused at elaboration, because port-indexed
