@@ -1,7 +1,7 @@
 #!/usr/bin/env python3
 """Double-precision model of the servo loop of the Servo chapter.
 
-usage: servo_model.py compare LOG [--decisions FILE] [--guarded FILE]
+usage: servo_model.py compare LOG [--decisions FILE] [--guarded FILE] [--holdover-exact]
        servo_model.py closed-loop [--seeds N] [--exchanges N] [--settle N] [--integer-rate]
        servo_model.py pps-loop [--ppb PPB ...] [--phase NS ...] [--slew-threshold NS] [--seconds N] [--judged N]
 """
@@ -31,6 +31,8 @@ CHECK_AFTER = 1
 ACCEPTED_AT = 6
 # the holdover count restarts this many cycles after the hand-over of an accepted measurement
 COUNT_RESTART = 6
+# a holdover request served in an idle cycle has its rate command presented this many cycles later
+HOLDOVER_COMMAND = 3
 
 
 def clamp(value, low, high):
@@ -71,6 +73,7 @@ class Action:
         self.kind = kind
         self.value = value
         self.real = real
+        self.holdover = False
 
     def __repr__(self):
         return f'{self.kind} {self.value}' + ('' if self.real is None else f' ({self.real:.6f})')
@@ -206,7 +209,9 @@ class Servo:
     def enter_holdover(self):
         self.clear_window()
         self.holdover = True
-        return Action('rate', None, float(-self.integrator / 2.0 ** 32))
+        action = Action('rate', None, float(-self.integrator / 2.0 ** 32))
+        action.holdover = True
+        return action
 
 
 def pps_measurement(epoch, sec, ns, frac, delay):
@@ -304,7 +309,7 @@ class Holdover:
         return max(starts) + cfg.holdover_timeout
 
 
-def compare(path, decisions_path=None, guarded_path=None):
+def compare(path, decisions_path=None, guarded_path=None, holdover_exact=False):
     events = parse_log(path)
     if not any(e[2] == 'end' for e in events):
         print('servo compare: FAIL, the log has no end record')
@@ -431,6 +436,10 @@ def compare(path, decisions_path=None, guarded_path=None):
                 ok = rate == 1 and step == 0 and slew == 0 and rate_ok(action.real, word, servos[tb].pi_updates)
                 if ok and S32_MIN <= action.real < S32_MAX + 1:
                     worst = max(worst, abs(action.real - word - 0.5))
+            # the testbench keeps the datapath idle around every holdover request
+            if ok and holdover_exact and action.holdover and cycle != since + HOLDOVER_COMMAND:
+                faults.append(f'cycle {cycle}: tb {tb} holdover rate command, model requests holdover in cycle '
+                              f'{since}, command expected in cycle {since + HOLDOVER_COMMAND}')
             if not ok:
                 faults.append(f'cycle {cycle}: tb {tb} command step {step} rate {rate} slew {slew} value '
                               f'({neg} {sec} {ns} {frac}) rate {word} slew {slew_value}, model {action} '
@@ -655,6 +664,8 @@ def main():
     one.add_argument('log')
     one.add_argument('--decisions', help='writes each decision with its estimate and freshness')
     one.add_argument('--guarded', help='writes each measurement that a slew guard drops')
+    one.add_argument('--holdover-exact', action='store_true',
+                     help='each holdover rate command in the third cycle after the request')
     loop = commands.add_parser('closed-loop')
     loop.add_argument('--seeds', type=int, default=20)
     loop.add_argument('--exchanges', type=int, default=1512)
@@ -669,7 +680,7 @@ def main():
     pps.add_argument('--judged', type=int, default=2000)
     arguments = parser.parse_args()
     if arguments.command == 'compare':
-        return compare(arguments.log, arguments.decisions, arguments.guarded)
+        return compare(arguments.log, arguments.decisions, arguments.guarded, arguments.holdover_exact)
     if arguments.command == 'pps-loop':
         return pps_loop(arguments)
     return closed_loop(arguments)

@@ -705,6 +705,9 @@ module `SERVO_MODES_TOP;
       decisions_path = {outdir, $sformatf("/tb_servo_modes_%0d_decisions.txt", CASE)};
       servo_compare({" --decisions ", decisions_path});
       check_jumps();
+    end else if (CASE <= 2) begin
+      // the silence leaves the datapath idle when holdover is requested
+      servo_compare(" --holdover-exact");
     end else begin
       servo_compare();
     end
