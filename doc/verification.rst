@@ -1144,7 +1144,7 @@ The master is placed behind the time base on seeds 2, 3, 6, 7 and so on. It is p
    * - test
      - stimulus and checks
    * - ``tb_servo_modes_1``
-     - After 64 measurements the master neither sends Sync nor answers Delay_Req for 24 intervals, beyond the holdover timeout of 65,536 cycles. TB_STATUS must show holdover and IRQ_STATUS its HOLDOVER bit, the only command during the silence must be the holdover rate command, presented three cycles after the model's holdover request (``--holdover-exact``, since the silence leaves the datapath idle), and the time base must run at that rate word in every cycle. A copy of the servo that requests holdover one cycle late passed this case before that check and fails it now. When the master returns, holdover must end without a step. The window was cleared on entry, so the first decision slews what is left.
+     - After 64 measurements the master neither sends Sync nor answers Delay_Req for 24 intervals, beyond the holdover timeout of 65,536 cycles. TB_STATUS must show holdover and IRQ_STATUS its HOLDOVER bit, the only command during the silence must be the holdover rate command, presented three cycles after the model's holdover request (``--holdover-exact``, since the silence leaves the datapath idle), and the time base must run at that rate word in every cycle. A copy of the servo that requests holdover one cycle late passed this case before that check and fails it now. With the check, cases 1 and 2 and ``tb_cov_servo_tb1`` to ``tb_cov_servo_tb3`` passed in both simulators with seed 1 (``make test`` with those tests). When the master returns, holdover must end without a step. The window was cleared on entry, so the first decision slews what is left.
    * - ``tb_servo_modes_2``
      - As case 1, but the master's time jumps by 20 µs during the silence. On return the servo must step exactly once.
    * - ``tb_servo_modes_3``
