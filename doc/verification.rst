@@ -894,7 +894,7 @@ Servo model
 
 ``dv/model/servo_model.py`` follows the Servo chapter step by step in NumPy double precision: epoch check, gate, four sub-window minima per direction, the offset estimate, the step, slew and PI decisions, lock and holdover. It keeps the integrator as a double and rounds nothing that the chapter does not round. It is used in two ways.
 
-``servo_model.py compare LOG`` reads a log that a top-level testbench writes at the servo's boundaries: every measurement that the servo takes (``u_servo.i_meas`` when valid and ready, with the time base's epoch on the time bus in that cycle), every command that reaches the time unit (``u_phc.i_servo_cmd``), the time unit's answers, and every ``o_phase_change`` pulse. The configuration comes from the testbench's own register writes. The model is run on the logged measurements, and every command must agree with it: the decisions, step values and slew amounts bit for bit, and each rate word w within the chapter's bound −k x 2^-21 ≤ r − w < 1 + k x 2^-21 against the model's unrounded value r after k PI updates. A command that the model does not predict, a predicted command that never comes, an unparsed line or a log without its end record fails the comparison. The model applies the Servo chapter's epoch check exactly: a measurement is discarded when its epoch differs from the logged bus epoch or a phase change falls 11 cycles before to 1 cycle after its hand-over, and a phase change while it is still in the datapath (to 4, 10 or 18 cycles after, by the decision it reached) cancels it, after its window update when the phase change comes 6 or more cycles after the hand-over. Holdover is requested when the chapter's holdover count reaches the timeout, counted from 6 cycles after the last accepted measurement, from the first rate command, from the cycle the servo was enabled and from the end of a slew guard, and every measurement handed over from then on finds the time base in holdover. A time base is fresh after every window clear, so its first decision that is not a step slews, and the done answer to the servo's own slew loads the slew guard, during which measurements are dropped without a count. The config record carries ``slew_bound``, which the guard needs. With ``--decisions FILE`` the comparison also writes every measurement that reached the decision, with its estimate θ, the decision and whether the time base was fresh, so that a test can confirm that its stimulus met the threshold it aims at.
+``servo_model.py compare LOG`` reads a log that a top-level testbench writes at the servo's boundaries: every measurement that the servo takes (``u_servo.i_meas`` when valid and ready, with the time base's epoch on the time bus in that cycle), every command that reaches the time unit (``u_phc.i_servo_cmd``), the time unit's answers, and every ``o_phase_change`` pulse. The configuration comes from the testbench's own register writes. The model is run on the logged measurements, and every command must agree with it: the decisions, step values and slew amounts bit for bit, and each rate word w within the chapter's bound −k x 2^-21 ≤ r − w < 1 + k x 2^-21 against the model's unrounded value r after k PI updates. A command that the model does not predict, a predicted command that never comes, an unparsed line or a log without its end record fails the comparison. The model applies the Servo chapter's epoch check exactly: a measurement is discarded when its epoch differs from the logged bus epoch or a phase change falls 11 cycles before to 1 cycle after its hand-over, and a phase change while it is still in the datapath (to 4, 10 or 18 cycles after, by the decision it reached) cancels it, after its window update when the phase change comes 6 or more cycles after the hand-over. Holdover is requested when the chapter's holdover count reaches the timeout, counted from 6 cycles after the last accepted measurement, from the first rate command, from the cycle the servo was enabled and from the end of a slew guard, and every measurement handed over from then on finds the time base in holdover. A time base is fresh after every window clear, so its first decision that is not a step slews, and the done answer to the servo's own slew loads the slew guard, during which measurements are dropped without a count. The config record carries ``slew_bound``, which the guard needs. With ``--decisions FILE`` the comparison also writes every measurement that reached the decision, with its estimate θ, the decision and whether the time base was fresh, so that a test can confirm that its stimulus met the threshold it aims at. With ``--holdover-exact`` every holdover rate command must also be presented exactly three cycles after the model's holdover request, as the Holdover section gives for an idle datapath. Without it the comparison matches commands in order only, so a holdover that comes late passes.
 
 A log may also carry a ``pps`` record for each 1PPS edge and time base, with the time base and its epoch in the cycle in which the synchronized input first shows the edge. The model then forms the Pulse per second chapter's measurement from it in integers (truncation to 2^-16 ns, less 314,573 and ``pps_in_delay``, distance to the nearest second), and the next 1PPS measurement that the servo takes for that time base must equal it in epoch and both one-way terms. An edge without its measurement, or a measurement without its edge, fails the comparison.
 
@@ -1183,7 +1183,7 @@ The master is placed behind the time base on seeds 2, 3, 6, 7 and so on. It is p
    * - test
      - stimulus and checks
    * - ``tb_servo_modes_1``
-     - After 64 measurements the master neither sends Sync nor answers Delay_Req for 24 intervals, beyond the holdover timeout of 65,536 cycles. TB_STATUS must show holdover and IRQ_STATUS its HOLDOVER bit, the only command during the silence must be the holdover rate command, and the time base must run at that rate word in every cycle. When the master returns, holdover must end without a step. The window was cleared on entry, so the first decision slews what is left.
+     - After 64 measurements the master neither sends Sync nor answers Delay_Req for 24 intervals, beyond the holdover timeout of 65,536 cycles. TB_STATUS must show holdover and IRQ_STATUS its HOLDOVER bit, the only command during the silence must be the holdover rate command, presented three cycles after the model's holdover request (``--holdover-exact``, since the silence leaves the datapath idle), and the time base must run at that rate word in every cycle. A copy of the servo that requests holdover one cycle late passed this case before that check and fails it now. With the check, cases 1 and 2 and ``tb_cov_servo_tb1`` to ``tb_cov_servo_tb3`` passed in both simulators with seed 1 (``make test`` with those tests). When the master returns, holdover must end without a step. The window was cleared on entry, so the first decision slews what is left.
    * - ``tb_servo_modes_2``
      - As case 1, but the master's time jumps by 20 µs during the silence. On return the servo must step exactly once.
    * - ``tb_servo_modes_3``
@@ -1517,6 +1517,35 @@ Mutants
 ``dv/mutants/mutants.tsv`` holds deliberate test bugs: one-line faults from a fixed list of operators, drawn by ``scripts/mutants.py draw`` with shuf and a fixed seed, half in control logic and half in data paths. Each row names the test meant to catch it. ``make mutants`` applies each row to a copy of ``rtl/`` (never to the product), starts the design from random state as ``make test`` does, and runs the row's test in the simulator. An error, a failed assertion or the testbench's cycle watchdog kills the mutant. A build error or a wall-clock time-out is no kill. A row's run ends at its first error (the simulator's option for that is named in ``tools/``), because one error kills the mutant, while a baseline runs every check. The rows run on ``TEST_JOBS`` cores, and the run prints its processor seconds. The early end saves little where a test finds the fault only in its closing checks: ``make mutants MUTANT_UNIT=fz_msg_gen`` (the baseline ``tb_master`` and rows 12 and 16) took 109 s of processor time with it and 102 s without it (``SIMULATOR_STOP=``) on a loaded host, since both rows first fail the check ``Delay_Resp seen``, which ``tb_master`` makes at its end. A row that survives needs a test that kills it or a proof that it is equivalent, and ``scripts/mutants.py equiv --id N`` tries the proof with Yosys (``equiv_simple`` and ``equiv_induct`` on the faulty module against the original). ``make ci`` runs the rows of the units in ``CI_MUTANT_UNITS`` (``dv/tests.mk``), which are the units whose rows are all killed or waived. Before the rows, each named test must pass on the unchanged design. A test that ``make test`` ran in the simulator with seed 1 and the same command, and that passed there while ``rtl/``, ``dv/`` and ``scripts/`` held exactly the same files (a digest in ``build/test/simulator/<test>/seed1.digest``), is judged from that run's log instead of being run again.
 
 Rows 11 to 30 were drawn across the exchange, servo, frame generator, trapped-frame path, RX and TX shims, peer delay, 1PPS and register units (the servo drew no row). Earlier runs of ``make mutants`` found rows 11 and 27 killed by ``tb_peer``, row 26 by ``tb_pps_in``, row 29 by ``tb_master`` and row 19 by ``tb_wrap`` (its two-step Sync whose body is out of range). Row 22 is proved equivalent and waived for that reason. Row 20 (the peer-delay unit's store lookups) survived every top-level test tried, including ``tb_peer`` with every port answering two-step at once. It raises a lookup for a notification of another kind, while four lookups are outstanding, for a Pdelay_Resp with no follow-up place, and from the notification data while valid is low. Legal top-level traffic gives no notification of another kind, since the TX shim names ``CONS_P2P`` only for own Pdelay_Req and two-step Pdelay_Resp, and the store drives zero notification data while valid is low. The other two conditions need five peer-delay egress timestamps within a lookup's latency, or four follow-ups held by the generator, and no top-level test is known to reach them. The row now names the unit bench ``tb_p2p_store``, whose directed cases reach the first three conditions, and ``make mutants MUTANT_UNIT=fz_p2p`` killed rows 11 and 20, so the peer-delay unit is in ``CI_MUTANT_UNITS``. Those earlier runs are not part of the Results below. Rows 31 to 33 were drawn by ``scripts/mutants.py draw --unit fz_edit --files rtl/fz_edit.sv --count 3`` after the request sets changed that file, and ``make mutants MUTANT_UNIT=fz_edit`` killed rows 5 to 7 and 31 to 33 with ``tb_edit``.
+
+Rows 34 to 37 belong to the servo. By its share of the RTL lines it would hold about two of 30 rows, and it was given four, drawn by ``scripts/mutants.py draw --unit fz_servo --count 2``, once with ``--kind control`` and once with ``--kind data``. The table was committed before any of them ran. ``make mutants MUTANT_UNIT=fz_servo`` killed all four, each test having passed on the unchanged design first, so the servo is in ``CI_MUTANT_UNITS``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 44 18 30
+
+   * - row
+     - fault
+     - test
+     - first failing check
+   * - 34
+     - ``less48`` never returns true (``||`` to ``&&``), so the window keeps earlier values in place of its minima
+     - ``tb_servo_step``
+     - three servo steps after the software step, one expected
+   * - 35
+     - freshness is set in every cycle without a phase change or window clear, so every decision that does not step slews
+     - ``tb_servo_step``
+     - the time error does not recover after the software step
+   * - 36
+     - above ``interval_log2`` 23 the integral term is shifted right by log2 + 23 in place of log2 − 23, which loses it
+     - ``tb_servo_modes_7``
+     - rate words at ``interval_log2`` 31 outside the double-precision model's bound
+   * - 37
+     - the holdover count goes up by two in each cycle
+     - ``tb_servo_modes_1``
+     - a holdover rate command that the double-precision model does not yet request
+
+The servo's rows add to the time of ``make mutants-ci``. On two cores of the loaded host (``TEST_JOBS=2``), with every baseline judged from the simulator's logs of ``make test``, ``make mutants-ci`` killed 36 of the 37 rows, row 22 waived, in 326 s of wall time and 632 s of processor time. The same run with the earlier unit list, given as ``CI_MUTANT_UNITS`` on the command line, killed 32 of 33 in 240 s and 464 s, so the four rows add about 85 s of wall time and 168 s of processor time. The run described under Results was made before these rows were drawn.
 
 Results
 =======
