@@ -1,4 +1,8 @@
-module tb_collide;
+`ifndef COLLIDE_TOP
+`define COLLIDE_TOP tb_collide
+`endif
+
+module `COLLIDE_TOP;
 
   `include "fz_tb_harness.svh"
   import fz_model_pkg::*;
@@ -200,20 +204,21 @@ module tb_collide;
     return env.time_bus.at(cycle + env.last_reset_edge + 1);
   endfunction
 
-  // frames on port 0 whose terminates set the cycles of the counter cases
-  function automatic fz_bytes_t follow_up_frame(int sequence_id);
+  // a link partner's message in the time base's domain, without its FCS
+  function automatic fz_bytes_t partner_frame(logic [3:0] message_type, int sequence_id);
     fz_frame frame = new();
-    frame.ptp = new(4'h8);
+    frame.ptp = new(message_type);
     frame.ptp.domain = DOMAIN;
     frame.ptp.clock_id = 64'h0011_22FF_FE33_4400;
     frame.ptp.port_num = 16'd1;
     frame.ptp.sequence_id = 16'(sequence_id);
-    return frame.build_with_fcs();
+    return frame.build();
   endfunction
 
+  // Follow_Ups on port 0 whose terminates set the cycles of the counter cases
   task automatic send_and_wait(int sequence_id);
     longint seen_before = terminate_cycle;
-    env.queue_rx(0, follow_up_frame(sequence_id));
+    env.queue_rx(0, with_fcs(partner_frame(MSG_FOLLOW_UP, sequence_id)));
     run_until_idle(2_000);
     raw_finish();
     run_edges(20);
@@ -531,16 +536,19 @@ module tb_collide;
   // A send request written around the cycle in which the generator takes a held one. With the
   // stream held the generator keeps one software frame taken and unsent and two requests pending,
   // so the fourth request waits in SWTX_SEND and a fifth is refused. After the release the generator
-  // takes request 1 for sending once frame 0 has begun to leave and the held request in the cycle
-  // after, which shows at no pin. A SWTX_SEND write is made in each cycle of a window. It must be
-  // refused up to the cycle after frame 0's first beat, accepted after frame 1's first beat, and
-  // the two outcomes must meet in adjacent cycles.
+  // takes request 1 for sending once frame 0 has begun to leave and the held request later, in a
+  // cycle that no pin shows. A SWTX_SEND write is made in each cycle of a window, and SWTX_SEND is
+  // read in the cycle after the write. Bit 31 reads zero there only when the write met the take
+  // cycle, the last cycle in which the held request is held, so exactly one trial must read zero,
+  // with its write refused and the write of the next trial accepted.
   task automatic case_send_held();
     localparam int WINDOW = 64;
     localparam int MOST_REQUESTS = 6;
     int refused = 0;
     int taken = 0;
     int held_at = -1;
+    int take_trials = 0;
+    longint take_offset = -1;
     bit taken_before = 0;
     longint last_refused = -1;
     longint first_taken = -1;
@@ -555,7 +563,9 @@ module tb_collide;
     for (int offset = 0; offset < WINDOW; offset++) begin
       access_t refused_write;
       access_t request;
+      access_t pending;
       access_t writes[$];
+      bit met_take = 0;
       longint release_cycle;
       longint executed;
       int first_frame = env.cpu_out.frames.size();
@@ -579,6 +589,7 @@ module tb_collide;
       release_cycle = raw_cycle + 10;
       raw_write(REG_SWTX_SEND, send_word(held + 2), release_cycle - 6);
       raw_write(REG_SWTX_SEND, send_word(held + 1), release_cycle + offset);
+      raw_read(REG_SWTX_SEND, release_cycle + offset + 1);
       while (raw_cycle < release_cycle) run_edges(1);
       env.cpu_out.ready_percent = 100;
       raw_finish();
@@ -594,6 +605,21 @@ module tb_collide;
       executed = request.answered - 1;
       if (request.resp === 2'b00) taken++;
       else refused++;
+
+      // the held bit in the cycle after the write
+      pending = finished_at(REG_SWTX_SEND, 0);
+      check_shown(pending, "SWTX_SEND read after the request");
+      env.checks.check(pending.taken + 1 == executed + 1, $sformatf(
+                       "SWTX_SEND read executes in cycle %0d, the one after the write (%0d)", executed + 1,
+                       pending.taken + 1));
+      if (request.resp === 2'b00)
+        env.checks.check(pending.rdata[31] === 1'b1, $sformatf(
+                         "request accepted %0d cycles after the release held in the next cycle (%08h)", offset,
+                         pending.rdata));
+      else if (pending.rdata[31] === 1'b0) begin
+        take_trials++;
+        met_take = 1;
+      end
       env.checks.check(!(taken_before && request.resp !== 2'b00), $sformatf(
                        "request %0d cycles after the release refused after an earlier one was taken", offset));
       taken_before = request.resp === 2'b00;
@@ -633,6 +659,7 @@ module tb_collide;
                            executed - frame_1_first, request.resp));
         if (request.resp === 2'b10) last_refused = executed - frame_0_first;
         else if (first_taken < 0) first_taken = executed - frame_0_first;
+        if (met_take) take_offset = executed - frame_0_first;
       end
     end
     env.checks.note($sformatf("request %0d waited in SWTX_SEND, the next was refused %0d times and taken %0d times",
@@ -641,21 +668,17 @@ module tb_collide;
                               first_taken));
     env.checks.check(refused > 0 && taken > 0 && first_taken == last_refused + 1,
                      "the window met the take of the held request, one cycle between the outcomes");
+    env.checks.note($sformatf("held request taken %0d cycles after frame 0's first beat", take_offset));
+    env.checks.check(take_trials == 1, $sformatf(
+                     "exactly one write met the take cycle, with the held bit clear after it (%0d)", take_trials));
+    env.checks.check(take_trials == 1 && take_offset == last_refused,
+                     "the write in the take cycle refused and the write one cycle later accepted");
   endtask
 
   // SWQ_DATA pops against the arrival of records. Four Announce records wait in the queue, four more
   // are trapped while SWQ_DATA is read back to back, one read every three cycles, and three trials
   // start the reads one cycle apart, so that every arrival meets a pop in one of them. The reads
   // stop at the last word of the eight records, and the queue must then be empty.
-  function automatic fz_bytes_t announce_frame(int sequence_id);
-    fz_frame frame = new();
-    frame.ptp = new(4'hB);
-    frame.ptp.domain = DOMAIN;
-    frame.ptp.clock_id = 64'h0011_22FF_FE33_4400;
-    frame.ptp.port_num = 16'd1;
-    frame.ptp.sequence_id = 16'(sequence_id);
-    return frame.build();
-  endfunction
 
   task automatic trap(fz_bytes_t data);
     fz_stream_frame frame = new();
@@ -691,7 +714,7 @@ module tb_collide;
       int total = 0;
       int records = 0;
       for (int k = 0; k < FRAMES; k++) begin
-        frames.push_back(announce_frame(sequence_id++));
+        frames.push_back(partner_frame(MSG_ANNOUNCE, sequence_id++));
         total += SWQ_META_WORDS + (frames[k].size() + 3) / 4;
       end
       for (int k = 0; k < FRAMES / 2; k++) trap(frames[k]);
@@ -735,7 +758,314 @@ module tb_collide;
     end
   endtask
 
+  // A word of transmit buffer 0 written in each cycle of a window around the generator's read of
+  // it. Every trial sends the same frame, and the word is written after the send request. The frame
+  // must carry the old or the new word whole and every other octet as written, the new word while
+  // the write comes early enough and the old one after that.
+  task automatic case_buffer_write();
+    localparam int LENGTH = 64;
+    localparam int WORD = 12;
+    localparam int WINDOW = 40;
+    int new_trials = 0;
+    int old_trials = 0;
+    longint last_new = -1;
+    longint first_old = -1;
+
+    for (int k = 0; k < LENGTH / 4; k++)
+    env.host.write(16'h8000 + 16'(4 * k), {8'(4 * k + 3), 8'(4 * k + 2), 8'(4 * k + 1), 8'hB0});
+    run_until_idle(5_000);
+
+    for (int offset = 0; offset < WINDOW; offset++) begin
+      logic [31:0] old_word = {8'hD0, 8'(offset), 8'h5A, 8'hC3};
+      logic [31:0] new_word = ~old_word;
+      access_t write;
+      access_t request;
+      longint base;
+      longint executed;
+      longint first_beat;
+      int first_frame = env.cpu_out.frames.size();
+      fz_bytes_t data;
+      logic [31:0] carried;
+      bit rest_same = 1;
+
+      env.host.write(16'h8000 + 16'(4 * WORD), old_word);
+      run_until_idle(1_000);
+      raw_start();
+      base = raw_cycle + 10;
+      raw_write(REG_SWTX_SEND, 32'(LENGTH), base);
+      raw_write(16'h8000 + 16'(4 * WORD), new_word, base + 3 + offset);
+      raw_finish();
+      run_edges(200);
+
+      request = finished_at(REG_SWTX_SEND, 1);
+      write = finished_at(16'h8000 + 16'(4 * WORD), 1);
+      check_shown(request, "send request");
+      check_shown(write, $sformatf("buffer write %0d", offset));
+      executed = write.answered - 1;
+      env.checks.check(env.cpu_out.frames.size() == first_frame + 1, $sformatf(
+                       "one software frame for the request with the buffer write %0d (%0d)", offset,
+                       env.cpu_out.frames.size() - first_frame));
+      if (env.cpu_out.frames.size() != first_frame + 1) continue;
+
+      data = env.cpu_out.frames[first_frame].data;
+      first_beat = env.cycle_of(env.cpu_out.frames[first_frame].first_cycle);
+      env.checks.check(data.size() == LENGTH, $sformatf("software frame of %0d octets (%0d)", LENGTH, data.size()));
+      if (data.size() != LENGTH) continue;
+      for (int b = 0; b < LENGTH; b++)
+      if (b / 4 != WORD) rest_same &= data[b] == (b % 4 == 0 ? 8'hB0 : 8'(b));
+      carried = {data[4*WORD+3], data[4*WORD+2], data[4*WORD+1], data[4*WORD]};
+      env.checks.check(rest_same, $sformatf("octets outside word %0d leave as written", WORD));
+      env.checks.check(carried === old_word || carried === new_word, $sformatf(
+                       "word written %0d cycles after the first beat leaves whole, old %08h or new %08h (%08h)",
+                       executed - first_beat, old_word, new_word, carried));
+      if (carried === new_word) begin
+        new_trials++;
+        last_new = executed - first_beat;
+        env.checks.check(old_trials == 0, $sformatf(
+                         "word written %0d cycles after the first beat is new after an earlier write left old",
+                         executed - first_beat));
+      end else if (carried === old_word) begin
+        old_trials++;
+        if (first_old < 0) first_old = executed - first_beat;
+      end
+    end
+    env.checks.note($sformatf("buffer word %0d: last new value written %0d cycles after the first beat, first old %0d",
+                              WORD, last_new, first_old));
+    env.checks.check(new_trials > 0 && old_trials > 0 && first_old == last_new + 1,
+                     "the window met the read of the word, one cycle between the outcomes");
+  endtask
+
+  // Own one-step Syncs over UDP in a time base that is also end-to-end transparent. The shim sends
+  // the fraction again when it finds the frame own, which is past the checksum deadline of the
+  // addend, in the cycle in which it requests the overwrite. Each frame must leave as the transmit
+  // model edits an own one-step Sync.
+  task automatic case_own_transparent();
+    fz_enc_e encapsulations[2] = '{ENC_IPV4, ENC_IPV6};
+    int first_out = env.pcs_tx_mon[0].frames.size();
+    int checked = 0;
+
+    env.host.write(REG_CLOCK_ID_LO, cfg.global_cfg.clock_id[31:0]);
+    env.host.write(tb_reg(0, 16'h04), 32'(TC_E2E));
+    env.host.write(ctx_reg(0, 0, 16'h00), 32'(ROLE_MASTER));
+    run_until_idle(1_000);
+    run_edges(200);
+
+    foreach (encapsulations[i]) begin
+      fz_frame frame = new();
+      frame.enc = encapsulations[i];
+      frame.src_mac = 48'h0200_00AA_BB00;
+      frame.ipv6_trailer = 1;
+      frame.udp_csum_zero = 0;
+      frame.ptp = new(MSG_SYNC);
+      frame.ptp.domain = DOMAIN;
+      frame.ptp.clock_id = cfg.global_cfg.clock_id;
+      frame.ptp.port_num = 16'd1;
+      frame.ptp.sequence_id = 16'(700 + i);
+      frame.ptp.correction = 64'h0000_0000_1234_0000;
+      env.queue_tx(0, frame.build_with_fcs());
+    end
+    run_until_idle(2_000);
+    run_edges(100);
+
+    for (int i = first_out; i < env.pcs_tx_mon[0].frames.size(); i++) begin
+      fz_xgmii_frame seen = env.pcs_tx_mon[0].frames[i];
+      fz_xgmii_frame sent;
+      fz_tx_result predicted;
+      fz_cfg_t written;
+      fz_bytes_t data;
+      foreach (env.tx_in_mon[0].frames[j])
+      if (env.tx_in_mon[0].frames[j].start_cycle + SHIM_LATENCY == seen.start_cycle) sent = env.tx_in_mon[0].frames[j];
+      if (sent == null || !seen.has_capture) continue;
+      data = sent.data;
+      written = env.config_at(sent.start_cycle);
+      predicted = tx_model.predict(0, data, 0, written, seen.capture, '0);
+      env.checks.check(predicted.own && predicted.one_step_sync &&
+                       predicted.parsed.encap == (encapsulations[checked] == ENC_IPV4 ? ENCAP_IPV4 : ENCAP_IPV6),
+                       $sformatf("frame %0d is an own one-step Sync in the model", checked));
+      env.checks.check(seen.data == predicted.out, $sformatf(
+                       "own one-step Sync over %s in a transparent time base leaves as the model edits it",
+                       encapsulations[checked].name()));
+      checked++;
+    end
+    env.checks.check(checked == 2, $sformatf("both own Syncs seen leaving port 0 (%0d)", checked));
+
+    env.host.write(ctx_reg(0, 0, 16'h00), 32'(ROLE_DISABLED));
+    env.host.write(tb_reg(0, 16'h04), 32'(TC_OFF));
+    run_until_idle(1_000);
+  endtask
+
+  // Store collisions with the age tick, whose cycles are known from reset: with AGE_TICK cycles
+  // between ticks they fall in cycles k x AGE_TICK. A Sync of port 0 with software timestamps
+  // inserts an entry that no lookup takes, because the switch model is off here. Its insert is
+  // presented four cycles after the terminate, compared in the next cycle and written in the one
+  // after.
+  localparam int AGE_TICK = 512;
+  localparam int AGE_LIMIT = 2;
+
+  function automatic longint expiry_tick(longint written);
+    return (written / AGE_TICK + AGE_LIMIT) * AGE_TICK;
+  endfunction
+
+  task automatic wait_cycle(longint cycle);
+    while (raw_cycle < cycle) run_edges(1);
+  endtask
+
+  // a Sync queued to start no earlier than the given cycle; returns the cycle of its terminate
+  task automatic send_sync(int sequence_id, longint start, output longint seen);
+    longint seen_before = terminate_cycle;
+    env.queue_rx(0, with_fcs(partner_frame(MSG_SYNC, sequence_id)), 0, 0,
+                 longint'(start + env.last_reset_edge + 1));
+    while (terminate_cycle == seen_before && raw_cycle < start + 1_000) run_edges(1);
+    env.checks.check(terminate_cycle != seen_before, "Sync terminate seen on port 0");
+    seen = terminate_cycle;
+  endtask
+
+  // reads on the pins, which the caller has taken before its frames
+  task automatic occupancy_reads(longint first, longint second, output logic [31:0] values[2]);
+    raw_read(store_occupancy(0), first - 1);
+    raw_read(store_occupancy(0), second - 1);
+    raw_finish();
+    foreach (values[i]) begin
+      check_shown(finished[i], "STORE_OCCUPANCY read");
+      env.checks.check(finished[i].taken + 1 == (i ? second : first), $sformatf(
+                       "STORE_OCCUPANCY read executes in cycle %0d (%0d)", i ? second : first, finished[i].taken + 1));
+      values[i] = finished[i].rdata;
+    end
+  endtask
+
+  task automatic case_store_tick();
+    logic [31:0] values[2];
+    logic [31:0] aged;
+    logic [31:0] aged_before;
+    logic [31:0] duplicate;
+    logic [31:0] duplicate_before;
+    longint lead;
+    longint terminate;
+    longint start;
+    int sequence_id = 900;
+    int met_write = 0;
+    int met_compare = 0;
+    int met_disable = 0;
+    logic [31:0] value;
+
+    reset_with_drain_done();
+    env.use_switch = 0;
+    env.host.write(REG_AGE, {12'd0, 4'(AGE_LIMIT), 16'(AGE_TICK)});
+    env.host.write(port_reg(0, 16'h00), 32'h3);
+    env.host.write(tb_reg(0, 16'h00), {23'd0, 1'b1, DOMAIN});
+    run_until_idle(1_000);
+    env.checks.check(raw_cycle < AGE_TICK - 2, $sformatf("tick length set before the first tick (cycle %0d)",
+                                                         raw_cycle));
+
+    // the generator's lead from the first cycle a frame may start to its terminate
+    start = raw_cycle + 20;
+    send_sync(sequence_id++, start, terminate);
+    lead = terminate - start;
+    env.checks.note($sformatf("Sync terminate %0d cycles after its first allowed start", lead));
+    wait_cycle(expiry_tick(terminate + 6) + 10);
+
+    // an entry written in the cycles around a tick, which must not age it
+    for (int offset = -2; offset <= 2; offset++) begin
+      longint tick = (raw_cycle / AGE_TICK + 2) * AGE_TICK;
+      longint written;
+      longint expiry;
+      read_register(port_counter(0, CNT_TS_AGED), aged_before);
+      raw_start();
+      send_sync(sequence_id++, tick + offset - 6 - lead, terminate);
+      written = terminate + 6;
+      expiry = expiry_tick(written);
+      if (written == tick) met_write++;
+      occupancy_reads(expiry + 1, expiry + 4, values);
+      env.checks.check(values[0] === 32'd1 && values[1] === 32'd0, $sformatf(
+                       "entry written %0d cycles from a tick expires at tick %0d after it (%0d %0d)", written - tick,
+                       (expiry - tick) / AGE_TICK, values[0], values[1]));
+      run_edges(10);
+      read_register(port_counter(0, CNT_TS_AGED), aged);
+      env.checks.check(aged === aged_before + 1, $sformatf("TS_AGED gains one (%0d to %0d)", aged_before, aged));
+    end
+
+    // a second insert of one key compared in the cycles around the tick that expires the first
+    for (int offset = -2; offset <= 2; offset++) begin
+      longint expiry;
+      longint compared;
+      bit refused;
+      read_register(port_counter(0, CNT_TS_AGED), aged_before);
+      read_register(port_counter(0, CNT_TS_DUPLICATE), duplicate_before);
+      raw_start();
+      send_sync(sequence_id, raw_cycle + 20, terminate);
+      expiry = expiry_tick(terminate + 6);
+      send_sync(sequence_id, expiry + offset - 5 - lead, terminate);
+      compared = terminate + 5;
+      refused = compared <= expiry;
+      if (compared == expiry) met_compare++;
+      occupancy_reads(expiry + 1, expiry + 6, values);
+      env.checks.check(values[0] === 32'd1 && values[1] === 32'(!refused), $sformatf(
+                       "second insert compared %0d cycles from the first's expiry leaves %0d entries (%0d)",
+                       compared - expiry, !refused, values[1]));
+      run_edges(10);
+      read_register(port_counter(0, CNT_TS_DUPLICATE), duplicate);
+      read_register(port_counter(0, CNT_TS_AGED), aged);
+      env.checks.check(duplicate === duplicate_before + refused, $sformatf(
+                       "second insert compared %0d cycles from the tick refused as a duplicate: %0d, expected %0d",
+                       compared - expiry, duplicate - duplicate_before, refused));
+      env.checks.check(aged === aged_before + 1, $sformatf("first entry aged at the tick (TS_AGED %0d to %0d)",
+                                                          aged_before, aged));
+      wait_cycle(expiry_tick(compared + 1) + 10);
+      sequence_id++;
+    end
+    env.checks.check(met_write == 1 && met_compare == 1, $sformatf(
+                     "one insert written in a tick cycle (%0d) and one compared in the cycle of its key's expiry (%0d)",
+                     met_write, met_compare));
+
+    // A port disable executed around the insert's decision, and STORE_OCCUPANCY read in the first
+    // cycle that can show the entry. The entry shows only when the port is still enabled in the
+    // decision cycle, two after the insert is presented. A write executed in the read's cycle
+    // would wait behind it, so the window ends one cycle earlier.
+    for (int offset = -4; offset <= 1; offset++) begin
+      access_t port_off;
+      access_t occupancy;
+      longint start;
+      longint presented;
+      longint executed;
+      bit shown;
+      raw_start();
+      start = raw_cycle + 40;
+      presented = start + lead + 4;
+      raw_write(port_reg(0, 16'h00), 32'h2, presented + 1 + offset);
+      raw_read(store_occupancy(0), presented + 3);
+      send_sync(sequence_id++, start, terminate);
+      raw_finish();
+      env.host.write(port_reg(0, 16'h00), 32'h3);
+      run_until_idle(1_000);
+
+      port_off = finished_at(port_reg(0, 16'h00), 1);
+      occupancy = finished_at(store_occupancy(0), 0);
+      check_shown(port_off, $sformatf("port disable %0d", offset));
+      check_shown(occupancy, "STORE_OCCUPANCY read");
+      executed = port_off.answered - 1;
+      env.checks.check(terminate + 4 == presented && executed == presented + 2 + offset &&
+                       occupancy.taken + 1 == presented + 4, $sformatf(
+                       "insert presented in cycle %0d, disable executed in %0d, read in %0d (%0d %0d %0d)", presented,
+                       presented + 2 + offset, presented + 4, terminate + 4, executed, occupancy.taken + 1));
+      shown = executed + 1 > presented + 2;
+      if (executed + 1 == presented + 2) met_disable++;
+      env.checks.check(occupancy.rdata === 32'(shown), $sformatf(
+                       "port disabled from %0d cycles after the insert's decision: STORE_OCCUPANCY %0d, expected %0d",
+                       executed + 1 - (presented + 2), occupancy.rdata, shown));
+      read_register(store_occupancy(0), value);
+      env.checks.check(value === 32'd0, "bank empty after the disable");
+    end
+    env.checks.check(met_disable == 1, $sformatf("one disable met the insert's decision (%0d)", met_disable));
+  endtask
+
   task automatic run_test();
+`ifdef COLLIDE_BUFFER
+    start_block("tb_collide_buffer");
+    common_config();
+    map_time_base(0, DOMAIN);
+    configure_and_wait_drain();
+    case_buffer_write();
+`else
     start_block("tb_collide");
     watchdog_edges = 12 * RESET_DRAIN_CYCLES + 100_000;
 
@@ -751,6 +1081,9 @@ module tb_collide;
     case_epoch_read();
     case_send_held();
     case_queue_pop();
+    case_own_transparent();
+    case_store_tick();
+`endif
 
     env.close(outdir);
     env.checks.finish();
