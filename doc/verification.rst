@@ -739,11 +739,19 @@ Test plan
    * - ``tb_collide``
      - requests that meet on one register or resource, each placed by cycle with accesses driven straight onto the AXI4-Lite pins. A read of DROP_NONE and a write of CONTROL bit 0 executed two cycles before to two after the counter's pulse (four cycles after a good frame's terminate), a read and a write of CLOCK_ID_LO offered up to two cycles apart, and a write of one to DRAIN_DONE executed three cycles before to two after its condition in cycle ``RESET_DRAIN_CYCLES``. After further resets ``o_irq`` must first be high in cycle ``RESET_DRAIN_CYCLES`` + 2, DRAIN_STATUS bit 0 must read one in cycle ``RESET_DRAIN_CYCLES`` − 1 and zero in the next, and DRAIN_DONE zero in cycle ``RESET_DRAIN_CYCLES`` and one in the next. A CTX_ROLE write restarts a drain window two cycles before to two after its last cycle with DRAIN_STATUS read in the last cycle of the new window and the one after. One TB_COMMAND write carries a snapshot, a set-time and a step of time base 0 and a step of time base 1, and TB_EPOCH_LO is read two cycles before to two after a step reaches the bus. SWQ_DATA is read back to back at three phases while records arrive. Every outcome is the Registers or Time bases chapter's, and the set-time, step and snapshot values come from the time unit's arithmetic and the time bus. Every software frame and record must arrive whole and in order.
 
-       For SWTX_SEND the generated stream is held and requests are written until one is held. That must be the fourth, since the generator keeps one frame taken and unsent and two requests pending, and a further write must be refused with SLVERR. After the release one more write is made in each of 64 cycles. The cycle in which the generator takes the held request shows at no pin, and the specification gives no latency from a take to a first beat while a frame is ahead, so the bench bounds it. A write executed up to the cycle after frame 0's first beat must be refused, one executed after frame 1's first beat must be accepted, the refused writes must all come before the accepted ones and meet them in adjacent cycles, and every accepted request must be sent as written. A write in the take cycle being refused and the next accepted is therefore checked only as that single step inside the bound, not against a known cycle. The pending count and the generator's ready are not seen either.
+       For SWTX_SEND the generated stream is held and requests are written until one is held. That must be the fourth, since the generator keeps one frame taken and unsent and two requests pending, and a further write must be refused with SLVERR. After the release one more write is made in each of 64 cycles, and SWTX_SEND is read in the cycle after each write. A write executed up to the cycle after frame 0's first beat must be refused, one executed after frame 1's first beat must be accepted, the refused writes must all come before the accepted ones and meet them in adjacent cycles, and every accepted request must be sent as written. Bit 31 must read one after every accepted write, and it must read zero after exactly one write, the last one refused, which is the write that met the generator's take of the held request.
 
-       A Follow_Up report in the cycle of its credit's timeout is not tested. The report's cycle follows from the pins (the cycle after the Follow_Up's last beat), but the launch is not shown at a pin and the timeout falls anywhere from ``follow_up_timeout`` to ``follow_up_timeout`` + 4 cycles after it. A sweep of the release would find the step from no FOLLOW_UP_TIMEOUT gain to one gain, and a block that counted the meeting as a timeout would give the same step one cycle earlier, so no check of the rule could fail. In Verilator the bench runs on the one-port block (``// block verilator: rtl/fz_ports1.f``), since it uses port 0 alone
-     - Registers chapter (Bus interface, Concurrent requests, Drain windows, Counters, Interrupts, Step epochs, Software transmit buffer), Time bases chapter (Commands, Snapshot), CPU path chapter (Software queue, Software frames, Arbitration and output)
+       Four cases then reach other units. Port 0 becomes a master of time base 0, which is made end-to-end transparent, and own one-step Syncs over UDP/IPv4 and UDP/IPv6 must leave as the transmit model edits an own one-step Sync. A reset sets ``age_tick`` to 512 and ``age_limit`` to 2 before the first tick, and Syncs of port 0 with software timestamps insert entries that no lookup takes. An entry written two cycles before to two after a tick must expire at the second tick after its write when written before the tick and at the third otherwise, read on STORE_OCCUPANCY in the cycles after the expiry and on TS_AGED. A second insert of one key compared two cycles before to two after the tick that expires the first must be refused as a duplicate exactly when it is compared no later than that tick. A port disable executed from four cycles before to one after the insert's decision must leave the entry visible on STORE_OCCUPANCY in the first cycle that can show it exactly when the port is still enabled in the decision cycle. Each sweep must contain its collision (see Requests that meet in one cycle). In Verilator the bench runs on the one-port block (``// block verilator: rtl/fz_ports1.f``), since it uses port 0 alone
+     - Registers chapter (Bus interface, Concurrent requests, Drain windows, Counters, Interrupts, Step epochs, Software transmit buffer, Store status), Time bases chapter (Commands, Snapshot), CPU path chapter (Software queue, Software frames, Arbitration and output), Edit engine chapter (Request deadlines), Transmit shim chapter (Request timing, Edits), Timestamp store chapter (Aging, Port disable, Occupancy, Requests that meet)
      - read and write offered together, clear and increment in one cycle, write of one and set in one cycle, window restarted in its last cycle, set-time with step, snapshot with commands
+   * - ``tb_collide_buffer``
+     - word 12 of transmit buffer 0 is written in each of 40 cycles after a send request of 64 octets, over the generator's read of the word. The frame must carry the word whole, old or new, and every other octet as written, the new word while the write comes early and the old one after that, with the two outcomes in adjacent cycles. It runs on the one-port block in both simulators. The bench fails and is listed in ``dv/known_issues.txt`` (see Requests that meet in one cycle)
+     - CPU path chapter (Resource conflicts, Software frames)
+     - none of its own
+   * - ``tb_collide_guard``
+     - the servo bench on the one-port block in both simulators, with quiet links, a master 300 ns from the time base, a window of one, no step threshold, no gate and ``interval_log2`` 8. The first measurement after reset makes the servo slew in cycle t + 12, and a software slew of 1,000 ns is executed on the pins in cycle t + 11, so both slews load the guard in cycle t + 14. The servo's command (amount −θ x 2^15 from the measurement), the command's execution, both answers and the cycle of both loads are checked. Every measurement checked inside the servo's guard must give no command, and every later one with its epoch current must give a command in cycle t + 12 or t + 20. At least one of those must lie inside the guard that the software slew would have loaded. Every servo command must agree with the double-precision model
+     - Servo chapter (Slew guard, Epoch check, Timeline), Time bases chapter (Commands)
+     - none of its own
 
 The benches that use the stand-in under ``dv/top/selfcheck`` (an ideal delay line with the block's ports, an abort beat after reset and a simple register responder) check the testbench code itself. They are not part of ``make test``.
 
@@ -1092,6 +1100,62 @@ Four top-level tests share ``dv/top/tb_proto.sv``, which takes its case from ``P
      - Time bases (Step epoch), Registers (TB_STATUS, Timestamp records), CPU path (Software receive queue)
 
 ``fz_gen_order_model`` applies every arbitration rule of the CPU path chapter, the 64-frame rule for a waiting software request included. In the simulator (``make test TESTS="tb_gen_order tb_gen_order_wait" SIMS=simulator``) ``tb_gen_order`` passed with 49 checks and ``tb_gen_order_wait`` with 16. There the second software frame left 65th after the hold, behind the first one and 64 frames of the second and third classes, with its first beat 585 cycles after the release.
+
+Requests that meet in one cycle
+===============================
+
+Where two requests can meet on one address or resource, the chapter that owns the resource gives the outcome. ``tb_collide`` places the register unit's own pairs on the AXI4-Lite pins (see the test plan), and the pairs of the other units are placed from the block's ports where the specification gives the cycle of both events there. The bench then either drives the two events into one cycle directly, or sweeps one request over a window of cycles around the other and checks the chapter's outcome in every trial, so that one trial must be the collision. A sweep checks the rule only where the other event's cycle is known, from the specification or from a read that shows it. Otherwise a block that settled the meeting the other way would give the same outcomes with the step one cycle earlier, and no check could fail.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 20 56
+
+   * - requests in one cycle
+     - rule
+     - test
+   * - a SWTX_SEND write and the generator's take of the held request
+     - Registers (Software transmit buffer, Concurrent requests)
+     - ``tb_collide``. The take shows at no pin, but SWTX_SEND bit 31 reads one up to and including the take cycle. A read in the cycle after each swept write must find bit 31 clear in exactly one trial, whose write met the take, and that write must be refused and the next accepted. In the simulator the take fell 6 cycles after frame 0's first beat.
+   * - the overwrite and the addend of an own one-step Sync over UDP in a transparent time base
+     - Edit engine (Request deadlines), Transmit shim (Request timing)
+     - ``tb_collide``. The shim itself sends the fraction again and requests the overwrite in the cycle of ``o_hdr_valid``, past the addend's checksum deadline, so every such frame meets the rule. One frame over UDP/IPv4 with a non-zero checksum and one over UDP/IPv6 with compensation octets must equal the transmit model. The cycle of the two requests is inside the shim and is not observed.
+   * - the servo's slew and a software slew loading the slew guard
+     - Servo (Slew guard)
+     - ``tb_collide_guard``. Both loads are placed in one cycle from the measurement handed over at the servo's boundary (Observation points). The servo's guard ended 5,331 cycles after that measurement, where the software slew's would have ended after 16,526.
+   * - a transmit buffer word written and read
+     - CPU path (Resource conflicts)
+     - ``tb_collide_buffer``, which fails. The read shows at no pin, so the write is swept over 40 cycles and the outcomes must change from new to old in adjacent trials.
+   * - an insert write and an age tick
+     - Timestamp store (Aging, Requests that meet)
+     - ``tb_collide``. Ticks fall in cycles k x ``age_tick`` from reset, and an RX insert is written six cycles after the terminate enters the shim.
+   * - an insert compare and the tick that expires the same key
+     - Timestamp store (Insert, Requests that meet)
+     - ``tb_collide``. The compare is the cycle before the insert is written.
+   * - an insert decision and a port disable
+     - Timestamp store (Port disable)
+     - ``tb_collide``. The disable takes effect in the cycle after its write executes.
+   * - an insert write and a lookup compare of the same key
+     - Timestamp store (Requests that meet)
+     - none. The exchange and peer delay look up an entry only on its notification, which is queued when the entry is written. The receive unit looks up a trapped frame, which the switch presents no earlier than 16 cycles after its terminate left the RX shim (Streams to the CPU port), long after the insert. The receive unit's latency from a trapped frame to its lookup is not specified either.
+   * - a lookup compare and a port disable, or two lookups of one key
+     - Timestamp store (Requests that meet)
+     - none. No chapter gives the cycle of a lookup at a port: the receive unit's latency from a trapped frame is not specified, and the exchange and peer delay take a notification as soon as a lookup slot is free.
+   * - an age tick and the release of a pending entry
+     - Timestamp store (Queues, Requests that meet)
+     - none. The release follows the destination's take of the notification, which shows at no port.
+   * - a Follow_Up report and the timeout of its credit
+     - Exchange protocol (Follow_Up path)
+     - none. The report's cycle follows from the pins (the cycle after the Follow_Up's last beat), but the launch shows at no pin and the timeout may fall anywhere from ``follow_up_timeout`` to ``follow_up_timeout`` + 4 cycles after it. A sweep would find the step from no FOLLOW_UP_TIMEOUT gain to one gain, and a block that counted the meeting as a timeout would give the same step one cycle earlier, still inside the window.
+   * - a peer-delay request raised in the cycle it is served
+     - Peer delay (Launch)
+     - none. A request is served when its descriptor enters the one-entry output register, which shows at no port. The CPU path gives the first beat 12 cycles after the generator takes a descriptor only with the stream ready and nothing ahead (Latency), and not the cycle in which the register is refilled after a take.
+   * - a launch and a message or lookup result of the port
+     - Peer delay (Launch)
+     - none. Neither the launch nor the cycle in which the receive unit or the store hands peer delay a message or result shows at a port.
+
+The sweeps of ``tb_collide`` also check the cycle at which each other event is expected: the insert's cycle from the terminate seen on ``i_pcs_rx``, the disable's and the reads' execution from the pins, and the expiry on STORE_OCCUPANCY one and four cycles after it (one and six in the duplicate case, where the second entry is written later). ``tb_collide_buffer`` fails in the simulator with seeds 1 and 2 (``make test TESTS=tb_collide_buffer SIMS=simulator SEEDS="1 2"``). Writes executed up to 3 cycles after the frame's first beat gave the new word and writes from 5 cycles on the old one, but the word written 4 cycles after the first beat left as ``0xFA47D5EC`` with seed 1 and ``0xB9A54FA5`` with seed 2, neither the old value ``0xD0065AC3`` nor the new one. The value follows the seed, with which the simulator starts the design from random state, so the read returns an undefined word when it meets a write. The CPU path chapter allows either value, so the bench stays in as a known issue.
+
+Each new check was shown to fail once in the simulator on a copy of the bench with a wrong expected value, never committed: the SWTX_SEND take placed one trial later, an entry written in a tick cycle taken as aged by that tick, the tick taken to free a key before the compare of its cycle, a disable in the decision cycle taken to leave the entry, own Syncs predicted with another clockIdentity (so that the model edits them as transparent Syncs), and the servo's guard taken as long as the software slew's. Each copy failed on the check it was meant for, and the aged entry's copy also on the TS_AGED reads that follow the moved expiry. ``tb_collide_buffer`` fails as it stands.
 
 Peer delay tests
 ================
