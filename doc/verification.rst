@@ -749,7 +749,7 @@ Test plan
      - CPU path chapter (Resource conflicts, Software frames)
      - none of its own
    * - ``tb_collide_guard``
-     - the servo bench on the one-port block in both simulators, with quiet links, a master 300 ns from the time base, a window of one, no step threshold, no gate and ``interval_log2`` 8. The first measurement after reset makes the servo slew in cycle t + 12, and a software slew of 1,000 ns is executed on the pins in cycle t + 11, so both slews load the guard in cycle t + 14. The servo's command (amount −θ x 2^15 from the measurement), the command's execution, both answers and the cycle of both loads are checked. Every measurement checked inside the servo's guard must give no command, and every later one with its epoch current must give a command in cycle t + 12 or t + 20. At least one of those must lie inside the guard that the software slew would have loaded. Every servo command must agree with the double-precision model
+     - the servo bench on the one-port block in both simulators, with quiet links, a master 300 ns from the time base (ahead of it on seed 1, behind it on seeds 2 and 3), a window of one, no step threshold, no gate and ``interval_log2`` 8. The first measurement after reset makes the servo slew in cycle t + 12, and a software slew of 1,000 ns is executed on the pins in cycle t + 11, so both slews load the guard in cycle t + 14. The servo's command (amount −θ x 2^15 from the measurement), the command's execution, both answers and the cycle of both loads are checked. Every measurement checked inside the servo's guard must give no command, and every later one with its epoch current must give a command in cycle t + 12 or t + 20. At least one of those must lie inside the guard that the software slew would have loaded. Every servo command must agree with the double-precision model
      - Servo chapter (Slew guard, Epoch check, Timeline), Time bases chapter (Commands)
      - none of its own
 
@@ -1115,13 +1115,13 @@ Where two requests can meet on one address or resource, the chapter that owns th
      - test
    * - a SWTX_SEND write and the generator's take of the held request
      - Registers (Software transmit buffer, Concurrent requests)
-     - ``tb_collide``. The take shows at no pin, but SWTX_SEND bit 31 reads one up to and including the take cycle. A read in the cycle after each swept write must find bit 31 clear in exactly one trial, whose write met the take, and that write must be refused and the next accepted. In the simulator the take fell 6 cycles after frame 0's first beat.
+     - ``tb_collide``. The take shows at no pin, but SWTX_SEND bit 31 reads one up to and including the take cycle. A read in the cycle after each swept write must find bit 31 clear in exactly one trial, whose write met the take, and that write must be refused and the next accepted. In the simulator with seed 1 the take fell 6 cycles after frame 0's first beat.
    * - the overwrite and the addend of an own one-step Sync over UDP in a transparent time base
      - Edit engine (Request deadlines), Transmit shim (Request timing)
      - ``tb_collide``. The shim itself sends the fraction again and requests the overwrite in the cycle of ``o_hdr_valid``, past the addend's checksum deadline, so every such frame meets the rule. One frame over UDP/IPv4 with a non-zero checksum and one over UDP/IPv6 with compensation octets must equal the transmit model. The cycle of the two requests is inside the shim and is not observed.
    * - the servo's slew and a software slew loading the slew guard
      - Servo (Slew guard)
-     - ``tb_collide_guard``. Both loads are placed in one cycle from the measurement handed over at the servo's boundary (Observation points). The servo's guard ended 5,331 cycles after that measurement, where the software slew's would have ended after 16,526.
+     - ``tb_collide_guard``. Both loads are placed in one cycle from the measurement handed over at the servo's boundary (Observation points). With seed 1 the servo's guard ended 5,331 cycles after that measurement, where the software slew's would have ended after 16,526, and one measurement fell inside the first and three more inside the second.
    * - a transmit buffer word written and read
      - CPU path (Resource conflicts)
      - ``tb_collide_buffer``, which fails. The read shows at no pin, so the write is swept over 40 cycles and the outcomes must change from new to old in adjacent trials.
@@ -1156,6 +1156,8 @@ Where two requests can meet on one address or resource, the chapter that owns th
 The sweeps of ``tb_collide`` also check the cycle at which each other event is expected: the insert's cycle from the terminate seen on ``i_pcs_rx``, the disable's and the reads' execution from the pins, and the expiry on STORE_OCCUPANCY one and four cycles after it (one and six in the duplicate case, where the second entry is written later). ``tb_collide_buffer`` fails in the simulator with seeds 1 and 2 (``make test TESTS=tb_collide_buffer SIMS=simulator SEEDS="1 2"``). Writes executed up to 3 cycles after the frame's first beat gave the new word and writes from 5 cycles on the old one, but the word written 4 cycles after the first beat left as ``0xFA47D5EC`` with seed 1 and ``0xB9A54FA5`` with seed 2, neither the old value ``0xD0065AC3`` nor the new one. The value follows the seed, with which the simulator starts the design from random state, so the read returns an undefined word when it meets a write. The CPU path chapter allows either value, so the bench stays in as a known issue.
 
 Each new check was shown to fail once in the simulator on a copy of the bench with a wrong expected value, never committed: the SWTX_SEND take placed one trial later, an entry written in a tick cycle taken as aged by that tick, the tick taken to free a key before the compare of its cycle, a disable in the decision cycle taken to leave the entry, own Syncs predicted with another clockIdentity (so that the model edits them as transparent Syncs), and the servo's guard taken as long as the software slew's. Each copy failed on the check it was meant for, and the aged entry's copy also on the TS_AGED reads that follow the moved expiry. ``tb_collide_buffer`` fails as it stands.
+
+In the simulator, ``make test TESTS="tb_collide tb_collide_buffer tb_collide_guard" SIMS=simulator`` with seed 1 passed ``tb_collide`` with 3,031 checks in 19.4 s of processor time (eight ports, against 20 s before these cases) and ``tb_collide_guard`` with 22 checks in 6.0 s, and ``tb_collide_buffer`` failed as listed, the three together in 29 s. ``tb_collide`` also passed with seed 2 and ``tb_collide_guard`` with seeds 2 and 3.
 
 Peer delay tests
 ================
