@@ -1153,7 +1153,7 @@ Where two requests can meet on one address or resource, the chapter that owns th
      - Peer delay (Launch)
      - none. Neither the launch nor the cycle in which the receive unit or the store hands peer delay a message or result shows at a port.
 
-The sweeps of ``tb_collide`` also check the cycle at which each other event is expected: the insert's cycle from the terminate seen on ``i_pcs_rx``, the disable's and the reads' execution from the pins, and the expiry on STORE_OCCUPANCY one and four cycles after it (one and six in the duplicate case, where the second entry is written later). ``tb_collide_buffer`` fails in the simulator with seeds 1 and 2 (``make test TESTS=tb_collide_buffer SIMS=simulator SEEDS="1 2"``). Writes executed up to 3 cycles after the frame's first beat gave the new word and writes from 5 cycles on the old one, but the word written 4 cycles after the first beat left as ``0xFA47D5EC`` with seed 1 and ``0xB9A54FA5`` with seed 2, neither the old value ``0xD0065AC3`` nor the new one. The value follows the seed, with which the simulator starts the design from random state, so the read returns an undefined word when it meets a write. The CPU path chapter allows either value, so the bench stays in as a known issue.
+The sweeps of ``tb_collide`` also check the cycle at which each other event is expected: the insert's cycle from the terminate seen on ``i_pcs_rx``, the disable's and the reads' execution from the pins, and the expiry on STORE_OCCUPANCY one and four cycles after it (one and six in the duplicate case, where the second entry is written later). ``tb_collide_buffer`` fails in the simulator with seeds 1 and 2 (``make test TESTS=tb_collide_buffer SIMS=simulator SEEDS="1 2"``). Writes executed up to 3 cycles after the frame's first beat gave the new word and writes from 5 cycles on the old one, but the word written 4 cycles after the first beat left as ``0xFA47D5EC`` with seed 1 and ``0xB9A54FA5`` with seed 2, neither the old value ``0xD0065AC3`` nor the new one. The value follows the seed, with which the simulator starts the design from random state, and a run by hand without the random start (four states, seed 1) gave ``0x00000000``, so the read returns an undefined word when it meets a write. The CPU path chapter allows either value, so the bench stays in as a known issue.
 
 Each new check was shown to fail once in the simulator on a copy of the bench with a wrong expected value, never committed: the SWTX_SEND take placed one trial later, an entry written in a tick cycle taken as aged by that tick, the tick taken to free a key before the compare of its cycle, a disable in the decision cycle taken to leave the entry, own Syncs predicted with another clockIdentity (so that the model edits them as transparent Syncs), and the servo's guard taken as long as the software slew's. Each copy failed on the check it was meant for, and the aged entry's copy also on the TS_AGED reads that follow the moved expiry. ``tb_collide_buffer`` fails as it stands.
 
