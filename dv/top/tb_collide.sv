@@ -926,10 +926,11 @@ module `COLLIDE_TOP;
     raw_read(store_occupancy(0), second - 1);
     raw_finish();
     foreach (values[i]) begin
-      check_shown(finished[i], "STORE_OCCUPANCY read");
-      env.checks.check(finished[i].taken + 1 == (i ? second : first), $sformatf(
-                       "STORE_OCCUPANCY read executes in cycle %0d (%0d)", i ? second : first, finished[i].taken + 1));
-      values[i] = finished[i].rdata;
+      access_t read = finished[i];
+      check_shown(read, "STORE_OCCUPANCY read");
+      env.checks.check(read.taken + 1 == (i ? second : first), $sformatf(
+                       "STORE_OCCUPANCY read executes in cycle %0d (%0d)", i ? second : first, read.taken + 1));
+      values[i] = read.rdata;
     end
   endtask
 
@@ -1092,3 +1093,5 @@ module `COLLIDE_TOP;
   initial run_test();
 
 endmodule
+
+`undef COLLIDE_TOP
