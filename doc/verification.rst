@@ -1157,7 +1157,7 @@ The sweeps of ``tb_collide`` also check the cycle at which each other event is e
 
 Each new check was shown to fail once in the simulator on a copy of the bench with a wrong expected value, never committed: the SWTX_SEND take placed one trial later, an entry written in a tick cycle taken as aged by that tick, the tick taken to free a key before the compare of its cycle, a disable in the decision cycle taken to leave the entry, own Syncs predicted with another clockIdentity (so that the model edits them as transparent Syncs), and the servo's guard taken as long as the software slew's. Each copy failed on the check it was meant for, and the aged entry's copy also on the TS_AGED reads that follow the moved expiry. ``tb_collide_buffer`` fails as it stands.
 
-In the simulator, ``make test TESTS="tb_collide tb_collide_buffer tb_collide_guard" SIMS=simulator`` with seed 1 passed ``tb_collide`` with 3,031 checks in 19.4 s of processor time (eight ports, against 20 s before these cases) and ``tb_collide_guard`` with 22 checks in 6.0 s, and ``tb_collide_buffer`` failed as listed, the three together in 29 s. ``tb_collide`` also passed with seed 2 and ``tb_collide_guard`` with seeds 2 and 3.
+In the simulator, ``make test TESTS="tb_collide tb_collide_buffer tb_collide_guard" SIMS=simulator`` with seed 1 passed ``tb_collide`` with 3,031 checks in 19.4 s of processor time (eight ports, against 20 s before these cases) and ``tb_collide_guard`` with 22 checks in 6.0 s, and ``tb_collide_buffer`` failed as listed, the three together in 29 s. ``tb_collide`` also passed with seed 2 and ``tb_collide_guard`` with seeds 2 and 3. The three benches have not been run in Verilator. Their first shared build of the one-port block stopped in Verilator's front end on a queue element passed to a task by reference, which was mended, and a front-end run by hand (``--lint-only`` with the build's options on the shared file list) then passed. The build itself has not been made since, so their Verilator runs and their coverage are not known.
 
 Peer delay tests
 ================
