@@ -753,7 +753,7 @@ Test plan
      - Registers chapter (Bus interface, Concurrent requests, Drain windows, Counters, Interrupts, Step epochs, Software transmit buffer, Store status), Time bases chapter (Commands, Snapshot), CPU path chapter (Software queue, Software frames, Arbitration and output), Edit engine chapter (Request deadlines), Transmit shim chapter (Request timing, Edits), Timestamp store chapter (Aging, Port disable, Occupancy, Requests that meet)
      - read and write offered together, clear and increment in one cycle, write of one and set in one cycle, window restarted in its last cycle, set-time with step, snapshot with commands
    * - ``tb_collide_buffer``
-     - word 12 of transmit buffer 0 is written in each of 40 cycles after a send request of 64 octets, over the generator's read of the word. The frame must carry the word whole, old or new, and every other octet as written, the new word while the write comes early and the old one after that, with the two outcomes in adjacent cycles. It runs on the one-port block in both simulators. The bench fails and is listed in ``dv/known_issues.txt`` (see Requests that meet in one cycle)
+     - word 12 of transmit buffer 0 is written in each of 40 cycles after a send request of 64 octets, over the generator's read of the word. The frame must carry the word whole, old or new, and every other octet as written, the new word while the write comes early and the old one after that, with the two outcomes in adjacent cycles. It runs on the one-port block in both simulators (see Requests that meet in one cycle)
      - CPU path chapter (Resource conflicts, Software frames)
      - none of its own
    * - ``tb_collide_guard``
@@ -1163,7 +1163,7 @@ Where two requests can meet on one address or resource, the chapter that owns th
      - ``tb_collide_guard``. Both loads are placed in one cycle from the measurement handed over at the servo's boundary (Observation points). With seed 1 the servo's guard ended 5,331 cycles after that measurement, where the software slew's would have ended after 16,526, and one measurement fell inside the first and three more inside the second.
    * - a transmit buffer word written and read
      - CPU path (Resource conflicts)
-     - ``tb_collide_buffer``, which fails. The read shows at no pin, so the write is swept over 40 cycles and the outcomes must change from new to old in adjacent trials.
+     - ``tb_collide_buffer``. The read shows at no pin, so the write is swept over 40 cycles and the outcomes must change from new to old in adjacent trials.
    * - an insert write and an age tick
      - Timestamp store (Aging, Requests that meet)
      - ``tb_collide``. Ticks fall in cycles k x ``age_tick`` from reset, and an RX insert is written six cycles after the terminate enters the shim.
@@ -1192,11 +1192,11 @@ Where two requests can meet on one address or resource, the chapter that owns th
      - Peer delay (Launch)
      - none. Neither the launch nor the cycle in which the receive unit or the store hands peer delay a message or result shows at a port.
 
-The sweeps of ``tb_collide`` also check the cycle at which each other event is expected: the insert's cycle from the terminate seen on ``i_pcs_rx``, the disable's and the reads' execution from the pins, and the expiry on STORE_OCCUPANCY one and four cycles after it (one and six in the duplicate case, where the second entry is written later). ``tb_collide_buffer`` fails in the simulator with seeds 1 and 2 (``make test TESTS=tb_collide_buffer SIMS=simulator SEEDS="1 2"``). Writes executed up to 3 cycles after the frame's first beat gave the new word and writes from 5 cycles on the old one, but the word written 4 cycles after the first beat left as ``0xFA47D5EC`` with seed 1 and ``0xB9A54FA5`` with seed 2, neither the old value ``0xD0065AC3`` nor the new one. The value follows the seed, with which the simulator starts the design from random state, and a run by hand without the random start (four states, seed 1) gave ``0x00000000``, so the read returns an undefined word when it meets a write. The CPU path chapter allows either value, so the bench stays in as a known issue.
+The sweeps of ``tb_collide`` also check the cycle at which each other event is expected: the insert's cycle from the terminate seen on ``i_pcs_rx``, the disable's and the reads' execution from the pins, and the expiry on STORE_OCCUPANCY one and four cycles after it (one and six in the duplicate case, where the second entry is written later). ``tb_collide_buffer`` first failed in the simulator with seeds 1 and 2 (``make test TESTS=tb_collide_buffer SIMS=simulator SEEDS="1 2"``). Writes executed up to 3 cycles after the frame's first beat gave the new word and writes from 5 cycles on the old one, but the word written 4 cycles after the first beat left as ``0xFA47D5EC`` with seed 1 and ``0xB9A54FA5`` with seed 2, neither the old value ``0xD0065AC3`` nor the new one. The value followed the seed, with which the simulator starts the design from random state, and a run by hand without the random start (four states, seed 1) gave ``0x00000000``, so the read returned an undefined word when it met a write, as the RAM wrapper leaves it. The generator now hands the written word to the frame in place of the RAM's output when a write meets the read of its word, and the bench passes with seeds 1, 2 and 3 in the simulator (336 checks).
 
-Each new check was shown to fail once in the simulator on a copy of the bench with a wrong expected value, never committed: the SWTX_SEND take placed one trial later, an entry written in a tick cycle taken as aged by that tick, the tick taken to free a key before the compare of its cycle, a disable in the decision cycle taken to leave the entry, own Syncs predicted with another clockIdentity (so that the model edits them as transparent Syncs), and the servo's guard taken as long as the software slew's. Each copy failed on the check it was meant for, and the aged entry's copy also on the TS_AGED reads that follow the moved expiry. ``tb_collide_buffer`` fails as it stands.
+Each new check was shown to fail once in the simulator on a copy of the bench with a wrong expected value, never committed: the SWTX_SEND take placed one trial later, an entry written in a tick cycle taken as aged by that tick, the tick taken to free a key before the compare of its cycle, a disable in the decision cycle taken to leave the entry, own Syncs predicted with another clockIdentity (so that the model edits them as transparent Syncs), and the servo's guard taken as long as the software slew's. Each copy failed on the check it was meant for, and the aged entry's copy also on the TS_AGED reads that follow the moved expiry. 
 
-In the simulator, ``make test TESTS="tb_collide tb_collide_buffer tb_collide_guard" SIMS=simulator`` with seed 1 passed ``tb_collide`` with 3,031 checks in 19.4 s of processor time (eight ports, against 20 s before these cases) and ``tb_collide_guard`` with 22 checks in 6.0 s, and ``tb_collide_buffer`` failed as listed, the three together in 29 s. ``tb_collide`` also passed with seed 2 and ``tb_collide_guard`` with seeds 2 and 3. The three benches have not been run in Verilator. Their first shared build of the one-port block stopped in Verilator's front end on a queue element passed to a task by reference, which was mended, and a front-end run by hand (``--lint-only`` with the build's options on the shared file list) then passed. The build itself has not been made since, so their Verilator runs and their coverage are not known.
+In the simulator, ``make test TESTS="tb_collide tb_collide_buffer tb_collide_guard" SIMS=simulator`` with seed 1 passed ``tb_collide`` with 3,031 checks in 19.4 s of processor time (eight ports, against 20 s before these cases) and ``tb_collide_guard`` with 22 checks in 6.0 s, and ``tb_collide_buffer`` failed as described above, the three together in 29 s, before the generator's change. ``tb_collide`` also passed with seed 2 and ``tb_collide_guard`` with seeds 2 and 3. The three benches have not been run in Verilator. Their first shared build of the one-port block stopped in Verilator's front end on a queue element passed to a task by reference, which was mended, and a front-end run by hand (``--lint-only`` with the build's options on the shared file list) then passed. The build itself has not been made since, so their Verilator runs and their coverage are not known.
 
 Peer delay tests
 ================

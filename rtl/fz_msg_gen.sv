@@ -587,6 +587,24 @@ module fz_msg_gen
   assign swtx_re = i_rst_n && issue && emit_sw;
   assign swtx_raddr = {emit_request.buffer, beat_r};
 
+  // The RAM leaves a read undefined when a write meets it at the same word, so the written word is
+  // handed to the frame in its place, which the frame may carry as the new value.
+  logic [ 1:0] swtx_bypass_r;
+  logic [31:0] swtx_wdata_r;
+  logic [63:0] swtx_ram_rdata;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      swtx_bypass_r <= '0;
+    end else begin
+      swtx_bypass_r <= swtx_we & {2{swtx_re && i_swtx_addr[7:1] == swtx_raddr}};
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    swtx_wdata_r <= i_swtx_data;
+  end
+
   for (genvar half = 0; half < 2; half++) begin : g_swtx
     fz_ram_1r1w #(
         .WIDTH(32),
@@ -598,8 +616,10 @@ module fz_msg_gen
         .i_wdata(i_swtx_data),
         .i_re   (swtx_re),
         .i_raddr(swtx_raddr),
-        .o_rdata(sw_rdata[32*half+:32])
+        .o_rdata(swtx_ram_rdata[32*half+:32])
     );
+
+    assign sw_rdata[32*half+:32] = swtx_bypass_r[half] ? swtx_wdata_r : swtx_ram_rdata[32*half+:32];
   end
 
   // slot state

@@ -338,7 +338,6 @@ The netlist held 293,632 cells, 83,662 of them registers. A random start, as `ma
   behind one-step Syncs and Delay_Resps (`tb_gen_order_wait`), not with Follow_Ups offered while it
   waits.
 - `tb_malformed` sends frames with error characters only to a time base without transparent edits, because the model does not predict edits past an error character. It sends no damaged frame through the CPU port, so CPU_MALFORMED is not exercised there, and no context has a role, so its check that nothing reaches the servo cannot be provoked. `tb_env_link` sends damaged frames to a slave with the servo enabled.
-- A transmit buffer word written in the cycle in which the generator reads it leaves with an undefined value, neither the old word nor the new one, where the CPU path chapter (Resource conflicts) allows either. `tb_collide_buffer` fails on it and is listed in `dv/known_issues.txt` (verification chapter, Requests that meet in one cycle). Software that writes a buffer only while its busy bit in SWTX_STATUS is clear never meets it.
 - Collisions that the specification states and no port can place in one cycle, because the cycle of one of the two events shows at no port, or because a switch that keeps to the interface never lets them meet: a Follow_Up report and the timeout of its credit, a peer-delay request raised in the cycle it is served, a peer-delay launch against an arriving message or lookup result, and the store's insert write against a lookup of the same key, lookup against port disable, two lookups of one key, and a tick against the release of a pending entry. `tb_ts_store` meets the store's pairs only by chance. The verification chapter (Requests that meet in one cycle) gives the reason for each and the tests of the pairs that are placed.
 - The servo has no formal proof.
 - The test runner gives a Verilator build the cores that are free when it starts and keeps that number, so a large build started beside long runs compiles on one core. `make coverage-full` does not check that `rtl/` is unchanged since the runs it compares, and counts the coverage of failed runs.
