@@ -203,7 +203,8 @@ synth-units: check-platform
 	exit $$status
 
 # layout of the whole block: synthesis with the units of syn/units.tsv kept as modules, the stock
-# flow at both ASAP7 corners, then equivalence of the routed netlist with the source, whole and then by unit;
+# flow at both ASAP7 corners, then equivalence of the routed netlist with the source, whole, by unit or
+# through the synthesized netlist;
 # PNR_BUILD=fz_ports4 lays out another build of rtl/
 PNR_BUILD ?= fz
 PNR_DIR = $(BUILD)/pnr/$(PNR_BUILD)
@@ -230,19 +231,23 @@ pnr-layout: check-platform
 	  WORK_HOME=$$dir/flow NUM_CORES=$(PNR_CORES) $(LAYOUT_FLOW_TOOLS) finish > $$dir/flow.log 2>&1 || \
 	  { echo "pnr: $(PNR_BUILD) layout FAILED"; tail -20 $$dir/flow.log; false; }
 
-# the routed netlist against the source, whole and flat, and only where that gives no verdict the
-# top with the units as boxes, then each unit; PNR_EQUIV_ONLY="modules" reruns a few checks, and
-# each check stops undecided after PNR_EQUIV_WALL seconds
+# the routed netlist against the source, whole and flat; where that gives no verdict the top with
+# the units as boxes, then each unit; where those give none either, the routed netlist against the
+# synthesized one and that against the source by unit. PNR_EQUIV_ONLY="checks" reruns a few
+# checks, and each check stops undecided after PNR_EQUIV_WALL seconds (the flat one after
+# PNR_EQUIV_WHOLE_WALL) or, where PNR_EQUIV_MEMORY is given, past that many GB
 PNR_NETLIST ?= $(PNR_RESULTS)/6_final.v
 PNR_EQUIV_DIR ?= $(PNR_DIR)/equiv
 PNR_EQUIV_WALL ?= 3600
+PNR_EQUIV_WHOLE_WALL ?= $(PNR_EQUIV_WALL)
 
 pnr-equiv: check-platform
 	@echo "pnr: $(PNR_BUILD) equivalence"; mkdir -p $(PNR_EQUIV_DIR); \
 	$(EQUIV_RUN) --top $(TOP) --files rtl/$(PNR_BUILD).f --stages $(PNR_DIR)/synth/stages \
-	  --netlist $(PNR_NETLIST) --work $(PNR_EQUIV_DIR) --units $(SYNTH_UNITS) \
-	  --threads $(PNR_CORES) --wall $(PNR_EQUIV_WALL) \
-	  $(if $(PNR_EQUIV_ONLY),--only $(PNR_EQUIV_ONLY)) --libs $(STD_LIBS) $(MACRO_LIBS) \
+	  --netlist $(PNR_NETLIST) --synthesized $(PNR_DIR)/synth/$(TOP).v --work $(PNR_EQUIV_DIR) \
+	  --units $(SYNTH_UNITS) --threads $(PNR_CORES) --wall $(PNR_EQUIV_WALL) --whole-wall $(PNR_EQUIV_WHOLE_WALL) \
+	  $(if $(PNR_EQUIV_MEMORY),--memory $(PNR_EQUIV_MEMORY)) $(if $(PNR_EQUIV_ONLY),--only $(PNR_EQUIV_ONLY)) \
+	  --libs $(STD_LIBS) $(MACRO_LIBS) \
 	  > $(PNR_EQUIV_DIR).log 2>&1 || { echo "pnr: $(PNR_BUILD) equivalence FAILED"; grep '^equiv: .* (exit' $(PNR_EQUIV_DIR).log; false; }
 
 # gate-level runs of the one-port block, with the RAM wrappers' behavioural model in place of their
