@@ -8,6 +8,12 @@ import sys
 CORNERS = ("WC", "BC")
 CHECKS = ("setup", "hold")
 VERDICTS = ("equivalent", "not-equivalent", "undecided")
+ROUTES = {
+    "flat": "routed against source, whole",
+    "unit": "routed against source, by unit",
+    "layout": "chain: routed against synthesized, whole",
+    "synthesis": "chain: synthesized against source, by unit",
+}
 
 
 class ReportError(Exception):
@@ -60,27 +66,27 @@ def read_drc(path):
 def read_equivalence(folder, units):
     """One verdict per check that pnr-equiv listed, and undecided for a unit that has no check.
 
-    A check listed under the unit '-' is one that the unit checks decide in place of, so it is
+    A check listed under the unit '-' is one that a later route decides in place of, so it is
     shown and not counted.
     """
     listing = folder / "checks.txt"
     if not listing.is_file():
         raise ReportError(f"no list of checks {listing}")
     checks = [line.split() for line in listing.read_text().splitlines() if line.strip()]
-    if any(len(check) != 2 for check in checks):
+    if any(len(check) != 3 or check[2] not in ROUTES for check in checks):
         raise ReportError(f"{listing}: cannot read it")
     results = {}
-    for unit, module in checks:
-        path = folder / f"{module}.result"
+    for unit, name, route in checks:
+        path = folder / f"{name}.result"
         lines = path.read_text().splitlines() if path.is_file() else []
         verdict = lines[0].strip() if lines else "undecided"
         detail = lines[1].strip() if len(lines) > 1 else ("no result" if not lines else "")
         if verdict not in VERDICTS:
             raise ReportError(f"{path}: cannot read '{verdict}'")
-        results.setdefault(unit, []).append((module, verdict, detail))
+        results.setdefault(unit, []).append((name, ROUTES[route], verdict, detail))
     for unit in units:
         if unit not in results:
-            results[unit] = [("-", "undecided", "no check listed")]
+            results[unit] = [("-", "-", "undecided", "no check listed")]
     return results
 
 
@@ -139,15 +145,15 @@ def main():
         print(f"pnr_report: {error}", file=sys.stderr)
         print("equivalence FAILED")
         return 1
-    print("| unit | module | equivalence | checker |")
-    print("|---|---|---|---|")
-    for unit, modules in results.items():
-        for module, verdict, detail in modules:
+    print("| unit | check | route | equivalence | checker |")
+    print("|---|---|---|---|---|")
+    for unit, checks in results.items():
+        for name, route, verdict, detail in checks:
             detail = detail.replace("|", "/")
             if unit == "-":
-                print(f"| (decided by the unit checks) | `{module}` | {verdict} | {detail} |")
+                print(f"| (decided by a later route) | `{name}` | {route} | {verdict} | {detail} |")
                 continue
-            print(f"| {unit} | `{module}` | {verdict} | {detail} |")
+            print(f"| {unit} | `{name}` | {route} | {verdict} | {detail} |")
             failed |= verdict != "equivalent"
     print()
     print("pnr report FAILED" if failed else "pnr report passed")
