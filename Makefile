@@ -290,7 +290,8 @@ pnr-gates: check-platform
 
 # the same two runs on the routed netlist of the laid-out block, with the memory macros as the RAM
 # wrappers' models; the netlist keeps the block's own post-reset drain window, which tb_e2e then
-# waits out, so its run stops after GATE_ROUTED_TIMEOUT seconds
+# waits out, so its run stops after GATE_ROUTED_TIMEOUT seconds and prints its cycle count as it
+# goes; tb_e2e starts from unknown state as in pnr-gates unless GATE_E2E_RANDOM=1
 GATE_ROUTED_DIR = $(PNR_DIR)/gates
 GATE_ROUTED_PORTS = $(or $(patsubst fz_ports%,%,$(filter fz_ports%,$(PNR_BUILD))),8)
 GATE_ROUTED_TIMEOUT ?= 3600
@@ -307,16 +308,21 @@ pnr-gates-routed: check-platform
 	@{ cat $(GATE_ROUTED_DIR)/design.f; echo $(PNR_NETLIST); echo -GNUM_PORTS=$(GATE_ROUTED_PORTS); \
 	  echo dv/gate/tb_gate_reset.sv; } > $(GATE_ROUTED_DIR)/reset.f
 	@{ cat $(GATE_ROUTED_DIR)/design.f; echo $(GATE_ROUTED_DIR)/netlist_tb.v; echo +define+FZ_DEFAULT_DRAIN; \
-	  echo -GNUM_PORTS=$(GATE_ROUTED_PORTS); printf '%s\n' $(GATE_TB_FILES); } > $(GATE_ROUTED_DIR)/e2e.f
+	  echo -GNUM_PORTS=$(GATE_ROUTED_PORTS); printf '%s\n' $(GATE_TB_FILES); \
+	  echo dv/gate/fz_gate_progress.sv; } > $(GATE_ROUTED_DIR)/e2e.f
 	@status=0; \
 	echo "pnr: gate-level reset from unknown state, routed $(PNR_BUILD)"; \
 	$(call MEASURE,$(GATE_ROUTED_DIR)/reset.time) $(GATE_SIM) -f $(GATE_ROUTED_DIR)/reset.f --top tb_gate_reset \
 	  > $(GATE_ROUTED_DIR)/reset.log 2>&1 || status=1; \
 	grep -E '^tb_gate_reset:|[Ee]rror' $(GATE_ROUTED_DIR)/reset.log | head -20; \
-	echo "pnr: gate-level tb_e2e, routed $(PNR_BUILD)"; \
+	echo "pnr: gate-level tb_e2e, routed $(PNR_BUILD), from $(if $(GATE_E2E_RANDOM),a random,unknown) state"; \
+	e2e_status=0; \
 	$(call MEASURE,$(GATE_ROUTED_DIR)/e2e.time) timeout $(GATE_ROUTED_TIMEOUT) $(GATE_SIM) -f $(GATE_ROUTED_DIR)/e2e.f \
-	  --top tb_e2e +seed=1 $(GATE_SIM_RANDOM) > $(GATE_ROUTED_DIR)/e2e.log 2>&1 || status=1; \
+	  --top tb_e2e +seed=1 +outdir=$(GATE_ROUTED_DIR)/e2e $(if $(GATE_E2E_RANDOM),$(GATE_SIM_RANDOM)) \
+	  > $(GATE_ROUTED_DIR)/e2e.log 2>&1 || e2e_status=$$?; \
 	tail -5 $(GATE_ROUTED_DIR)/e2e.log; \
+	if [ $$e2e_status = 124 ]; then echo "pnr: tb_e2e stopped at the time limit of $(GATE_ROUTED_TIMEOUT) s"; fi; \
+	if [ $$e2e_status != 0 ]; then status=1; fi; \
 	if [ $$status = 0 ]; then echo "pnr: routed gate-level runs passed"; else echo "pnr: routed gate-level runs FAILED"; fi; \
 	exit $$status
 
