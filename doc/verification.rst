@@ -1524,7 +1524,7 @@ Gate level
 
 ``make pnr-gates`` runs two tests on the synthesized one-port block (``rtl/fz_ports1.f``) in the simulator, with the ASAP7 cell models and no timing checks. The one-port build stands in for the default block, whose netlist is too large for a gate-level run in reasonable time. The RAM wrappers ``fz_ram_1p`` and ``fz_ram_1r1w`` are left as boxes in this synthesis and run as their behavioural model, since the macros have no simulation model. The time unit and the servo are kept whole, so that the testbench's probes of their ports still reach them. Everything else is the flat netlist. The netlist is synthesized with the testbench's short post-reset drain window (``SHORT_RESET_DRAIN``, 1,024 cycles, read from the testbench package), so that the model's predictions hold for it.
 
-``make pnr-gates-routed`` runs the same two tests on the routed netlist of the laid-out block (``PNR_BUILD`` selects the build). There the memory macros are instances in the netlist, and ``dv/gate/fz_gate_macros.sv`` gives each macro name the RAM wrapper's behavioural model at the macro's size. The routed netlist keeps the block's own drain window of 2^19 cycles, so ``tb_e2e`` is built with ``FZ_DEFAULT_DRAIN`` and waits it out, and its run is stopped after an hour. That run keeps the random start and all 18 phases.
+``make pnr-gates-routed`` runs the same two tests on the routed netlist of the laid-out block (``PNR_BUILD`` selects the build). There the memory macros are instances in the netlist, and ``dv/gate/fz_gate_macros.sv`` gives each macro name the RAM wrapper's behavioural model at the macro's size. The routed netlist keeps the block's own drain window of 2^19 cycles, so ``tb_e2e`` is built with ``FZ_DEFAULT_DRAIN`` and waits it out, and its run is stopped after an hour (``GATE_ROUTED_TIMEOUT``), which fails the target. It starts from unknown state with all 18 phases, and ``GATE_E2E_RANDOM=1`` gives it the random start. A probe (``dv/gate/fz_gate_progress.sv``) prints the cycle count every 16,384 cycles. ``make pnr`` does not run this target.
 
 .. list-table::
    :header-rows: 1
@@ -1575,7 +1575,9 @@ With these changes ``make pnr-gates`` passed ``tb_gate_reset`` on a netlist of 2
      - 344 s
      - 836 s
 
-The tests were not run on the netlist with the random start to the end. At the pace measured with it (under 30 cycles per processor second), ``make pnr-gates-routed`` cannot get past the routed netlist's drain window of 2^19 cycles within its hour, so its ``tb_e2e`` will end at the time limit until its start changes as well. ``make pnr-gates-routed`` has not been run on a routed netlist.
+``make pnr-gates-routed PNR_BUILD=fz_ports2`` was run on two routed two-port netlists, each test on two cores. ``tb_gate_reset`` passed on both, with 29 control outputs known in each of the 2,000 cycles after reset (52 s and 49 s of processor time, 1.4 GB). ``tb_e2e`` did not end. With the random start the netlist ran under 3.5 cycles per processor second. From unknown state it ran at 82 to 180 cycles per processor second and reached about 410,000 cycles of the 2^19-cycle drain window when the hour ran out (3,628 s of processor time, 1.5 GB), so no phase of the test ran. The whole run is about 783,000 cycles, which at the measured pace needs 4,900 to 9,500 s.
+
+It could not pass even with more time. The layout removes logic whose outputs nothing in the block reads, including the drivers of some unit output bits that the testbench probes: 41 bits of the time unit's ``o_time_bus`` and 131 bits of the exchange's ``o_meas`` are undriven in the routed netlist. The probe of the time bus reports errors from the first cycle, and the check of the measurements handed to the servo would fail in the same way. The silicon is unaffected, since no logic reads those bits.
 
 Mutants
 =======
