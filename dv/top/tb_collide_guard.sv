@@ -18,7 +18,9 @@ module tb_collide_guard;
   longint edges;
   longint reset_edge = -1;
   longint cycle;
-  fz_axil_req_t command_req;
+  // The request starts at zero because it drives the pins whole once forced. From a random start
+  // its valid bits can put a stray write address or a read on the bus ahead of the command.
+  fz_axil_req_t command_req = '0;
   bit command_armed;
   bit command_on;
   longint command_offer = -1;
