@@ -1620,6 +1620,8 @@ The servo's rows add to the time of ``make mutants-ci``. On two cores of the loa
 Results
 =======
 
+The last run of ``.ci/run`` on a clean copy with an empty home folder, on six cores of a host that also ran two layouts and equivalence checks, passed in 2,912 s of wall time (``make ci`` 2,902 s and 11,925 s of processor time): ``make lint`` in 97 s of processor time, ``make test`` with 225 of 226 runs passing and ``tb_collide_guard`` failing in Verilator as a listed known issue (10,445 s: Verilator's builds 4,089 s, its runs 3,150 s, the simulator's runs 3,194 s), ``make elab``, ``make coverage`` with 1,027 of 1,042 line points (98.6 %), 1,281 of 1,310 branch points (97.8 %) and 321 of 321 cover points over 112 Verilator runs, ``make formal`` with 31 proved and 3 bounded in 575 s, and ``make mutants-ci`` with 36 of 37 rows killed and row 22 waived in 797 s. The bench fix of ``tb_collide_guard`` came after that run and was run in both simulators with three seeds (Requests that meet in one cycle). The tables below are those of an earlier run, with 108 benches and 33 mutant rows.
+
 The results below come from one run of ``.ci/run`` (``make lint``, ``make test`` in both simulators, ``make elab``, ``make coverage``, ``make formal`` and ``make mutants-ci``) on a clean copy of the design with an empty home folder, with seed 1, held to six cores of the eight-core host (``taskset -c 2-7``) while other work shared the host. Later commits changed the coverage exclusion row named below and the documents only.
 
 .. list-table::

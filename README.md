@@ -110,7 +110,7 @@ the ASAP7 platform. The tools that run each step and their versions are listed i
 Each figure was measured on seed 1, starting from random state, by the make target given. Test
 figures come from the simulator named in `tools/` unless the row says otherwise, and synthesis
 figures are pre-layout, at the ASAP7 slow corner. The test, coverage, formal and mutant rows come
-from the CI run described in the verification chapter (Results).
+from the last CI run, on the final RTL before the bench fix of `tb_collide_guard` (verification chapter, Results).
 
 | target | requirement | measured | make target |
 |---|---|---|---|
@@ -121,22 +121,22 @@ from the CI run described in the verification chapter (Results).
 | many slaves | every Delay_Req answered within 20 us | 32 slaves behind one port with equal sequenceIds, each answered once, worst 92 cycles | `make test TESTS=tb_slaves` |
 | servo | within +-16 ns on at least 99 % of exchanges 513 to 1,512 | 1,000 of 1,000 within +-16 ns, 99th percentile 5.75 ns, worst 6.00 ns, commands equal to the NumPy model (Verilator runs 128 exchanges on one port and does not judge the target) | `make servo-target` |
 | 1PPS-steered time base | within the Servo chapter's bound once settled (-2.7 ns to +2.7 ns) | three-unit slice, 4 simulated seconds at 0.1 ppb, 38 checks, every measurement and command equal to the NumPy model, time error +1.29 ns to +1.49 ns at the edges; model sweep -2.62 ns to +2.51 ns | `make pps-servo`, `make pps-servo-model` |
-| synthesis, 312.5 MHz, whole default design | no negative slack | 989,690 cells, 238,633 registers, 163,665.9 µm², worst slack +93.2 ps, no failing endpoint, 404 s of processor time and 3.2 GB | `make synth` |
-| every test in both simulators | self-checking tests pass | 216 of 216 runs pass (108 benches, each in Verilator and the simulator), none listed as a known issue | `make test` |
-| coverage | 90 % of line points and 90 % of branch points of `rtl/`, every exclusion with its reason, every cover point of the test plan hit | 1,025 of 1,040 line points (98.6 %) and 1,275 of 1,306 branch points (97.6 %) over the 108 Verilator runs of the CI run, 9 points excluded for 2 reasons, 321 of 321 cover points hit. The gate failed in that run on an exclusion row whose line had moved, and passed over the same coverage files with the row corrected | `make coverage` |
-| formal proofs | each property proved, or bounded with its depth stated | 31 proved, 3 bounded (depths 24, 28 and 30), none failed, 538 s of processor time | `make formal` |
-| mutants | 30 or more drawn rows killed, at most two waived | 32 of 33 rows killed, row 22 survives and is waived as proved equivalent, 502 s of processor time. The servo's rows 34 to 37 were drawn after that run, and a later run on two cores killed 36 of 37 with row 22 waived, in 632 s of processor time (verification chapter, Mutants) | `make mutants-ci` |
-| CI time on eight cores | about 7,200 processor seconds for `make ci` | missed: `make ci` spent 11,748 s of processor time and 2,979 s of wall time on six cores of the host, shared with other work: lint 104 s, test 10,549 s (Verilator builds 4,250 s, Verilator runs 3,095 s, simulator runs 3,186 s), formal 575 s, mutants 514 s | `.ci/run` |
-| CI time on two cores | `.ci/run` within 90 minutes | missed: 5,781 s (96 minutes) of wall time and 10,953 s of processor time, with all 216 test runs passing, for the same copy held to two cores of the host. `make elab` and `make coverage` failed in that run for the two reasons that the verification chapter gives under Results | `taskset -c 0,1 .ci/run` |
+| synthesis, 312.5 MHz, whole default design | no negative slack | missed by 15.8 ps on one endpoint of the servo's integral product (Known issues): 990,999 cells, 238,667 registers, 163,704.4 µm², 382 s of processor time and 2.6 GB, on the final RTL. The run on the RTL before the generator's transmit-buffer change met the clock with +93.2 ps | `make synth` |
+| every test in both simulators | self-checking tests pass | 225 of 226 runs pass (113 benches, each in Verilator and the simulator). `tb_collide_guard` failed in Verilator on a request that the bench left unset, listed as a known issue in that run and mended since (verification chapter, Requests that meet in one cycle) | `make test` |
+| coverage | 90 % of line points and 90 % of branch points of `rtl/`, every exclusion with its reason, every cover point of the test plan hit | 1,027 of 1,042 line points (98.6 %) and 1,281 of 1,310 branch points (97.8 %) over the 112 Verilator runs of the CI run, 9 points excluded for 2 reasons, 321 of 321 cover points hit | `make coverage` |
+| formal proofs | each property proved, or bounded with its depth stated | 31 proved, 3 bounded (depths 24, 28 and 30), none failed, 575 s of processor time | `make formal` |
+| mutants | 30 or more drawn rows killed, at most two waived | 36 of 37 rows killed (four of them in the servo), row 22 survives and is waived as proved equivalent, 797 s of processor time | `make mutants-ci` |
+| CI time on eight cores | about 7,200 processor seconds for `make ci` | missed: `make ci` spent 11,925 s of processor time and 2,902 s of wall time on six cores of the host, shared with two layouts and equivalence runs: lint 97 s, test 10,445 s (Verilator builds 4,089 s, Verilator runs 3,150 s, simulator runs 3,194 s), formal 575 s, mutants 797 s | `.ci/run` |
+| CI time on two cores | `.ci/run` within 90 minutes | missed in the last run held to two cores, on an earlier copy with 108 benches and 33 mutant rows: 5,781 s (96 minutes) of wall time and 10,953 s of processor time. The copy with 113 benches and 37 rows has not been run on two cores | `taskset -c 0,1 .ci/run` |
 | every bench in full in both simulators | passes | not met: 137 passed and 77 failed. All 107 benches passed in the simulator. In Verilator 30 passed, 76 did not run because the shared build of the default block was stopped unfinished to leave the host memory for the layout, and `tb_pps_loop` reached its wall-clock limit of 5,400 s after 3,151 s of processor time (verification chapter, Running) | `make regress` |
-| layout of the whole block | every net routed, no DRC violation, no negative setup or hold slack at WC and BC | not met. The eight-port block did not reach GDS in two attempts (Layout). The two-port build reached GDS with every net routed, no DRC violation and setup met at both corners. Hold met at WC and missed at BC by 0.8 ps on one path, and, run again from its placement with the ports' virtual clock following the tree, by 29.0 ps on outputs | `make pnr` |
-| equivalence of the routed netlist | proved equal to the source | not met: no verdict on the routed two-port netlist against the source (Layout). A check run by hand proved the routed netlist equal to its synthesized netlist, and the check of the source against that netlist did not end within 1,500 s | `make pnr-equiv` |
-| gate level | `tb_gate_reset` and `tb_e2e` pass on the synthesized one-port netlist | passed: `tb_gate_reset` (21 control outputs known in each of 2,000 cycles) and `tb_e2e` in full (172 checks, 36 exchanges, 259,418 cycles, 344 s of processor time) on a netlist of 293,632 cells. The routed netlist was not run | `make pnr-gates` |
+| layout of the whole block | every net routed, no DRC violation, no negative setup or hold slack at WC and BC | met at eight, four and two ports (Layout). Eight ports: 1,166,492 cells, 53.8 % utilization, setup +252.5 ps (WC) and +917.9 ps (BC), hold +18.8 ps (WC) and +8.2 ps (BC), 0 DRC violations, 0 unrouted nets, on the RTL before the generator's transmit-buffer change. Two ports on the final RTL: 488,240 cells, setup +616.6 ps and +1,136.5 ps, hold +19.6 ps and +5.8 ps, 0 and 0 | `make pnr-synth pnr-layout PNR_BUILD=fz`, `PNR_BUILD=fz_ports2` |
+| equivalence of the routed netlist | proved equal to the source | not met: no verdict at eight ports, where every check of the chain through the synthesized netlist passed but the synthesized timestamp store's, which ended undecided after 3,584 s with 79 points open (Layout, Equivalence). The two-port netlist of the final RTL has no verdict for the same unit | `make pnr-equiv` |
+| gate level | `tb_gate_reset` and `tb_e2e` pass on the synthesized one-port netlist | passed on the final RTL: `tb_gate_reset` (21 control outputs known in each of 2,000 cycles) and `tb_e2e` in full (172 checks, 36 exchanges, 259,418 cycles, 442 s of processor time) on a netlist of 291,018 cells. On the routed two-port netlist `tb_gate_reset` passed and `tb_e2e` did not end within its hour (Known issues) | `make pnr-gates`, `make pnr-gates-routed` |
 
-The synthesis figures are before layout, with ideal clocks and wires estimated by fan-out. On the RTL before the servo's two timing changes, `make synth` missed the clock by 333.5 ps on the slew guard of the servo, where the 33-bit subtract of the low word and the decrement of the high word ran in series, and synthesis with the units kept (`make pnr-synth`) missed it by 205.6 ps on the gate difference, whose adder synthesis shared with the offset estimate behind the stage decode. The borrow into the guard's high word now comes a cycle later, and the gate differences load in every cycle. Neither change alters a result of the servo, and the servo benches passed after each. A run of `make synth` with the guard change alone missed the clock by 118.5 ps on five endpoints of the exchange context's job output, behind a context register whose fan-out of 42 synthesis leaves unbuffered for layout to repair. The run on the final RTL above lists no failing endpoint.
+The synthesis figures are before layout, with ideal clocks and wires estimated by fan-out. On the RTL before the servo's two timing changes, `make synth` missed the clock by 333.5 ps on the slew guard of the servo, and synthesis with the units kept (`make pnr-synth`) missed it by 205.6 ps on the gate difference. The borrow into the guard's high word now comes a cycle later, and the gate differences load in every cycle, which alters no result of the servo. The worst path then moved between runs of nearly the same RTL: -118.5 ps on the exchange context's job output in one run, +93.2 ps with no failing endpoint on the RTL before the generator's transmit-buffer change, and -15.8 ps on the servo's integral product on the final RTL, a path that the generator's change does not touch.
 
 Per unit, each synthesized alone with the same script and constraints, and a fifth of the clock
-period as input and output delay on the unit's own ports (`make synth-units`, on the RTL of the CI run in the verification chapter, Results):
+period as input and output delay on the unit's own ports (`make synth-units`, on the RTL before the generator's transmit-buffer change, which adds a 32-bit register and a word multiplexer to `fz_msg_gen`):
 
 | unit | module | copies | cells | registers | area (um²) | worst slack (ps) |
 |---|---|---:|---:|---:|---:|---:|
@@ -157,114 +157,128 @@ period as input and output delay on the unit's own ports (`make synth-units`, on
 
 `make pnr` synthesizes the block with its units kept as modules (`make pnr-synth`), takes the
 netlist through the stock OpenROAD-flow-scripts flow on ASAP7 at 312.5 MHz as one block
-(`make pnr-layout`), proves the routed netlist equal to the source (`make pnr-equiv`) and runs the
-gate-level tests. The router optimizes at the slow corner (WC) and reports both corners (WC and
-BC). The settings are in `syn/config.mk`, the constraints in `syn/layout.sdc`, the pin placement in
+(`make pnr-layout`), proves the routed netlist equal to the source (`make pnr-equiv`), writes the
+layout table and runs the gate-level tests of the synthesized one-port block (`make pnr-gates`).
+`PNR_BUILD` selects the build of `rtl/` (`fz` for the default eight-port block, `fz_ports4`,
+`fz_ports2`). The router optimizes at the slow corner (WC) and reports both corners (WC and BC).
+The settings are in `syn/config.mk`, the constraints in `syn/layout.sdc`, the pin placement in
 `syn/pins.tcl` and the reset's timing after placement in `syn/reset_timing.tcl`.
 `syn/layout_report.tcl` runs after the flow's final report and writes the cells, area,
 utilization, macros, worst and total negative slack for setup and hold at each corner, the three
 worst paths and the unrouted nets, and `scripts/pnr_report.py` reads these with the router's DRC
 report and the equivalence results into `build/pnr/<build>/summary.txt`. It fails on a missing or
-unparsed report. The tools of each step are named in `tools/`.
+unparsed report. The tools of each step and the flow's hooks are named in `tools/`.
 
 The floorplan sizes the core for 50 % cell utilization with a placement density of 0.60. The
 memory macros of the RAM wrapper are placed with a halo of 2 µm. The PCS side of every port has its
 pins on the left edge of the die, the MAC side on the right, and the CPU stream and the register bus
-along the top. The layout constraints time every input and output against
-a virtual copy of the clock, whose latency a hook makes follow the block's clock tree after detailed
-placement, with a maximum delay of 640 ps (a fifth of the period) and a minimum of
-0. Setup keeps 50 ps of clock uncertainty for the source's jitter and the extraction error, and
-hold keeps 20 ps, since launch and capture share one edge. Hold is repaired with 5 ps to spare. The
+along the top. The layout constraints time every input and output against a virtual copy of the
+clock, whose latency follows the block's clock tree from detailed placement on, with a maximum
+delay of 640 ps (a fifth of the period) and a minimum of 0. Setup keeps 50 ps of clock uncertainty
+for the source's jitter and the extraction error, and hold keeps 20 ps, since launch and capture
+share one edge. Hold is repaired with 5 ps to spare, last on the extracted wires of the routed
+design, after which the changed nets are routed again and the design rules checked again. The
 reset is not timed until placement has buffered it, and is then timed as data. The only other
 exception is a false path from `i_pps` and `i_event`, which enter the 1PPS unit through a two-flop
 synchronizer.
 
-The default build (eight ports) did not reach GDS in two attempts. The first was stopped by the
-kernel in global placement when the shared host ran out of memory, at 7.1 GB, with a die of
-583.3 µm square. The second (`make pnr-synth pnr-layout PNR_BUILD=fz PNR_CORES=4`, resumed once
-after the kernel stopped its global placement at 4.7 GB, again for the host's memory) was stopped
-after 53 minutes of wall time in the clock tree step, with these figures:
+### Results
 
-| stage | wall (s) | peak memory (GB) | figures |
-|---|---:|---:|---|
-| synthesis, units kept | 1,600 | 5.5 | 1,023,833 cells, 253,020 registers, 170,082.2 µm², worst slack -205.6 ps (servo gate difference, since mended) and 168 failing endpoints before layout |
-| floorplan | 177 | 4.6 | die 587.9 µm square, 57 macros (20,093 µm²), 50.1 % utilization |
-| global placement | 1,128 | 7.7 | 1,129,949 instances, 51.9 %, setup +553.7 ps, hold -19.1 ps |
-| resize and detailed placement | 653 | 6.1 | setup +535.5 ps, 734 hold failures at BC, worst -19.9 ps |
-| clock tree (stopped) | about 660 | 10.0 | 251,936 sinks, 8,734 clock buffers, insertion delay 588.5 to 620.2 ps, skew 31.7 ps; setup repaired from -1,416.6 ps to +684.6 ps; 110,127 hold buffers took hold from -588.6 ps to +5.0 ps and setup to -5.3 ps |
+The whole block was laid out at eight, four and two ports, and every layout met setup and hold at
+both corners with every net routed and no DRC violation. The eight-port, four-port and first
+two-port layouts were made from the RTL before the generator's transmit-buffer change, which hands
+a word written in the cycle of its read to the frame (verification chapter, Requests that meet in
+one cycle), and the second two-port layout from the final RTL. The eight-port run and the final two-port run are
+each one `make pnr-synth` and one `make pnr-layout` (`PNR_BUILD=fz` and `fz_ports2`, `PNR_CORES=4`),
+on a host shared with other runs. The four-port and first two-port runs stopped at
+detailed routing on a hook that read a variable that the route step had dropped, and were resumed
+from that step once the hook was mended (the four-port run a second time, after the host's disk
+filled during its final report). Slack is in ps.
 
-Most of that hold repair served the ports. The ports are timed against a virtual clock
-(`clk_ports`) whose latency should follow the block's clock tree, but the router reported it at
-0 ps while the tree reached the registers at about 590 ps, so every input was checked for hold
-against a clock 590 ps early. The router did not read the flow's setting for this, and a hook
-(`tools/`) now aligns the virtual clock with the tree after detailed placement. Only the second
-two-port run below has used it.
+| figure | 8 ports | 4 ports | 2 ports | 2 ports, final RTL |
+|---|---:|---:|---:|---:|
+| cells | 1,166,492 | 705,516 | 485,751 | 488,240 |
+| macros | 57 | 53 | 51 | 51 |
+| cell area (µm²) | 183,062.9 | 114,139.2 | 80,677.8 | 80,896.2 |
+| die (µm) | 587.8 x 587.8 | 467.1 x 467.1 | 394.3 x 394.3 | 394.3 x 394.3 |
+| utilization | 53.8 % | 53.3 % | 53.0 % | 53.2 % |
+| setup WC, worst / total negative | +252.5 / 0.0 | +492.9 / 0.0 | +546.3 / 0.0 | +616.6 / 0.0 |
+| hold WC, worst / total negative | +18.8 / 0.0 | +21.3 / 0.0 | +17.2 / 0.0 | +19.6 / 0.0 |
+| setup BC, worst / total negative | +917.9 / 0.0 | +1,028.5 / 0.0 | +1,085.7 / 0.0 | +1,136.5 / 0.0 |
+| hold BC, worst / total negative | +8.2 / 0.0 | +5.2 / 0.0 | +8.1 / 0.0 | +5.8 / 0.0 |
+| DRC violations | 0 | 0 | 0 | 0 |
+| unrouted nets | 0 | 0 | 0 | 0 |
+| hold buffers (clock tree, global route, routed repair) | 26,759, 17,719, 5,487 | 11,789, 10,919, 3,814 | 6,832, 7,001, 3,237 | 10,056, 6,313, 3,351 |
+| clock tree: sinks, insertion delay, skew | 251,940, 702.0 to 730.6 ps, 28.6 ps | 161,256, 564.2 to 593.4 ps, 29.2 ps | 476.6 to 572.0 ps, 95.4 ps | 115,927, 568.8 to 593.9 ps, 25.1 ps |
+| layout wall time, processor time, peak memory | 2,946 s, 7,861 s of user time, 14.6 GB | 2,522 s of the stages that passed, peak 10.0 GB | 1,373 s to the route step and 689 s from it, 7.1 GB | 4,799 s, 3,074 s of user time, 7.1 GB |
 
-The four-port build was laid out once, in an earlier run, and stopped in global routing after the
-repair after the clock tree had inserted 67,001 hold buffers. The two-port build (`make pnr
-PNR_BUILD=fz_ports2`, every unit, `NUM_PORTS` 2) reached GDS, from the RTL before the servo's two
-timing changes. Its first layout run was stopped by the kernel in the clock tree step for the
-host's memory, and the flow was resumed from placement with the same settings. The table is the
-report script's (slack in ps):
-
-| figure | value |
-|---|---:|
-| cells | 496,604 |
-| macros | 51 |
-| cell area (µm²) | 81,437.3 |
-| die (µm) | 394.3 x 394.3 |
-| utilization | 53.5 % |
-| setup WC, worst / total negative | +431.0 / 0.0 |
-| hold WC, worst / total negative | +14.6 / 0.0 |
-| setup BC, worst / total negative | +1,338.0 / 0.0 |
-| hold BC, worst / total negative | -0.8 / -0.8 |
-| DRC violations | 0 |
-| unrouted nets | 0 |
+Worst paths of the eight-port layout:
 
 | corner | check | slack | start | end |
 |---|---|---:|---|---|
-| WC | setup | +431.0 | `i_mac_tx[41]` | `g_port[1].u_tx_shim/u_walk.crc_r[19]` |
-| WC | hold | +14.6 | `u_pps/offset_epoch_r[186]` | `u_pps/meas_epoch_r[186]` |
-| BC | setup | +1,338.0 | `i_rst_n` | `o_irq` |
-| BC | hold | -0.8 | `u_pps/offset_epoch_r[186]` | `u_pps/meas_epoch_r[186]` |
+| WC | setup | +252.5 | `i_mac_tx[225]` | `g_port[6].u_tx_shim/u_walk.crc_r[24]` |
+| WC | hold | +18.8 | `i_pcs_rx[258]` | `g_port[7].u_rx_shim/u_edit.mark_r[11]` |
+| BC | setup | +917.9 | `i_rst_n` | `o_cpu_out_tlast` |
+| BC | hold | +8.2 | `u_phc/g_base[1].u_base.c4_set_value_r[33]` | `u_phc/g_base[1].u_base.x_set_value_r[33]` |
 
-The hold repair keeps 5 ps to spare, but detailed routing left one register-to-register path in the
-1PPS unit 0.8 ps short at BC. The run took 5,515 s of wall time over both parts, on a host shared
-with other runs, and peaked at 6.8 GB in detailed routing.
+Synthesis with the units kept, before layout with ideal clocks, gave 1,023,561 cells and a worst
+slack of -75.2 ps at eight ports and -53.6 ps at two, on the path from the exchange's queue of
+finished notifications through the generator into the peer delay's request register, and +128.9 ps
+at four (`make pnr-synth`). Layout repaired the path at every size. The clock tree's repair of setup and
+hold at eight ports inserted 26,759 hold buffers, against 110,127 in an earlier attempt whose
+virtual clock stayed at 0 ps behind the tree.
 
-The virtual clock was still at 0 ps in that run, so most of its 49,090 hold buffers served the
-inputs. The flow was run again from the same placement, resumed at detailed placement with the
-hook in place, and reached GDS with 485,265 cells (52.8 % utilization) and 14,432 hold buffers.
-Setup met at both corners (+468.7 ps at WC, +1,110.3 ps at BC), hold met at WC (+6.0 ps), and hold
-at BC missed by 29.0 ps (215.9 ps in total) on outputs of the TX shims (`o_pcs_tx`), with no DRC
-violation and no unrouted net. The flow times both corners in one mode, so the virtual clock has a
-single latency, the fast tree's arrival as its early value and the slow tree's as its late value,
-and an output's hold check at BC launches on the fast tree and captures at the slow tree's arrival.
-That check is pessimistic by the difference of the two trees, about 200 ps. A mode for each corner
-would give each corner its own latency and has not been set up.
+The flow times both corners in one mode, so the virtual clock has one latency for both corners, the
+fast tree's arrival as its early value and the slow tree's as its late value (381.96 ps and
+709.67 ps at eight ports). Output hold at BC and input hold at WC are then checked against the
+other corner's tree, which is pessimistic by the difference and costs hold buffers, not function.
 
-`make pnr-equiv PNR_BUILD=fz_ports2` gave no verdict on the first run's routed netlist. With a
-budget of 420 s the whole flat check ran out of time, and the checks of the top with the units as
-boxes and of every unit were refused, because the router moved logic across the unit borders.
-Runs of the whole check with its full hour were stopped twice for the host's memory, at 6 to 9 GB.
-In checks run by hand with the same checker, the routed netlist was proved equal to the build's
-synthesized netlist (240,715 compared points, 135 s), and the source against the synthesized
-netlist did not end within 1,500 s, so the step that lacks a verdict is the synthesis.
+### Equivalence
+
+`make pnr-equiv` checks the routed netlist against the source, first whole and flat, then the top
+with the units as boxes and each unit module, and, where those give no verdict, through the
+synthesized netlist: the routed netlist against the synthesized netlist, whole, and the
+synthesized netlist against the source by unit (`tools/README.rst`). Only an exit 0 of the checker
+counts.
+
+The eight-port routed netlist was checked on the RTL it was laid out from (`make pnr-equiv
+PNR_BUILD=fz PNR_CORES=4 PNR_EQUIV_WHOLE_WALL=600 PNR_EQUIV_MEMORY=9`, 6,973 s of wall time, 6.7 GB
+at most). The whole flat check ran out of its 600 s budget at 8.3 GB. Of the 25 routed unit
+modules, 20 were proved equal to their source (the 16 shims, the generator, peer delay, the
+registers and the servo, 10 to 391 s each), and the checker refused the top and the trapped-frame
+path, time unit, 1PPS unit, store and exchange, whose routed modules have output bits that the
+router left undriven (Known issues). Through the synthesized netlist, the routed netlist was proved
+equal to the synthesized netlist (86 s, 3.9 GB), and the synthesized top with its units as boxes and
+every synthesized unit but one equal to the source (7 to 999 s each). The synthesized timestamp
+store ended undecided after 3,584 s with 79 compare points open, all in the aged-entry counts of its
+banks. The checker could not take the synthesis stages as hints, because the stages hold the whole
+block and are over its size limit. So the eight-port routed netlist has no verdict against its
+source, and `make pnr-equiv` fails on that one unit.
+
+The two-port routed netlist of the final RTL (`make pnr-equiv PNR_BUILD=fz_ports2 PNR_CORES=4 PNR_EQUIV_WHOLE_WALL=600 PNR_EQUIV_MEMORY=9`) gave the same picture. The whole flat check ran out of its 600 s at 7.3 GB. Seven of the 13 routed unit modules were proved equal to their source (the four shims, the generator, peer delay and the servo, 19 to 68 s each), and the top and the other six were refused for undriven output bits. The routed netlist was proved equal to the synthesized netlist (48 s, 2.1 GB), and the synthesized top and every synthesized unit but the store equal to the source (3 to 96 s each, the exchange in a run of its own with `PNR_EQUIV_ONLY=synthesis.fz_xchg`). The store's check was stopped after about ten minutes to end the run. The same store module, checked against the same source from the RTL's earlier two-port synthesis, had ended undecided after 1,788 s and 4,188 s with six points open, so the two-port netlist has no verdict either.
 
 ### Gate level
 
-`make pnr-gates` synthesizes the one-port block (`rtl/fz_ports1.f`) with the testbench's short post-reset drain window, since the default block is too large for a gate-level run in reasonable time, and runs `tb_gate_reset` and the whole of `tb_e2e` on it in the simulator with the ASAP7 cell models, from unknown state. The RAM wrappers run as their behavioural model, and the time unit and the servo are kept whole for the testbench's probes (verification chapter, Gate level).
+`make pnr-gates` synthesizes the one-port block (`rtl/fz_ports1.f`) with the testbench's short
+post-reset drain window, since the default block is too large for a gate-level run in reasonable
+time, and runs `tb_gate_reset` and the whole of `tb_e2e` on it in the simulator with the ASAP7 cell
+models, from unknown state. The RAM wrappers run as their behavioural model, and the time unit and
+the servo are kept whole for the testbench's probes (verification chapter, Gate level). On the
+final RTL:
 
 | test | requirement | measured | make target |
 |---|---|---|---|
 | `tb_gate_reset` | every valid, ready, last, irq, 1PPS output and XGMII control lane known after reset, from unknown state | passes: 21 control outputs known in each of the 2,000 cycles after reset, no assertion fired | `make pnr-gates` |
-| `tb_e2e` on the one-port netlist | passes as on the source | passes: all 18 phases, 172 checks, 36 exchanges (8 with a negative path delay), pcap checks of 126 link frames and 36 generated frames clean, 259,418 cycles in 344 s of processor time | `make pnr-gates` |
+| `tb_e2e` on the one-port netlist | passes as on the source | passes: all 18 phases, 172 checks, 36 exchanges (8 with a negative path delay), pcap checks of 126 link frames and 36 generated frames clean, 259,418 cycles in 442 s of processor time | `make pnr-gates` |
 
-The netlist held 293,632 cells, 83,662 of them registers. A random start, as `make test` gives, slowed the netlist to under 30 cycles per processor second, so the gate-level runs start from unknown state. `make pnr-gates-routed` has not been run on a routed netlist.
+The netlist held 291,018 cells, 83,700 of them registers. `make pnr-gates-routed` runs the same
+two tests on a routed netlist and is not part of `make pnr`. On two routed two-port netlists
+`tb_gate_reset` passed and `tb_e2e` reached about 410,000 of its 783,000 cycles within the hour,
+still inside the block's own post-reset window (Known issues).
 
 ## Known issues
 
-- CI misses its time budget after two attempts. `make ci` spent 11,748 s of processor time on six cores of the host against about 7,200, and `.ci/run` held to two cores took 96 minutes against 90, which is within CI's hard limit of 120 minutes by 24 (Measured results). The two attempts are described in the verification chapter (CI). Most of the time goes to Verilator's builds and runs of the whole block, which coverage needs, and to the simulator's full runs, which CI must keep. A two-core machine slower than this host could pass the hard limit.
+- CI misses its time budget after two attempts. The last `make ci` spent 11,925 s of processor time on six cores of the host against about 7,200, and `.ci/run` held to two cores took 96 minutes against 90 on an earlier copy with fewer benches, which is within CI's hard limit of 120 minutes by 24 (Measured results). This copy adds five benches and four mutant rows, and has not been timed on two cores. Most of the time goes to Verilator's builds and runs of the whole block, which coverage needs, and to the simulator's full runs, which CI must keep. A two-core machine slower than this host could pass the hard limit.
 - `make test` runs shortened stimuli in Verilator for the benches in the verification chapter's
   table (Shortened Verilator runs). `make coverage-full`, which lists the points that only the full Verilator runs hit, has not been run, so what the shortened runs lose is known only from the trial of the negative path delay benches on one port (verification chapter, Shortened Verilator runs).
 - `tb_runts` checks the refused frames and the frames spoiled by the post-reset window only with
@@ -344,13 +358,14 @@ The netlist held 293,632 cells, 83,662 of them registers. A random start, as `ma
 - `tb_pps_loop` cannot end within its wall-clock limit in the Verilator run of `make regress`, which builds it with the coverage options of `make test` (about 16,000 cycles per processor second for 625 million cycles). `make pps-servo` builds it without coverage.
 - `NUM_PORTS` must be 1, 2, 4 or 8. Other counts are refused at elaboration, because port-indexed
   arrays are read with indexes of full width.
-- The eight-port block has not been laid out. Two attempts were stopped, the first by the host's memory in global placement and the second at its time limit in the clock tree step, on a host shared with other runs (Layout). The whole block at `NUM_PORTS` 2 reached GDS and misses hold at BC, by 0.8 ps on one path inside the 1PPS unit in its first run and by 29.0 ps on outputs in its second (below), so `make pnr` fails. It was laid out from the RTL before the servo's two timing changes.
-- The layout flow times both corners in one mode, so the ports' virtual clock has one latency, early from the fast tree and late from the slow one. Output hold at BC is then pessimistic by about 200 ps, and the two-port block misses it by 29.0 ps on the TX shims' outputs. The eight-port attempt and the first two-port run were made before the virtual clock followed the tree at all, so their port timing is off by the tree's insertion delay and most of their hold buffers (110,127 at eight ports, 49,090 at two) serve the inputs.
-- The router reads neither the flow's setting for the virtual clock, which a hook now replaces, nor the one that keeps the units' module ports (`tools/`). The second is the likely reason why the routed units gain ports and fail their unit equivalence checks, and it is not mended.
-- Synthesis with the units kept misses the clock before layout on the path from the exchange's queue of finished notifications through the frame generator into the peer delay's request register, by 75.2 ps at eight ports (144 endpoints, before the servo's gate-difference change, which does not touch that path) and 53.7 ps at two (`make pnr-synth`). The two-port layout met setup after its repair, but the path is not mended in the RTL.
-- The worst path of `make synth` moves between runs of nearly the same RTL, and the exchange context's job output missed the clock by 118.5 ps in one of them, behind an unbuffered fan-out of 42 (Measured results). No run of the layout has timed that path after repair at eight ports.
-- The routed two-port netlist has no equivalence verdict (`make pnr-equiv PNR_BUILD=fz_ports2`). The whole flat check ran out of a 420 s budget, and the top and every unit were refused as boxes, because the router moved logic across the unit borders. Runs with the full hour were stopped for the host's memory (the check needs 8 to 9 GB). By hand, the routed netlist was proved equal to its synthesized netlist, and the source against the synthesized netlist did not end within 1,500 s. The eight-port netlist has no check at all.
-- `make pnr-gates-routed` has not been run on a routed netlist. It starts the netlist from a random state, at under 30 cycles per processor second, so `tb_e2e` would not pass the routed netlist's post-reset window of 2^19 cycles within the target's hour. `make pnr-gates` starts from unknown state instead.
+- `make synth` on the final RTL misses the clock by 15.8 ps on one endpoint, the high half of the servo's integral product (`u_servo.ki_high_r[31]`), whose 16-by-17 multiply runs in one stage behind the integral gain's register, which drives 20 to 27 loads unbuffered before layout. The run on the RTL before the generator's transmit-buffer change, which does not touch the servo, listed no failing endpoint (+93.2 ps), so the worst path moves between runs of nearly the same RTL, as it did before on the exchange context's job output (-118.5 ps in one run). The eight-port layout, which repairs such paths, met setup with +252.5 ps. The path is not mended in the RTL: splitting the multiply adds a stage to the servo's sequence, which the Servo chapter's latencies and the servo benches fix cycle by cycle.
+- The eight-port, four-port and first two-port layouts were made from the RTL before the generator's transmit-buffer change, so their routed netlists are not the final RTL's. Only the two-port block has been laid out from the final RTL (Layout).
+- The layout flow times both corners in one mode, so the ports' virtual clock has one latency, early from the fast tree and late from the slow one. Output hold at BC and input hold at WC are pessimistic by the difference of the trees (about 330 ps at eight ports), which the layouts meet with hold buffers. A mode for each corner would remove that padding.
+- Synthesis with the units kept misses the clock before layout on the path from the exchange's queue of finished notifications through the frame generator into the peer delay's request register, by 75.2 ps at eight ports and 53.6 ps at two (`make pnr-synth`). Every layout met setup after its repair, but the path is not mended in the RTL.
+- The router keeps the units' module ports (a hook in `tools/`), but it still removes logic whose outputs nothing in the block reads, and the ports of the units that drove it are left undriven (41 bits of the time unit's time bus and 131 bits of the exchange's measurement output at two ports, 6,363 undriven unit inputs in the routed top). The checker refuses those units and the top as units, so the proof of the routed netlist goes through the synthesized netlist for them (Layout, Equivalence).
+- The routed netlists have no equivalence verdict against their source, so `make pnr-equiv` and `make pnr` fail. At eight ports every link of the route through the synthesized netlist was proved except the synthesized timestamp store against its source, which ended undecided after 3,584 s with 79 compare points open in the aged-entry counts, and after 1,788 s and 4,188 s with six open at two ports (Layout, Equivalence). The synthesis stages cannot guide a unit check, since they are of the whole block. A route through the store synthesized alone was tried by hand at two ports: the source against that netlist passed with its own stages (243 s), and that netlist against the store module of the block's netlist ended undecided after 1,790 s with ten points open in the occupancy counts, so it was not added.
+- `make pnr-gates-routed` fails: on the routed two-port netlist `tb_gate_reset` passes, but `tb_e2e` reached about 410,000 of its 783,000 cycles within the target's hour from unknown state, still inside the block's own post-reset window of 2^19 cycles (at 82 to 180 cycles per processor second, and under 3.5 from a random start). It could not pass with more time either, because the testbench probes unit ports that the layout left undriven (above). `make pnr` does not run it.
+- The simulator takes an unknown valid bit on the AXI4-Lite inputs as low and reports nothing, and no assertion of the register unit or the testbenches flags an unknown valid out of reset. A bench that drove its request unknown passed in the simulator and failed in Verilator, whose random start set the bits (`tb_collide_guard`, since mended, verification chapter, Requests that meet in one cycle).
 - The gate-level runs use the synthesized netlist, with no delays, and the RAM wrappers run as their behavioural model.
 - The equivalence checker's control rule is a best-effort guard and gives no clock-crossing
   sign-off.
@@ -363,5 +378,5 @@ The netlist held 293,632 cells, 83,662 of them registers. A random start, as `ma
   Follow_Ups, and sees the order of events at the context only through their outcomes. At the top
   level a t3 lookup misses only after a port disable, so a miss by aging or by another lookup is not
   driven (verification chapter, Late, missing and stale TX timestamps).
-- This is not release 1.0: a release passes `make pnr` in full, which it does not yet (Layout).
+- This is not release 1.0. A release passes `make pnr` in full, which fails on the equivalence of the timestamp store's synthesized netlist (above). `make synth` on the final RTL also misses the clock by 15.8 ps on one endpoint. Layout, its timing at both corners and the gate-level runs of the synthesized netlist pass.
 
