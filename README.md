@@ -255,7 +255,7 @@ banks. The checker could not take the synthesis stages as hints, because the sta
 block and are over its size limit. So the eight-port routed netlist has no verdict against its
 source, and `make pnr-equiv` fails on that one unit.
 
-The two-port routed netlist of the final RTL (`make pnr-equiv PNR_BUILD=fz_ports2 PNR_CORES=4 PNR_EQUIV_WHOLE_WALL=600 PNR_EQUIV_MEMORY=9`) gave the same picture. The whole flat check ran out of its 600 s at 7.3 GB. Seven of the 13 routed unit modules were proved equal to their source (the four shims, the generator, peer delay and the servo, 19 to 68 s each), and the top and the other six were refused for undriven output bits. The routed netlist was proved equal to the synthesized netlist (48 s, 2.1 GB), and the synthesized top and every synthesized unit but the store equal to the source (3 to 96 s each, the exchange in a run of its own with `PNR_EQUIV_ONLY=synthesis.fz_xchg`). The store's check was stopped after about ten minutes to end the run. The same store module, checked against the same source from the RTL's earlier two-port synthesis, had ended undecided after 1,788 s and 4,188 s with six points open, so the two-port netlist has no verdict either.
+The two-port routed netlist of the final RTL (`make pnr-equiv PNR_BUILD=fz_ports2 PNR_CORES=4 PNR_EQUIV_WHOLE_WALL=600 PNR_EQUIV_MEMORY=9`) gave the same picture. The whole flat check ran out of its 600 s at 7.3 GB. Seven of the 13 routed unit modules were proved equal to their source (the four shims, the generator, peer delay and the servo, 19 to 68 s each), and the top and the other six were refused for undriven output bits. The routed netlist was proved equal to the synthesized netlist (48 s, 2.1 GB), and the synthesized top and every synthesized unit but the store equal to the source (3 to 96 s each). The store's check was stopped by hand, with its search at 240 s of its 3,600 s budget, to end the run, and its row reads undecided. The same store module, checked against the same source from the RTL's earlier two-port synthesis, had ended undecided after 1,788 s and 4,188 s with six points open, so the two-port netlist has no verdict either.
 
 ### Gate level
 
