@@ -205,11 +205,11 @@ def run_checker(args, folder, job, wall):
     return verdict, detail
 
 
-def check(args, folder, reference_top, candidate_top, candidate_text, boxes_file, wall):
+def check(args, folder, reference_top, candidate_top, candidate_text, boxes_file, wall, stages=None):
     """Check a netlist against a reference of the source already in folder/in/ref.v."""
     inputs = folder / "in"
     (inputs / "net.v").write_text(candidate_text)
-    shutil.copytree(args.stages, inputs / "stages", copy_function=os.link)
+    shutil.copytree(stages or args.stages, inputs / "stages", copy_function=os.link)
     kinds = {line.split()[0] for line in (inputs / "findings.txt").read_text().splitlines() if line.split()}
     golden_x = "dont_care" if kinds & DONT_CARE_KINDS else "free"
     print(f"equiv: {folder.name} findings {sorted(kinds) or 'none'}, golden_x {golden_x}", flush=True)
@@ -339,7 +339,13 @@ def by_unit(args, work, files, netlist_text, prefix, route):
             if not write_reference(args, unit, unit_files, folder / "in" / "ref.v"):
                 raise ValueError("no reference written")
             candidate = free_unread_macros(folder / "in" / "ref.v", modules[module] + "\n", unit, module, args.libs)
-            verdict, detail = check(args, folder, unit, module, candidate, False, args.wall)
+            # a unit that synthesis built alone is its own module in the synthesized netlist, with its own stages
+            stages = args.unit_stages.get(unit) if route == "synthesis" and module == unit else None
+            if stages is not None and not (stages / "ladder.txt").is_file():
+                raise ValueError(f"no stages of {unit} synthesized alone")
+            if stages is not None:
+                print(f"equiv: {name} guided by the stages of {unit} synthesized alone", flush=True)
+            verdict, detail = check(args, folder, unit, module, candidate, False, args.wall, stages)
         except ValueError as error:
             print(f"equiv: {name}: {error}")
             verdict, detail = "undecided", str(error)
@@ -362,6 +368,8 @@ def main():
     parser.add_argument("--netlist", required=True, help="the routed netlist")
     parser.add_argument("--synthesized", help="the synthesized netlist that the layout read, for the chain")
     parser.add_argument("--stages", required=True)
+    parser.add_argument("--unit-stages", nargs="*", default=[], metavar="UNIT=DIR",
+                        help="stages of units that synthesis built alone, for their checks in the chain")
     parser.add_argument("--work", required=True)
     parser.add_argument("--units", nargs="+", required=True)
     parser.add_argument("--only", nargs="*", default=[], help="checks to run again, all if none")
@@ -377,6 +385,8 @@ def main():
     parser.add_argument("--by-unit", action="store_true", help="the unit checks even after a verdict on the whole")
     parser.add_argument("--libs", nargs="+", required=True)
     args = parser.parse_args()
+    args.unit_stages = {unit: pathlib.Path(os.path.realpath(folder))
+                        for unit, folder in (entry.split("=", 1) for entry in args.unit_stages)}
 
     # the checker refuses paths through links and inputs in its own folder
     work = pathlib.Path(os.path.realpath(args.work))
