@@ -215,13 +215,33 @@ PNR_REPORTS = $(PNR_DIR)/flow/reports/asap7/$(TOP)/base
 # peak memory and processor time of each long step, where GNU time is installed
 MEASURE = $(if $(wildcard /usr/bin/time),/usr/bin/time -v -o $(1) env)
 
+# units synthesized alone and placed verbatim into the block netlist, so that each can be proved
+# against its source with stages of its own size
+PNR_ALONE_UNITS ?= fz_ts_store
+PNR_KEPT_UNITS = $(filter-out $(PNR_ALONE_UNITS),$(SYNTH_UNITS))
+
+# the block is synthesized first with these units as boxes, so that each alone run takes exactly
+# the parameters that the block's elaboration gives its instances
 pnr-synth: check-platform
-	@dir=$(PNR_DIR); rm -rf $$dir/synth; mkdir -p $$dir/synth/stages; \
-	echo "pnr: $(PNR_BUILD) synthesis"; \
-	TMPDIR=/tmp SYNTH_STAGES=$$dir/synth/stages SYNTH_KEEP_MODULES="$(SYNTH_UNITS)" \
-	  $(call MEASURE,$$dir/synth/synth.time) $(SYNTH_RUN) $(TOP) rtl/$(PNR_BUILD).f syn/fz_top.sdc \
-	  $$dir/synth/$(TOP).v $(STD_LIBS) $(MACRO_LIBS) > $$dir/synth/synth.log 2>&1 || \
-	  { echo "pnr: $(PNR_BUILD) synthesis FAILED"; tail -5 $$dir/synth/synth.log; false; }
+	@dir=$(PNR_DIR)/synth; rm -rf $$dir; mkdir -p $$dir/stages; \
+	echo "pnr: $(PNR_BUILD) synthesis$(if $(PNR_ALONE_UNITS), with $(PNR_ALONE_UNITS) as boxes)"; \
+	TMPDIR=/tmp SYNTH_STAGES=$$dir/stages SYNTH_KEEP_MODULES="$(PNR_KEPT_UNITS)" SYNTH_BLACKBOXES="$(PNR_ALONE_UNITS)" \
+	  $(call MEASURE,$$dir/synth.time) $(SYNTH_RUN) $(TOP) rtl/$(PNR_BUILD).f syn/fz_top.sdc \
+	  $$dir/$(TOP).boxes.v $(STD_LIBS) $(MACRO_LIBS) > $$dir/synth.log 2>&1 || \
+	  { echo "pnr: $(PNR_BUILD) synthesis FAILED"; tail -5 $$dir/synth.log; exit 1; }; \
+	units=""; \
+	for unit in $(PNR_ALONE_UNITS); do \
+	  unit_dir=$$dir/$$unit; mkdir -p $$unit_dir/stages; \
+	  { echo "-y rtl"; echo "+libext+.sv"; printf '%s\n' $(SYNTH_UNIT_PACKAGES) rtl/$$unit.sv; \
+	    $(PYTHON) scripts/fixed_modules.py parameters $$dir/$(TOP).boxes.v $$unit; } > $$unit_dir/files.f || \
+	    { echo "pnr: no parameters of $$unit"; exit 1; }; \
+	  echo "pnr: $$unit alone, $$(grep -c '^-G' $$unit_dir/files.f) parameters from the block"; \
+	  TMPDIR=/tmp SYNTH_STAGES=$$unit_dir/stages $(call MEASURE,$$unit_dir/synth.time) $(SYNTH_RUN) $$unit \
+	    $$unit_dir/files.f syn/fz_top.sdc $$unit_dir/$$unit.v $(STD_LIBS) $(MACRO_LIBS) > $$unit_dir/synth.log 2>&1 || \
+	    { echo "pnr: $$unit synthesis FAILED"; tail -5 $$unit_dir/synth.log; exit 1; }; \
+	  units="$$units --unit $$unit:$$unit_dir/$$unit.v:$$unit_dir/files.f"; \
+	done; \
+	$(PYTHON) scripts/fixed_modules.py splice $$dir/$(TOP).boxes.v $$units -o $$dir/$(TOP).v
 
 pnr-layout: check-platform
 	@dir=$(CURDIR)/$(PNR_DIR); rm -rf $$dir/flow; mkdir -p $$dir/flow; \
@@ -244,6 +264,7 @@ PNR_EQUIV_WHOLE_WALL ?= $(PNR_EQUIV_WALL)
 pnr-equiv: check-platform
 	@echo "pnr: $(PNR_BUILD) equivalence"; mkdir -p $(PNR_EQUIV_DIR); \
 	$(EQUIV_RUN) --top $(TOP) --files rtl/$(PNR_BUILD).f --stages $(PNR_DIR)/synth/stages \
+	  $(if $(PNR_ALONE_UNITS),--unit-stages $(foreach unit,$(PNR_ALONE_UNITS),$(unit)=$(PNR_DIR)/synth/$(unit)/stages)) \
 	  --netlist $(PNR_NETLIST) --synthesized $(PNR_DIR)/synth/$(TOP).v --work $(PNR_EQUIV_DIR) \
 	  --units $(SYNTH_UNITS) --threads $(PNR_CORES) --wall $(PNR_EQUIV_WALL) --whole-wall $(PNR_EQUIV_WHOLE_WALL) \
 	  $(if $(PNR_EQUIV_MEMORY),--memory $(PNR_EQUIV_MEMORY)) $(if $(PNR_EQUIV_ONLY),--only $(PNR_EQUIV_ONLY)) \
