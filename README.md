@@ -94,7 +94,7 @@ installs the packages that the tests use and then runs `make ci`.
 | `make formal` | every SymbiYosys proof in `dv/formal/` at reduced sizes, one verdict line per property; `FORMAL_JOBS=`, `FORMAL_TIMEOUT=` and `FORMAL_ONLY=` |
 | `make synth` | synthesis at 312.5 MHz, ASAP7 slow corner, results and every failing endpoint in `build/synth/` |
 | `make synth-units` | each unit synthesized alone with the same script and constraints, table in `build/synth-units/units.md` |
-| `make pnr` | the whole block synthesized with its units kept as modules, placed and routed as one block at both ASAP7 corners, the routed netlist proved equal to the source (whole, then unit by unit where the whole check gives no verdict), then the gate-level runs; `PNR_BUILD=fz_ports4` or `fz_ports2` lays out a reduced build, table in `build/pnr/<build>/summary.txt` (not in CI) |
+| `make pnr` | the whole block synthesized with its units kept as modules and the timestamp store synthesized alone, placed and routed as one block at both ASAP7 corners, the routed netlist proved equal to the source (whole, then unit by unit where the whole check gives no verdict), then the gate-level runs; `PNR_BUILD=fz_ports4` or `fz_ports2` lays out a reduced build, table in `build/pnr/<build>/summary.txt` (not in CI) |
 | `make pnr-gates` | `tb_gate_reset` and `tb_e2e` on the synthesized one-port block, built with the testbench's short post-reset drain window |
 | `make pnr-gates-routed` | the same two tests on the routed netlist of the laid-out build (`PNR_BUILD=`), stopped after an hour |
 | `make model` | the Murphi models in `dv/model/murphi/` |
@@ -155,7 +155,8 @@ period as input and output delay on the unit's own ports (`make synth-units`, on
 
 ## Layout
 
-`make pnr` synthesizes the block with its units kept as modules (`make pnr-synth`), takes the
+`make pnr` synthesizes the block with its units kept as modules and the timestamp store
+synthesized alone and placed into the netlist unchanged (`make pnr-synth`), takes the
 netlist through the stock OpenROAD-flow-scripts flow on ASAP7 at 312.5 MHz as one block
 (`make pnr-layout`), proves the routed netlist equal to the source (`make pnr-equiv`), writes the
 layout table and runs the gate-level tests of the synthesized one-port block (`make pnr-gates`).
@@ -224,9 +225,14 @@ Worst paths of the eight-port layout:
 Synthesis with the units kept, before layout with ideal clocks, gave 1,023,561 cells and a worst
 slack of -75.2 ps at eight ports and -53.6 ps at two, on the path from the exchange's queue of
 finished notifications through the generator into the peer delay's request register, and +128.9 ps
-at four (`make pnr-synth`). Layout repaired the path at every size. The clock tree's repair of setup and
-hold at eight ports inserted 26,759 hold buffers, against 110,127 in an earlier attempt whose
-virtual clock stayed at 0 ps behind the tree.
+at four (`make pnr-synth`). Layout repaired the path at every size. These are the netlists that the
+layouts below read. `make pnr-synth` now leaves the timestamp store as a box in the block's run and
+synthesizes it alone (Equivalence). On the final RTL the block then met the clock with +32.6 ps at
+eight ports and +76.7 ps at two, on the same path, and the store alone met it with +963.5 ps at
+eight ports and +1,117.7 ps at two. The synthesis tool times the box's pins with its own guesses, so paths through the
+store's ports are timed whole only in layout, and no layout has read these netlists yet. The clock
+tree's repair of setup and hold at eight ports inserted 26,759 hold buffers, against 110,127 in an
+earlier attempt whose virtual clock stayed at 0 ps behind the tree.
 
 The flow times both corners in one mode, so the virtual clock has one latency for both corners, the
 fast tree's arrival as its early value and the slow tree's as its late value (381.96 ps and
@@ -256,6 +262,25 @@ block and are over its size limit. So the eight-port routed netlist has no verdi
 source, and `make pnr-equiv` fails on that one unit.
 
 The two-port routed netlist of the final RTL (`make pnr-equiv PNR_BUILD=fz_ports2 PNR_CORES=4 PNR_EQUIV_WHOLE_WALL=600 PNR_EQUIV_MEMORY=9`) gave the same picture. The whole flat check ran out of its 600 s at 7.3 GB. Seven of the 13 routed unit modules were proved equal to their source (the four shims, the generator, peer delay and the servo, 19 to 68 s each), and the top and the other six were refused for undriven output bits. The routed netlist was proved equal to the synthesized netlist (48 s, 2.1 GB), and the synthesized top and every synthesized unit but the store equal to the source (3 to 96 s each). The store's check was stopped by hand, with its search at 240 s of its 3,600 s budget, to end the run, and its row reads undecided. The same store module, checked against the same source from the RTL's earlier two-port synthesis, had ended undecided after 1,788 s and 4,188 s with six points open, so the two-port netlist has no verdict either.
+
+To give the store a verdict, `make pnr-synth` synthesizes the block with the store as a box, then
+the store alone at the parameters of its instance with stages of its own, and places that netlist
+unchanged into the block netlist (`tools/README.rst`, Units synthesized alone). The store's check in
+the synthesis link then takes the store's own stages as hints. The links that need no routed
+netlist were run on these synthesized netlists (`make pnr-equiv` with `PNR_NETLIST` set to the
+synthesized netlist, `PNR_EQUIV_ONLY` naming the checks and `PNR_CORES=2`):
+
+| build | check | verdict | time | peak memory |
+|---|---|---|---:|---:|
+| two ports | synthesized store against source | equivalent | 116 s | 2.0 GB |
+| two ports | synthesized top, units as boxes, against source | equivalent | 5 s | 0.4 GB |
+| two ports | the other 12 synthesized unit modules against source | equivalent | 21 to 137 s each | 1.3 GB |
+| eight ports | synthesized store against source | equivalent | 1,150 s | 5.4 GB |
+| eight ports | synthesized top, units as boxes, against source | equivalent | 7 s | 0.8 GB |
+
+The whole synthesis link of the two-port netlist thus passed. The other units of the eight-port
+netlist were not checked, and no layout has been made from either netlist, so the layout link has
+not run on them and the routed netlists above still have no verdict.
 
 ### Gate level
 
@@ -361,9 +386,9 @@ still inside the block's own post-reset window (Known issues).
 - `make synth` on the final RTL misses the clock by 15.8 ps on one endpoint, the high half of the servo's integral product (`u_servo.ki_high_r[31]`), whose 16-by-17 multiply runs in one stage behind the integral gain's register, which drives 20 to 27 loads unbuffered before layout. The run on the RTL before the generator's transmit-buffer change, which does not touch the servo, listed no failing endpoint (+93.2 ps), so the worst path moves between runs of nearly the same RTL, as it did before on the exchange context's job output (-118.5 ps in one run). The eight-port layout, which repairs such paths, met setup with +252.5 ps. The path is not mended in the RTL: splitting the multiply adds a stage to the servo's sequence, which the Servo chapter's latencies and the servo benches fix cycle by cycle.
 - The eight-port, four-port and first two-port layouts were made from the RTL before the generator's transmit-buffer change, so their routed netlists are not the final RTL's. Only the two-port block has been laid out from the final RTL (Layout).
 - The layout flow times both corners in one mode, so the ports' virtual clock has one latency, early from the fast tree and late from the slow one. Output hold at BC and input hold at WC are pessimistic by the difference of the trees (about 330 ps at eight ports), which the layouts meet with hold buffers. A mode for each corner would remove that padding.
-- Synthesis with the units kept misses the clock before layout on the path from the exchange's queue of finished notifications through the frame generator into the peer delay's request register, by 75.2 ps at eight ports and 53.6 ps at two (`make pnr-synth`). Every layout met setup after its repair, but the path is not mended in the RTL.
+- Synthesis with the units kept missed the clock before layout on the path from the exchange's queue of finished notifications through the frame generator into the peer delay's request register, by 75.2 ps at eight ports and 53.6 ps at two, in the netlists that the layouts read. Every layout met setup after its repair, but the path is not mended in the RTL. With the store synthesized apart, `make pnr-synth` meets the clock on the same path (+32.6 ps and +76.7 ps), while the paths through the store's ports are timed with the synthesis tool's guesses there.
 - The router keeps the units' module ports (a hook in `tools/`), but it still removes logic whose outputs nothing in the block reads, and the ports of the units that drove it are left undriven (41 bits of the time unit's time bus and 131 bits of the exchange's measurement output at two ports, 6,363 undriven unit inputs in the routed top). The checker refuses those units and the top as units, so the proof of the routed netlist goes through the synthesized netlist for them (Layout, Equivalence).
-- The routed netlists have no equivalence verdict against their source, so `make pnr-equiv` and `make pnr` fail. At eight ports every link of the route through the synthesized netlist was proved except the synthesized timestamp store against its source, which ended undecided after 3,584 s with 79 compare points open in the aged-entry counts, and after 1,788 s and 4,188 s with six open at two ports (Layout, Equivalence). The synthesis stages cannot guide a unit check, since they are of the whole block. A route through the store synthesized alone was tried by hand at two ports: the source against that netlist passed with its own stages (243 s), and that netlist against the store module of the block's netlist ended undecided after 1,790 s with ten points open in the occupancy counts, so it was not added.
+- The routed netlists have no equivalence verdict against their source, so `make pnr-equiv` and `make pnr` fail on them. At eight ports every link of the route through the synthesized netlist was proved except the synthesized timestamp store against its source, which ended undecided after 3,584 s with 79 compare points open in the aged-entry counts, and after 1,788 s and 4,188 s with six open at two ports (Layout, Equivalence). The synthesis stages cannot guide a unit check, since they are of the whole block. `make pnr-synth` now synthesizes the store alone and places it unchanged into the block netlist, and the store's link then passed at both sizes with the store's own stages, but no layout has been made from these netlists, so no routed netlist has been checked end to end on this route.
 - `make pnr-gates-routed` fails: on the routed two-port netlist `tb_gate_reset` passes, but `tb_e2e` reached about 410,000 of its 783,000 cycles within the target's hour from unknown state, still inside the block's own post-reset window of 2^19 cycles (at 82 to 180 cycles per processor second, and under 3.5 from a random start). It could not pass with more time either, because the testbench probes unit ports that the layout left undriven (above). `make pnr` does not run it.
 - The simulator takes an unknown valid bit on the AXI4-Lite inputs as low and reports nothing, and no assertion of the register unit or the testbenches flags an unknown valid out of reset. A bench that drove its request unknown passed in the simulator and failed in Verilator, whose random start set the bits (`tb_collide_guard`, since mended, verification chapter, Requests that meet in one cycle).
 - The gate-level runs use the synthesized netlist, with no delays, and the RAM wrappers run as their behavioural model.
