@@ -74,6 +74,14 @@ module fz_servo
     logic signed [47:0] b;
   } pair_min_t;
 
+  // products of the error halves with the gain bytes, the high half's signed
+  typedef struct packed {
+    logic [23:0] low_by_low;
+    logic [23:0] low_by_high;
+    logic [24:0] high_by_low;
+    logic [24:0] high_by_high;
+  } gain_parts_t;
+
   // arithmetic in 32-bit pieces, upper piece by carry select
   function automatic logic [63:0] add64(input logic [63:0] x, input logic [63:0] y,
                                         input logic cin);
@@ -155,6 +163,15 @@ module fz_servo
     return x[47:0];
   endfunction
 
+  function automatic gain_parts_t gain_parts(input logic [31:0] error, input logic [15:0] gain);
+    gain_parts_t parts;
+    parts.low_by_low   = error[15:0] * gain[7:0];
+    parts.low_by_high  = error[15:0] * gain[15:8];
+    parts.high_by_low  = $signed(error[31:16]) * $signed({1'b0, gain[7:0]});
+    parts.high_by_high = $signed(error[31:16]) * $signed({1'b0, gain[15:8]});
+    return parts;
+  endfunction
+
   function automatic logic [4:0] limited_log2(input logic [4:0] value);
     return (value < 5'(MIN_LOG2)) ? 5'(MIN_LOG2) : value;
   endfunction
@@ -213,6 +230,8 @@ module fz_servo
   logic [47:0] theta_r;
   logic [47:0] magnitude_r;
   logic [31:0] error_r;
+  gain_parts_t kp_parts_r;
+  gain_parts_t ki_parts_r;
   logic [31:0] kp_low_r;
   logic signed [32:0] kp_high_r;
   logic [31:0] ki_low_r;
@@ -234,8 +253,6 @@ module fz_servo
 
   logic [6:0] cfg_window_r;
   logic [4:0] cfg_interval_log2_r;
-  logic [15:0] cfg_kp_r;
-  logic [15:0] cfg_ki_r;
   logic [31:0] cfg_gate_r;
   logic [31:0] cfg_step_threshold_r;
   logic [31:0] cfg_slew_threshold_r;
@@ -257,8 +274,6 @@ module fz_servo
   always_ff @(posedge i_clk) begin
     cfg_window_r <= i_cfg.tb[tb_r].servo.window;
     cfg_interval_log2_r <= i_cfg.tb[tb_r].servo.interval_log2;
-    cfg_kp_r <= i_cfg.tb[tb_r].servo.kp;
-    cfg_ki_r <= i_cfg.tb[tb_r].servo.ki;
     cfg_gate_r <= i_cfg.tb[tb_r].servo.gate;
     cfg_step_threshold_r <= i_cfg.tb[tb_r].servo.step_threshold;
     cfg_slew_threshold_r <= i_cfg.tb[tb_r].servo.slew_threshold;
@@ -517,11 +532,18 @@ module fz_servo
       end
     end
 
+    // The gain products start a cycle early, from the gains as they stand in ST_DECIDE, which
+    // are the values a register copy would hold in ST_PI_MUL. One 16 x 17 product missed the clock.
+    if (stage_r == ST_DECIDE) begin
+      kp_parts_r <= gain_parts(error_r, i_cfg.tb[tb_r].servo.kp);
+      ki_parts_r <= gain_parts(error_r, i_cfg.tb[tb_r].servo.ki);
+    end
+
     if (stage_r == ST_PI_MUL) begin
-      kp_low_r      <= error_r[15:0] * cfg_kp_r;
-      kp_high_r     <= $signed(error_r[31:16]) * $signed({1'b0, cfg_kp_r});
-      ki_low_r      <= error_r[15:0] * cfg_ki_r;
-      ki_high_r     <= $signed(error_r[31:16]) * $signed({1'b0, cfg_ki_r});
+      kp_low_r <= 32'(kp_parts_r.low_by_low) + {kp_parts_r.low_by_high, 8'd0};
+      kp_high_r <= 33'($signed(kp_parts_r.high_by_low)) + $signed({kp_parts_r.high_by_high, 8'd0});
+      ki_low_r <= 32'(ki_parts_r.low_by_low) + {ki_parts_r.low_by_high, 8'd0};
+      ki_high_r <= 33'($signed(ki_parts_r.high_by_low)) + $signed({ki_parts_r.high_by_high, 8'd0});
       within_lock_r <= at_least64({31'd0, cfg_lock_threshold_r, 17'd0}, ext48(magnitude_r));
     end
 
