@@ -129,7 +129,7 @@ The gains are per exchange and the Sync interval is taken as 2^L cycles, L = ``i
 #. y = P + I, limited to the signed 64-bit range.
 #. The rate word is floor(−y / 2^32), limited to the signed 32-bit range, and is sent as a rate command.
 
-So a time base that is ahead (θ > 0) is slowed. In real terms the filter applies a rate correction of −(kp x e + Σ ki x e) nanoseconds per exchange, with e in nanoseconds, spread over the 2^L cycles of the interval. The integrator keeps its value through steps, slews, holdover and changes of the gains. A PI update takes effect in cycle t + 19, the cycle before its rate command is presented: the integrator and the lock count take their new values then, even if the time unit drops the command.
+So a time base that is ahead (θ > 0) is slowed. In real terms the filter applies a rate correction of −(kp x e + Σ ki x e) nanoseconds per exchange, with e in nanoseconds, spread over the 2^L cycles of the interval. The integrator keeps its value through steps, slews, holdover and changes of the gains. A PI update takes effect in cycle t + 19, the cycle before its rate command is presented: the integrator and the lock count take their new values then, even if the time unit drops the command. The filter takes kp and ki as the time base's configuration holds them in cycle t + 10, the cycle of the decision.
 
 Loop dynamics
 ~~~~~~~~~~~~~

@@ -111,6 +111,9 @@ Each figure was measured on seed 1, starting from random state, by the make targ
 figures come from the simulator named in `tools/` unless the row says otherwise, and synthesis
 figures are pre-layout, at the ASAP7 slow corner. The test, coverage, formal and mutant rows come
 from the last CI run, on the final RTL before the bench fix of `tb_collide_guard` (verification chapter, Results).
+After those runs the servo's gain products were split over two cycles, with the same values in the
+same cycles (verification chapter, Servo modes). The synthesis row comes from the RTL with that
+change, and "the final RTL" in the other rows means the RTL before it.
 
 | target | requirement | measured | make target |
 |---|---|---|---|
@@ -121,7 +124,7 @@ from the last CI run, on the final RTL before the bench fix of `tb_collide_guard
 | many slaves | every Delay_Req answered within 20 us | 32 slaves behind one port with equal sequenceIds, each answered once, worst 92 cycles | `make test TESTS=tb_slaves` |
 | servo | within +-16 ns on at least 99 % of exchanges 513 to 1,512 | 1,000 of 1,000 within +-16 ns, 99th percentile 5.75 ns, worst 6.00 ns, commands equal to the NumPy model (Verilator runs 128 exchanges on one port and does not judge the target) | `make servo-target` |
 | 1PPS-steered time base | within the Servo chapter's bound once settled (-2.7 ns to +2.7 ns) | three-unit slice, 4 simulated seconds at 0.1 ppb, 38 checks, every measurement and command equal to the NumPy model, time error +1.29 ns to +1.49 ns at the edges; model sweep -2.62 ns to +2.51 ns | `make pps-servo`, `make pps-servo-model` |
-| synthesis, 312.5 MHz, whole default design | no negative slack | missed by 15.8 ps on one endpoint of the servo's integral product (Known issues): 990,999 cells, 238,667 registers, 163,704.4 µm², 382 s of processor time and 2.6 GB, on the final RTL. The run on the RTL before the generator's transmit-buffer change met the clock with +93.2 ps | `make synth` |
+| synthesis, 312.5 MHz, whole default design | no negative slack | met with +145.1 ps on the exchange context's job output and no failing endpoint: 990,057 cells, 238,830 registers, 163,844.1 µm², 403 s of processor time and 3.2 GB, with the servo's split gain products. The servo's worst endpoint is its gate difference (+242.6 ps), and its gain products are not among the 20 worst endpoints (the 20th at +265.8 ps) | `make synth` |
 | every test in both simulators | self-checking tests pass | 225 of 226 runs pass (113 benches, each in Verilator and the simulator). `tb_collide_guard` failed in Verilator on a request that the bench left unset, listed as a known issue in that run and mended since (verification chapter, Requests that meet in one cycle) | `make test` |
 | coverage | 90 % of line points and 90 % of branch points of `rtl/`, every exclusion with its reason, every cover point of the test plan hit | 1,027 of 1,042 line points (98.6 %) and 1,281 of 1,310 branch points (97.8 %) over the 112 Verilator runs of the CI run, 9 points excluded for 2 reasons, 321 of 321 cover points hit | `make coverage` |
 | formal proofs | each property proved, or bounded with its depth stated | 31 proved, 3 bounded (depths 24, 28 and 30), none failed, 575 s of processor time | `make formal` |
@@ -133,7 +136,7 @@ from the last CI run, on the final RTL before the bench fix of `tb_collide_guard
 | equivalence of the routed netlist | proved equal to the source | not met: no verdict at eight ports, where every check of the chain through the synthesized netlist passed but the synthesized timestamp store's, which ended undecided after 3,584 s with 79 points open (Layout, Equivalence). The two-port netlist of the final RTL has no verdict for the same unit | `make pnr-equiv` |
 | gate level | `tb_gate_reset` and `tb_e2e` pass on the synthesized one-port netlist | passed on the final RTL: `tb_gate_reset` (21 control outputs known in each of 2,000 cycles) and `tb_e2e` in full (172 checks, 36 exchanges, 259,418 cycles, 442 s of processor time) on a netlist of 291,018 cells. On the routed two-port netlist `tb_gate_reset` passed and `tb_e2e` did not end within its hour (Known issues) | `make pnr-gates`, `make pnr-gates-routed` |
 
-The synthesis figures are before layout, with ideal clocks and wires estimated by fan-out. On the RTL before the servo's two timing changes, `make synth` missed the clock by 333.5 ps on the slew guard of the servo, and synthesis with the units kept (`make pnr-synth`) missed it by 205.6 ps on the gate difference. The borrow into the guard's high word now comes a cycle later, and the gate differences load in every cycle, which alters no result of the servo. The worst path then moved between runs of nearly the same RTL: -118.5 ps on the exchange context's job output in one run, +93.2 ps with no failing endpoint on the RTL before the generator's transmit-buffer change, and -15.8 ps on the servo's integral product on the final RTL, a path that the generator's change does not touch.
+The synthesis figures are before layout, with ideal clocks and wires estimated by fan-out. On the RTL before the servo's two timing changes, `make synth` missed the clock by 333.5 ps on the slew guard of the servo, and synthesis with the units kept (`make pnr-synth`) missed it by 205.6 ps on the gate difference. The borrow into the guard's high word now comes a cycle later, and the gate differences load in every cycle, which alters no result of the servo. The worst path then moved between runs of nearly the same RTL: -118.5 ps on the exchange context's job output in one run, +93.2 ps with no failing endpoint on the RTL before the generator's transmit-buffer change, and -15.8 ps on the servo's integral product on the final RTL, a path that the generator's change does not touch. The servo now forms its gain products from byte pieces in the decision cycle and adds the pieces in the next, and `make synth` on that RTL met the clock (table above).
 
 Per unit, each synthesized alone with the same script and constraints, and a fifth of the clock
 period as input and output delay on the unit's own ports (`make synth-units`, on the RTL before the generator's transmit-buffer change, which adds a 32-bit register and a word multiplexer to `fz_msg_gen`):
@@ -358,7 +361,7 @@ still inside the block's own post-reset window (Known issues).
 - `tb_pps_loop` cannot end within its wall-clock limit in the Verilator run of `make regress`, which builds it with the coverage options of `make test` (about 16,000 cycles per processor second for 625 million cycles). `make pps-servo` builds it without coverage.
 - `NUM_PORTS` must be 1, 2, 4 or 8. Other counts are refused at elaboration, because port-indexed
   arrays are read with indexes of full width.
-- `make synth` on the final RTL misses the clock by 15.8 ps on one endpoint, the high half of the servo's integral product (`u_servo.ki_high_r[31]`), whose 16-by-17 multiply runs in one stage behind the integral gain's register, which drives 20 to 27 loads unbuffered before layout. The run on the RTL before the generator's transmit-buffer change, which does not touch the servo, listed no failing endpoint (+93.2 ps), so the worst path moves between runs of nearly the same RTL, as it did before on the exchange context's job output (-118.5 ps in one run). The eight-port layout, which repairs such paths, met setup with +252.5 ps. The path is not mended in the RTL: splitting the multiply adds a stage to the servo's sequence, which the Servo chapter's latencies and the servo benches fix cycle by cycle.
+- The worst path of `make synth` moves between runs of nearly the same RTL. The exchange context's job output (`u_xchg.u_ctx.o_job`) missed the clock by 118.5 ps in one run and is the worst endpoint, at +145.1 ps, on the RTL with the servo's split gain products.
 - The eight-port, four-port and first two-port layouts were made from the RTL before the generator's transmit-buffer change, so their routed netlists are not the final RTL's. Only the two-port block has been laid out from the final RTL (Layout).
 - The layout flow times both corners in one mode, so the ports' virtual clock has one latency, early from the fast tree and late from the slow one. Output hold at BC and input hold at WC are pessimistic by the difference of the trees (about 330 ps at eight ports), which the layouts meet with hold buffers. A mode for each corner would remove that padding.
 - Synthesis with the units kept misses the clock before layout on the path from the exchange's queue of finished notifications through the frame generator into the peer delay's request register, by 75.2 ps at eight ports and 53.6 ps at two (`make pnr-synth`). Every layout met setup after its repair, but the path is not mended in the RTL.
@@ -378,5 +381,5 @@ still inside the block's own post-reset window (Known issues).
   Follow_Ups, and sees the order of events at the context only through their outcomes. At the top
   level a t3 lookup misses only after a port disable, so a miss by aging or by another lookup is not
   driven (verification chapter, Late, missing and stale TX timestamps).
-- This is not release 1.0. A release passes `make pnr` in full, which fails on the equivalence of the timestamp store's synthesized netlist (above). `make synth` on the final RTL also misses the clock by 15.8 ps on one endpoint. Layout, its timing at both corners and the gate-level runs of the synthesized netlist pass.
+- This is not release 1.0. A release passes `make pnr` in full, which fails on the equivalence of the timestamp store's synthesized netlist (above). Layout, its timing at both corners and the gate-level runs of the synthesized netlist pass.
 
