@@ -589,20 +589,25 @@ module fz_msg_gen
 
   // The RAM leaves a read undefined when a write meets it at the same word, so the written word is
   // handed to the frame in its place, which the frame may carry as the new value.
+  logic        swtx_meet;
   logic [ 1:0] swtx_bypass_r;
   logic [31:0] swtx_wdata_r;
   logic [63:0] swtx_ram_rdata;
+
+  assign swtx_meet = swtx_re && i_swtx_addr[7:1] == swtx_raddr;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       swtx_bypass_r <= '0;
     end else begin
-      swtx_bypass_r <= swtx_we & {2{swtx_re && i_swtx_addr[7:1] == swtx_raddr}};
+      swtx_bypass_r <= swtx_we & {2{swtx_meet}};
     end
   end
 
   always_ff @(posedge i_clk) begin
-    swtx_wdata_r <= i_swtx_data;
+    if (swtx_meet && swtx_we != '0) begin
+      swtx_wdata_r <= i_swtx_data;
+    end
   end
 
   for (genvar half = 0; half < 2; half++) begin : g_swtx
