@@ -1269,7 +1269,7 @@ Cases 4 and 6 passed for seeds 1 to 3 in the simulator (``make test TESTS="tb_se
 
 In the simulator (``make test TESTS=tb_servo_modes_5 SIMS=simulator``, 1,219,585 checks passed), the model's first decisions after the jumps aimed at −1,500 ns, 1,050 ns and −950 ns were a slew on −1,499.3 ns, a slew on 1,049.9 ns and a PI update on −948.5 ns, none of them fresh, and the servo's commands agreed. So case 5 meets both sides of the slew threshold on decisions that are not the first after a window clear, and no further case is needed for that rule.
 
-The servo's gain products were later split over two cycles. The decision cycle forms the products of the error's two halves with the bytes of kp and ki from the time base's configuration, and the multiply cycle adds them, so every product, command and cycle is as before (Servo chapter, PI filter). On that RTL, with seed 1 in the simulator, ``make test`` passed the thirteen servo benches, ``tb_pps_servo``, ``tb_pps_edges_2``, ``tb_pps_edges_4`` and ``tb_collide_guard``. ``tb_servo_target`` again had 1,000 of 1,000 exchanges within ±16 ns (99th percentile 5.75 ns, worst 6.00 ns), and every servo command agreed with the double-precision model. ``make mutants MUTANT_UNIT=fz_servo`` killed rows 34 to 37 in 193 s of processor time. The servo benches were not run in Verilator on that RTL, and ``tb_pps_loop`` was not run in Verilator.
+The servo's gain products were later split over two cycles. The decision cycle forms the products of the error's two halves with the bytes of kp and ki from the time base's configuration, and the multiply cycle adds them, so every product, command and cycle is as before (Servo chapter, PI filter). On that RTL, with seed 1 in the simulator, ``make test`` passed the thirteen servo benches, ``tb_pps_servo``, ``tb_pps_edges_2``, ``tb_pps_edges_4`` and ``tb_collide_guard``. ``tb_servo_target`` again had 1,000 of 1,000 exchanges within ±16 ns (99th percentile 5.75 ns, worst 6.00 ns), and every servo command agreed with the double-precision model. ``make test TESTS=tb_pps_loop SIMS=simulator`` passed its 4 simulated seconds with 38 checks in 602 s of processor time, with every measurement and command equal to the servo model and the same time errors as before (+1.292 ns to +1.492 ns at the settled edges). ``make mutants MUTANT_UNIT=fz_servo`` killed rows 34 to 37 in 193 s of processor time. The servo benches were not run in Verilator on that RTL, and ``tb_pps_loop`` was not run in Verilator.
 
 Software slews
 --------------
