@@ -1198,6 +1198,8 @@ Each new check was shown to fail once in the simulator on a copy of the bench wi
 
 In the simulator, ``make test TESTS="tb_collide tb_collide_buffer tb_collide_guard" SIMS=simulator`` with seed 1 passed ``tb_collide`` with 3,031 checks in 19.4 s of processor time (eight ports, against 20 s before these cases) and ``tb_collide_guard`` with 22 checks in 6.0 s, and ``tb_collide_buffer`` failed as described above, the three together in 29 s, before the generator's change. ``tb_collide`` also passed with seed 2 and ``tb_collide_guard`` with seeds 2 and 3. Their first shared build of the one-port block stopped in Verilator's front end on a queue element passed to a task by reference, which was mended, and a front-end run by hand (``--lint-only`` with the build's options on the shared file list) then passed. In a run of ``.ci/run`` after the generator's change, ``tb_collide`` (3,031 checks) and ``tb_collide_buffer`` (336 checks) passed in Verilator on the one-port block, and ``tb_collide_guard`` failed there (below).
 
+The generator's bypass word later came to load only in a cycle in which a write meets the read of its word, which leaves the frame's data unchanged. On that RTL, with seed 1 in the simulator, ``tb_collide`` passed with 3,031 checks and ``tb_collide_buffer`` with 336, and ``make formal FORMAL_ONLY='fz_msg_gen__*'`` proved the generator's three properties in 102 s of processor time. A scratch copy of the generator whose bypass word never took the meeting write failed ``tb_collide_buffer`` on the word written four cycles after the first beat. The two benches were not run in Verilator on that RTL.
+
 ``tb_collide_guard`` first failed in Verilator with seed 1 (``make test TESTS=tb_collide_guard SIMS=verilator``). The check of the software slew's execution expected cycle 5,275 and found 5,276, and the run stopped there. Both simulators saw the measurement handed over in cycle 5,264, so the bench's sampling at the clock edge was not the cause. The bench writes TB_COMMAND by forcing a request register of its own onto the AXI4-Lite pins, and that register had no initial value. The simulator started it unknown, and the slave took the unknown valid bits as low. Verilator started it from random state, which with seed 1 set ``awvalid``, ``arvalid`` and ``rready`` with unmapped addresses. The slave therefore held a stray write address from the force on and paired the TB_COMMAND data with it, and a read was taken every three cycles. One of these reads executed in cycle t + 11, when the write was first held, so the write executed in t + 12. The block followed the Registers chapter (Bus interface) in both, and the fault was the bench's. The request now starts at zero. A trace of the pins from cycle t + 9 to t + 14 was then the same in both simulators, and the bench passed with seeds 1, 2 and 3 in both (``make test TESTS=tb_collide_guard SEEDS="1 2 3"``), 22 checks each. Copies of the bench that expected the execution in cycle t + 10 or t + 12 failed that check with seed 1 in the simulator, and so did a copy that forced the request with ``arvalid`` and ``rready`` set, with the cycles that Verilator had shown. None of these copies is part of the project.
 
 Peer delay tests

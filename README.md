@@ -113,7 +113,8 @@ figures are pre-layout, at the ASAP7 slow corner. The test, coverage, formal and
 from the last CI run, on the final RTL before the bench fix of `tb_collide_guard` (verification chapter, Results).
 After those runs the servo's gain products were split over two cycles, with the same values in the
 same cycles (verification chapter, Servo modes). The synthesis row comes from the RTL with that
-change, and "the final RTL" in the other rows means the RTL before it.
+change, and "the final RTL" in the other rows means the RTL before it. The load condition that
+the generator's bypass word took after that was not synthesized.
 
 | target | requirement | measured | make target |
 |---|---|---|---|
