@@ -1198,6 +1198,8 @@ Each new check was shown to fail once in the simulator on a copy of the bench wi
 
 In the simulator, ``make test TESTS="tb_collide tb_collide_buffer tb_collide_guard" SIMS=simulator`` with seed 1 passed ``tb_collide`` with 3,031 checks in 19.4 s of processor time (eight ports, against 20 s before these cases) and ``tb_collide_guard`` with 22 checks in 6.0 s, and ``tb_collide_buffer`` failed as described above, the three together in 29 s, before the generator's change. ``tb_collide`` also passed with seed 2 and ``tb_collide_guard`` with seeds 2 and 3. Their first shared build of the one-port block stopped in Verilator's front end on a queue element passed to a task by reference, which was mended, and a front-end run by hand (``--lint-only`` with the build's options on the shared file list) then passed. In a run of ``.ci/run`` after the generator's change, ``tb_collide`` (3,031 checks) and ``tb_collide_buffer`` (336 checks) passed in Verilator on the one-port block, and ``tb_collide_guard`` failed there (below).
 
+The generator's bypass word later came to load only in a cycle in which a write meets the read of its word, which leaves the frame's data unchanged. On that RTL, with seed 1 in the simulator, ``tb_collide`` passed with 3,031 checks and ``tb_collide_buffer`` with 336, and ``make formal FORMAL_ONLY='fz_msg_gen__*'`` proved the generator's three properties in 102 s of processor time. A scratch copy of the generator whose bypass word never took the meeting write failed ``tb_collide_buffer`` on the word written four cycles after the first beat. The two benches were not run in Verilator on that RTL.
+
 ``tb_collide_guard`` first failed in Verilator with seed 1 (``make test TESTS=tb_collide_guard SIMS=verilator``). The check of the software slew's execution expected cycle 5,275 and found 5,276, and the run stopped there. Both simulators saw the measurement handed over in cycle 5,264, so the bench's sampling at the clock edge was not the cause. The bench writes TB_COMMAND by forcing a request register of its own onto the AXI4-Lite pins, and that register had no initial value. The simulator started it unknown, and the slave took the unknown valid bits as low. Verilator started it from random state, which with seed 1 set ``awvalid``, ``arvalid`` and ``rready`` with unmapped addresses. The slave therefore held a stray write address from the force on and paired the TB_COMMAND data with it, and a read was taken every three cycles. One of these reads executed in cycle t + 11, when the write was first held, so the write executed in t + 12. The block followed the Registers chapter (Bus interface) in both, and the fault was the bench's. The request now starts at zero. A trace of the pins from cycle t + 9 to t + 14 was then the same in both simulators, and the bench passed with seeds 1, 2 and 3 in both (``make test TESTS=tb_collide_guard SEEDS="1 2 3"``), 22 checks each. Copies of the bench that expected the execution in cycle t + 10 or t + 12 failed that check with seed 1 in the simulator, and so did a copy that forced the request with ``arvalid`` and ``rready`` set, with the cycles that Verilator had shown. None of these copies is part of the project.
 
 Peer delay tests
@@ -1268,6 +1270,8 @@ The master is placed behind the time base on seeds 2, 3, 6, 7 and so on. It is p
 Cases 4 and 6 passed for seeds 1 to 3 in the simulator (``make test TESTS="tb_servo_modes_4 tb_servo_modes_6" SIMS=simulator SEEDS="1 2 3"``). In Verilator on the one-port block, from a copy of their file lists with ``// block verilator: rtl/fz_ports1.f``, case 4 passed for seeds 1 to 3 and case 6 for seeds 1 and 2. Case 6 failed on seed 3 there, with 31 rejects after the jump back where 32 are expected, while the model agreed with every command. The measurement just before that jump was a gate reject of its own, so the run of W rejects that clears the window began one measurement early. The check does not yet count such a reject. The two cases have not yet been run in Verilator on the default block. Before the changes above, seeds 2 and 3 of case 6 also failed in the simulator.
 
 In the simulator (``make test TESTS=tb_servo_modes_5 SIMS=simulator``, 1,219,585 checks passed), the model's first decisions after the jumps aimed at −1,500 ns, 1,050 ns and −950 ns were a slew on −1,499.3 ns, a slew on 1,049.9 ns and a PI update on −948.5 ns, none of them fresh, and the servo's commands agreed. So case 5 meets both sides of the slew threshold on decisions that are not the first after a window clear, and no further case is needed for that rule.
+
+The servo's gain products were later split over two cycles. The decision cycle forms the products of the error's two halves with the bytes of kp and ki from the time base's configuration, and the multiply cycle adds them, so every product, command and cycle is as before (Servo chapter, PI filter). On that RTL, with seed 1 in the simulator, ``make test`` passed the thirteen servo benches, ``tb_pps_servo``, ``tb_pps_edges_2``, ``tb_pps_edges_4`` and ``tb_collide_guard``. ``tb_servo_target`` again had 1,000 of 1,000 exchanges within ±16 ns (99th percentile 5.75 ns, worst 6.00 ns), and every servo command agreed with the double-precision model. ``make test TESTS=tb_pps_loop SIMS=simulator`` passed its 4 simulated seconds with 38 checks in 602 s of processor time, with every measurement and command equal to the servo model and the same time errors as before (+1.292 ns to +1.492 ns at the settled edges). ``make mutants MUTANT_UNIT=fz_servo`` killed rows 34 to 37 in 193 s of processor time. The servo benches were not run in Verilator on that RTL, and ``tb_pps_loop`` was not run in Verilator.
 
 Software slews
 --------------
