@@ -28,6 +28,10 @@ SLANG_LINT = $(SLANG) -q --error-limit 50 -f $(SLANG_WAIVERS)
 VERILATOR_JOBS ?= $(shell nproc)
 VERILATOR_BUILDS ?=
 
+# a build's object files and generated C++ are deleted once its binary is linked, which keeps a shared
+# build of the block at its binary instead of several hundred megabytes; set to 1 to keep them
+VERILATOR_KEEP_OBJECTS ?=
+
 # every build compiles the same runtime library, which a compiler cache in the build folder
 # then compiles only once
 OBJCACHE := $(if $(shell command -v ccache 2> /dev/null),ccache)
@@ -120,7 +124,8 @@ lint-unit:
 
 test:
 	@$(PYTHON) scripts/run_tests.py --build $(BUILD)/test --seeds "$(SEEDS)" --tests "$(TESTS)" \
-	  --sims "$(SIMS)" --jobs $(TEST_JOBS) --build-jobs $(VERILATOR_JOBS) $(if $(VERILATOR_BUILDS),--builds $(VERILATOR_BUILDS)) --timeout $(TEST_TIMEOUT) --known $(KNOWN_ISSUES) \
+	  --sims "$(SIMS)" --jobs $(TEST_JOBS) --build-jobs $(VERILATOR_JOBS) $(if $(VERILATOR_BUILDS),--builds $(VERILATOR_BUILDS)) \
+	  $(if $(VERILATOR_KEEP_OBJECTS),--keep-objects) --timeout $(TEST_TIMEOUT) --known $(KNOWN_ISSUES) \
 	  --build-timeout $(BUILD_TIMEOUT) $(if $(ALL_SIMS),--all-sims) $(if $(LONG),--long) $(if $(FULL),--full) \
 	  $(if $(SHORTENED),--shortened) --sim '$(VERILATOR_SIM)' --sim '$(SIMULATOR_RUN)' --shared '$(VERILATOR_SHARED)'
 

@@ -26,6 +26,7 @@ import hashlib
 import os
 import re
 import shlex
+import shutil
 import signal
 import subprocess
 import sys
@@ -333,6 +334,21 @@ def write_group(folder, key, benches, sim_name):
     return flist, digest.hexdigest()
 
 
+def drop_objects(folder, binary, args):
+    """Deletes what a build left in its obj folder but the linked binary, unless --keep-objects."""
+    objects = os.path.join(folder, 'obj')
+    if args.keep_objects or not os.path.isfile(os.path.join(objects, binary)):
+        return
+    for entry in os.listdir(objects):
+        if entry == binary:
+            continue
+        path = os.path.join(objects, entry)
+        if os.path.isdir(path) and not os.path.islink(path):
+            shutil.rmtree(path)
+        else:
+            os.remove(path)
+
+
 def build_group(sim, key, members, jobs, args):
     """Builds one shared group unless its stamp holds the digest of its inputs; notes the folder or
     the failure of each member."""
@@ -357,6 +373,7 @@ def build_group(sim, key, members, jobs, args):
               f"{cpu:.0f} s of cpu on {jobs} jobs", flush=True)
         with open(stamp, 'w') as out:
             out.write(digest)
+        drop_objects(folder, 'Vtb_shared', args)
     for bench in members:
         sim['folders'][bench['name']] = folder
 
@@ -389,6 +406,7 @@ def build_bench(sim, bench, jobs, seed, args):
         TIGHT.append(f"build {bench['name']} took {seconds:.0f} s of its {args.build_timeout} s limit")
     if rc == 0:
         open(stamp, 'w').close()
+        drop_objects(folder, 'V' + bench['top'], args)
         print(f"built {bench['name']} for {sim['name']} in {seconds:.0f} s, {cpu:.0f} s of cpu", flush=True)
 
 
@@ -489,6 +507,8 @@ def main():
     parser.add_argument('--builds', type=int, default=0, help='most builds at once, 0 for no limit')
     parser.add_argument('--timeout', type=int, default=300)
     parser.add_argument('--build-timeout', type=int, default=600)
+    parser.add_argument('--keep-objects', action='store_true',
+                        help='keep the object files of a Verilator build after its binary is linked')
     parser.add_argument('--all-sims', action='store_true',
                         help='run every bench in every simulator, ignoring its sims directive')
     parser.add_argument('--long', action='store_true', help='include benches marked long')
