@@ -94,15 +94,32 @@ ci:
 	grep -E '^[0-9]+ passed, [0-9]+ failed$$' $(BUILD)/ci-test.log | tail -n 1 | grep . || echo "0 passed, 1 failed"; \
 	exit $$status
 
+# the checks run side by side, the Verilator lint of the default build first since it takes longest;
+# each check's output is printed whole when it ends
+LINT_JOBS ?= $(shell nproc)
+LINT_VERILATOR := $(addprefix lint-verilator-,$(BUILDS))
+LINT_SLANG := $(addprefix lint-slang-,$(BUILDS))
+LINT_CHECKS := $(LINT_VERILATOR) $(LINT_SLANG) lint-format
+
 lint:
-	@status=0; \
-	for build in $(BUILDS); do \
-	  echo "lint: verilator $$build"; \
-	  $(VERILATOR_LINT) -f rtl/$$build.f --top-module $(TOP) || status=1; \
-	  echo "lint: slang $$build"; \
-	  $(SLANG_LINT) -f rtl/$$build.f --top $(TOP) || status=1; \
-	done; \
-	echo "lint: format"; \
+	@$(MAKE) --no-print-directory --keep-going --output-sync=target -j $(LINT_JOBS) $(LINT_CHECKS); \
+	status=$$?; \
+	if [ $$status = 0 ]; then echo "lint passed"; else echo "lint FAILED"; fi; \
+	exit $$status
+
+.PHONY: $(LINT_CHECKS)
+
+$(LINT_VERILATOR): lint-verilator-%:
+	@echo "lint: verilator $*"; \
+	$(VERILATOR_LINT) -f rtl/$*.f --top-module $(TOP)
+
+$(LINT_SLANG): lint-slang-%:
+	@echo "lint: slang $*"; \
+	$(SLANG_LINT) -f rtl/$*.f --top $(TOP)
+
+lint-format:
+	@echo "lint: format"; \
+	status=0; \
 	if command -v $(VERIBLE_FORMAT) > /dev/null; then \
 	  for file in rtl/*.sv; do \
 	    $(VERIBLE_FORMAT) --verify $$file > /dev/null 2>&1 || { echo "lint: $$file is not formatted"; status=1; }; \
@@ -110,7 +127,6 @@ lint:
 	else \
 	  echo "lint: $(VERIBLE_FORMAT) not found"; status=1; \
 	fi; \
-	if [ $$status = 0 ]; then echo "lint passed"; else echo "lint FAILED"; fi; \
 	exit $$status
 
 # the packages that the unit's files name, fz_pkg first
