@@ -117,7 +117,7 @@ Running
 
 Every ``dv/top/tb_NAME.f`` and every ``dv/unit/<unit>/tb_NAME.f`` is a test of ``make test`` (``make test TESTS=tb_NAME SEEDS="1 2"`` runs one), and every test runs in both simulators. The simulator named in ``tools/`` compiles each test on its own, and so does Verilator for the unit tests and ``tb_env``. Verilator builds the other top-level tests together. The tests that include the harness and take the same block file list and build parameters share one binary, which holds a single instance of the block under a generated wrapper (``tb_shared``) and every test module beside it. ``+test=NAME`` picks the module that runs, and the others keep their clocks still. The build parameters are the ones that the harness declares (``NUM_PORTS``, ``USE_TC``, ``USE_P2P``, ``USE_IPV6`` and ``RESET_DRAIN_CYCLES``). A test that defines one of the harness's macros (``FZ_NUM_PORTS`` and the like) before the include, or whose file list carries ``-G`` lines (``-f rtl/fz_lean.f`` for the lean build), joins the shared build of those parameters. Five shared builds result: the default block, the lean block and the blocks of one, two and four ports. A test module that Verilator cannot compile stops the whole shared build it belongs to. A shared build is made again only when a file under ``rtl/`` or ``dv/`` has changed.
 
-Builds and runs share a budget of ``TEST_JOBS`` cores. It defaults to ``nproc``, which follows the processor affinity, so ``taskset -c 0,1 make test`` works on two. A run is one process and holds one core. A build holds the cores it compiles on, at most ``VERILATOR_JOBS``, and ``VERILATOR_BUILDS=1`` allows one build at a time on a host short of memory. The work that leads to the longest time limit goes first. Every build compiles the same Verilator runtime library, which ``ccache`` (when installed) keeps in ``build/ccache`` and compiles once. The runner writes the wall and processor seconds of every build and run to ``build/test/times.tsv`` and prints the processor seconds of each simulator's builds and runs, which stay meaningful on a loaded host.
+Builds and runs share a budget of ``TEST_JOBS`` cores. It defaults to ``nproc``, which follows the processor affinity, so ``taskset -c 0,1 make test`` works on two. A run is one process and holds one core. A build holds the cores it compiles on, at most ``VERILATOR_JOBS``, and ``VERILATOR_BUILDS=1`` allows one build at a time on a host short of memory. The work that leads to the longest time limit goes first. Every build compiles the same Verilator runtime library, which ``ccache`` (when installed) keeps in ``build/ccache`` and compiles once. The runner writes the wall and processor seconds of every build and run to ``build/test/times.tsv`` and prints the processor seconds of each simulator's builds and runs, which stay meaningful on a loaded host. A Verilator build keeps only its binary. Once the binary is linked, the runner deletes the generated C++, the objects and the precompiled headers in the build's ``obj`` folder, which come to several hundred megabytes for a shared build of the block, and ``VERILATOR_KEEP_OBJECTS=1`` keeps them.
 
 A test passes only when the simulation exits normally, reports no error and prints ``tb_NAME: N checks passed`` with N above zero, within its wall-clock limit. The testbench runs the pcap check itself before it prints its result, so a bad report fails the test. Packet captures go to ``build/top/<simulator>/tb_NAME.seedN`` unless ``+outdir=DIR`` is given. A failing test that ``dv/known_issues.txt`` lists, for one simulator or for both, is reported as a known issue with the reason written there and is not counted as a failure. Any other failure fails ``make test``.
 
@@ -264,16 +264,18 @@ The five negative path delay benches (``tb_corner_negative``, ``tb_corner_negati
      - one port, whole stimulus
      - eight ports, whole stimulus
 
-``make coverage-full`` runs the benches that a line shortens in Verilator, in full and on their own block, into ``build/full``, and compares the two sets of runs, each merged with the other Verilator runs of ``make test`` (which must have run). It writes the line, branch and cover points that only one of the two sets hits to ``build/full/compare.txt``. It has not been run. It needs the Verilator runs of ``make test`` first, which took 20,281 s of processor time in runs and 5,163 s in builds in the run described under Results, and its own full runs need the shared Verilator build of the default block, which did not finish in the ``make regress`` run described under Running. The points that only the full Verilator runs hit are therefore not known, and ``make coverage`` has not yet judged a CI run with the shortened benches in place.
+``make coverage-full`` runs the benches that a line shortens in Verilator, in full and on their own block, into ``build/full``, and compares the two sets of runs, each merged with the other Verilator runs of ``make test`` (which must have run). It writes the line, branch and cover points that only one of the two sets hits to ``build/full/compare.txt``. It has not been run. It needs the Verilator runs of ``make test`` first, which took 20,281 s of processor time in runs and 5,163 s in builds in the run described under Results, and its own full runs need the shared Verilator build of the default block, which did not finish in the ``make regress`` run described under Running. The points that only the full Verilator runs hit are therefore not known. ``make coverage`` has judged the shortened runs together with the other Verilator runs of ``make test`` and passed, in the run given under Results and in the one described under CI.
 
 CI
 ~~
 
-``make ci`` runs ``make lint`` (Verilator and slang on the five builds, and the format check), ``make test``, ``make elab`` (design rules of synthesis on the five builds), ``make coverage``, ``make formal`` and ``make mutants-ci``, each even after an earlier one has failed. It writes the wall and processor seconds of each step, counting every process that the step waited for, to ``build/ci-STEP.time``, prints them after the step and prints their sums before the tests' summary line ``N passed, M failed``. ``.ci/run`` installs the packages and runs ``make ci``.
+``make ci`` runs ``make lint`` (Verilator and slang on the five builds, and the format check, side by side on ``LINT_JOBS`` cores), ``make test``, ``make elab`` (design rules of synthesis on the five builds), ``make coverage``, ``make formal`` and ``make mutants-ci``, each even after an earlier one has failed. It writes the wall and processor seconds of each step, counting every process that the step waited for, to ``build/ci-STEP.time``, prints them after the step and prints their sums before the tests' summary line ``N passed, M failed``. ``.ci/run`` installs the packages and runs ``make ci``.
 
 CI has a hard limit of 120 minutes, and a CI machine may have two cores. ``make ci`` must therefore spend at most about 7,200 processor seconds on the eight-core host and end within 90 minutes on two cores (``taskset -c 0,1 .ci/run``).
 
-The budget was worked on twice. The first attempt made the post-reset drain window a parameter, ran the servo benches on the one-port block in Verilator, shortened ``tb_servo_target`` there and gave each block file list one shared Verilator build. A clean ``.ci/run`` on the eight-core host after it spent 11,552 s of processor time in 2,480 s of wall time. The second attempt measured the compiler cache, Verilator's inlining and build costs on a loaded host (Verilator builds), and tried the negative path delay benches on the one-port block, which lost coverage points and was taken back (Shortened Verilator runs). It changed nothing that CI runs. The run given under Results spent 11,748 s of processor time, with two more benches than the first, so the target is missed. Held to two cores, ``.ci/run`` took 96 minutes against the 90 of the target (Results).
+The budget was worked on three times. The first attempt made the post-reset drain window a parameter, ran the servo benches on the one-port block in Verilator, shortened ``tb_servo_target`` there and gave each block file list one shared Verilator build. A clean ``.ci/run`` on the eight-core host after it spent 11,552 s of processor time in 2,480 s of wall time. The second attempt measured the compiler cache, Verilator's inlining and build costs on a loaded host (Verilator builds), and tried the negative path delay benches on the one-port block, which lost coverage points and was taken back (Shortened Verilator runs). It changed nothing that CI runs. The run given under Results spent 11,748 s of processor time, with two more benches than the first, so the target is missed. Held to two cores, ``.ci/run`` took 96 minutes against the 90 of the target (Results).
+
+A third attempt made the disk use of CI small, after a CI run stopped when the host's disk filled while Verilator built the benches. Every Verilator build kept its objects then, and a CI build folder reached 4.6 GB, 4.1 GB of it Verilator's test builds. The runner now deletes them once a binary is linked (Running), and ``make lint`` runs its checks side by side. One whole ``make test`` held to two cores (``taskset -c 4,5``) then passed all 226 runs, and ``build/`` reached at most 0.91 GB, sampled every 10 s, of which 406 MB were the compiler cache and 483 MB Verilator's test builds. It held 569 MB at the end. The runner counted 9,867 s of processor time: 3,977 s in Verilator's builds (3,153 s of them in the five shared builds, each on two jobs), 3,126 s in Verilator's runs and 2,765 s in the simulator's runs, against 4,089 s, 3,150 s and 3,194 s in the run given under Results. The attempt changed nothing that a build compiles or a run simulates, so the difference comes from the host's load, and ``make ci`` stays over its target. ``make coverage`` on those runs passed with 1,027 of 1,042 line points (98.6 %), 1,281 of 1,310 branch points (97.8 %) and 321 of 321 cover points over 113 Verilator runs. Other work held the host and its memory, so that ``make test`` was made as eight invocations into one build folder: two for the simulator's runs (the first was stopped after 104 of its 113 runs, and the second ran the other nine), one for the unit tests and ``tb_env``, and one for the tests of each shared build, whose five builds were made one after another ahead of their runs by the runner's own build step. Its wall time therefore does not stand for CI's, and neither ``make ci`` nor ``.ci/run`` was run on this copy. Run one after the other on two cores that two simulator runs also used, ``make lint`` took 171 s of wall time and 96 s of processor time with its checks side by side, against 201 s and 101 s with one check after another.
 
 Post-reset drain window
 -----------------------
