@@ -126,7 +126,7 @@ from the last CI run, on the final RTL before the bench fix of `tb_collide_guard
 | coverage | 90 % of line points and 90 % of branch points of `rtl/`, every exclusion with its reason, every cover point of the test plan hit | 1,027 of 1,042 line points (98.6 %) and 1,281 of 1,310 branch points (97.8 %) over the 112 Verilator runs of the CI run, 9 points excluded for 2 reasons, 321 of 321 cover points hit | `make coverage` |
 | formal proofs | each property proved, or bounded with its depth stated | 31 proved, 3 bounded (depths 24, 28 and 30), none failed, 575 s of processor time | `make formal` |
 | mutants | 30 or more drawn rows killed, at most two waived | 36 of 37 rows killed (four of them in the servo), row 22 survives and is waived as proved equivalent, 797 s of processor time | `make mutants-ci` |
-| CI time on eight cores | about 7,200 processor seconds for `make ci` | missed: `make ci` spent 11,925 s of processor time and 2,902 s of wall time on six cores of the host, shared with two layouts and equivalence runs: lint 97 s, test 10,445 s (Verilator builds 4,089 s, Verilator runs 3,150 s, simulator runs 3,194 s), formal 575 s, mutants 797 s. Since then the runner deletes a Verilator build's objects once its binary is linked. One `make test` held to two cores kept `build/` under 0.91 GB, where a CI build folder had reached 4.6 GB (4.1 GB of it Verilator's builds), and counted 9,867 s of processor time, made in eight invocations on a host shared with other work (verification chapter, CI) | `.ci/run`, `make test` |
+| CI time on eight cores | about 7,200 processor seconds for `make ci` | missed: `make ci` spent 11,925 s of processor time and 2,902 s of wall time on six cores of the host, shared with two layouts and equivalence runs: lint 97 s, test 10,445 s (Verilator builds 4,089 s, Verilator runs 3,150 s, simulator runs 3,194 s), formal 575 s, mutants 797 s. Since then the runner deletes a Verilator build's objects once its binary is linked. One `make test` held to two cores took `build/` to at most 0.91 GB (sampled every 10 s), where a CI build folder had reached 4.6 GB (4.1 GB of it Verilator's builds), and counted 9,867 s of processor time, made in eight invocations on a host shared with other work (verification chapter, CI) | `.ci/run`, `make test` |
 | CI time on two cores | `.ci/run` within 90 minutes | missed in the last run held to two cores, on an earlier copy with 108 benches and 33 mutant rows: 5,781 s (96 minutes) of wall time and 10,953 s of processor time. The copy with 113 benches and 37 rows has not been run on two cores | `taskset -c 0,1 .ci/run` |
 | every bench in full in both simulators | passes | not met: 137 passed and 77 failed. All 107 benches passed in the simulator. In Verilator 30 passed, 76 did not run because the shared build of the default block was stopped unfinished to leave the host memory for the layout, and `tb_pps_loop` reached its wall-clock limit of 5,400 s after 3,151 s of processor time (verification chapter, Running) | `make regress` |
 | layout of the whole block | every net routed, no DRC violation, no negative setup or hold slack at WC and BC | met at eight, four and two ports (Layout). Eight ports: 1,166,492 cells, 53.8 % utilization, setup +252.5 ps (WC) and +917.9 ps (BC), hold +18.8 ps (WC) and +8.2 ps (BC), 0 DRC violations, 0 unrouted nets, on the RTL before the generator's transmit-buffer change. Two ports on the final RTL: 488,240 cells, setup +616.6 ps and +1,136.5 ps, hold +19.6 ps and +5.8 ps, 0 and 0 | `make pnr-synth pnr-layout PNR_BUILD=fz`, `PNR_BUILD=fz_ports2` |
