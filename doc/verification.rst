@@ -42,6 +42,9 @@ The environment is split into packages so that other testbenches (the servo targ
    * - ``fz_axil_host``
      - ``fz_env_pkg``
      - AXI4-Lite host with a queue of reads and writes, a response timeout and tagged results
+   * - ``fz_axil_checker``
+     - ``fz_env_pkg``
+     - AXI4-Lite protocol checker of the register port, both sides (see Invariants)
    * - ``fz_time_history``, ``fz_pps_source``
      - ``fz_env_pkg``
      - record of the time bus at the time unit's output, and a 1PPS source with jitter and glitches ahead of the edge
@@ -67,7 +70,7 @@ The environment is split into packages so that other testbenches (the servo targ
      - ``fz_regmap_pkg``
      - writes a configuration structure through the register map, the servo registers of a time base on request (``servo``), reads every counter, and gives the configuration that holds after reset
 
-The testbench module includes ``fz_tb_harness.svh``, which declares the signals, instantiates the block, runs the cycle loop and gives the tasks ``run_edges`` and ``run_until_idle``, both under a cycle watchdog that ends the run with ``$fatal``. Cycles are counted as the specification counts them: cycle 0 follows the last edge that samples reset low, and the value of a signal in cycle n is the one the block samples, or the testbench reads, at the edge that ends that cycle.
+The testbench module includes ``fz_tb_harness.svh``, which declares the signals, instantiates the block, runs the cycle loop, holds the register port's protocol checker and gives the tasks ``run_edges`` and ``run_until_idle``, both under a cycle watchdog that ends the run with ``$fatal``. Cycles are counted as the specification counts them: cycle 0 follows the last edge that samples reset low, and the value of a signal in cycle n is the one the block samples, or the testbench reads, at the edge that ends that cycle.
 
 The master test writes its slave link partner (Delay_Req only) inline. A host that services the software queue, and finds the record that holds a given frame, is written in ``tb_swq_host.svh``, which ``tb_swq`` and the other tests that read the queue include. Set-up, frame and register helpers used by several tests are in ``fz_tb_tasks.svh`` (start of the block, common configuration, FCS handling, expected residence time, the generator's Follow_Up descriptor and register reads). Tests that run slave exchanges against a partner master also include ``fz_tb_exchange.svh``, in which the master answers each Delay_Req and the exchange for the model is built from the master's messages and the predicted timestamps. The peer-delay tests include ``fz_tb_peer.svh``, which stops the requesters, reads the counters and checks each port's peer-delay discard counters against its requester model. These files use the configuration, models and writer that the test declares ahead of the include. The servo's NumPy model is run by the servo testbench and is described under Targets and the servo model.
 
@@ -106,6 +109,10 @@ Invariants
      - the environment, at the end of every top-level test, pairs each frame on ``o_mac_rx`` and ``o_pcs_tx`` with the input frame 12 cycles earlier, and for every whole frame (terminated, at least 64 octets, no error character) that the model edits as transparent it requires the output to equal the model's frame byte for byte (correctionField less the ingress count on receive, plus the egress count on transmit, the UDP checksum and the FCS as the Edit engine chapter gives). On transmit an FCS that is exactly inverted is also accepted while a drain window may be open. A Sync of a P2P time base is left out on receive, because the link delay it loses is not observed at the boundary. Runts and frames with error characters are left to ``tb_runts``, which compares every word with the edit engine's rules for short frames and request sets. A whole frame that the test's model finds refused a request set must instead leave unedited with its FCS inverted. ``check_residence`` in the transparent clock test also compares each copy with the frame that entered, with correctionField gaining the egress count less the ingress count computed from the time formula (not from the bus), plus both latencies and the asymmetry.
    * - No malformed frame alters any state but its drop counter.
      - the drop test reads every counter, checks that the shim passes the frame unchanged, and sends after a malformed event message a good one with the same store key, which must not be refused as a duplicate. It then sends each malformed kind once more, alone, through ``check_malformed`` of ``fz_tb_state.svh``, which reads every port and global counter and DRAIN_STATUS, IRQ_STATUS, TB_STATUS and SWQ_STATUS before and after the frame and requires every register but the model's drop counter to keep its value and that counter to gain one. The registers read include STORE_OCCUPANCY of every bank, so the store's occupancy is compared as well.
+   * - The register port keeps the AXI4-Lite rules on both sides.
+     - ``fz_axil_checker``, which the harness gives every test that includes it, samples the port at every clock edge at which ``i_rst_n`` is high, whoever drives the requests (the host, or a test that forces its own). The bench's side (master) must keep ``awvalid``, ``wvalid``, ``arvalid``, ``bready`` and ``rready`` known, the address, data and strobe known while their valid is high, and every valid high with its payload unchanged until its handshake. The block's side (slave) must keep its readies, ``bvalid`` and ``rvalid`` known and the response and read data known and unchanged while their valid waits. It may answer only a write whose address and data were both taken at an earlier edge, or a read whose address was, oldest first, and only with OKAY or SLVERR (Registers chapter, Bus interface). A violation is reported with ``$error``, which fails the test, and at the end the checker prints the writes and reads it saw answered. A reset empties its state, since an address or data held at reset is discarded. Verilator is two-state, so the rules on unknown values act only in the simulator, which is also the one that takes an unknown valid as low without a warning.
+
+Each rule was made to fire once in the simulator on a scratch bench of the one-port block that is not kept in the project. It forced the request or the block's outputs in seventeen cases: an unknown ``arvalid`` and ``rready``, an unknown address, data and strobe, a read withdrawn and a write address changed before their ready, an unknown ``rvalid`` and ``awready``, an unknown ``rresp`` and ``rdata``, a read response withdrawn and a write response changed before their ready, a read response with no read, a write response after the address but before the data, and the codes 01 and 11. Every case failed the run with the rule it aimed at, and the same bench without a forced case passed with no violation.
 
 Packet captures
 ===============

@@ -581,6 +581,142 @@ package fz_env_pkg;
     endfunction
   endclass
 
+  // AXI4-Lite rules of the register port, both sides: the host's requests (master) and the
+  // block's readies and responses (slave), sampled at every clock edge
+
+  localparam logic [1:0] AXIL_OKAY = 2'b00;
+  localparam logic [1:0] AXIL_SLVERR = 2'b10;
+
+  class fz_axil_checker;
+    string name;
+    int print_limit = 20;
+    int violations;
+    longint unsigned writes;
+    longint unsigned reads;
+    longint unsigned edges;
+    longint unsigned cycle;
+    bit running;
+    fz_axil_req_t last_req;
+    fz_axil_rsp_t last_rsp;
+    logic [15:0] write_addresses[$];
+    int write_data;
+    logic [15:0] writes_open[$];
+    logic [15:0] reads_open[$];
+
+    function new(string name);
+      this.name = name;
+    endfunction
+
+    function void fail(string side, string rule);
+      violations++;
+      if (violations <= print_limit) $error("%s: axi4-lite %s broke the rule: %s, cycle %0d", name, side, rule, cycle);
+    endfunction
+
+    function bit legal_resp(logic [1:0] resp);
+      return resp === AXIL_OKAY || resp === AXIL_SLVERR;
+    endfunction
+
+    // a reset drops every request held or answered, and the next edge starts afresh
+    function void sample(logic rst_n, fz_axil_req_t req, fz_axil_rsp_t rsp);
+      edges++;
+      if (rst_n !== 1'b1) begin
+        running = 0;
+        cycle = 0;
+        write_addresses.delete();
+        write_data = 0;
+        writes_open.delete();
+        reads_open.delete();
+        return;
+      end
+
+      // valid and ready known
+      if ($isunknown({req.awvalid, req.wvalid, req.bready, req.arvalid, req.rready}))
+        fail("master", $sformatf("valid or ready unknown (awvalid %b wvalid %b bready %b arvalid %b rready %b)",
+                                 req.awvalid, req.wvalid, req.bready, req.arvalid, req.rready));
+      if ($isunknown({rsp.awready, rsp.wready, rsp.bvalid, rsp.arready, rsp.rvalid}))
+        fail("slave", $sformatf("valid or ready unknown (awready %b wready %b bvalid %b arready %b rvalid %b)",
+                                rsp.awready, rsp.wready, rsp.bvalid, rsp.arready, rsp.rvalid));
+
+      // payload known while valid
+      if (req.awvalid === 1'b1 && $isunknown(req.awaddr))
+        fail("master", $sformatf("awaddr %h unknown while awvalid", req.awaddr));
+      if (req.wvalid === 1'b1 && $isunknown({req.wdata, req.wstrb}))
+        fail("master", $sformatf("wdata %h or wstrb %b unknown while wvalid", req.wdata, req.wstrb));
+      if (req.arvalid === 1'b1 && $isunknown(req.araddr))
+        fail("master", $sformatf("araddr %h unknown while arvalid", req.araddr));
+      if (rsp.bvalid === 1'b1 && $isunknown(rsp.bresp))
+        fail("slave", $sformatf("bresp %b unknown while bvalid", rsp.bresp));
+      if (rsp.rvalid === 1'b1 && $isunknown({rsp.rdata, rsp.rresp}))
+        fail("slave", $sformatf("rdata %h or rresp %b unknown while rvalid", rsp.rdata, rsp.rresp));
+
+      // a valid stays high, its payload unchanged, until its handshake
+      if (running) begin
+        if (last_req.awvalid === 1'b1 && last_rsp.awready !== 1'b1 &&
+            (req.awvalid !== 1'b1 || req.awaddr !== last_req.awaddr))
+          fail("master", $sformatf("write address %h dropped or changed to %h (awvalid %b) before awready",
+                                   last_req.awaddr, req.awaddr, req.awvalid));
+        if (last_req.wvalid === 1'b1 && last_rsp.wready !== 1'b1 &&
+            (req.wvalid !== 1'b1 || req.wdata !== last_req.wdata || req.wstrb !== last_req.wstrb))
+          fail("master", $sformatf("write data %h/%b dropped or changed to %h/%b (wvalid %b) before wready",
+                                   last_req.wdata, last_req.wstrb, req.wdata, req.wstrb, req.wvalid));
+        if (last_req.arvalid === 1'b1 && last_rsp.arready !== 1'b1 &&
+            (req.arvalid !== 1'b1 || req.araddr !== last_req.araddr))
+          fail("master", $sformatf("read address %h dropped or changed to %h (arvalid %b) before arready",
+                                   last_req.araddr, req.araddr, req.arvalid));
+        if (last_rsp.bvalid === 1'b1 && last_req.bready !== 1'b1 &&
+            (rsp.bvalid !== 1'b1 || rsp.bresp !== last_rsp.bresp))
+          fail("slave", $sformatf("write response %b dropped or changed to %b (bvalid %b) before bready",
+                                  last_rsp.bresp, rsp.bresp, rsp.bvalid));
+        if (last_rsp.rvalid === 1'b1 && last_req.rready !== 1'b1 &&
+            (rsp.rvalid !== 1'b1 || rsp.rdata !== last_rsp.rdata || rsp.rresp !== last_rsp.rresp))
+          fail("slave", $sformatf("read response %h/%b dropped or changed to %h/%b (rvalid %b) before rready",
+                                  last_rsp.rdata, last_rsp.rresp, rsp.rdata, rsp.rresp, rsp.rvalid));
+      end
+
+      // Responses are matched against requests taken at earlier edges, so the handshakes of this
+      // edge are recorded only after the responses have been judged.
+      if (rsp.bvalid === 1'b1) begin
+        if (writes_open.size() == 0)
+          fail("slave", $sformatf("write response %b with no write whose address and data were both taken", rsp.bresp));
+        else if (!legal_resp(rsp.bresp))
+          fail("slave", $sformatf("write response %b to %h is neither OKAY nor SLVERR", rsp.bresp, writes_open[0]));
+        if (req.bready === 1'b1 && writes_open.size() != 0) begin
+          void'(writes_open.pop_front());
+          writes++;
+        end
+      end
+      if (rsp.rvalid === 1'b1) begin
+        if (reads_open.size() == 0)
+          fail("slave", $sformatf("read response %h/%b with no read address taken", rsp.rdata, rsp.rresp));
+        else if (!legal_resp(rsp.rresp))
+          fail("slave", $sformatf("read response %b to %h is neither OKAY nor SLVERR", rsp.rresp, reads_open[0]));
+        if (req.rready === 1'b1 && reads_open.size() != 0) begin
+          void'(reads_open.pop_front());
+          reads++;
+        end
+      end
+
+      // handshakes of this edge
+      if (req.awvalid === 1'b1 && rsp.awready === 1'b1) write_addresses.push_back(req.awaddr);
+      if (req.wvalid === 1'b1 && rsp.wready === 1'b1) write_data++;
+      while (write_addresses.size() != 0 && write_data != 0) begin
+        writes_open.push_back(write_addresses.pop_front());
+        write_data--;
+      end
+      if (req.arvalid === 1'b1 && rsp.arready === 1'b1) reads_open.push_back(req.araddr);
+
+      last_req = req;
+      last_rsp = rsp;
+      running = 1;
+      cycle++;
+    endfunction
+
+    function void report();
+      $display("%s: axi4-lite checker saw %0d writes and %0d reads answered, %0d violations", name, writes, reads,
+               violations);
+    endfunction
+  endclass
+
   // time bus history, read at the phc boundary
 
   class fz_time_history;

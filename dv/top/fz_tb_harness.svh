@@ -84,6 +84,25 @@
   assign pps_out = tb_shared.pps_out;
 `endif
 
+  // The register port is held to the AXI4-Lite rules on both sides from the first edge. The
+  // simulator takes an unknown valid as low without a word, so a request left unset is caught here.
+  fz_axil_checker axil_checker = new("register port");
+
+  always @(posedge clk) begin
+    fz_axil_rsp_t axil_rsp;
+    axil_rsp.awready = axil_awready;
+    axil_rsp.wready = axil_wready;
+    axil_rsp.bvalid = axil_bvalid;
+    axil_rsp.bresp = axil_bresp;
+    axil_rsp.arready = axil_arready;
+    axil_rsp.rvalid = axil_rvalid;
+    axil_rsp.rdata = axil_rdata;
+    axil_rsp.rresp = axil_rresp;
+    axil_checker.sample(rst_n, axil_req, axil_rsp);
+  end
+
+  final if (axil_checker.edges != 0) axil_checker.report();
+
   fz_top_env env;
   fz_cover_pkg::fz_cover cover_points;
   bit env_running;
@@ -179,6 +198,7 @@
     simulator = "verilator";
 `endif
     seed = 1;
+    axil_checker.name = name;
     void'($value$plusargs("seed=%d", seed));
     // a build other than the default one writes to a folder of its own, so one test on two builds
     // never shares its output files
