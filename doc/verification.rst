@@ -72,7 +72,7 @@ The environment is split into packages so that other testbenches (the servo targ
 
 The testbench module includes ``fz_tb_harness.svh``, which declares the signals, instantiates the block, runs the cycle loop, holds the register port's protocol checker and gives the tasks ``run_edges`` and ``run_until_idle``, both under a cycle watchdog that ends the run with ``$fatal``. Cycles are counted as the specification counts them: cycle 0 follows the last edge that samples reset low, and the value of a signal in cycle n is the one the block samples, or the testbench reads, at the edge that ends that cycle.
 
-The master test writes its slave link partner (Delay_Req only) inline. A host that services the software queue, and finds the record that holds a given frame, is written in ``tb_swq_host.svh``, which ``tb_swq`` and the other tests that read the queue include. Set-up, frame and register helpers used by several tests are in ``fz_tb_tasks.svh`` (start of the block, common configuration, FCS handling, expected residence time, the generator's Follow_Up descriptor and register reads). Tests that run slave exchanges against a partner master also include ``fz_tb_exchange.svh``, in which the master answers each Delay_Req and the exchange for the model is built from the master's messages and the predicted timestamps. The peer-delay tests include ``fz_tb_peer.svh``, which stops the requesters, reads the counters and checks each port's peer-delay discard counters against its requester model. These files use the configuration, models and writer that the test declares ahead of the include. The servo's NumPy model is run by the servo testbench and is described under Targets and the servo model.
+The master test writes its slave link partner (Delay_Req only) inline. A host that services the software queue, and finds the record that holds a given frame, is written in ``tb_swq_host.svh``, which ``tb_swq`` and the other tests that read the queue include. Set-up, frame and register helpers used by several tests are in ``fz_tb_tasks.svh`` (start of the block, common configuration, FCS handling, expected residence time, the generator's Follow_Up descriptor and register reads). ``own_sync_frame`` in ``fz_top_env_pkg`` builds a context's own two-step Sync as the frame generator sends it, with its FCS, from the configuration, port, time base and sequenceId, for the tests that send the block's own Syncs from the MAC side (``tb_hold_room``, ``tb_exchange_late`` and ``tb_note_overflow``). Tests that run slave exchanges against a partner master also include ``fz_tb_exchange.svh``, in which the master answers each Delay_Req and the exchange for the model is built from the master's messages and the predicted timestamps. The peer-delay tests include ``fz_tb_peer.svh``, which stops the requesters, reads the counters and checks each port's peer-delay discard counters against its requester model. These files use the configuration, models and writer that the test declares ahead of the include. The servo's NumPy model is run by the servo testbench and is described under Targets and the servo model.
 
 Reference model
 ===============

@@ -792,4 +792,20 @@ package fz_top_env_pkg;
     endfunction
   endclass
 
+  // an own two-step Sync of one context as the frame generator builds it, FCS appended
+  function automatic fz_bytes_t own_sync_frame(const ref fz_cfg_t cfg, input int port, int tb,
+                                               logic [15:0] sequence_id);
+    fz_gen_desc_t desc = '0;
+    fz_bytes_t data;
+    desc.kind = GEN_SYNC;
+    desc.port = fz_port_t'(port);
+    desc.tb = fz_tb_t'(tb);
+    desc.sequence_id = sequence_id;
+    desc.two_step = 1;
+    desc.log_interval = cfg.ctx[port][tb].log_sync_interval;
+    data = gen_frame(cfg, desc);
+    append_fcs(data);
+    return data;
+  endfunction
+
 endpackage

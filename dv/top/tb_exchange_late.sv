@@ -76,20 +76,6 @@ module tb_exchange_late;
     cfg.ctx[SLAVE_PORT][TB].parent = {master.clock_id, master.port_num};
   endfunction
 
-  function automatic fz_bytes_t own_sync(logic [15:0] sequence_id);
-    fz_gen_desc_t desc = '0;
-    fz_bytes_t data;
-    desc.kind = GEN_SYNC;
-    desc.port = fz_port_t'(MASTER_PORT);
-    desc.tb = fz_tb_t'(MASTER_TB);
-    desc.sequence_id = sequence_id;
-    desc.two_step = 1;
-    desc.log_interval = cfg.ctx[MASTER_PORT][MASTER_TB].log_sync_interval;
-    data = gen_frame(cfg, desc);
-    append_fcs(data);
-    return data;
-  endfunction
-
   function automatic fz_bytes_t expected_delay_req(int seq_number);
     fz_gen_desc_t desc = '0;
     desc.kind = GEN_DELAY_REQ;
@@ -265,7 +251,8 @@ module tb_exchange_late;
 
     // the generated stream is held and the exchange unit's lookups fill with Follow_Ups
     env.cpu_out.ready_percent = 0;
-    for (int i = 0; i < SYNCS; i++) env.queue_tx(MASTER_PORT, own_sync(16'(syncs_injected++)), SYNC_GAP);
+    for (int i = 0; i < SYNCS; i++)
+      env.queue_tx(MASTER_PORT, own_sync_frame(cfg, MASTER_PORT, MASTER_TB, 16'(syncs_injected++)), SYNC_GAP);
     run_edges(SYNCS * (SYNC_GAP + 30) + 200);
 
     release_switch(SLAVE_PORT);

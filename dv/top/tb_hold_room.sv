@@ -125,17 +125,6 @@ module tb_hold_room;
     cfg.ctx[PORT][TB_LAUNCH].sync_phase = 500;
   endfunction
 
-  function automatic fz_bytes_t own_sync(int tb, logic [15:0] sequence_id);
-    fz_gen_desc_t desc = '0;
-    desc.kind = GEN_SYNC;
-    desc.port = fz_port_t'(PORT);
-    desc.tb = fz_tb_t'(tb);
-    desc.sequence_id = sequence_id;
-    desc.two_step = 1;
-    desc.log_interval = cfg.ctx[PORT][tb].log_sync_interval;
-    return gen_frame(cfg, desc);
-  endfunction
-
   function automatic fz_bytes_t partner_delay_req(int sequence_id);
     fz_frame frame = new();
     frame.enc = ENC_L2;
@@ -257,7 +246,7 @@ module tb_hold_room;
     holding_traps = 1;
     start_edge = env.edge_count;
     for (int i = 0; i < INJECTED_SYNCS; i++)
-      env.queue_tx(PORT, with_fcs(own_sync(TB_INJECT, INJECT_SEQUENCE + 16'(i))), 40);
+      env.queue_tx(PORT, own_sync_frame(cfg, PORT, TB_INJECT, INJECT_SEQUENCE + 16'(i)), 40);
     run_until_idle(INJECTED_SYNCS * 80 + 1_000);
     run_edges(SHIM_LATENCY + 200);
     occupancy[PORT] = pending;
@@ -271,7 +260,7 @@ module tb_hold_room;
 
     // own Syncs into the full bank are refused and get no Follow_Up
     for (int i = 0; i < LATE_SYNCS; i++)
-      env.queue_tx(PORT, with_fcs(own_sync(TB_INJECT, INJECT_SEQUENCE + 16'(INJECTED_SYNCS + i))), 40);
+      env.queue_tx(PORT, own_sync_frame(cfg, PORT, TB_INJECT, INJECT_SEQUENCE + 16'(INJECTED_SYNCS + i)), 40);
     run_until_idle(LATE_SYNCS * 80 + 1_000);
     run_edges(SHIM_LATENCY + 200);
     read_all_counters();

@@ -71,21 +71,6 @@ module tb_note_overflow;
     run_until_idle(50_000);
   endtask
 
-  // an own two-step Sync as the generator builds it
-  function automatic fz_bytes_t own_sync(logic [15:0] sequence_id);
-    fz_gen_desc_t desc = '0;
-    fz_bytes_t data;
-    desc.kind = GEN_SYNC;
-    desc.port = fz_port_t'(PORT);
-    desc.tb = fz_tb_t'(TB);
-    desc.sequence_id = sequence_id;
-    desc.two_step = 1;
-    desc.log_interval = cfg.ctx[PORT][TB].log_sync_interval;
-    data = gen_frame(cfg, desc);
-    append_fcs(data);
-    return data;
-  endfunction
-
   // Delay_Req from a slave link partner
   function automatic fz_bytes_t partner_delay_req(int seq_number);
     fz_frame frame = new();
@@ -281,7 +266,8 @@ module tb_note_overflow;
     force dut.note_xchg_valid = 1'b0;
     counting_notes = 1;
     start_edge = env.edge_count;
-    for (int i = 0; i < SYNCS; i++) env.queue_tx(PORT, own_sync(16'(FIRST_SEQUENCE + i)), SYNC_GAP);
+    for (int i = 0; i < SYNCS; i++)
+      env.queue_tx(PORT, own_sync_frame(cfg, PORT, TB, 16'(FIRST_SEQUENCE + i)), SYNC_GAP);
     run_until_idle(SYNCS * (SYNC_GAP + 40) + 1_000);
     run_edges(SHIM_LATENCY + 200);
     env.checks.check(notes_taken == 0, $sformatf("%0d notifications taken while held back", notes_taken));
