@@ -581,8 +581,7 @@ package fz_env_pkg;
     endfunction
   endclass
 
-  // AXI4-Lite rules of the register port, both sides: the host's requests (master) and the
-  // block's readies and responses (slave), sampled at every clock edge
+  // axi4-lite protocol checker of the register port, bench side (master) and block side (slave)
 
   localparam logic [1:0] AXIL_OKAY = 2'b00;
   localparam logic [1:0] AXIL_SLVERR = 2'b10;
