@@ -110,11 +110,11 @@ Invariants
    * - No malformed frame alters any state but its drop counter.
      - the drop test reads every counter, checks that the shim passes the frame unchanged, and sends after a malformed event message a good one with the same store key, which must not be refused as a duplicate. It then sends each malformed kind once more, alone, through ``check_malformed`` of ``fz_tb_state.svh``, which reads every port and global counter and DRAIN_STATUS, IRQ_STATUS, TB_STATUS and SWQ_STATUS before and after the frame and requires every register but the model's drop counter to keep its value and that counter to gain one. The registers read include STORE_OCCUPANCY of every bank, so the store's occupancy is compared as well.
    * - The register port keeps the AXI4-Lite rules on both sides.
-     - ``fz_axil_checker``, which the harness gives every test that includes it, samples the port at every clock edge at which ``i_rst_n`` is high, whoever drives the requests (the host, or a test that forces its own). The bench's side (master) must keep ``awvalid``, ``wvalid``, ``arvalid``, ``bready`` and ``rready`` known, the address, data and strobe known while their valid is high, and every valid high with its payload unchanged until its handshake. The block's side (slave) must keep its readies, ``bvalid`` and ``rvalid`` known and the response and read data known and unchanged while their valid waits. It may answer only a write whose address and data were both taken at an earlier edge, or a read whose address was, oldest first, and only with OKAY or SLVERR (Registers chapter, Bus interface). A violation is reported with ``$error``, which fails the test, and at the end the checker prints the writes and reads it saw answered. A reset empties its state, since an address or data held at reset is discarded. Verilator is two-state, so the rules on unknown values act only in the simulator, which is also the one that takes an unknown valid as low without a warning.
+     - ``fz_axil_checker``, which the harness gives every test that includes it, samples the port at every clock edge at which ``i_rst_n`` is high, whoever drives the requests (the host, or a test that forces its own). The bench's side (master) must keep ``awvalid``, ``wvalid``, ``arvalid``, ``bready`` and ``rready`` known, the address, data and strobe known while their valid is high, and every valid high with its payload unchanged until its handshake. The block's side (slave) must keep its readies, ``bvalid`` and ``rvalid`` known and the response and read data known and unchanged while their valid waits. It may answer only a write whose address and data were both taken at an earlier edge, or a read whose address was, oldest first, and only with OKAY or SLVERR (Registers chapter, Bus interface). A violation is reported with ``$error``, which fails the test, and at the end the checker prints the writes and reads it saw answered. A reset empties its state, since an address or data held at reset is discarded. The checker does not judge when the block takes a request or raises its response, the read data against the register map, or ``awprot`` and ``arprot``, which the harness ties to zero. Verilator is two-state, so the rules on unknown values act only in the simulator, which is also the one that takes an unknown valid as low without a warning.
 
 Each rule was made to fire once in the simulator on a scratch bench of the one-port block that is not kept in the project. It forced the request or the block's outputs in seventeen cases: an unknown ``arvalid`` and ``rready``, an unknown address, data and strobe, a read withdrawn and a write address changed before their ready, an unknown ``rvalid`` and ``awready``, an unknown ``rresp`` and ``rdata``, a read response withdrawn and a write response changed before their ready, a read response with no read, a write response after the address but before the data, and the codes 01 and 11. Every case failed the run with the rule it aimed at, and the same bench without a forced case passed with no violation.
 
-With the checker, every top-level test that includes the harness was run once in the simulator (``make test SIMS=simulator`` with ``TESTS`` set to the 97 names, seed 1). All 97 passed, in 3,122 s of processor time, and their checkers saw 95,187 writes and 83,459 reads answered with no violation. The line-rate tests (``tb_line_rate``, ``tb_lean_line_rate``, ``tb_ports1_line_rate``, ``tb_ports2_line_rate`` and ``tb_ports4_line_rate``) make no register access, so there the checker judges only that the valids and readies stay known. A copy of ``tb_collide_guard`` whose forced request register has no initial value, as before the fix described under Requests that meet in one cycle, fails in the simulator at the first edge of the force (cycle 2,058) on an unknown ``awvalid``, ``wvalid``, ``bready``, ``arvalid`` and ``rready``.
+With the checker, every top-level test that includes the harness was run once in the simulator (``make test SIMS=simulator`` with ``TESTS`` set to the 97 names, seed 1). All 97 passed, in 3,122 s of processor time, and their checkers saw 95,187 writes and 83,459 reads answered with no violation. The line-rate tests (``tb_line_rate``, ``tb_lean_line_rate``, ``tb_ports1_line_rate``, ``tb_ports2_line_rate`` and ``tb_ports4_line_rate``) make no register access, so there the checker judges only that the valids and readies stay known. A copy of ``tb_collide_guard`` whose forced request register has no initial value, as before the fix described under Requests that meet in one cycle, fails in the simulator at the first edge of the force (cycle 2,058) on an unknown ``awvalid``, ``wvalid``, ``bready``, ``arvalid`` and ``rready``. The tests have not yet been run in Verilator with the checker, nor have ``tb_hold_room``, ``tb_exchange_late`` and ``tb_note_overflow`` since they took ``own_sync_frame``.
 
 Packet captures
 ===============
