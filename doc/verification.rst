@@ -114,7 +114,7 @@ Invariants
 
 Each rule was made to fire once in the simulator on a scratch bench of the one-port block that is not kept in the project. It forced the request or the block's outputs in seventeen cases: an unknown ``arvalid`` and ``rready``, an unknown address, data and strobe, a read withdrawn and a write address changed before their ready, an unknown ``rvalid`` and ``awready``, an unknown ``rresp`` and ``rdata``, a read response withdrawn and a write response changed before their ready, a read response with no read, a write response after the address but before the data, and the codes 01 and 11. Every case failed the run with the rule it aimed at, and the same bench without a forced case passed with no violation.
 
-With the checker, every top-level test that includes the harness was run once in the simulator (``make test SIMS=simulator`` with ``TESTS`` set to the 97 names, seed 1). All 97 passed, in 3,122 s of processor time, and their checkers saw 95,187 writes and 83,459 reads answered with no violation. The line-rate tests (``tb_line_rate``, ``tb_lean_line_rate``, ``tb_ports1_line_rate``, ``tb_ports2_line_rate`` and ``tb_ports4_line_rate``) make no register access, so there the checker judges only that the valids and readies stay known. A copy of ``tb_collide_guard`` whose forced request register has no initial value, as before the fix described under Requests that meet in one cycle, fails in the simulator at the first edge of the force (cycle 2,058) on an unknown ``awvalid``, ``wvalid``, ``bready``, ``arvalid`` and ``rready``. The tests have not yet been run in Verilator with the checker, nor have ``tb_hold_room``, ``tb_exchange_late`` and ``tb_note_overflow`` since they took ``own_sync_frame``.
+With the checker, every top-level test that includes the harness was run once in the simulator (``make test SIMS=simulator`` with ``TESTS`` set to the 97 names, seed 1). All 97 passed, in 3,122 s of processor time, and their checkers saw 95,187 writes and 83,459 reads answered with no violation. The line-rate tests (``tb_line_rate``, ``tb_lean_line_rate``, ``tb_ports1_line_rate``, ``tb_ports2_line_rate`` and ``tb_ports4_line_rate``) make no register access, so there the checker judges only that the valids and readies stay known. A copy of ``tb_collide_guard`` whose forced request register has no initial value, as before the fix described under Requests that meet in one cycle, fails in the simulator at the first edge of the force (cycle 2,058) on an unknown ``awvalid``, ``wvalid``, ``bready``, ``arvalid`` and ``rready``. In Verilator, ``make test SIMS=verilator`` with seed 1 passed ``tb_hold_room``, ``tb_collide_guard``, ``tb_collide`` and ``tb_ports1_e2e`` on the shared build of the one-port block and ``tb_exchange_late`` and ``tb_ports2_e2e`` on that of the two-port block, with the checker and after the benches took ``own_sync_frame``, with no violation. The shared build of the default block was stopped unfinished, so ``tb_note_overflow`` and the other tests of that block have not run in Verilator with the checker.
 
 Packet captures
 ===============

@@ -365,7 +365,7 @@ still inside the block's own post-reset window (Known issues).
 - The router keeps the units' module ports (a hook in `tools/`), but it still removes logic whose outputs nothing in the block reads, and the ports of the units that drove it are left undriven (41 bits of the time unit's time bus and 131 bits of the exchange's measurement output at two ports, 6,363 undriven unit inputs in the routed top). The checker refuses those units and the top as units, so the proof of the routed netlist goes through the synthesized netlist for them (Layout, Equivalence).
 - The routed netlists have no equivalence verdict against their source, so `make pnr-equiv` and `make pnr` fail. At eight ports every link of the route through the synthesized netlist was proved except the synthesized timestamp store against its source, which ended undecided after 3,584 s with 79 compare points open in the aged-entry counts, and after 1,788 s and 4,188 s with six open at two ports (Layout, Equivalence). The synthesis stages cannot guide a unit check, since they are of the whole block. A route through the store synthesized alone was tried by hand at two ports: the source against that netlist passed with its own stages (243 s), and that netlist against the store module of the block's netlist ended undecided after 1,790 s with ten points open in the occupancy counts, so it was not added.
 - `make pnr-gates-routed` fails: on the routed two-port netlist `tb_gate_reset` passes, but `tb_e2e` reached about 410,000 of its 783,000 cycles within the target's hour from unknown state, still inside the block's own post-reset window of 2^19 cycles (at 82 to 180 cycles per processor second, and under 3.5 from a random start). It could not pass with more time either, because the testbench probes unit ports that the layout left undriven (above). `make pnr` does not run it.
-- The simulator takes an unknown valid bit on the AXI4-Lite inputs as low and reports nothing. A bench that drove its request unknown passed in the simulator and failed in Verilator, whose random start set the bits (`tb_collide_guard`, since mended, verification chapter, Requests that meet in one cycle). The harness now holds the register port to the AXI4-Lite rules on both sides in every top-level test, unknown valids and readies included (verification chapter, Invariants). The unit benches of the register unit and `tb_env` do not run that checker, and in Verilator, which is two-state, its rules on unknown values cannot fire.
+- The simulator takes an unknown valid bit on the AXI4-Lite inputs as low and reports nothing. A bench that drove its request unknown passed in the simulator and failed in Verilator, whose random start set the bits (`tb_collide_guard`, since mended, verification chapter, Requests that meet in one cycle). The harness now holds the register port to the AXI4-Lite rules on both sides in every top-level test, unknown valids and readies included (verification chapter, Invariants). The unit benches of the register unit and `tb_env` do not run that checker, and in Verilator, which is two-state, its rules on unknown values cannot fire. With the checker, every top-level bench has passed in the simulator, but in Verilator only six benches of the one-port and two-port blocks have run, since the shared Verilator build of the default block was stopped unfinished (verification chapter, Invariants).
 - The gate-level runs use the synthesized netlist, with no delays, and the RAM wrappers run as their behavioural model.
 - The equivalence checker's control rule is a best-effort guard and gives no clock-crossing
   sign-off.
