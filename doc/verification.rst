@@ -760,8 +760,211 @@ Test plan
      - the servo bench on the one-port block in both simulators, with quiet links, a master 300 ns from the time base (ahead of it on seed 1, behind it on seeds 2 and 3), a window of one, no step threshold, no gate and ``interval_log2`` 8. The first measurement after reset makes the servo slew in cycle t + 12, and a software slew of 1,000 ns is executed on the pins in cycle t + 11, so both slews load the guard in cycle t + 14. The servo's command (amount −θ x 2^15 from the measurement), the command's execution, both answers and the cycle of both loads are checked. Every measurement checked inside the servo's guard must give no command, and every later one with its epoch current must give a command in cycle t + 12 or t + 20. At least one of those must lie inside the guard that the software slew would have loaded. Every servo command must agree with the double-precision model
      - Servo chapter (Slew guard, Epoch check, Timeline), Time bases chapter (Commands)
      - none of its own
+   * - ``tb_spec_rules``
+     - on the one-port block, without traffic. Every register of the block reads the value of its table after reset, the snapshot and epoch registers included, TB_EPOCH_HI before TB_EPOCH_LO, and DRAIN_STATUS and IRQ_STATUS inside the post-reset window. 31 unmapped addresses (unused offsets, the blocks of port 1, counter 29, global counter 11, STORE_OCCUPANCY of port 1 and addresses past the map) answer SLVERR and read zero, 20 writes of read-only registers and counters answer OKAY, and every register reads its reset value again after them. Address bits 1:0 are ignored, the transmit buffer reads zero after a write, 42 read-write registers written with ones keep exactly their listed bits, and strobes act per lane in TB_GATE, IRQ_STATUS and TB_COMMAND. A model of time bases 1 to 3 from the Time bases chapter, driven only by the commands written, must equal the time bus in every cycle (18,539 cycles) through a TB_COMMAND of zero, a step and set-time in a disabled lane beside a snapshot in an enabled one, a set-time with nanoseconds of 10^9, a rate word, a slew held at a bound of zero and run at a new bound, a step inside a slew, a set-time that ends a slew, and a set-time with a rate and a slew in one command. o_pps of time base 2 must follow the crossing rule, end its pulse in the first cycle in which ``pps_enable`` is clear and stay low after the enable returns. One 1PPS edge reaches time base 0 (servo enabled, window 4), which must change phase once, and time base 3 (``source_pps`` set, servo disabled), which must not change at all, with EPOCH_DISCARD zero
+     - Registers chapter (Bus interface, Address map, Global registers, Time base registers, Port registers, Context registers, Time-base commands, Counters, Step epochs), Time bases chapter (Rate word, Slew, Step, Set-time, Step epoch, Command timing, Snapshot), Servo chapter (Measurements), Pulse per second chapter (1PPS outputs, Configuration)
+     - none of its own
 
 The benches that use the stand-in under ``dv/top/selfcheck`` (an ideal delay line with the block's ports, an abort beat after reset and a simple register responder) check the testbench code itself. They are not part of ``make test``.
+
+Rules of the registers, time bases, servo and 1PPS chapters
+-----------------------------------------------------------
+
+The normative rules of the Registers, Time bases, Servo and Pulse per second chapters were listed and each was looked up in this test plan, the later sections of this chapter, the benches' sources under ``dv/top`` and the unit benches ``tb_regs`` and ``tb_phc``. The look-up read the benches' descriptions and searched their sources for the registers and signals that each rule names. It did not rerun the benches. A unit bench checks the unit alone, and a rule that only a unit bench checks is named as such. Rules that the same chapter states again in another form, and rules about figures of the design (delays of 1 ms, 1,800 years) that no simulation can reach, are not listed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 38 24 38
+
+   * - rule
+     - chapter (section)
+     - checked by
+   * - handshakes of the five channels and the cycles in which a write and a read execute and answer
+     - Registers (Bus interface)
+     - ``tb_collide`` (execution cycle of every access it places), ``tb_regs`` (random delays on every channel)
+   * - outputs of the slave low in reset, a transfer offered in the first cycle after reset taken then
+     - Registers (Bus interface)
+     - ``tb_reset``, ``tb_env_reset``, ``tb_cov_irq``, and the environment's check of the outputs during reset
+   * - SLVERR for an unmapped address, a read returning zero and a write changing nothing, also for ports at or above ``NUM_PORTS``
+     - Registers (Bus interface, Address map)
+     - ``tb_regs`` (eight ports), ``tb_regs_lean`` (five ports), ``tb_spec_rules`` (one port, every register read again after the writes)
+   * - OKAY for a write of a read-only register, which changes nothing, and zero for a read of a write-only register
+     - Registers (Bus interface)
+     - ``tb_regs``, ``tb_spec_rules``
+   * - byte strobes in read-write, write-one-to-clear and command registers
+     - Registers (Bus interface)
+     - ``tb_regs`` (random strobes, a command in lane 0 alone), ``tb_spec_rules`` (TB_GATE, IRQ_STATUS, and TB_COMMAND with lane 0 off on the time bus)
+   * - a read and a write never in one cycle, the read first
+     - Registers (Bus interface)
+     - ``tb_collide``
+   * - address bits 1:0 ignored
+     - Registers (introduction)
+     - ``tb_spec_rules``
+   * - reset value of every register, BUILD from the parameters
+     - Registers (Global, Time base, Port and Context registers)
+     - ``tb_regs``, ``tb_spec_rules`` (one port), ``tb_lean_p2p`` (BUILD without options)
+   * - bits not listed read zero and ignore writes
+     - Registers (introduction and tables)
+     - ``tb_regs`` (model of every field), ``tb_spec_rules`` (42 registers)
+   * - TB_COMMAND presents its bits for one cycle with the shadow values, a write of zero presents nothing
+     - Registers (Time-base commands)
+     - ``tb_regs``, ``tb_collide``, ``tb_spec_rules`` (on the time bus)
+   * - snapshot registers zero after reset and loaded only by a snapshot command
+     - Registers (Time-base commands), Time bases (Snapshot)
+     - ``tb_regs``, ``tb_collide`` (values of a command cycle), ``tb_spec_rules``
+   * - link delay registers, and the registers that read zero without ``USE_P2P`` or ``USE_IPV6``
+     - Registers (Port registers)
+     - ``tb_p2p_1`` to ``tb_p2p_6``, ``tb_lean_p2p``, ``tb_lean_ipv6``
+   * - post-reset drain window of exactly ``RESET_DRAIN_CYCLES`` cycles, time-base windows started and restarted by CTX_ROLE and TB_TC_MODE writes
+     - Registers (Drain windows)
+     - ``tb_drain``, ``tb_collide``, ``tb_regs``, ``tb_lean_tc``
+   * - DRAIN_CYCLES of zero gives no window, and a change of DRAIN_CYCLES leaves a running window alone
+     - Registers (Drain windows)
+     - ``tb_regs`` only (unit)
+   * - counter gains one in the cycle after its pulse, read and clear against an increment, writes ignored
+     - Registers (Counters, Concurrent requests)
+     - ``tb_collide``, ``tb_regs``, ``tb_spec_rules`` (writes), and every counter against the model in at least one bench (Links, the software queue and counters)
+   * - STORE_OCCUPANCY in the cycle of the read
+     - Registers (Store status)
+     - ``tb_collide``, ``tb_master``, ``tb_cov_store``
+   * - an interrupt bit set in the cycle after its condition, ``o_irq`` in the cycle after, a clear meeting a set, IRQ_PENDING
+     - Registers (Interrupts, Concurrent requests)
+     - ``tb_collide`` (DRAIN_DONE), ``tb_swq``, ``tb_regs``
+   * - each interrupt bit raised, masked and cleared, level bits held while their level holds
+     - Registers (Interrupts)
+     - the benches of ``cg_irq`` (Cover points), ``tb_cov_irq``, ``tb_swq``. NOTE_OVERFLOW is never raised (below)
+   * - software receive queue window, timestamp record buffers, record epoch words
+     - Registers (Software receive queue, Timestamp records, Step epochs)
+     - ``tb_swq``, ``tb_cov_irq``, ``tb_collide``, ``tb_epoch_bits``, ``tb_pps_edges_2`` and ``tb_pps_edges_3``, ``tb_regs``
+   * - TB_EPOCH_LO as the bus shows it, TB_EPOCH_HI held by the last read of TB_EPOCH_LO and zero before the first
+     - Registers (Step epochs)
+     - ``tb_collide`` (reads around a step), ``tb_regs``, ``tb_spec_rules`` (zero after reset)
+   * - transmit buffer writes, a request held until taken, bit 31, SLVERR while held, reads of the window zero
+     - Registers (Software transmit buffer)
+     - ``tb_swtx``, ``tb_collide``, ``tb_collide_buffer``, ``tb_regs``, ``tb_spec_rules`` (read after a write)
+   * - free-running time and count by the formula, nanoseconds below 10^9, domain times equal to F until the first command and growing in every cycle that is not a step cycle
+     - Time bases (Free-running counter and count, Domain time bases)
+     - ``fz_time_checker`` in every top-level bench, ``tb_phc``
+   * - software rate word used from the step cycle on
+     - Time bases (Rate word, Command timing)
+     - ``tb_spec_rules``, ``tb_phc``. The servo's rate words: ``tb_servo_modes_1`` to ``tb_servo_modes_7``
+   * - slew increments of at most ``slew_bound`` that end exactly, held at a bound of zero, a new bound from the increment of cycle n + 7
+     - Time bases (Slew)
+     - ``tb_servo_modes_1`` to ``tb_servo_modes_7`` and ``tb_pps_servo`` (servo slews), ``tb_spec_rules`` (a software slew of each sign, the bound of zero, the new bound), ``tb_phc``
+   * - a step cycle neither applies nor consumes the slew, a set-time clears the pending slew unless it carries one
+     - Time bases (Slew)
+     - ``tb_spec_rules``
+   * - step and set-time at a + 11, set_time over step, a step of zero, a step whose nanoseconds are 10^9
+     - Time bases (Step, Set-time, Command timing)
+     - ``tb_collide``, ``tb_epoch_bits``, ``tb_corner_residence``, ``tb_servo_step``
+   * - a set-time whose nanoseconds are 10^9 is ignored
+     - Time bases (Set-time)
+     - ``tb_spec_rules``
+   * - the epoch advances once per command that carries a step, set-time or slew, and not for a rate word
+     - Time bases (Step epoch)
+     - ``tb_epoch_bits``, ``tb_spec_rules`` (set-time with rate and slew), ``fz_time_checker``. The carry into the high word: ``tb_phc`` only (forced)
+   * - a servo command dropped exactly when software commands the same time base in that cycle
+     - Time bases (Commands)
+     - ``tb_pps_edges_4``, ``tb_phc``
+   * - commands of consecutive cycles, commands for several time bases in one cycle from both sources, value fields of clear action bits ignored, ``o_sw_slew_done`` and ``o_sw_slew_amount``
+     - Time bases (Commands, Command timing)
+     - ``tb_phc`` only (unit). ``tb_collide`` writes commands for two time bases in one write
+   * - a measurement for a time base whose servo is disabled has no effect and is not counted
+     - Servo (Measurements, Epoch check)
+     - ``tb_spec_rules`` (1PPS)
+   * - one-way terms limited to the 48-bit signed range
+     - Servo (Measurements)
+     - ``tb_servo_modes_6``
+   * - epoch check and discards, window, gate, estimate, step and slew values, fresh time base, PI filter and its limits, lock, holdover
+     - Servo (Epoch check to Holdover)
+     - the double-precision model in every servo bench (Targets and the servo model), ``tb_servo_modes_1`` to ``tb_servo_modes_7``, ``tb_servo_step``, ``tb_review_4``, ``tb_cov_exchange``, ``tb_corner_negative`` and its three time-base variants
+   * - slew guard of the servo's and of software slews, and their meeting
+     - Servo (Slew guard)
+     - ``tb_servo_sw_slew``, ``tb_collide_guard``, ``tb_pps_loop``
+   * - ``stepped`` on the servo's own step, ``locked`` and ``holdover`` in TB_STATUS and the interrupts
+     - Servo (Commands and status), Registers (Interrupts)
+     - ``tb_servo_modes_1``, ``tb_pps_servo``, ``tb_pps_edges_4``, ``tb_corner_negative`` and its variants
+   * - 1PPS source and the bound at the edges
+     - Servo (1PPS source)
+     - ``tb_pps_servo`` (first decision), ``tb_pps_loop`` (``make pps-servo``, outside CI), ``make pps-servo-model``
+   * - crossing rule, compensation and its clamp, one pulse per forward move, none for a backward one, width of at least one cycle, a crossing during a pulse restarting it
+     - Pulse per second (1PPS outputs)
+     - ``tb_pps``, ``tb_pps_edges_1``, ``tb_spec_rules``
+   * - an output low while ``pps_enable`` is clear, a pulse in progress ending at once
+     - Pulse per second (1PPS outputs)
+     - ``tb_pps`` (output disabled throughout), ``tb_spec_rules`` (disabled during a pulse), which fails (below)
+   * - synchronizer, glitch filter, timestamp less 314,573 and ``pps_in_delay``, expected-second window, reports and their drops, measurements for the time bases with ``source_pps``
+     - Pulse per second (Inputs, Timestamps, Expected-second window, Reports, Counters)
+     - ``tb_pps_in``, ``tb_pps_edges_2``, ``tb_pps_edges_3``, ``tb_pps_edges_4``, ``tb_pps_servo``, ``tb_corner_pps``
+   * - defaults of the 1PPS, servo and time-base fields
+     - Pulse per second (Configuration), Servo (Configuration)
+     - ``tb_regs``, ``tb_spec_rules`` (read through the block)
+
+The slew bound rule is read with the Registers chapter's rule that the register unit drives a new value from the cycle after the write executes. For a write that executes in cycle e the time unit's field changes in cycle e + 1, and the new bound applies from the increment of cycle e + 8, which the block does. A copy of ``tb_spec_rules`` that expected it from cycle e + 7 failed.
+
+No check covers the following rules.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 44 24 32
+
+   * - rule
+     - chapter (section)
+     - why it is not checked
+   * - counters wrap from 0xFFFFFFFF to zero
+     - Registers (Counters)
+     - no bench reaches 2^32 events or forces a counter
+   * - NOTE_OVERFLOW counts and sets its interrupt bit
+     - Registers (Global counters, Interrupts)
+     - no stimulus makes a notification lost (Store notifications and occupancy)
+   * - the generator discards a software request of length zero or above 512
+     - Registers (Software transmit buffer)
+     - no top-level bench writes such a length. ``tb_regs`` checks only that the register unit presents it
+   * - BUILD of the default eight-port block and of the two-port and four-port blocks
+     - Registers (Global registers)
+     - read at the top level only on the one-port block and the block without options
+   * - DRAIN_CYCLES of zero and a change during a running window, at the top level
+     - Registers (Drain windows)
+     - only the unit bench ``tb_regs``
+   * - commands for several time bases from both sources in one cycle, value fields of clear action bits, ``o_sw_slew_done``, at the top level
+     - Time bases (Commands)
+     - only the unit bench ``tb_phc``
+   * - a measurement from the source that ``source_pps`` does not name is dropped, and the 1PPS measurement goes first when both are valid
+     - Servo (Measurements)
+     - no bench hands the servo a measurement of the other source
+   * - ``o_meas_ready`` low while the datapath works, and a measurement done within 20 cycles
+     - Servo (Measurements)
+     - ready is not observed. The command cycles t + 12 and t + 20 are checked in ``tb_collide_guard``
+   * - after a dropped servo command the state updates stand and a dropped slew leaves the time base fresh
+     - Servo (Commands and status, Offset estimate and decision)
+     - ``tb_pps_edges_4`` provokes drops but does not compare its servo commands with the double-precision model
+   * - a phase change in cycle t + 19 clears the lock count after the update
+     - Servo (Lock)
+     - no bench places a phase change in that cycle
+   * - the width of a pulse is the one configured in cycle n − 1
+     - Pulse per second (1PPS outputs)
+     - no bench changes ``pps_width`` next to a crossing
+   * - ``pps_filter`` of zero taken as one
+     - Pulse per second (Inputs)
+     - no bench sets a filter of zero
+   * - an input ignored while it is disabled, its filter held at zero, and the expected-second flag cleared while the 1PPS input is disabled
+     - Pulse per second (Inputs, Expected-second window)
+     - no bench pulses a disabled input or disables the 1PPS input between edges
+   * - the expected-second flag cleared from cycle n + 5 after 10^9 + w ns
+     - Pulse per second (Expected-second window)
+     - not reached in the runs (Pulse per second)
+   * - one measurement register per time base that a newer edge overwrites, waiting measurements offered in order of time base
+     - Pulse per second (Reports)
+     - no bench holds the servo's 1PPS input back
+   * - the first flip-flop of the synchronizer resolving late
+     - Pulse per second (Inputs)
+     - metastability is not modelled in simulation
+
+``tb_spec_rules`` fails one check and is listed in ``dv/known_issues.txt``. The pulse of time base 2 at the second boundary starts in cycle 16,283, and PPS_CTRL of the time base is written with zero in its 493rd cycle. The write executes in cycle 16,775, so ``pps_enable`` is clear from cycle 16,776, in which the Pulse per second chapter (1PPS outputs) requires ``o_pps[2]`` low. The block drives it high in cycle 16,776 and low from cycle 16,777 on. Every other of the 18,539 cycles compared follows the chapter, and the output stays low for the 800 cycles after the enable returns. Either the block should end the pulse in the first cycle of the clear field, or the chapter should give the cycle in which the output samples ``pps_enable``, as it does for ``pps_width``.
+
+Each check of the bench was made to fail once in the simulator on a copy with a wrong expected value or with the event removed, never committed: a reset value, SLVERR taken as OKAY and the reverse, the ID at address 0x0003, the buffer read, a field width, the byte lanes of TB_GATE and IRQ_STATUS, a rate word added to the zero command, lane 0 taken to act, the snapshot one cycle late, the set-time of 10^9 ns applied, the rate word one cycle late, the bound from cycle e + 7, a set-time that keeps the slew, a step cycle that consumes it, an epoch advanced twice, a pulse that resumes after the enable, the servo of time base 3 enabled and that of time base 0 disabled, the status and EPOCH_DISCARD values, no 1PPS edge, the output never enabled, the disable before the pulse, and the model's slew cut short or never started. Each copy failed on the check it was meant for.
+
+With seed 1, ``make test TESTS=tb_spec_rules SIMS=simulator`` ran the bench in 6.9 s of processor time, with 194 checks passed and the one above failed.
 
 Cover points
 ============
