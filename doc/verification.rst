@@ -761,8 +761,8 @@ Test plan
      - Servo chapter (Slew guard, Epoch check, Timeline), Time bases chapter (Commands)
      - none of its own
    * - ``tb_spec_rules``
-     - on the one-port block, without traffic. Every register of the block reads the value of its table after reset, the snapshot and epoch registers included, TB_EPOCH_HI before TB_EPOCH_LO, and DRAIN_STATUS and IRQ_STATUS inside the post-reset window. 31 unmapped addresses (unused offsets, the blocks of port 1, counter 29, global counter 11, STORE_OCCUPANCY of port 1 and addresses past the map) answer SLVERR and read zero, 20 writes of read-only registers and counters answer OKAY, and every register reads its reset value again after them. Address bits 1:0 are ignored, the transmit buffer reads zero after a write, 42 read-write registers written with ones keep exactly their listed bits, and strobes act per lane in TB_GATE, IRQ_STATUS and TB_COMMAND. A model of time bases 1 to 3 from the Time bases chapter, driven only by the commands written, must equal the time bus in every cycle (18,539 cycles) through a TB_COMMAND of zero, a step and set-time in a disabled lane beside a snapshot in an enabled one, a set-time with nanoseconds of 10^9, a rate word, a slew held at a bound of zero and run at a new bound, a step inside a slew, a set-time that ends a slew, and a set-time with a rate and a slew in one command. o_pps of time base 2 must follow the crossing rule, end its pulse in the first cycle in which ``pps_enable`` is clear and stay low after the enable returns. One 1PPS edge reaches time base 0 (servo enabled, window 4), which must change phase once, and time base 3 (``source_pps`` set, servo disabled), which must not change at all, with EPOCH_DISCARD zero
-     - Registers chapter (Bus interface, Address map, Global registers, Time base registers, Port registers, Context registers, Time-base commands, Counters, Step epochs), Time bases chapter (Rate word, Slew, Step, Set-time, Step epoch, Command timing, Snapshot), Servo chapter (Measurements), Pulse per second chapter (1PPS outputs, Configuration)
+     - on the one-port block, without traffic. Every register of the block reads the value of its table after reset, the snapshot and epoch registers included, TB_EPOCH_HI before TB_EPOCH_LO, and DRAIN_STATUS and IRQ_STATUS inside the post-reset window. 31 unmapped addresses (unused offsets, the blocks of port 1, counter 29, global counter 11, STORE_OCCUPANCY of port 1 and addresses past the map) answer SLVERR and read zero, 20 writes of read-only registers and counters answer OKAY, and every register reads its reset value again after them. Address bits 1:0 are ignored, the transmit buffer reads zero after a write, 42 read-write registers written with ones keep exactly their listed bits, and strobes act per lane in TB_GATE, IRQ_STATUS and TB_COMMAND. A model of time bases 1 to 3 from the Time bases chapter, driven only by the commands written, must equal the time bus in every cycle (19,191 cycles) through a TB_COMMAND of zero, a step and set-time in a disabled lane beside a snapshot in an enabled one, a set-time with nanoseconds of 10^9, a rate word, a slew held at a bound of zero and run at a new bound, a step inside a slew, a set-time that ends a slew, and a set-time with a rate and a slew in one command. o_pps of time base 2 must follow the crossing rule, end its pulse in the first cycle in which ``pps_enable`` is clear and stay low after the enable returns. Pulses of the three inputs while they are disabled must give no record, no measurement and no count, and a pulse of one cycle on event 0 must be ignored with ``pps_filter`` 2 and reported with ``pps_filter`` 0. One 1PPS edge reaches time base 0 (servo enabled, window 4), which must change phase once, and time base 3 (``source_pps`` set, servo disabled), which must not change at all, with EPOCH_DISCARD zero
+     - Registers chapter (Bus interface, Address map, Global registers, Time base registers, Port registers, Context registers, Time-base commands, Counters, Step epochs), Time bases chapter (Rate word, Slew, Step, Set-time, Step epoch, Command timing, Snapshot), Servo chapter (Measurements), Pulse per second chapter (1PPS outputs, Inputs, Configuration)
      - none of its own
 
 The benches that use the stand-in under ``dv/top/selfcheck`` (an ideal delay line with the block's ports, an abort beat after reset and a simple register responder) check the testbench code itself. They are not part of ``make test``.
@@ -893,6 +893,9 @@ The normative rules of the Registers, Time bases, Servo and Pulse per second cha
    * - an output low while ``pps_enable`` is clear, a pulse in progress ending at once
      - Pulse per second (1PPS outputs)
      - ``tb_pps`` (output disabled throughout), ``tb_spec_rules`` (disabled during a pulse), which fails (below)
+   * - inputs ignored while disabled, a filter of zero taken as one
+     - Pulse per second (Inputs)
+     - ``tb_spec_rules`` (pulses of all three inputs while disabled, one event pulse of one cycle)
    * - synchronizer, glitch filter, timestamp less 314,573 and ``pps_in_delay``, expected-second window, reports and their drops, measurements for the time bases with ``source_pps``
      - Pulse per second (Inputs, Timestamps, Expected-second window, Reports, Counters)
      - ``tb_pps_in``, ``tb_pps_edges_2``, ``tb_pps_edges_3``, ``tb_pps_edges_4``, ``tb_pps_servo``, ``tb_corner_pps``
@@ -944,12 +947,9 @@ No check covers the following rules.
    * - the width of a pulse is the one configured in cycle n − 1
      - Pulse per second (1PPS outputs)
      - no bench changes ``pps_width`` next to a crossing
-   * - ``pps_filter`` of zero taken as one
-     - Pulse per second (Inputs)
-     - no bench sets a filter of zero
-   * - an input ignored while it is disabled, its filter held at zero, and the expected-second flag cleared while the 1PPS input is disabled
+   * - the filter of a disabled input held at level zero, and the expected-second flag cleared while the 1PPS input is disabled
      - Pulse per second (Inputs, Expected-second window)
-     - no bench pulses a disabled input or disables the 1PPS input between edges
+     - no bench enables an input while its pin is high or disables the 1PPS input between two edges
    * - the expected-second flag cleared from cycle n + 5 after 10^9 + w ns
      - Pulse per second (Expected-second window)
      - not reached in the runs (Pulse per second)
@@ -960,11 +960,11 @@ No check covers the following rules.
      - Pulse per second (Inputs)
      - metastability is not modelled in simulation
 
-``tb_spec_rules`` fails one check and is listed in ``dv/known_issues.txt``. The pulse of time base 2 at the second boundary starts in cycle 16,283, and PPS_CTRL of the time base is written with zero in its 493rd cycle. The write executes in cycle 16,775, so ``pps_enable`` is clear from cycle 16,776, in which the Pulse per second chapter (1PPS outputs) requires ``o_pps[2]`` low. The block drives it high in cycle 16,776 and low from cycle 16,777 on. Every other of the 18,539 cycles compared follows the chapter, and the output stays low for the 800 cycles after the enable returns. Either the block should end the pulse in the first cycle of the clear field, or the chapter should give the cycle in which the output samples ``pps_enable``, as it does for ``pps_width``.
+``tb_spec_rules`` fails one check and is listed in ``dv/known_issues.txt``. The pulse of time base 2 at the second boundary starts in cycle 16,283, and PPS_CTRL of the time base is written with zero in its 493rd cycle. The write executes in cycle 16,775, so ``pps_enable`` is clear from cycle 16,776, in which the Pulse per second chapter (1PPS outputs) requires ``o_pps[2]`` low. The block drives it high in cycle 16,776 and low from cycle 16,777 on. Every other of the 19,191 cycles compared follows the chapter, and the output stays low for the 800 cycles after the enable returns. Either the block should end the pulse in the first cycle of the clear field, or the chapter should give the cycle in which the output samples ``pps_enable``, as it does for ``pps_width``.
 
-Each check of the bench was made to fail once in the simulator on a copy with a wrong expected value or with the event removed, never committed: a reset value, SLVERR taken as OKAY and the reverse, the ID at address 0x0003, the buffer read, a field width, the byte lanes of TB_GATE and IRQ_STATUS, a rate word added to the zero command, lane 0 taken to act, the snapshot one cycle late, the set-time of 10^9 ns applied, the rate word one cycle late, the bound from cycle e + 7, a set-time that keeps the slew, a step cycle that consumes it, an epoch advanced twice, a pulse that resumes after the enable, the servo of time base 3 enabled and that of time base 0 disabled, the status and EPOCH_DISCARD values, no 1PPS edge, the output never enabled, the disable before the pulse, and the model's slew cut short or never started. Each copy failed on the check it was meant for.
+Each check of the bench was made to fail once in the simulator on a copy with a wrong expected value or with the event removed, never committed: a reset value, SLVERR taken as OKAY and the reverse, the ID at address 0x0003, the buffer read, a field width, the byte lanes of TB_GATE and IRQ_STATUS, a rate word added to the zero command, lane 0 taken to act, the snapshot one cycle late, the set-time of 10^9 ns applied, the rate word one cycle late, the bound from cycle e + 7, a set-time that keeps the slew, a step cycle that consumes it, an epoch advanced twice, a pulse that resumes after the enable, the servo of time base 3 enabled and that of time base 0 disabled, the status and EPOCH_DISCARD values, the inputs enabled or a record expected while they are disabled, the PPS_REJECTED and EVENT_REJECTED values, the two filters swapped, the input record left unread, no 1PPS edge, the output never enabled, the disable before the pulse, and the model's slew cut short or never started. Each copy failed on the check it was meant for.
 
-With seed 1, ``make test TESTS=tb_spec_rules SIMS=simulator`` ran the bench in 6.9 s of processor time, with 194 checks passed and the one above failed.
+With seeds 1 and 2, ``make test TESTS=tb_spec_rules SIMS=simulator`` ran the bench in about 8 s of processor time each (the runner's ``times.tsv``), with 207 checks passed and the one above failed.
 
 Cover points
 ============

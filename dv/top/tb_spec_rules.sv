@@ -691,6 +691,50 @@ module tb_spec_rules;
                      PPS_TB, "after the enable", pps_mismatches - first_clear_wrong - earlier_count));
   endtask
 
+  // inputs ignored while disabled, and a glitch filter of zero taken as one
+  task automatic phase_inputs();
+    longint at;
+    logic [31:0] word;
+    logic [1:0] resp;
+
+    // the servo settings come first, so that a 1PPS edge taken while disabled would step time base 0
+    write_quiet(tb_reg(SERVO_ON_TB, 16'h08), 32'h000C_0403);
+    write_quiet(tb_reg(SERVO_OFF_TB, 16'h08), 32'h000C_0402);
+    write_quiet(REG_PPS_WINDOW, 32'h0);
+    write_quiet(REG_PPS_IN_CTRL, 32'h0000_0400);
+    env.input_levels_on = 1;
+    at = env.edge_count + 20;
+    env.input_levels[at] = 3'b111;
+    env.input_levels[at+100] = 3'b000;
+    wait_cycles(300);
+    read_reg(REG_INPUT_TS, word, resp);
+    env.checks.check(word === 32'h0, $sformatf("no record for pulses of the three inputs while disabled (%08h)", word));
+    env.checks.check(bus_at(followed).epoch[SERVO_ON_TB] == 0, "no 1PPS measurement from the disabled input");
+    expect_reg(global_counter(GCNT_PPS_REJECTED), 32'h0, "PPS_REJECTED after pulses of the disabled input");
+    expect_reg(global_counter(GCNT_EVENT_REJECTED), 32'h0, "EVENT_REJECTED after pulses of the disabled inputs");
+
+    // a pulse of one cycle is taken with a filter of zero and ignored with a filter of two
+    write_quiet(REG_PPS_IN_CTRL, 32'h0000_0202);
+    wait_cycles(50);
+    at = env.edge_count + 20;
+    env.input_levels[at] = 3'b010;
+    env.input_levels[at+1] = 3'b000;
+    wait_cycles(100);
+    read_reg(REG_INPUT_TS, word, resp);
+    env.checks.check(word === 32'h0, $sformatf("one-cycle pulse of event 0 ignored with a filter of two (%08h)", word));
+    write_quiet(REG_PPS_IN_CTRL, 32'h0000_0002);
+    wait_cycles(50);
+    at = env.edge_count + 20;
+    env.input_levels[at] = 3'b010;
+    env.input_levels[at+1] = 3'b000;
+    wait_cycles(100);
+    read_reg(REG_INPUT_TS, word, resp);
+    env.checks.check(word[31] === 1'b1 && word[1:0] === 2'd1, $sformatf(
+                     "one-cycle pulse of event 0 reported with a filter of zero (%08h)", word));
+    read_reg(16'h00F0, word, resp);
+    expect_reg(REG_INPUT_TS, 32'h0, "INPUT_TS_0 after the record's last word");
+  endtask
+
   // a 1PPS measurement for a time base whose servo is disabled has no effect
   task automatic phase_servo_disabled();
     longint at;
@@ -735,6 +779,7 @@ module tb_spec_rules;
     phase_widths();
     phase_commands();
     phase_pps_disable();
+    phase_inputs();
     phase_servo_disabled();
     wait_cycles(100);
 
