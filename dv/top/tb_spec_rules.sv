@@ -117,15 +117,15 @@ module tb_spec_rules;
   endclass
 
   time_base_model models[NUM_DOMAINS];
-  longint followed;
-  int time_mismatches;
-  int pps_mismatches;
+  longint followed = 0;
+  int time_mismatches = 0;
+  int pps_mismatches = 0;
   longint pps_mismatch_cycles[$];
-  int pps_high_cycles;
-  longint compared;
+  int pps_high_cycles = 0;
+  longint compared = 0;
 
   // o_pps of the 1PPS time base
-  bit pps_enable;
+  bit pps_enable = 0;
   bit pps_enable_from[longint];
   longint pps_high_until = -1;
   fz_time_t pps_previous;
