@@ -770,7 +770,7 @@ The benches that use the stand-in under ``dv/top/selfcheck`` (an ideal delay lin
 Rules of the registers, time bases, servo and 1PPS chapters
 -----------------------------------------------------------
 
-The normative rules of the Registers, Time bases, Servo and Pulse per second chapters were listed and each was looked up in this test plan, the later sections of this chapter, the benches' sources under ``dv/top`` and the unit benches ``tb_regs`` and ``tb_phc``. The look-up read the benches' descriptions and searched their sources for the registers and signals that each rule names. It did not rerun the benches. A unit bench checks the unit alone, and a rule that only a unit bench checks is named as such. Rules that the same chapter states again in another form, and rules about figures of the design (delays of 1 ms, 1,800 years) that no simulation can reach, are not listed.
+The normative rules of the Registers, Time bases, Servo and Pulse per second chapters were listed and each was looked up in this test plan, the later sections of this chapter, the benches' sources under ``dv/top`` and the unit benches ``tb_regs`` and ``tb_phc``. The look-up read the benches' descriptions and searched their sources for the registers and signals that each rule names. It did not rerun the benches. A unit bench checks the unit alone, and a rule that only a unit bench checks is named as such. Rules that a chapter states again in another form, and statements that hold by argument rather than in a cycle of the block (an epoch that never wraps), are not listed.
 
 .. list-table::
    :header-rows: 1
