@@ -960,11 +960,11 @@ No check covers the following rules.
      - Pulse per second (Inputs)
      - metastability is not modelled in simulation
 
-``tb_spec_rules`` fails one check and is listed in ``dv/known_issues.txt``. The pulse of time base 2 at the second boundary starts in cycle 16,283, and PPS_CTRL of the time base is written with zero in its 493rd cycle. The write executes in cycle 16,775, so ``pps_enable`` is clear from cycle 16,776, in which the Pulse per second chapter (1PPS outputs) requires ``o_pps[2]`` low. The block drives it high in cycle 16,776 and low from cycle 16,777 on. Every other of the 19,191 cycles compared follows the chapter, and the output stays low for the 800 cycles after the enable returns. Either the block should end the pulse in the first cycle of the clear field, or the chapter should give the cycle in which the output samples ``pps_enable``, as it does for ``pps_width``.
+``tb_spec_rules`` fails one check and is listed in ``dv/known_issues.txt``. The pulse of time base 2 at the second boundary starts in cycle 17,613, and PPS_CTRL of the time base is written with zero in its 493rd cycle. The write executes in cycle 18,105, so ``pps_enable`` is clear from cycle 18,106, in which the Pulse per second chapter (1PPS outputs) requires ``o_pps[2]`` low. The block drives it high in cycle 18,106 and low from cycle 18,107 on. Every other of the 19,191 cycles compared follows the chapter, and the output stays low for the 800 cycles after the enable returns. Either the block should end the pulse in the first cycle of the clear field, or the chapter should give the cycle in which the output samples ``pps_enable``, as it does for ``pps_width``.
 
-Each check of the bench was made to fail once in the simulator on a copy with a wrong expected value or with the event removed, never committed: a reset value, SLVERR taken as OKAY and the reverse, the ID at address 0x0003, the buffer read, a field width, the byte lanes of TB_GATE and IRQ_STATUS, a rate word added to the zero command, lane 0 taken to act, the snapshot one cycle late, the set-time of 10^9 ns applied, the rate word one cycle late, the bound from cycle e + 7, a set-time that keeps the slew, a step cycle that consumes it, an epoch advanced twice, a pulse that resumes after the enable, the servo of time base 3 enabled and that of time base 0 disabled, the status and EPOCH_DISCARD values, the inputs enabled or a record expected while they are disabled, the PPS_REJECTED and EVENT_REJECTED values, the two filters swapped, the input record left unread, no 1PPS edge, the output never enabled, the disable before the pulse, and the model's slew cut short or never started. Each copy failed on the check it was meant for.
+Each check of the bench was made to fail once in the simulator, with seed 1, on a copy with a wrong expected value or with the event removed, never committed: a reset value, SLVERR taken as OKAY and the reverse, the ID at address 0x0003, the buffer read, a field width, the byte lanes of TB_GATE and IRQ_STATUS, a rate word added to the zero command, lane 0 taken to act, the snapshot one cycle late, the set-time of 10^9 ns applied, the rate word one cycle late, the bound from cycle e + 7, a set-time that keeps the slew, a step cycle that consumes it, an epoch advanced twice, a pulse that resumes after the enable, the servo of time base 3 enabled and that of time base 0 disabled, the status and EPOCH_DISCARD values, the inputs enabled or a record expected while they are disabled, the PPS_REJECTED and EVENT_REJECTED values, the two filters swapped, the input record left unread, no 1PPS edge, the output never enabled, the disable before the pulse, and the model's slew cut short or never started. Each copy failed on the check it was meant for.
 
-With seeds 1 and 2, ``make test TESTS=tb_spec_rules SIMS=simulator`` ran the bench in about 8 s of processor time each (the runner's ``times.tsv``), with 207 checks passed and the one above failed.
+The 1PPS output case runs last, because Verilator stops a run at its first failed check and the other checks then still run there. With seeds 1 and 2, ``make test TESTS=tb_spec_rules SIMS=simulator`` ran the bench in 6.8 s and 5.5 s of processor time (the runner's ``times.tsv``), with 207 checks passed and the one above failed.
 
 Cover points
 ============
