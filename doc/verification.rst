@@ -964,7 +964,7 @@ No check covers the following rules.
 
 Each check of the bench was made to fail once in the simulator, with seed 1, on a copy with a wrong expected value or with the event removed, never committed: a reset value, SLVERR taken as OKAY and the reverse, the ID at address 0x0003, the buffer read, a field width, the byte lanes of TB_GATE and IRQ_STATUS, a rate word added to the zero command, lane 0 taken to act, the snapshot one cycle late, the set-time of 10^9 ns applied, the rate word one cycle late, the bound from cycle e + 7, a set-time that keeps the slew, a step cycle that consumes it, an epoch advanced twice, a pulse that resumes after the enable, the servo of time base 3 enabled and that of time base 0 disabled, the status and EPOCH_DISCARD values, the inputs enabled or a record expected while they are disabled, the PPS_REJECTED and EVENT_REJECTED values, the two filters swapped, the input record left unread, no 1PPS edge, the output never enabled, the disable before the pulse, and the model's slew cut short or never started. Each copy failed on the check it was meant for.
 
-The 1PPS output case runs last, because Verilator stops a run at its first failed check and the other checks then still run there. With seeds 1 and 2, ``make test TESTS=tb_spec_rules SIMS=simulator`` ran the bench in 6.8 s and 5.5 s of processor time (the runner's ``times.tsv``), with 207 checks passed and the one above failed. In Verilator, ``make test TESTS=tb_spec_rules SIMS=verilator`` (seed 1, seven jobs) made the shared build of the one-port block, which then held 21 tests, in 547 s of processor time, and ran the bench in 1.9 s. Every check before the last case passed, and the run failed the same check in cycle 18,106 and stopped there, so the final check of the 1PPS output over its other cycles did not run in Verilator.
+The 1PPS output case runs last, because Verilator stops a run at its first failed check and the other checks then still run there. With seeds 1 and 2, ``make test TESTS=tb_spec_rules SIMS=simulator`` ran the bench in 6.8 s and 5.5 s of processor time (the runner's ``times.tsv``), with 207 checks passed and the one above failed. In Verilator, ``make test TESTS=tb_spec_rules SIMS=verilator`` (seed 1, seven jobs) made the shared build of the one-port block, which then held 21 tests, in 547 s of processor time, and ran the bench in 1.9 s. Every check before the last case passed, and the run failed the same check in cycle 18,106 and stopped there, so only the closing check over the whole run, after that case, did not run in Verilator.
 
 Cover points
 ============
