@@ -304,6 +304,8 @@ package fz_env_pkg;
     int port;
     bit abort;
     bit sof_missing;
+    // tkeep of a beat, by beat index, in place of the one the data length gives
+    bit [7:0] keep_override[int];
     longint unsigned first_cycle;
     longint unsigned last_cycle;
     longint unsigned not_before;
@@ -369,6 +371,7 @@ package fz_env_pkg;
             beat.data[8*i+:8] = current.data[offset+i];
             beat.keep[i] = 1;
           end
+          if (current.keep_override.exists(offset / 8)) beat.keep = current.keep_override[offset/8];
           beat.last = offset + count >= current.data.size();
           beat.user = 4'(current.port << port_lsb);
           beat.user[sof_bit] = (offset == 0) && !current.sof_missing;
