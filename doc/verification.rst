@@ -761,7 +761,222 @@ Test plan
      - Servo chapter (Slew guard, Epoch check, Timeline), Time bases chapter (Commands)
      - none of its own
 
+   * - ``tb_cpu_rules``
+     - the two-port block, with the bench's own model of the receive unit written from the CPU path chapter. Forty frames enter the trapped-frame stream, one for each rule: 2,048 and 2,049 octets, a middle beat with ``tkeep`` 0x7F, a last beat with ``tkeep`` 0 and 0x2F, ingress ports 3, 5 and 6, IPv4 with IHL 6 (also to UDP port 5000 and with protocol 6), a first and a later IPv4 fragment, IPv6 with a hop-by-hop header and with next header 6, UDP lengths that differ from the IP payload, IP packets that run past the frame, frames cut inside the UDP header and the PTP header, messageLength one below the minimum of six types and at the minimum of three, past an Ethernet frame and inside its padding, a domain held by two table entries and by an invalid one, a Delay_Req and a Sync for a context of role 3, and a Pdelay_Req with peer delay off. Every frame for software must be one record, in order, byte for byte and with the chapter's metadata, CPU_MALFORMED of each port must equal the model's count, and nothing may be generated. A Delay_Req for a master context must go to software while its port is disabled, and to the responder once the port is enabled, where DELAY_REQ_NO_TS counts it. Send requests of 0, 513 and 1,023 octets must be answered OKAY, leave SWTX_SEND bit 31 and SWTX_STATUS clear and send nothing, and a following request of 64 octets must leave as written. Port 0 then receives a Sync, Delay_Req, Pdelay_Req, Pdelay_Resp and Follow_Up under no role, a master and a slave context, peer delay on and software timestamps on, and STORE_OCCUPANCY must follow the insertion table of the Receive shim chapter. A Sync to UDP port 320, a Sync of an unmapped domain and a repeated key must leave no entry, TS_DUPLICATE must gain one, and a disabled port must empty its bank. Ten event messages leave port 1 of an E2E time base with the port's own identity, port 0's and another clockIdentity, under a master and a disabled context and with peer delay off and on. Each must be own, transparent or neither as the Transmit shim chapter classifies it, and leave equal to the transmit model. Last, the requester of port 1 runs with ``pdelay_interval`` 300 and a template with ``vlans`` 3. Its Pdelay_Reqs must leave exactly 1,024 cycles apart, each equal to the generator's frame with two tags, none may leave while time base 0 is unmapped, its timer must run on meanwhile, and its sequenceIds must count on from 0 across a cleared ``peer_enable``. Pdelay_Resps without an RX timestamp, mapped to time base 1, for port 0's identity, for another sequenceId and for the outstanding request, and then a Pdelay_Resp_Follow_Up, must raise PDELAY_FOREIGN by two and PDELAY_RESP_LATE, PDELAY_RESP_LOST and PDELAY_FU_LATE by one. PDELAY_RESP_LOST must count each request that a launch replaced without a response once, and a Pdelay_Req without an RX timestamp must get no answer
+     - CPU path chapter (Framing, Parsing, Classification, Software receive queue, Encapsulation, Software frames), Receive parsing chapter (Domain table), Receive shim chapter (Timestamp insertion), Timestamp store chapter (Insert, Port disable), Transmit shim chapter (Classification, Edits), Exchange protocol chapter (Configuration, Delay_Resp responder), Peer delay chapter (Launch, Matching, Responder)
+     - none of its own
+
 The benches that use the stand-in under ``dv/top/selfcheck`` (an ideal delay line with the block's ports, an abort beat after reset and a simple register responder) check the testbench code itself. They are not part of ``make test``.
+
+
+Rules of the shim, store, CPU path and exchange chapters
+--------------------------------------------------------
+
+Each normative rule of the Receive shim, Transmit shim, Edit engine, Receive parsing, Timestamp store, CPU path, Exchange protocol and Peer delay chapters (a value, a limit, a counter, an order, a field edit, a refusal or a side effect) was looked up in this test plan and in the sources of the top-level benches. A rule is covered where a check of a bench compares what the rule gives, and the first table names the benches whose checks were found. The unit benches of the edit engine, the store, the exchange unit and the peer-delay unit are named where their own chapter says that they check the rule. Their sources were not read for this table, and no bench but ``tb_cpu_rules`` was run for it.
+
+.. list-table:: Rules and the checks that cover them
+   :header-rows: 1
+   :widths: 26 44 30
+
+   * - chapter (section)
+     - rule
+     - check
+   * - Receive shim, Transmit shim (Delay line)
+     - 12 cycles of delay, idle output in cycles 0 to 11, no frame dropped, gaps kept
+     - ``tb_line_rate``
+   * - Receive shim (Timestamp point, RX timestamp)
+     - timestamp, epoch and count of the capture less ``rx_latency``
+     - ``tb_e2e`` (measurements), ``tb_swq`` and ``tb_epoch_bits`` (records)
+   * - Receive shim (Transparent edit), Peer delay (Use of the link delay)
+     - the frames that are edited, and the net amount with the asymmetry and the link delay
+     - ``tb_tc``, ``tb_p2p_4``, ``tb_p2p_6``, transparent-clock invariant
+   * - Receive shim (Transparent edit)
+     - a frame that fails a later check leaves with its edit, a bad FCS stays bad
+     - ``tb_malformed``
+   * - Receive shim, Transmit shim (Request timing), Edit engine (Request sets, Short frames)
+     - request cycles, refused frames, RX_EDIT_REFUSED and TX_EDIT_REFUSED
+     - ``tb_runts``, ``tb_edit``
+   * - Receive shim (Timestamp insertion)
+     - insertion by message, role, ``sw_timestamps``, ``peer_enable`` and ``enable``, none for a general message, UDP port 320 or an unmapped domain
+     - ``tb_cpu_rules``, ``tb_malformed``
+   * - Receive shim (Timestamp insertion)
+     - insertion four cycles after the terminate
+     - ``tb_collide`` (the tick sweeps are placed from it)
+   * - Receive shim, Transmit shim, Edit engine (Reset)
+     - error column in the first reset cycle, idle until the first start
+     - ``tb_reset``, ``tb_env_reset``, ``tb_edit``
+   * - Transmit shim (Classification)
+     - own by {``clock_id``, PORT + 1} with a master or slave context, or with ``peer_enable`` for peer-delay messages, and transparent otherwise
+     - ``tb_cpu_rules``, ``tb_collide``
+   * - Transmit shim (Edits)
+     - one-step Sync, own one-step Pdelay_Resp, transparent Sync and Delay_Req
+     - ``tb_master``, ``tb_cov_roles``, ``tb_peer``, ``tb_p2p_2``, ``tb_tc``, ``tb_cpu_rules``, Follow_Up and transparent-clock invariants
+   * - Transmit shim (Edits), Edit engine (UDP checksum)
+     - IPv4 checksum of a one-step Sync zeroed, a zero checksum kept, 0xFFFF for a computed zero, the IPv6 compensation octets and TX_NO_TRAILER
+     - ``tb_cov_roles``, ``tb_tc``, ``tb_edit``
+   * - Transmit shim (Timestamp insertion)
+     - the consumer of each insert
+     - ``tb_master`` and ``tb_e2e`` (exchange), ``tb_peer`` and ``tb_p2p_1`` (peer delay), ``tb_swq`` and ``tb_epoch_bits`` (software)
+   * - Transmit shim (Drain)
+     - FCS spoiled in a window, TX_DRAINED
+     - ``tb_drain``, ``tb_tc``, ``tb_cov_tags``
+   * - Edit engine (every section)
+     - field edits, checksum, trailer, FCS, deadlines and request sets
+     - ``tb_edit``, ``tb_edit_no_ipv6``
+   * - Receive parsing (Framing, Recognition, Checks and drop reasons)
+     - PTP recognition and the first failed check
+     - ``tb_drops``, ``tb_malformed``, ``tb_cov_tags``, ``tb_runts``
+   * - Receive parsing (Domain table), CPU path (Classification)
+     - the lowest valid entry that holds the domain
+     - ``tb_cpu_rules``, on the receive unit only
+   * - Timestamp store (Insert)
+     - duplicate and full-bank refusals, their counters and interrupt, RX ahead of TX in one cycle
+     - ``tb_cov_store``, ``tb_corner_overflow``, ``tb_overflow_same_cycle``, ``tb_swq``, ``tb_cpu_rules``
+   * - Timestamp store (Aging, Port disable, Occupancy, Requests that meet)
+     - tick cycles, expiry, flush, the count and its cycles, and the meetings that show at the ports
+     - ``tb_collide``, ``tb_cov_store``, ``tb_master``, ``tb_exchange_late``, ``tb_cpu_rules``
+   * - Timestamp store (Queues)
+     - notifications held in the bank, none lost under a held stream
+     - ``tb_note_load``, ``tb_note_overflow``, ``tb_hold_room``
+   * - Timestamp store (every section)
+     - cycle by cycle against a reference
+     - ``tb_ts_store`` and its runs on one and four ports
+   * - CPU path (Streams)
+     - the abort beat after reset, beats dropped until a start bit
+     - ``tb_reset``, ``tb_env_reset``
+   * - CPU path (Framing)
+     - a start bit before ``tlast``, a beat without a start, under 14 octets
+     - ``tb_swq``
+   * - CPU path (Framing)
+     - ``tkeep`` of a middle and a last beat, over 2,048 octets, an ingress port of ``NUM_PORTS`` or more
+     - ``tb_cpu_rules``
+   * - CPU path (Parsing)
+     - versionPTP
+     - ``tb_swq``
+   * - CPU path (Parsing)
+     - IHL above 5 whatever the UDP ports, fragments, IPv6 extension headers, UDP and IP lengths, cut frames, messageLength against its type and the frame
+     - ``tb_cpu_rules``
+   * - CPU path (Classification)
+     - destination by type and role, an unmapped domain, copies of messages with TLVs
+     - ``tb_swq``, ``tb_swq_tlv``, ``tb_peer_copies``, ``tb_corner_negative_tlv``
+   * - CPU path (Classification)
+     - a disabled port, role 3, peer delay off
+     - ``tb_cpu_rules``
+   * - CPU path (Timestamp lookup)
+     - lookup of event messages, correctionField restored for hardware
+     - ``tb_review``, ``tb_swq``
+   * - CPU path (Software receive queue)
+     - token bucket, 64 records, record words
+     - ``tb_swq``, ``tb_swq_tlv``, ``tb_epoch_bits``, ``tb_cpu_rules``
+   * - CPU path (Message contents, Encapsulation)
+     - every kind from its descriptor and the template
+     - ``tb_master``, ``tb_e2e``, ``tb_peer``, ``tb_p2p_1``, ``tb_cpu_rules`` (``vlans`` 3 taken as 2)
+   * - CPU path (Software frames)
+     - sent as written, busy bits, pending requests, length 0 or above 512 discarded
+     - ``tb_swtx``, ``tb_collide``, ``tb_collide_buffer``, ``tb_cpu_rules``
+   * - CPU path (Arbitration and output)
+     - strict priority, round robin, the 64-frame rule
+     - ``tb_gen_order``, ``tb_gen_order_wait``, ``tb_swtx_order``, ``tb_cov_exchange``
+   * - Exchange protocol (Configuration, Schedule)
+     - launches per interval, role 3 taken as disabled
+     - ``tb_hold_room``, ``tb_gen_order_wait``, ``tb_cpu_rules``
+   * - Exchange protocol (Follow_Up path)
+     - eight owed Follow_Ups, credits returned by report and by timeout
+     - ``tb_hold_room``, ``tb_corner_overflow``, ``tb_overflow_same_cycle``, ``tb_note_load``
+   * - Exchange protocol (Slave: Sync and Follow_Up)
+     - serial order, parent, nanoseconds range, pending age, SYNC_NO_TS
+     - ``tb_wrap``, ``tb_corner_wrap``, ``tb_corner``, ``tb_env_link``
+   * - Exchange protocol (Slave: Delay_Req and Delay_Resp)
+     - t3 results, misses and stale results, identity discards
+     - ``tb_exchange_late``, ``tb_cov_exchange``
+   * - Exchange protocol (Measurements)
+     - E2E and P2P measurements, epoch discards
+     - ``tb_e2e``, ``tb_corner_epoch4``, ``tb_corner_epoch5``, ``tb_cov_exchange``, ``tb_p2p_1``, ``tb_xchg_ctx``
+   * - Exchange protocol (Delay_Resp responder)
+     - answer from the RX timestamp, DELAY_REQ_NO_TS
+     - ``tb_master``, ``tb_slaves``, ``tb_swq_tlv``, ``tb_swq``, ``tb_cpu_rules``
+   * - Peer delay (Launch)
+     - sequenceIds from 0, the interval of at least 1,024 cycles, no launch while time base 0 is unmapped, counters kept across ``peer_enable``
+     - ``tb_p2p_1``, ``tb_cpu_rules``
+   * - Peer delay (Matching)
+     - precedence of the discards and their counters
+     - ``tb_p2p_1``, ``tb_p2p_3``, ``tb_p2p_5``, ``tb_peer_copies``, ``tb_p2p``, and ``tb_cpu_rules`` for a time base other than 0, a response without an RX timestamp and a follow-up after it
+   * - Peer delay (Link delay)
+     - formula, body discards, the ±1 ms limit, outputs cleared with ``peer_enable``
+     - ``tb_p2p_1``, ``tb_p2p_6``, ``tb_p2p``
+   * - Peer delay (Responder)
+     - one-step and two-step descriptors, both records in use, no answer without an RX timestamp
+     - ``tb_peer``, ``tb_p2p_2``, ``tb_follow_up_peer``, ``tb_cpu_rules``
+
+The rules below have no top-level check. Where a unit bench covers one, it is named.
+
+.. list-table:: Rules that no top-level check covers
+   :header-rows: 1
+   :widths: 26 44 30
+
+   * - chapter (section)
+     - rule
+     - why no check
+   * - Receive shim (Timestamp insertion)
+     - ``rx_latency`` and ``asymmetry`` read in cycle n + 1, the link delay in n + 2, the domain table and ``tc_mode`` two cycles after domainNumber, the insertion rules in the cycle before the insertion
+     - no bench writes these registers while a frame is in the shim
+   * - Transmit shim (Timestamp point, Classification, Timestamp insertion)
+     - ``tx_latency`` and ``asymmetry`` latched with the capture, the table and roles read with ``o_type_valid``, ``clock_id`` with ``o_hdr_valid``, ``enable`` and ``sw_timestamps`` in the cycle before the insertion, and the insertion three cycles after the terminate
+     - as above, and the TX insertion is seen only through the store
+   * - Receive shim (RX timestamp)
+     - the seconds borrow when the capture lies less than ``rx_latency`` after a second boundary
+     - no bench is known to reach it
+   * - Receive parsing (Domain table) in the shims
+     - the shims take the lowest valid entry of a domain for the key
+     - only the receive unit's mapping is checked. No bench sends an event message of a domain held by two entries through a shim and traps it
+   * - Timestamp store (Lookup)
+     - a result four to six cycles after the lookup is accepted, and the waits at the compare
+     - the lookup shows at no port (``tb_ts_store`` only)
+   * - Timestamp store (Requests that meet)
+     - an insert write and a lookup compare of one key, a lookup compare and a port disable, two lookups of one key, a tick and the release of a pending entry
+     - see Requests that meet in one cycle (``tb_ts_store`` only)
+   * - CPU path (Stalls)
+     - ``o_cpu_in_tready`` low in the cycle after four frames wait in the decided queue
+     - no bench watches the ready while a hardware destination holds a message
+   * - CPU path (Software receive queue)
+     - a frame dropped because its data would overwrite the 1,024 words that software has not read
+     - only the 64-record limit is reached (``tb_swq``)
+   * - CPU path (Latency)
+     - the first beat 12 cycles after the take, the last beat of 16 after 27, the Follow_Up bound of 235 cycles
+     - the take shows at no port. The requirement's Follow_Up latency is measured by ``tb_follow_up``
+   * - CPU path (Message contents)
+     - a Delay_Resp carries the domainNumber that its time base maps when the descriptor is taken
+     - no bench remaps a time base while a Delay_Resp waits
+   * - CPU path (Encapsulation)
+     - a generated IPv6 UDP checksum that computes to zero is sent as 0xFFFF
+     - no bench is known to reach it
+   * - Exchange protocol (Contexts and events)
+     - a role change clears the row: halves, last sequenceId, counters and timers
+     - no check of the cleared state was found, such as a Sync counter that starts again at zero
+   * - Exchange protocol (Contexts and events)
+     - issue order of results, messages and visits, the interlock and the queue reservations
+     - the chapter leaves them to the top-level benches, and none checks them directly
+   * - Exchange protocol (Measurements)
+     - an exchange reaches the servo only from the source port of its time base, and otherwise its halves are cleared
+     - every slave bench makes its port the source
+   * - Exchange protocol (Measurements)
+     - one-way terms saturate at ±(2^61 − 1)
+     - no bench drives timestamps 32,768 s apart
+   * - Exchange protocol (Follow_Up path)
+     - a report and the timeout of its credit in one cycle
+     - see Requests that meet in one cycle
+   * - Peer delay (Responder)
+     - a third two-step Pdelay_Req overwrites the record written earlier, whose follow-up is never sent
+     - ``tb_peer`` fills both records and no more
+   * - Peer delay (Launch, Limits)
+     - a request raised in the cycle it is served, a launch and a message in one cycle, complete requests of several ports computed lowest port first
+     - these show at no port
+
+``tb_cpu_rules`` takes every expected value from the chapters. Its model of the receive unit applies the framing, parsing and classification rules in the chapter's order to each trapped frame, on the configuration in force when the frame is sent, and gives the frame's fate, its record metadata (``swq_meta``, with no timestamp, since no frame of the bench passes a receive shim) and its malformed count. The insertion table and the transmit classification are the bench's own from the shim chapters, and the transmit model gives only the edited bytes. The Pdelay_Reqs come from ``gen_frame`` on a copy of the configuration with two tags. The counts of the peer-delay requester follow from the launches seen on the generated stream, with the launch that a cleared ``peer_enable`` separates left uncounted. The bench does not check when the generator takes a descriptor, only that the latency is the same for every Pdelay_Req, and it checks the receive unit's mapping of a shared domain but not the shims'. The stream source of the environment can give a beat a ``tkeep`` of the bench's choice (``keep_override`` of ``fz_stream_frame``).
+
+Each check was shown to fail once in the simulator on a copy of the bench with a wrong expected value, never committed: a limit of 2,049 octets, the IHL rule of the receive parser, a sparse middle beat taken as legal, an absent port counted, 63 octets for Announce, four octets more for an Ethernet messageLength, the highest entry of a domain, role 3 as master, the port's ``enable`` ignored, 512 octets expected refused, an interval of 1,025, sequenceIds restarted by ``peer_enable``, DELAY_REQ_NO_TS expected zero, Pdelay_Reqs expected while unmapped, a software frame with one bit changed, the PTP bit of the records inverted, one tag expected, PDELAY_FOREIGN, PDELAY_RESP_LOST and PDELAY_FU_LATE one lower, the replaced requests counted across the cleared ``peer_enable`` or once more, the response without an RX timestamp left out, a Sync inserted for a master context, peer delay ignored in the insertion, a Follow_Up inserted, no flush, no duplicate, a Sync to port 320 inserted, and own frames expected for port 0's identity, for a disabled context and for a Pdelay_Resp with peer delay off. Each copy failed on the check it was meant for.
+
+In the simulator (``make test TESTS=tb_cpu_rules SIMS=simulator SEEDS="1 2"``) the bench passed with 272 checks on both seeds, in 6.0 and 5.2 s of processor time. No rule checked by it failed, so it adds no known issue. A first version wrote ``peer_enable`` ahead of ``pdelay_interval`` and saw no Pdelay_Req for 4,296 cycles, because the timer had started with the interval of one second. A first version also enabled the port again before its Delay_Req was decided. Both were faults of the bench.
 
 Cover points
 ============
