@@ -3,13 +3,24 @@ module tb_cpu_rules;
   `include "fz_tb_harness.svh"
   import fz_model_pkg::*;
   import fz_regmap_pkg::*;
+  import fz_partner_pkg::*;
 
   fz_cfg_t cfg;
   fz_config_writer writer;
   fz_rx_model rx_model;
   fz_tx_model tx_model;
+  fz_master master;
+  fz_meas_t seen_meas[$];
+  fz_meas_t expected_meas[$];
+
+`ifndef FZ_NO_SERVO_PROBE
+  always @(posedge clk) begin
+    if (env_running && dut.u_servo.i_meas_valid && dut.u_servo.o_meas_ready) seen_meas.push_back(dut.u_servo.i_meas);
+  end
+`endif
 
   `include "fz_tb_tasks.svh"
+  `include "fz_tb_exchange.svh"
   `include "tb_swq_host.svh"
 
   localparam logic [15:0] REG_SWTX_SEND = 16'h0100;
@@ -26,6 +37,13 @@ module tb_cpu_rules;
   localparam int SOFTWARE_LENGTH = 64;
   localparam int INSERT_PORT = 0;
   localparam int OWN_PORT = 1;
+  localparam int SLAVE_PORT = 0;
+  localparam int SLAVE_TB = 3;
+  localparam logic [7:0] SLAVE_DOMAIN = 8'd60;
+  localparam int FIRST_DELAY_REQ = 1_500;
+  localparam int DELAY_REQ_INTERVAL = 3_000;
+  localparam int EXCHANGES = 4;
+  localparam int FOREIGN_EXCHANGES = 2;
 
   typedef enum {
     FATE_NOWHERE,
@@ -760,6 +778,123 @@ module tb_cpu_rules;
     end
   endtask
 
+  // exchanges reach the servo only from the source port of their time base
+  task automatic source_port_rule();
+    int requests = 0;
+    int tx_seen = env.pcs_tx_mon[SLAVE_PORT].frames.size();
+    int rx_first = env.rx_in_mon[SLAVE_PORT].frames.size();
+    int before_source = -1;
+    longint unsigned source_at = 0;
+    longint unsigned deadline;
+    fz_xgmii_frame syncs_rx[$];
+    fz_xgmii_frame requests_tx[$];
+    fz_xgmii_frame responses_rx[$];
+    fz_xgmii_frame answered[$];
+
+    master = new();
+    master.domain = SLAVE_DOMAIN;
+    master.clock.offset_ns = 2.3e9;
+    env.use_switch = 1;
+    cfg.tb[SLAVE_TB].map_valid = 1;
+    cfg.tb[SLAVE_TB].domain = SLAVE_DOMAIN;
+    cfg.tb[SLAVE_TB].source_port = fz_port_t'(OWN_PORT);
+    writer.time_base(SLAVE_TB, cfg.tb[SLAVE_TB]);
+    writer.servo(SLAVE_TB, cfg.tb[SLAVE_TB]);
+    cfg.ctx[SLAVE_PORT][SLAVE_TB].role = ROLE_SLAVE;
+    cfg.ctx[SLAVE_PORT][SLAVE_TB].sync_interval = 200_000;
+    cfg.ctx[SLAVE_PORT][SLAVE_TB].sync_phase = FIRST_DELAY_REQ;
+    cfg.ctx[SLAVE_PORT][SLAVE_TB].delay_req_interval = DELAY_REQ_INTERVAL;
+    cfg.ctx[SLAVE_PORT][SLAVE_TB].parent = {master.clock_id, master.port_num};
+    writer.port_context(SLAVE_PORT, SLAVE_TB, cfg.ctx[SLAVE_PORT][SLAVE_TB]);
+    run_until_idle(5_000);
+    master.send_sync(env.rx_gen[SLAVE_PORT], env.edge_count + 500);
+
+    // the source moves to the slave port between the second and the third exchange
+    deadline = env.edge_count + FIRST_DELAY_REQ + (EXCHANGES + 1) * DELAY_REQ_INTERVAL;
+    while (requests < EXCHANGES && env.edge_count < deadline) begin
+      run_edges(1);
+      if (source_at != 0 && env.edge_count >= source_at) begin
+        before_source = seen_meas.size();
+        cfg.tb[SLAVE_TB].source_port = fz_port_t'(SLAVE_PORT);
+        writer.servo(SLAVE_TB, cfg.tb[SLAVE_TB]);
+        source_at = 0;
+      end
+      answered.delete();
+      answer_requests(SLAVE_PORT, tx_seen, answered);
+      foreach (answered[i]) begin
+        requests_tx.push_back(answered[i]);
+        requests++;
+        if (requests == FOREIGN_EXCHANGES) source_at = answered[i].start_cycle + 1_000;
+        if (requests < EXCHANGES) master.send_sync(env.rx_gen[SLAVE_PORT], answered[i].start_cycle + 1_500);
+      end
+    end
+    env.checks.check(requests == EXCHANGES, $sformatf("%0d Delay_Reqs answered of %0d", requests, EXCHANGES));
+    run_edges(DELAY_REQ_INTERVAL / 2);
+    env.host.write(ctx_reg(SLAVE_PORT, SLAVE_TB, 16'h00), ROLE_DISABLED);
+    run_until_idle(20_000);
+
+    for (int i = rx_first; i < env.rx_in_mon[SLAVE_PORT].frames.size(); i++) begin
+      fz_parsed parsed = parse_with_fcs(env.rx_in_mon[SLAVE_PORT].frames[i].data);
+      if (!parsed.is_ptp) continue;
+      if (parsed.ptp.msg_type == 4'h0) syncs_rx.push_back(env.rx_in_mon[SLAVE_PORT].frames[i]);
+      if (parsed.ptp.msg_type == 4'h9) responses_rx.push_back(env.rx_in_mon[SLAVE_PORT].frames[i]);
+    end
+    env.checks.check(syncs_rx.size() == EXCHANGES && responses_rx.size() == EXCHANGES, $sformatf(
+                     "%0d Syncs and %0d Delay_Resps from the master, %0d each expected", syncs_rx.size(),
+                     responses_rx.size(), EXCHANGES));
+    env.checks.check(before_source == 0, $sformatf(
+                     "no measurement from %0d exchanges while port %0d is the source (%0d)", FOREIGN_EXCHANGES,
+                     OWN_PORT, before_source));
+
+    // the model's measurements of the exchanges made with the slave port as the source
+    repeat (FOREIGN_EXCHANGES) begin
+      if (syncs_rx.size() != 0) void'(syncs_rx.pop_front());
+      if (requests_tx.size() != 0) void'(requests_tx.pop_front());
+      if (responses_rx.size() != 0) void'(responses_rx.pop_front());
+      if (master.sent_syncs.size() != 0) void'(master.sent_syncs.pop_front());
+      if (master.sent_delay_resps.size() != 0) void'(master.sent_delay_resps.pop_front());
+    end
+    void'(expect_exchanges(SLAVE_PORT, SLAVE_TB, syncs_rx, requests_tx, responses_rx, "slave port as source"));
+    env.checks.check(seen_meas.size() == expected_meas.size() && expected_meas.size() == EXCHANGES - FOREIGN_EXCHANGES,
+                     $sformatf("%0d measurements taken, model %0d", seen_meas.size(), expected_meas.size()));
+    foreach (expected_meas[i])
+    if (i < seen_meas.size())
+      env.checks.check(seen_meas[i] == expected_meas[i], $sformatf(
+                       "measurement %0d: seen %p model %p", i, seen_meas[i], expected_meas[i]));
+    cfg.ctx[SLAVE_PORT][SLAVE_TB].role = ROLE_DISABLED;
+  endtask
+
+  // the receive shim keys an event message of a shared domain with the lowest entry
+  task automatic shared_domain_key();
+    fz_frame frame = ptp_frame(4'h0, ENC_L2, SHARED_DOMAIN, 170);
+    fz_bytes_t data = frame.build_with_fcs();
+    fz_bytes_t body = frame.build();
+    int first = env.rx_in_mon[OWN_PORT].frames.size();
+    int found = -1;
+    cfg.port[OWN_PORT].sw_timestamps = 1;
+    writer.port(OWN_PORT, cfg.port[OWN_PORT]);
+    run_until_idle(5_000);
+    env.queue_rx(OWN_PORT, data, 40);
+    run_until_idle(5_000);
+    run_edges(2_000);
+    service_queue();
+    foreach (records[i]) if (records[i].data == body) found = i;
+    env.checks.check(found >= 0 && first < env.rx_in_mon[OWN_PORT].frames.size(), $sformatf(
+                     "Sync of a domain held by time bases 1 and 2 trapped to software (%0d records)", records.size()));
+    if (found >= 0 && first < env.rx_in_mon[OWN_PORT].frames.size()) begin
+      fz_xgmii_frame arrived = env.rx_in_mon[OWN_PORT].frames[first];
+      fz_rx_result rx = rx_model.predict(OWN_PORT, arrived.data, 0, cfg, arrived.capture, 0);
+      logic [31:0] meta[SWQ_META_WORDS];
+      swq_meta(body, OWN_PORT, 1, 1, 4'h0, 1, rx.entry, meta);
+      env.checks.check(records[found].meta[0][24] && records[found].meta[0][23:22] == 2'd1, $sformatf(
+                       "its record carries time base 1 and the receive timestamp (word 0 %08h)", records[found].meta[0]));
+      foreach (meta[w])
+      env.checks.check(records[found].meta[w] == meta[w], $sformatf(
+                       "shared domain Sync: record word %0d reads %08h, model %08h", w, records[found].meta[w], meta[w]));
+    end
+    records.delete();
+  endtask
+
   task automatic run_test();
     int first;
     harness_setup("tb_cpu_rules");
@@ -836,6 +971,11 @@ module tb_cpu_rules;
     rx_insertion();
     tx_classification();
     peer_launches();
+    cfg.port[PEER_PORT].peer_enable = 0;
+    writer.port(PEER_PORT, cfg.port[PEER_PORT]);
+    run_until_idle(5_000);
+    source_port_rule();
+    shared_domain_key();
     env.checks.note($sformatf("%0d trapped frames, %0d generated frames", sent.size(), env.cpu_out.frames.size()));
     env.close(outdir);
     env.checks.finish();
