@@ -36,15 +36,15 @@ and is instantiated in `fz_top`.
 | unit | function | tested by |
 |---|---|---|
 | `fz_phc` | free-running count with the five-cycle residue, continuous count, four time bases with rate word, bounded slew, step, set-time, 64-bit step epoch that advances on every step, set-time and slew, snapshot and shadowed commands | own bench `tb_phc`, top-level tests |
-| `fz_rx_shim` | 12-cycle RX shim: header walker (untagged, one or two tags; Ethernet, UDP/IPv4, UDP/IPv6), every parse check with a counter per drop reason, RX timestamps, transparent edit with the ingress link delay on P2P time bases | `tb_line_rate`, `tb_drops`, `tb_tc`, `tb_reset`, `tb_p2p_4`, `tb_review_*` |
+| `fz_rx_shim` | 12-cycle RX shim: header walker (untagged, one or two tags; Ethernet, UDP/IPv4, UDP/IPv6), every parse check with a counter per drop reason, RX timestamps, transparent edit with the ingress link delay on P2P time bases | `tb_line_rate`, `tb_drops`, `tb_tc`, `tb_reset`, `tb_p2p_4`, `tb_review_*`, `tb_cpu_rules` |
 | `fz_edit` | edit engine of both shims in three registered steps (decode, difference, apply): field overwrite, 64-bit correction add, incremental UDP checksum, zeroed IPv4 checksum, IPv6 trailer, FCS update by CRC difference, FCS spoil; two request sets held per frame, so a request never reaches another frame, and a frame that finds neither free is left unedited with its FCS spoiled and counted (TX_EDIT_REFUSED, RX_EDIT_REFUSED) | own bench `tb_edit` (with runt bursts), `tb_runts`, top-level tests |
-| `fz_tx_shim` | 12-cycle TX shim: egress capture, one-step Sync and Pdelay_Resp edits, transparent edit, store inserts, drain window | `tb_tc`, `tb_master`, `tb_follow_up`, `tb_drain`, `tb_review_*` |
+| `fz_tx_shim` | 12-cycle TX shim: egress capture, one-step Sync and Pdelay_Resp edits, transparent edit, store inserts, drain window | `tb_tc`, `tb_master`, `tb_follow_up`, `tb_drain`, `tb_review_*`, `tb_cpu_rules` |
 | `fz_ts_store` | one bank of 64 entries per port, full-key compare in flops with one comparator per bank shared by inserts and lookups, data in the RAM wrapper, duplicate, overflow, aging, flush, notifications, occupancy per bank (STORE_OCCUPANCY) | own benches `tb_ts_store`, `tb_ts_store_ports1`, `tb_ts_store_ports4`; `tb_burst`, `tb_collide`, `tb_corner_overflow`, `tb_overflow_same_cycle`, `tb_note_overflow`, `tb_note_load`, `tb_note_load_2`, `tb_note_load_3`, `tb_review_3`, `tb_hold_room` |
-| `fz_msg_rx` | trapped-frame parser at 64 bits, timestamp lookup, correctionField restore, classification, untouched software copy of timed messages that carry TLVs, rate-limited software queue | `tb_swq`, `tb_swq_tlv`, `tb_e2e`, `tb_master`, `tb_peer_copies` |
-| `fz_msg_gen` | Sync, Follow_Up, Delay_Req, Delay_Resp and peer-delay frames from per-port templates, IPv4 header and IPv6 UDP checksums, strict-priority classes, abort beat | `tb_burst`, `tb_follow_up`, `tb_follow_up_peer`, `tb_swtx`, `tb_swtx_order`, `tb_gen_order`, `tb_gen_order_wait`, `tb_master`, `tb_collide_buffer` |
-| `fz_xchg` | 32 contexts in a RAM with a same-context interlock, Sync launch slots and Follow_Up credits, stateless Delay_Resp responder, slave matching across wrap, exact meanPathDelay and offset, epoch-checked pairing, counts of Syncs and Delay_Reqs without a timestamp | own bench `tb_xchg_ctx`; `tb_e2e`, `tb_wrap`, `tb_slaves`, `tb_corner_*`, `tb_review_4`, `tb_review_5`, `tb_hold_room`, `tb_exchange_late` |
+| `fz_msg_rx` | trapped-frame parser at 64 bits, timestamp lookup, correctionField restore, classification, untouched software copy of timed messages that carry TLVs, rate-limited software queue | `tb_swq`, `tb_swq_tlv`, `tb_e2e`, `tb_master`, `tb_peer_copies`, `tb_cpu_rules` |
+| `fz_msg_gen` | Sync, Follow_Up, Delay_Req, Delay_Resp and peer-delay frames from per-port templates, IPv4 header and IPv6 UDP checksums, strict-priority classes, abort beat | `tb_burst`, `tb_follow_up`, `tb_follow_up_peer`, `tb_swtx`, `tb_swtx_order`, `tb_gen_order`, `tb_gen_order_wait`, `tb_master`, `tb_collide_buffer`, `tb_cpu_rules` |
+| `fz_xchg` | 32 contexts in a RAM with a same-context interlock, Sync launch slots and Follow_Up credits, stateless Delay_Resp responder, slave matching across wrap, exact meanPathDelay and offset, epoch-checked pairing, counts of Syncs and Delay_Reqs without a timestamp | own bench `tb_xchg_ctx`; `tb_e2e`, `tb_wrap`, `tb_slaves`, `tb_corner_*`, `tb_review_4`, `tb_review_5`, `tb_hold_room`, `tb_exchange_late`, `tb_cpu_rules` |
 | `fz_servo` | shared datapath: epoch check, outlier gate, sub-window minima, step, slew and PI filter, slew at the first decision after a window clear with a slew guard, holdover | `tb_servo_target`, `tb_servo_step`, `tb_servo_modes_*`, `tb_servo_sw_slew`, `tb_collide_guard`, `tb_corner_negative*` against the NumPy model |
-| `fz_p2p` | peer-delay requester on the continuous count with a counter per discard reason, link delay to +-1 ms with saturation, readable link delay; one-step or two-step responder | own benches `tb_p2p`, `tb_p2p_store`; `tb_p2p_1` to `tb_p2p_6`, `tb_peer`, `tb_follow_up_peer`, `tb_peer_copies` |
+| `fz_p2p` | peer-delay requester on the continuous count with a counter per discard reason, link delay to +-1 ms with saturation, readable link delay; one-step or two-step responder | own benches `tb_p2p`, `tb_p2p_store`; `tb_p2p_1` to `tb_p2p_6`, `tb_peer`, `tb_follow_up_peer`, `tb_peer_copies`, `tb_cpu_rules` |
 | `fz_pps` | 1PPS outputs per time base, synchronized, filtered and windowed 1PPS and event inputs with the synchronizer's mean delay (4.8 ns) removed, servo measurements from the 1PPS input | `tb_pps`, `tb_pps_in`, `tb_pps_edges_*`, `tb_corner_pps`, `tb_pps_servo`; the slice bench `tb_pps_loop` (`make pps-servo`) |
 | `fz_regs` | AXI4-Lite registers, shadowed time-base commands, counters, interrupts, software queues and transmit buffer, the full 64-bit step epoch of each time base (TB_EPOCH_LO and TB_EPOCH_HI) and in every timestamp record | own benches `tb_regs`, `tb_regs_lean`; `tb_swq`, `tb_epoch_bits`, `tb_env_reset`, top-level tests |
 
