@@ -895,6 +895,62 @@ module tb_cpu_rules;
     records.delete();
   endtask
 
+  // Syncs of the master context of port 1 and time base 0 on the generated stream
+  function automatic void own_syncs(int first, ref longint unsigned starts[$], ref int sequences[$]);
+    for (int j = first; j < env.cpu_out.frames.size(); j++) begin
+      fz_parsed parsed = parse_frame(env.cpu_out.frames[j].data);
+      fz_gen_desc_t desc = '0;
+      if (!parsed.is_ptp || parsed.ptp.msg_type != 4'h0 || env.cpu_out.frames[j].port != ODD_ROLE_PORT) continue;
+      desc.kind = GEN_SYNC;
+      desc.port = fz_port_t'(ODD_ROLE_PORT);
+      desc.tb = '0;
+      desc.sequence_id = parsed.ptp.sequence_id;
+      desc.log_interval = cfg.ctx[ODD_ROLE_PORT][0].log_sync_interval;
+      env.checks.check(env.cpu_out.frames[j].data == gen_frame(cfg, desc), $sformatf(
+                       "Sync %0d of the master context equals the generator's frame", parsed.ptp.sequence_id));
+      starts.push_back(env.cpu_out.frames[j].first_cycle);
+      sequences.push_back(parsed.ptp.sequence_id);
+    end
+  endfunction
+
+  // a role written away and back clears the context, so its Sync counter starts again at zero
+  task automatic role_change_restart();
+    longint unsigned starts[$];
+    int sequences[$];
+    int first = env.cpu_out.frames.size();
+    int before_change;
+    longint unsigned disabled_at;
+    cfg.ctx[ODD_ROLE_PORT][0].role = ROLE_MASTER;
+    env.host.write(ctx_reg(ODD_ROLE_PORT, 0, 16'h00), ROLE_MASTER);
+    run_until_idle(5_000);
+    run_edges(5 * 256 + 400);
+    env.host.write(ctx_reg(ODD_ROLE_PORT, 0, 16'h00), ROLE_DISABLED);
+    run_until_idle(5_000);
+    disabled_at = env.edge_count;
+    run_edges(500);
+    env.host.write(ctx_reg(ODD_ROLE_PORT, 0, 16'h00), ROLE_MASTER);
+    run_until_idle(5_000);
+    run_edges(3 * 256 + 400);
+    own_syncs(first, starts, sequences);
+
+    // a Sync launched before the disable executed may still leave after it
+    before_change = 0;
+    foreach (starts[i]) if (starts[i] < disabled_at + 40) before_change++;
+    env.checks.check(before_change >= 4 && sequences.size() >= before_change + 2, $sformatf(
+                     "%0d Syncs before the role change and %0d after", before_change, sequences.size() - before_change));
+    foreach (sequences[i]) begin
+      int expected = i < before_change ? i : i - before_change;
+      env.checks.check(sequences[i] == expected, $sformatf(
+                       "Sync %0d of the context carries sequenceId %0d, model %0d", i, sequences[i], expected));
+      if (i > 0 && i != before_change)
+        env.checks.check(starts[i] - starts[i-1] == 256, $sformatf(
+                         "Sync %0d leaves %0d cycles after the one before, interval 256", i, starts[i] - starts[i-1]));
+    end
+    cfg.ctx[ODD_ROLE_PORT][0].role = ROLE_DISABLED;
+    env.host.write(ctx_reg(ODD_ROLE_PORT, 0, 16'h00), ROLE_DISABLED);
+    run_until_idle(5_000);
+  endtask
+
   task automatic run_test();
     int first;
     harness_setup("tb_cpu_rules");
@@ -976,6 +1032,7 @@ module tb_cpu_rules;
     run_until_idle(5_000);
     source_port_rule();
     shared_domain_key();
+    role_change_restart();
     env.checks.note($sformatf("%0d trapped frames, %0d generated frames", sent.size(), env.cpu_out.frames.size()));
     env.close(outdir);
     env.checks.finish();
