@@ -29,6 +29,7 @@ module tb_cpu_rules;
   localparam logic [7:0] DOMAIN = 8'd24;
   localparam logic [7:0] SHARED_DOMAIN = 8'd51;
   localparam logic [7:0] UNMAPPED_DOMAIN = 8'd77;
+  localparam logic [7:0] REMAPPED_DOMAIN = 8'd90;
   localparam int ODD_ROLE_PORT = 1;
   localparam int ENABLE_PORT = 0;
   localparam int PEER_PORT = 1;
@@ -951,6 +952,69 @@ module tb_cpu_rules;
     run_until_idle(5_000);
   endtask
 
+  // a Delay_Resp that waits in the responder while its time base is remapped takes the new domain
+  task automatic remapped_response();
+    fz_frame request = ptp_frame(4'h1, ENC_L2, SHARED_DOMAIN, 200);
+    fz_bytes_t data = request.build_with_fcs();
+    fz_bytes_t body = request.build();
+    int rx_first = env.rx_in_mon[ENABLE_PORT].frames.size();
+    int cpu_first = env.cpu_out.frames.size();
+    longint unsigned released;
+    fz_cfg_t arrival_cfg;
+    bit trapped = 0;
+    int found = 0;
+
+    // three Syncs taken by the generator fill it while the stream is held
+    env.cpu_out.ready_percent = 0;
+    cfg.ctx[ODD_ROLE_PORT][0].role = ROLE_MASTER;
+    env.host.write(ctx_reg(ODD_ROLE_PORT, 0, 16'h00), ROLE_MASTER);
+    run_until_idle(5_000);
+    run_edges(6 * 256);
+    env.queue_rx(ENABLE_PORT, data, 40);
+    while (!trapped && env.edge_count < watchdog_edges - 10_000) begin
+      run_edges(1);
+      foreach (env.cpu_in.sent[i]) if (env.cpu_in.sent[i].data == body) trapped = 1;
+    end
+    run_edges(200);
+    arrival_cfg = cfg;
+    cfg.tb[1].domain = REMAPPED_DOMAIN;
+    writer.time_base(1, cfg.tb[1]);
+    run_until_idle(5_000);
+    cfg.ctx[ODD_ROLE_PORT][0].role = ROLE_DISABLED;
+    env.host.write(ctx_reg(ODD_ROLE_PORT, 0, 16'h00), ROLE_DISABLED);
+    run_until_idle(5_000);
+    released = env.edge_count;
+    env.cpu_out.ready_percent = 100;
+    run_edges(2_000);
+
+    if (rx_first < env.rx_in_mon[ENABLE_PORT].frames.size()) begin
+      fz_xgmii_frame arrived = env.rx_in_mon[ENABLE_PORT].frames[rx_first];
+      fz_rx_result rx = rx_model.predict(ENABLE_PORT, arrived.data, 0, arrival_cfg, arrived.capture, 0);
+      fz_gen_desc_t desc = '0;
+      desc.kind = GEN_DELAY_RESP;
+      desc.port = fz_port_t'(ENABLE_PORT);
+      desc.tb = fz_tb_t'(1);
+      desc.sequence_id = rx.ptp.sequence_id;
+      desc.log_interval = cfg.ctx[ENABLE_PORT][1].log_delay_req_interval;
+      desc.correction = rx.ptp.correction;
+      desc.timestamp = rx.entry.ts;
+      desc.requesting = {rx.ptp.clock_id, rx.ptp.port_num};
+      env.checks.check(trapped && rx.insert, "Delay_Req trapped before the remap, with its RX entry");
+      for (int j = cpu_first; j < env.cpu_out.frames.size(); j++) begin
+        fz_parsed parsed = parse_frame(env.cpu_out.frames[j].data);
+        if (!parsed.is_ptp || parsed.ptp.msg_type != 4'h9) continue;
+        found++;
+        env.checks.check(env.cpu_out.frames[j].first_cycle > released, $sformatf(
+                         "the Delay_Resp left after the release (cycle %0d, release %0d)",
+                         env.cpu_out.frames[j].first_cycle, released));
+        env.checks.check(parsed.ptp.domain == REMAPPED_DOMAIN && env.cpu_out.frames[j].data == gen_frame(cfg, desc),
+                         $sformatf("the Delay_Resp carries domainNumber %0d, model %0d, and equals the model",
+                                   parsed.ptp.domain, REMAPPED_DOMAIN));
+      end
+    end
+    env.checks.check(found == 1, $sformatf("%0d Delay_Resp for the Delay_Req of the remapped time base", found));
+  endtask
+
   task automatic run_test();
     int first;
     harness_setup("tb_cpu_rules");
@@ -1033,6 +1097,7 @@ module tb_cpu_rules;
     source_port_rule();
     shared_domain_key();
     role_change_restart();
+    remapped_response();
     env.checks.note($sformatf("%0d trapped frames, %0d generated frames", sent.size(), env.cpu_out.frames.size()));
     env.close(outdir);
     env.checks.finish();
