@@ -1015,6 +1015,46 @@ module tb_cpu_rules;
     env.checks.check(found == 1, $sformatf("%0d Delay_Resp for the Delay_Req of the remapped time base", found));
   endtask
 
+  // an RX timestamp that borrows from the seconds, since the capture lies less than rx_latency past a second
+  task automatic borrowed_second();
+    fz_frame frame = ptp_frame(4'h0, ENC_L2, SLAVE_DOMAIN, 210);
+    fz_bytes_t body = frame.build();
+    fz_time_t start = '0;
+    int first = env.rx_in_mon[OWN_PORT].frames.size();
+    int found = -1;
+    cfg.port[OWN_PORT].rx_latency = 32'hFFFF_FFFF;
+    writer.port(OWN_PORT, cfg.port[OWN_PORT]);
+    start.sec = 48'd7;
+    start.ns = 30'd999_990_000;
+    env.time_checker.domains_follow_free = 0;
+    set_time(SLAVE_TB, start);
+    run_until_idle(5_000);
+    run_edges(6_000);
+    env.queue_rx(OWN_PORT, frame.build_with_fcs(), 40);
+    run_until_idle(5_000);
+    run_edges(2_000);
+    service_queue();
+    foreach (records[i]) if (records[i].data == body) found = i;
+    env.checks.check(found >= 0 && first < env.rx_in_mon[OWN_PORT].frames.size(), $sformatf(
+                     "Sync after the second boundary trapped to software (%0d records)", records.size()));
+    if (found >= 0 && first < env.rx_in_mon[OWN_PORT].frames.size()) begin
+      fz_xgmii_frame arrived = env.rx_in_mon[OWN_PORT].frames[first];
+      fz_rx_result rx = rx_model.predict(OWN_PORT, arrived.data, 0, cfg, arrived.capture, 0);
+      logic [31:0] meta[SWQ_META_WORDS];
+      swq_meta(body, OWN_PORT, 1, SLAVE_TB, 4'h0, 1, rx.entry, meta);
+      env.checks.check(arrived.capture.dom[SLAVE_TB].sec == 48'd8 && arrived.capture.dom[SLAVE_TB].ns < 30'd65_536,
+                       $sformatf("the capture lies %0d ns past second 8 (%0d s)", arrived.capture.dom[SLAVE_TB].ns,
+                                 arrived.capture.dom[SLAVE_TB].sec));
+      env.checks.check(records[found].meta[2] == 32'd7 && records[found].meta[3] > 32'd999_900_000, $sformatf(
+                       "the timestamp borrows from the seconds: %0d s %0d ns", records[found].meta[2],
+                       records[found].meta[3]));
+      foreach (meta[w])
+      env.checks.check(records[found].meta[w] == meta[w], $sformatf(
+                       "borrowed second: record word %0d reads %08h, model %08h", w, records[found].meta[w], meta[w]));
+    end
+    records.delete();
+  endtask
+
   task automatic run_test();
     int first;
     harness_setup("tb_cpu_rules");
@@ -1098,6 +1138,7 @@ module tb_cpu_rules;
     shared_domain_key();
     role_change_restart();
     remapped_response();
+    borrowed_second();
     env.checks.note($sformatf("%0d trapped frames, %0d generated frames", sent.size(), env.cpu_out.frames.size()));
     env.close(outdir);
     env.checks.finish();
