@@ -518,8 +518,8 @@ module tb_cpu_rules;
   } tx_kind_e;
 
   function automatic fz_bytes_t switch_frame(logic [3:0] msg_type, int number, logic [63:0] clock_id,
-                                             logic [15:0] port_num);
-    fz_frame frame = ptp_frame(msg_type, ENC_L2, DOMAIN, number);
+                                             logic [15:0] port_num, logic [7:0] domain = DOMAIN);
+    fz_frame frame = ptp_frame(msg_type, ENC_L2, domain, number);
     frame.ptp.clock_id = clock_id;
     frame.ptp.port_num = port_num;
     frame.ptp.correction = 64'sd1_000_000 * number;
@@ -1055,6 +1055,40 @@ module tb_cpu_rules;
     records.delete();
   endtask
 
+  // the transmit shim's time base of a shared domain, and an egress time that carries into the next second
+  task automatic egress_rules();
+    logic [63:0] clock = cfg.global_cfg.clock_id;
+    logic [15:0] own_number = 16'(OWN_PORT + 1);
+    fz_time_t start = '0;
+    int first_out = env.pcs_tx_mon[OWN_PORT].frames.size();
+    cfg.tb[2].domain = REMAPPED_DOMAIN;
+    writer.time_base(2, cfg.tb[2]);
+    cfg.ctx[OWN_PORT][1].role = ROLE_MASTER;
+    writer.port_context(OWN_PORT, 1, cfg.ctx[OWN_PORT][1]);
+    cfg.ctx[OWN_PORT][SLAVE_TB].role = ROLE_MASTER;
+    writer.port_context(OWN_PORT, SLAVE_TB, cfg.ctx[OWN_PORT][SLAVE_TB]);
+    cfg.port[OWN_PORT].tx_latency = 32'hFFFF_FFFF;
+    writer.port(OWN_PORT, cfg.port[OWN_PORT]);
+    start.sec = 48'd9;
+    start.ns = 30'd999_990_000;
+    set_time(SLAVE_TB, start);
+    run_until_idle(5_000);
+    run_edges(2_000);
+    tx_batch("shared domain and carried second", '{switch_frame(4'h0, 11, clock, own_number, REMAPPED_DOMAIN),
+                                                   switch_frame(4'h0, 12, clock, own_number, SLAVE_DOMAIN)},
+             '{TX_OWN_SYNC, TX_OWN_SYNC});
+    if (first_out + 1 < env.pcs_tx_mon[OWN_PORT].frames.size()) begin
+      fz_bytes_t out = env.pcs_tx_mon[OWN_PORT].frames[first_out+1].data;
+      fz_time_t capture = env.pcs_tx_mon[OWN_PORT].frames[first_out+1].capture.dom[SLAVE_TB];
+      logic [47:0] sec = {out[48], out[49], out[50], out[51], out[52], out[53]};
+      logic [31:0] ns = {out[54], out[55], out[56], out[57]};
+      env.checks.check(capture.sec == 48'd9 && capture.ns > 30'd999_934_464, $sformatf(
+                       "the capture lies %0d ns before second 10 (%0d s)", 1_000_000_000 - capture.ns, capture.sec));
+      env.checks.check(sec == 48'd10 && ns < 32'd65_536, $sformatf(
+                       "the originTimestamp carries into the next second: %0d s %0d ns", sec, ns));
+    end
+  endtask
+
   task automatic run_test();
     int first;
     harness_setup("tb_cpu_rules");
@@ -1139,6 +1173,7 @@ module tb_cpu_rules;
     role_change_restart();
     remapped_response();
     borrowed_second();
+    egress_rules();
     env.checks.note($sformatf("%0d trapped frames, %0d generated frames", sent.size(), env.cpu_out.frames.size()));
     env.close(outdir);
     env.checks.finish();
