@@ -13,6 +13,16 @@ module tb_cpu_rules;
   fz_meas_t seen_meas[$];
   fz_meas_t expected_meas[$];
 
+  // trapped frames taken before the receive unit first lowers its ready
+  bit watch_ready;
+  int ready_base;
+  int taken_at_stall = -1;
+
+  always @(posedge clk) begin
+    if (env_running && watch_ready && rst_n && !cpu_in_tready && taken_at_stall < 0)
+      taken_at_stall = env.cpu_in.sent.size() - ready_base;
+  end
+
 `ifndef FZ_NO_SERVO_PROBE
   always @(posedge clk) begin
     if (env_running && dut.u_servo.i_meas_valid && dut.u_servo.o_meas_ready) seen_meas.push_back(dut.u_servo.i_meas);
@@ -45,6 +55,7 @@ module tb_cpu_rules;
   localparam int DELAY_REQ_INTERVAL = 3_000;
   localparam int EXCHANGES = 4;
   localparam int FOREIGN_EXCHANGES = 2;
+  localparam int HELD_REQUESTS = 14;
 
   typedef enum {
     FATE_NOWHERE,
@@ -1089,6 +1100,57 @@ module tb_cpu_rules;
     end
   endtask
 
+  // Delay_Reqs for a responder that cannot hand on its answers back up into the trapped-frame stream
+  task automatic held_responder();
+    int rx_first = env.rx_in_mon[ENABLE_PORT].frames.size();
+    int cpu_first = env.cpu_out.frames.size();
+    int answered = 0;
+    env.cpu_out.ready_percent = 0;
+    cfg.ctx[ODD_ROLE_PORT][0].role = ROLE_MASTER;
+    env.host.write(ctx_reg(ODD_ROLE_PORT, 0, 16'h00), ROLE_MASTER);
+    run_until_idle(5_000);
+    run_edges(6 * 256);
+    ready_base = env.cpu_in.sent.size();
+    watch_ready = 1;
+    for (int k = 0; k < HELD_REQUESTS; k++)
+      env.queue_rx(ENABLE_PORT, ptp_frame(4'h1, ENC_L2, REMAPPED_DOMAIN, 300 + k).build_with_fcs(), 40);
+    run_edges(HELD_REQUESTS * 80 + 2_000);
+    watch_ready = 0;
+    env.checks.note($sformatf("ready fell after %0d held Delay_Reqs", taken_at_stall));
+    env.checks.check(taken_at_stall inside {11, 12}, $sformatf(
+                     "the ready falls after %0d trapped Delay_Reqs behind a held responder, 11 or 12 expected",
+                     taken_at_stall));
+    cfg.ctx[ODD_ROLE_PORT][0].role = ROLE_DISABLED;
+    env.host.write(ctx_reg(ODD_ROLE_PORT, 0, 16'h00), ROLE_DISABLED);
+    env.cpu_out.ready_percent = 100;
+    run_until_idle(20_000);
+    run_edges(3_000);
+
+    // every request answered once, in order, from the model's RX timestamp
+    for (int i = rx_first; i < env.rx_in_mon[ENABLE_PORT].frames.size(); i++) begin
+      fz_xgmii_frame arrived = env.rx_in_mon[ENABLE_PORT].frames[i];
+      fz_rx_result rx = rx_model.predict(ENABLE_PORT, arrived.data, 0, cfg, arrived.capture, 0);
+      fz_gen_desc_t desc = '0;
+      int hits = 0;
+      if (!rx.is_ptp || rx.ptp.msg_type != 4'h1) continue;
+      desc.kind = GEN_DELAY_RESP;
+      desc.port = fz_port_t'(ENABLE_PORT);
+      desc.tb = fz_tb_t'(1);
+      desc.sequence_id = rx.ptp.sequence_id;
+      desc.log_interval = cfg.ctx[ENABLE_PORT][1].log_delay_req_interval;
+      desc.correction = rx.ptp.correction;
+      desc.timestamp = rx.entry.ts;
+      desc.requesting = {rx.ptp.clock_id, rx.ptp.port_num};
+      for (int j = cpu_first; j < env.cpu_out.frames.size(); j++)
+      if (env.cpu_out.frames[j].data == gen_frame(cfg, desc)) hits++;
+      env.checks.check(rx.insert && hits == 1, $sformatf(
+                       "held Delay_Req %0d answered once by the model's Delay_Resp (%0d)", rx.ptp.sequence_id, hits));
+      answered += hits;
+    end
+    env.checks.check(answered == HELD_REQUESTS, $sformatf(
+                     "%0d of %0d held Delay_Reqs answered", answered, HELD_REQUESTS));
+  endtask
+
   task automatic run_test();
     int first;
     harness_setup("tb_cpu_rules");
@@ -1174,6 +1236,7 @@ module tb_cpu_rules;
     remapped_response();
     borrowed_second();
     egress_rules();
+    held_responder();
     env.checks.note($sformatf("%0d trapped frames, %0d generated frames", sent.size(), env.cpu_out.frames.size()));
     env.close(outdir);
     env.checks.finish();
