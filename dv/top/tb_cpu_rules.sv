@@ -13,7 +13,7 @@ module tb_cpu_rules;
   fz_meas_t seen_meas[$];
   fz_meas_t expected_meas[$];
 
-  // trapped frames taken before the receive unit first lowers its ready
+  // trapped frames before the first stall
   bit watch_ready;
   int ready_base;
   int taken_at_stall = -1;
@@ -102,8 +102,7 @@ module tb_cpu_rules;
     return verdict;
   endfunction
 
-  // The receive unit's framing, parsing and classification as the CPU path chapter gives them, on the
-  // configuration in force when the frame is sent.
+  // receive unit framing, parsing and classification, on the configuration in force at sending
   function automatic cpu_verdict cpu_expect(fz_stream_frame frame);
     cpu_verdict verdict = new();
     fz_bytes_t data = frame.data;
@@ -790,7 +789,7 @@ module tb_cpu_rules;
     end
   endtask
 
-  // exchanges reach the servo only from the source port of their time base
+  // source port of the measurements
   task automatic source_port_rule();
     int requests = 0;
     int tx_seen = env.pcs_tx_mon[SLAVE_PORT].frames.size();
@@ -876,7 +875,7 @@ module tb_cpu_rules;
     cfg.ctx[SLAVE_PORT][SLAVE_TB].role = ROLE_DISABLED;
   endtask
 
-  // the receive shim keys an event message of a shared domain with the lowest entry
+  // shared domain in the receive key
   task automatic shared_domain_key();
     fz_frame frame = ptp_frame(4'h0, ENC_L2, SHARED_DOMAIN, 170);
     fz_bytes_t data = frame.build_with_fcs();
@@ -907,7 +906,7 @@ module tb_cpu_rules;
     records.delete();
   endtask
 
-  // Syncs of the master context of port 1 and time base 0 on the generated stream
+  // generated Syncs of port 1
   function automatic void own_syncs(int first, ref longint unsigned starts[$], ref int sequences[$]);
     for (int j = first; j < env.cpu_out.frames.size(); j++) begin
       fz_parsed parsed = parse_frame(env.cpu_out.frames[j].data);
@@ -925,7 +924,7 @@ module tb_cpu_rules;
     end
   endfunction
 
-  // a role written away and back clears the context, so its Sync counter starts again at zero
+  // Sync counter after a role change
   task automatic role_change_restart();
     longint unsigned starts[$];
     int sequences[$];
@@ -963,7 +962,7 @@ module tb_cpu_rules;
     run_until_idle(5_000);
   endtask
 
-  // a Delay_Resp that waits in the responder while its time base is remapped takes the new domain
+  // remap while a Delay_Resp waits
   task automatic remapped_response();
     fz_frame request = ptp_frame(4'h1, ENC_L2, SHARED_DOMAIN, 200);
     fz_bytes_t data = request.build_with_fcs();
@@ -1026,7 +1025,7 @@ module tb_cpu_rules;
     env.checks.check(found == 1, $sformatf("%0d Delay_Resp for the Delay_Req of the remapped time base", found));
   endtask
 
-  // an RX timestamp that borrows from the seconds, since the capture lies less than rx_latency past a second
+  // RX timestamp across a second
   task automatic borrowed_second();
     fz_frame frame = ptp_frame(4'h0, ENC_L2, SLAVE_DOMAIN, 210);
     fz_bytes_t body = frame.build();
@@ -1066,7 +1065,7 @@ module tb_cpu_rules;
     records.delete();
   endtask
 
-  // the transmit shim's time base of a shared domain, and an egress time that carries into the next second
+  // shared domain and carry on transmit
   task automatic egress_rules();
     logic [63:0] clock = cfg.global_cfg.clock_id;
     logic [15:0] own_number = 16'(OWN_PORT + 1);
@@ -1100,7 +1099,7 @@ module tb_cpu_rules;
     end
   endtask
 
-  // Delay_Reqs for a responder that cannot hand on its answers back up into the trapped-frame stream
+  // held Delay_Resp responder
   task automatic held_responder();
     int rx_first = env.rx_in_mon[ENABLE_PORT].frames.size();
     int cpu_first = env.cpu_out.frames.size();
@@ -1126,7 +1125,7 @@ module tb_cpu_rules;
     run_until_idle(20_000);
     run_edges(3_000);
 
-    // every request answered once, in order, from the model's RX timestamp
+    // every request answered once
     for (int i = rx_first; i < env.rx_in_mon[ENABLE_PORT].frames.size(); i++) begin
       fz_xgmii_frame arrived = env.rx_in_mon[ENABLE_PORT].frames[i];
       fz_rx_result rx = rx_model.predict(ENABLE_PORT, arrived.data, 0, cfg, arrived.capture, 0);
