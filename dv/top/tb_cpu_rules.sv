@@ -374,7 +374,8 @@ module tb_cpu_rules;
                        "%s (%s) reached software byte for byte as record %0d", entry.name, entry.verdict.reason,
                        record));
       if (record < records.size()) begin
-        swq_meta(entry.frame.data, entry.frame.port, entry.verdict.ptp, entry.verdict.tb, entry.verdict.msg_type, 0,
+        fz_bytes_t data = entry.frame.data;
+        swq_meta(data, entry.frame.port, entry.verdict.ptp, entry.verdict.tb, entry.verdict.msg_type, 0,
                  none, meta);
         foreach (meta[w])
         env.checks.check(records[record].meta[w] == meta[w], $sformatf(
@@ -458,7 +459,7 @@ module tb_cpu_rules;
     endcase
   endfunction
 
-  task automatic rx_stage(string name, ref int expected, input int number);
+  task automatic rx_stage(string name, input int number, inout int expected);
     logic [3:0] kinds[5] = '{4'h0, 4'h1, 4'h2, 4'h3, 4'h8};
     logic [31:0] occupancy;
     writer.port(INSERT_PORT, cfg.port[INSERT_PORT]);
@@ -481,17 +482,17 @@ module tb_cpu_rules;
     logic [31:0] occupancy;
     logic [31:0] duplicates;
     fz_frame frame;
-    rx_stage("no role", expected, 100);
+    rx_stage("no role", 100, expected);
     cfg.ctx[INSERT_PORT][0].role = ROLE_MASTER;
-    rx_stage("master", expected, 110);
+    rx_stage("master", 110, expected);
     cfg.ctx[INSERT_PORT][0].role = ROLE_SLAVE;
-    rx_stage("slave", expected, 120);
+    rx_stage("slave", 120, expected);
     cfg.ctx[INSERT_PORT][0].role = ROLE_DISABLED;
     cfg.port[INSERT_PORT].peer_enable = 1;
-    rx_stage("peer delay", expected, 130);
+    rx_stage("peer delay", 130, expected);
     cfg.port[INSERT_PORT].peer_enable = 0;
     cfg.port[INSERT_PORT].sw_timestamps = 1;
-    rx_stage("software timestamps", expected, 140);
+    rx_stage("software timestamps", 140, expected);
 
     // port 320, unmapped domain, repeated key
     frame = ptp_frame(4'h0, ENC_IPV4, DOMAIN, 150);
@@ -511,7 +512,7 @@ module tb_cpu_rules;
     // disabled port
     cfg.port[INSERT_PORT].enable = 0;
     expected = 0;
-    rx_stage("port disabled", expected, 160);
+    rx_stage("port disabled", 160, expected);
     cfg.port[INSERT_PORT].enable = 1;
     cfg.port[INSERT_PORT].sw_timestamps = 0;
     writer.port(INSERT_PORT, cfg.port[INSERT_PORT]);
@@ -582,6 +583,8 @@ module tb_cpu_rules;
   task automatic tx_classification();
     logic [63:0] clock = cfg.global_cfg.clock_id;
     logic [15:0] own_number = 16'(OWN_PORT + 1);
+    fz_bytes_t frames[$];
+    tx_kind_e kinds[$];
     cfg.tb[0].tc_mode = TC_E2E;
     writer.time_base(0, cfg.tb[0]);
     cfg.port[OWN_PORT].tx_latency = 32'd5_000_000;
@@ -590,21 +593,35 @@ module tb_cpu_rules;
     cfg.ctx[OWN_PORT][0].role = ROLE_MASTER;
     writer.port_context(OWN_PORT, 0, cfg.ctx[OWN_PORT][0]);
     run_until_idle(5_000);
-    tx_batch("master context", '{switch_frame(4'h0, 1, clock, own_number), switch_frame(4'h0, 2, clock, 16'(OWN_PORT)),
-                                  switch_frame(4'h0, 3, clock ^ 64'h100, own_number),
-                                  switch_frame(4'h1, 4, clock, 16'(OWN_PORT)),
-                                  switch_frame(4'h3, 5, clock, own_number), switch_frame(4'h2, 6, clock, own_number)},
-             '{TX_OWN_SYNC, TX_TRANSPARENT, TX_TRANSPARENT, TX_TRANSPARENT, TX_UNCHANGED, TX_UNCHANGED});
+    frames.push_back(switch_frame(4'h0, 1, clock, own_number));
+    kinds.push_back(TX_OWN_SYNC);
+    frames.push_back(switch_frame(4'h0, 2, clock, 16'(OWN_PORT)));
+    kinds.push_back(TX_TRANSPARENT);
+    frames.push_back(switch_frame(4'h0, 3, clock ^ 64'h100, own_number));
+    kinds.push_back(TX_TRANSPARENT);
+    frames.push_back(switch_frame(4'h1, 4, clock, 16'(OWN_PORT)));
+    kinds.push_back(TX_TRANSPARENT);
+    frames.push_back(switch_frame(4'h3, 5, clock, own_number));
+    kinds.push_back(TX_UNCHANGED);
+    frames.push_back(switch_frame(4'h2, 6, clock, own_number));
+    kinds.push_back(TX_UNCHANGED);
+    tx_batch("master context", frames, kinds);
     cfg.ctx[OWN_PORT][0].role = ROLE_DISABLED;
     writer.port_context(OWN_PORT, 0, cfg.ctx[OWN_PORT][0]);
     cfg.port[OWN_PORT].peer_enable = 1;
     writer.port(OWN_PORT, cfg.port[OWN_PORT]);
     run_until_idle(5_000);
-    tx_batch("disabled context, peer delay on", '{switch_frame(4'h0, 7, clock, own_number),
-                                                  switch_frame(4'h1, 8, clock, own_number),
-                                                  switch_frame(4'h3, 9, clock, own_number),
-                                                  switch_frame(4'h3, 10, clock, 16'(OWN_PORT))},
-             '{TX_TRANSPARENT, TX_TRANSPARENT, TX_OWN_PDELAY_RESP, TX_UNCHANGED});
+    frames.delete();
+    kinds.delete();
+    frames.push_back(switch_frame(4'h0, 7, clock, own_number));
+    kinds.push_back(TX_TRANSPARENT);
+    frames.push_back(switch_frame(4'h1, 8, clock, own_number));
+    kinds.push_back(TX_TRANSPARENT);
+    frames.push_back(switch_frame(4'h3, 9, clock, own_number));
+    kinds.push_back(TX_OWN_PDELAY_RESP);
+    frames.push_back(switch_frame(4'h3, 10, clock, 16'(OWN_PORT)));
+    kinds.push_back(TX_UNCHANGED);
+    tx_batch("disabled context, peer delay on", frames, kinds);
     cfg.port[OWN_PORT].peer_enable = 0;
     writer.port(OWN_PORT, cfg.port[OWN_PORT]);
     cfg.tb[0].tc_mode = TC_OFF;
@@ -617,7 +634,8 @@ module tb_cpu_rules;
     fz_cfg_t two_tags = cfg;
     two_tags.port[PEER_PORT].template_hdr.vlans = 2'd2;
     for (int j = first; j < env.cpu_out.frames.size(); j++) begin
-      fz_parsed parsed = parse_frame(env.cpu_out.frames[j].data);
+      fz_bytes_t out = env.cpu_out.frames[j].data;
+      fz_parsed parsed = parse_frame(out);
       fz_gen_desc_t desc = '0;
       if (!parsed.is_ptp || parsed.ptp.msg_type != 4'h2) continue;
       desc.kind = GEN_PDELAY_REQ;
@@ -727,7 +745,7 @@ module tb_cpu_rules;
 
   // Messages for the requester of the port come through the trapped-frame stream, so none has an RX
   // timestamp. They are sent a little after a launch, while its request is outstanding.
-  task automatic peer_messages(ref longint unsigned starts[$], ref int sequences[$], input longint unsigned disabled_at);
+  task automatic peer_messages(input longint unsigned starts[$], input int sequences[$], input longint unsigned disabled_at);
     logic [31:0] baseline[8];
     logic [31:0] after[8];
     logic [31:0] expected[8];
@@ -783,7 +801,8 @@ module tb_cpu_rules;
     env.checks.check(after[0] == lost, $sformatf(
                      "PDELAY_RESP_LOST reads %0d after %0d launches, model %0d", after[0], starts.size(), lost));
     foreach (env.cpu_out.frames[j]) begin
-      fz_parsed parsed = parse_frame(env.cpu_out.frames[j].data);
+      fz_bytes_t out = env.cpu_out.frames[j].data;
+      fz_parsed parsed = parse_frame(out);
       env.checks.check(!(parsed.is_ptp && parsed.ptp.msg_type == 4'h3), $sformatf(
                        "generated frame %0d is no Pdelay_Resp to a Pdelay_Req without an RX timestamp", j));
     end
@@ -909,7 +928,8 @@ module tb_cpu_rules;
   // generated Syncs of port 1
   function automatic void own_syncs(int first, ref longint unsigned starts[$], ref int sequences[$]);
     for (int j = first; j < env.cpu_out.frames.size(); j++) begin
-      fz_parsed parsed = parse_frame(env.cpu_out.frames[j].data);
+      fz_bytes_t out = env.cpu_out.frames[j].data;
+      fz_parsed parsed = parse_frame(out);
       fz_gen_desc_t desc = '0;
       if (!parsed.is_ptp || parsed.ptp.msg_type != 4'h0 || env.cpu_out.frames[j].port != ODD_ROLE_PORT) continue;
       desc.kind = GEN_SYNC;
@@ -1011,7 +1031,8 @@ module tb_cpu_rules;
       desc.requesting = {rx.ptp.clock_id, rx.ptp.port_num};
       env.checks.check(trapped && rx.insert, "Delay_Req trapped before the remap, with its RX entry");
       for (int j = cpu_first; j < env.cpu_out.frames.size(); j++) begin
-        fz_parsed parsed = parse_frame(env.cpu_out.frames[j].data);
+        fz_bytes_t out = env.cpu_out.frames[j].data;
+      fz_parsed parsed = parse_frame(out);
         if (!parsed.is_ptp || parsed.ptp.msg_type != 4'h9) continue;
         found++;
         env.checks.check(env.cpu_out.frames[j].first_cycle > released, $sformatf(
@@ -1069,6 +1090,8 @@ module tb_cpu_rules;
   task automatic egress_rules();
     logic [63:0] clock = cfg.global_cfg.clock_id;
     logic [15:0] own_number = 16'(OWN_PORT + 1);
+    fz_bytes_t frames[$];
+    tx_kind_e kinds[$];
     fz_time_t start = '0;
     int first_out = env.pcs_tx_mon[OWN_PORT].frames.size();
     cfg.tb[2].domain = REMAPPED_DOMAIN;
@@ -1084,9 +1107,11 @@ module tb_cpu_rules;
     set_time(SLAVE_TB, start);
     run_until_idle(5_000);
     run_edges(2_000);
-    tx_batch("shared domain and carried second", '{switch_frame(4'h0, 11, clock, own_number, REMAPPED_DOMAIN),
-                                                   switch_frame(4'h0, 12, clock, own_number, SLAVE_DOMAIN)},
-             '{TX_OWN_SYNC, TX_OWN_SYNC});
+    frames.push_back(switch_frame(4'h0, 11, clock, own_number, REMAPPED_DOMAIN));
+    kinds.push_back(TX_OWN_SYNC);
+    frames.push_back(switch_frame(4'h0, 12, clock, own_number, SLAVE_DOMAIN));
+    kinds.push_back(TX_OWN_SYNC);
+    tx_batch("shared domain and carried second", frames, kinds);
     if (first_out + 1 < env.pcs_tx_mon[OWN_PORT].frames.size()) begin
       fz_bytes_t out = env.pcs_tx_mon[OWN_PORT].frames[first_out+1].data;
       fz_time_t capture = env.pcs_tx_mon[OWN_PORT].frames[first_out+1].capture.dom[SLAVE_TB];
