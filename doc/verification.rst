@@ -968,7 +968,7 @@ The rules below have no top-level check. Where a unit bench covers one, it is na
 
 ``tb_cpu_rules`` takes every expected value from the chapters. Its model of the receive unit applies the framing, parsing and classification rules in the chapter's order to each trapped frame, on the configuration in force when the frame is sent, and gives the frame's fate, its record metadata (``swq_meta``, with no timestamp, since no frame of the bench passes a receive shim) and its malformed count. The insertion table and the transmit classification are the bench's own from the shim chapters, and the transmit model gives only the edited bytes. The Pdelay_Reqs come from ``gen_frame`` on a copy of the configuration with two tags. The counts of the peer-delay requester follow from the launches seen on the generated stream, with the launch that a cleared ``peer_enable`` separates left uncounted. The measurements come from ``expect_exchanges`` of ``fz_tb_exchange.svh`` on the exchanges made after the source moved, and the shared domain's record from ``swq_meta`` with the receive model's entry. The bench does not check when the generator takes a descriptor, only that the latency is the same for every Pdelay_Req. It does not show that the halves of an exchange from another source are cleared rather than kept, since the next Sync and Delay_Req replace them in either case. The stall is expected after 11 trapped frames by the chapter's sizes (a responder queue of two, the output register, a lookup queue of four and four frames in the decided queue), or after 12 if the responder's descriptor output is a register of its own, which the Exchange protocol chapter leaves open. The simulator showed 12. The stream source of the environment can give a beat a ``tkeep`` of the bench's choice (``keep_override`` of ``fz_stream_frame``).
 
-Each check was shown to fail once in the simulator on a copy of the bench with a wrong expected value, never committed: a limit of 2,049 octets, the IHL rule of the receive parser, a sparse middle beat taken as legal, an absent port counted, 63 octets for Announce, four octets more for an Ethernet messageLength, the highest entry of a domain, role 3 as master, the port's ``enable`` ignored, 512 octets expected refused, an interval of 1,025, sequenceIds restarted by ``peer_enable``, DELAY_REQ_NO_TS expected zero, Pdelay_Reqs expected while unmapped, a software frame with one bit changed, the PTP bit of the records inverted, one tag expected, PDELAY_FOREIGN, PDELAY_RESP_LOST and PDELAY_FU_LATE one lower, the replaced requests counted across the cleared ``peer_enable`` or once more, the response without an RX timestamp left out, a Sync inserted for a master context, peer delay ignored in the insertion, a Follow_Up inserted, no flush, no duplicate, a Sync to port 320 inserted, own frames expected for port 0's identity, for a disabled context and for a Pdelay_Resp with peer delay off, the source never moved or at port 0 from the start, the exchanges paired one place off, the shared domain's record expected with time base 2 or without a timestamp, Syncs expected 257 cycles apart or without the restart, and the Delay_Resp expected with the old domainNumber. A copy without the hold sent the Delay_Resp before the remap with the old domainNumber and failed both of its checks. The borrowed second failed with second 8 expected, and with ``rx_latency`` left at zero, the carried second with second 9 expected and with ``tx_latency`` left at zero, the shared domain on transmit with an unchanged frame expected, the stall expected after exactly 11 frames, without the hold, and with one answer expected missing. Each copy failed on the check it was meant for.
+The checks of the rules were shown to fail once in the simulator on copies of the bench with a wrong expected value, never committed: a limit of 2,049 octets, the IHL rule of the receive parser, a sparse middle beat taken as legal, an absent port counted, 63 octets for Announce, four octets more for an Ethernet messageLength, the highest entry of a domain, role 3 as master, the port's ``enable`` ignored, 512 octets expected refused, an interval of 1,025, sequenceIds restarted by ``peer_enable``, DELAY_REQ_NO_TS expected zero, Pdelay_Reqs expected while unmapped, a software frame with one bit changed, the PTP bit of the records inverted, one tag expected, PDELAY_FOREIGN, PDELAY_RESP_LOST and PDELAY_FU_LATE one lower, the replaced requests counted across the cleared ``peer_enable`` or once more, the response without an RX timestamp left out, a Sync inserted for a master context, peer delay ignored in the insertion, a Follow_Up inserted, no flush, no duplicate, a Sync to port 320 inserted, own frames expected for port 0's identity, for a disabled context and for a Pdelay_Resp with peer delay off, the source never moved or at port 0 from the start, the exchanges paired one place off, the shared domain's record expected with time base 2 or without a timestamp, Syncs expected 257 cycles apart or without the restart, and the Delay_Resp expected with the old domainNumber. A copy without the hold sent the Delay_Resp before the remap with the old domainNumber and failed both of its checks. The borrowed second failed with second 8 expected, and with ``rx_latency`` left at zero, the carried second with second 9 expected and with ``tx_latency`` left at zero, the shared domain on transmit with an unchanged frame expected, the stall expected after exactly 11 frames, without the hold, and with one answer expected missing. Each copy failed on the check it was meant for. The checks that only confirm the stimulus (frames sent and seen, captures placed near a second, messages judged before the next launch, the Delay_Req trapped before the remap), the zero software drop counters, the OKAY answers to the send requests and the empty generated stream after the trapped frames were not made to fail.
 
 In the simulator (``make test TESTS=tb_cpu_rules SIMS=simulator SEEDS="1 2 3"``) the bench passed with 359 checks on each seed, in 7.7, 8.6 and 8.2 s of processor time on the loaded host, over 82,128 cycles. No rule checked by it failed, so it adds no known issue. A first version wrote ``peer_enable`` ahead of ``pdelay_interval`` and saw no Pdelay_Req for 4,296 cycles, because the timer had started with the interval of one second. A first version also enabled the port again before its Delay_Req was decided. Both were faults of the bench.
 
