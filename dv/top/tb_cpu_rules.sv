@@ -1175,6 +1175,92 @@ module tb_cpu_rules;
                      "%0d of %0d held Delay_Reqs answered", answered, HELD_REQUESTS));
   endtask
 
+  // one-way terms of a master 50,000 s away
+  task automatic saturated_terms();
+    int requests = 0;
+    int tx_seen = env.pcs_tx_mon[SLAVE_PORT].frames.size();
+    int rx_first = env.rx_in_mon[SLAVE_PORT].frames.size();
+    int seen_first = seen_meas.size();
+    int expected_first = expected_meas.size();
+    longint unsigned deadline;
+    fz_xgmii_frame syncs_rx[$];
+    fz_xgmii_frame requests_tx[$];
+    fz_xgmii_frame responses_rx[$];
+    fz_xgmii_frame answered[$];
+
+    master = new();
+    master.domain = SLAVE_DOMAIN;
+    master.clock.offset_ns = 5.0e13;
+    cfg.ctx[SLAVE_PORT][SLAVE_TB].role = ROLE_SLAVE;
+    env.host.write(ctx_reg(SLAVE_PORT, SLAVE_TB, 16'h00), ROLE_SLAVE);
+    run_until_idle(5_000);
+    master.send_sync(env.rx_gen[SLAVE_PORT], env.edge_count + 500);
+    deadline = env.edge_count + FIRST_DELAY_REQ + (FOREIGN_EXCHANGES + 1) * DELAY_REQ_INTERVAL;
+    while (requests < FOREIGN_EXCHANGES && env.edge_count < deadline) begin
+      run_edges(1);
+      answered.delete();
+      answer_requests(SLAVE_PORT, tx_seen, answered);
+      foreach (answered[i]) begin
+        requests_tx.push_back(answered[i]);
+        requests++;
+        if (requests < FOREIGN_EXCHANGES) master.send_sync(env.rx_gen[SLAVE_PORT], answered[i].start_cycle + 1_500);
+      end
+    end
+    run_edges(DELAY_REQ_INTERVAL / 2);
+    env.host.write(ctx_reg(SLAVE_PORT, SLAVE_TB, 16'h00), ROLE_DISABLED);
+    run_until_idle(20_000);
+
+    for (int i = rx_first; i < env.rx_in_mon[SLAVE_PORT].frames.size(); i++) begin
+      fz_parsed parsed = parse_with_fcs(env.rx_in_mon[SLAVE_PORT].frames[i].data);
+      if (!parsed.is_ptp) continue;
+      if (parsed.ptp.msg_type == 4'h0) syncs_rx.push_back(env.rx_in_mon[SLAVE_PORT].frames[i]);
+      if (parsed.ptp.msg_type == 4'h9) responses_rx.push_back(env.rx_in_mon[SLAVE_PORT].frames[i]);
+    end
+    void'(expect_exchanges(SLAVE_PORT, SLAVE_TB, syncs_rx, requests_tx, responses_rx, "master 50,000 s away"));
+    env.checks.check(requests == FOREIGN_EXCHANGES && seen_meas.size() - seen_first == FOREIGN_EXCHANGES &&
+                     expected_meas.size() - expected_first == FOREIGN_EXCHANGES, $sformatf(
+                     "%0d exchanges with the distant master, %0d measurements taken, model %0d", requests,
+                     seen_meas.size() - seen_first, expected_meas.size() - expected_first));
+    for (int i = 0; i < FOREIGN_EXCHANGES; i++)
+    if (seen_first + i < seen_meas.size() && expected_first + i < expected_meas.size()) begin
+      fz_meas_t seen = seen_meas[seen_first+i];
+      env.checks.check(seen.saturated && seen.master_to_slave == -2 * ((64'sd1 <<< 61) - 1) &&
+                       seen.slave_to_master == 2 * ((64'sd1 <<< 61) - 1), $sformatf(
+                       "distant master, measurement %0d: both terms saturated (%0d, %0d, %0d)", i, seen.saturated,
+                       seen.master_to_slave, seen.slave_to_master));
+      env.checks.check(seen == expected_meas[expected_first+i], $sformatf(
+                       "distant master, measurement %0d: seen %p model %p", i, seen, expected_meas[expected_first+i]));
+    end
+    cfg.ctx[SLAVE_PORT][SLAVE_TB].role = ROLE_DISABLED;
+  endtask
+
+  // software queue full of data
+  task automatic queue_room();
+    int first = sent.size();
+    logic [31:0] drops;
+    records.delete();
+    for (int k = 0; k < 4; k++) void'(send("2,048 octets to fill the queue", ENABLE_PORT, plain_frame(2_034, 400 + k).build()));
+    void'(send("frame past the queue's room", ENABLE_PORT, plain_frame(60, 404).build()));
+    run_until_idle(20_000);
+    run_edges(500);
+    read_register(port_counter(ENABLE_PORT, CNT_SW_QUEUE_DROP), drops);
+    env.checks.check(drops == 1, $sformatf(
+                     "SW_QUEUE_DROP of port %0d reads %0d after 8 KiB of frames and one more, model 1", ENABLE_PORT, drops));
+    service_queue();
+    env.checks.check(records.size() == 4, $sformatf("%0d records after the queue filled, 4 expected", records.size()));
+    for (int k = 0; k < 4 && k < records.size(); k++)
+    env.checks.check(records[k].data == sent[first+k].frame.data, $sformatf(
+                     "frame %0d of 2,048 octets read back byte for byte", k));
+    records.delete();
+    void'(send("frame once the queue is read", ENABLE_PORT, plain_frame(60, 405).build()));
+    run_until_idle(20_000);
+    run_edges(500);
+    service_queue();
+    env.checks.check(records.size() == 1 && records[0].data == sent[$].frame.data, $sformatf(
+                     "the next frame is queued once software has read the queue (%0d records)", records.size()));
+    records.delete();
+  endtask
+
   task automatic run_test();
     int first;
     harness_setup("tb_cpu_rules");
@@ -1261,6 +1347,8 @@ module tb_cpu_rules;
     borrowed_second();
     egress_rules();
     held_responder();
+    saturated_terms();
+    queue_room();
     env.checks.note($sformatf("%0d trapped frames, %0d generated frames", sent.size(), env.cpu_out.frames.size()));
     env.close(outdir);
     env.checks.finish();
