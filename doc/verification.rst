@@ -762,7 +762,7 @@ Test plan
      - none of its own
 
    * - ``tb_cpu_rules``
-     - the two-port block, with the bench's own model of the receive unit written from the CPU path chapter. Forty frames enter the trapped-frame stream, one for each rule: 2,048 and 2,049 octets, a middle beat with ``tkeep`` 0x7F, a last beat with ``tkeep`` 0 and 0x2F, ingress ports 3, 5 and 6, IPv4 with IHL 6 (also to UDP port 5000 and with protocol 6), a first and a later IPv4 fragment, IPv6 with a hop-by-hop header and with next header 6, UDP lengths that differ from the IP payload, IP packets that run past the frame, frames cut inside the UDP header and the PTP header, messageLength one below the minimum of six types and at the minimum of three, past an Ethernet frame and inside its padding, a domain held by two table entries and by an invalid one, a Delay_Req and a Sync for a context of role 3, and a Pdelay_Req with peer delay off. Every frame for software must be one record, in order, byte for byte and with the chapter's metadata, CPU_MALFORMED of each port must equal the model's count, and nothing may be generated. A Delay_Req for a master context must go to software while its port is disabled, and to the responder once the port is enabled, where DELAY_REQ_NO_TS counts it. Send requests of 0, 513 and 1,023 octets must be answered OKAY, leave SWTX_SEND bit 31 and SWTX_STATUS clear and send nothing, and a following request of 64 octets must leave as written. Port 0 then receives a Sync, Delay_Req, Pdelay_Req, Pdelay_Resp and Follow_Up under no role, a master and a slave context, peer delay on and software timestamps on, and STORE_OCCUPANCY must follow the insertion table of the Receive shim chapter. A Sync to UDP port 320, a Sync of an unmapped domain and a repeated key must leave no entry, TS_DUPLICATE must gain one, and a disabled port must empty its bank. Ten event messages leave port 1 of an E2E time base with the port's own identity, port 0's and another clockIdentity, under a master and a disabled context and with peer delay off and on. Each must be own, transparent or neither as the Transmit shim chapter classifies it, and leave equal to the transmit model. The requester of port 1 then runs with ``pdelay_interval`` 300 and a template with ``vlans`` 3. Its Pdelay_Reqs must leave exactly 1,024 cycles apart, each equal to the generator's frame with two tags, none may leave while time base 0 is unmapped, its timer must run on meanwhile, and its sequenceIds must count on from 0 across a cleared ``peer_enable``. Pdelay_Resps without an RX timestamp, mapped to time base 1, for port 0's identity, for another sequenceId and for the outstanding request, and then a Pdelay_Resp_Follow_Up, must raise PDELAY_FOREIGN by two and PDELAY_RESP_LATE, PDELAY_RESP_LOST and PDELAY_FU_LATE by one. PDELAY_RESP_LOST must count each request that a launch replaced without a response once, and a Pdelay_Req without an RX timestamp must get no answer. With the switch model on, a slave context of port 0 runs four exchanges with a one-step master while port 1 is the source of its time base for the first two. No measurement may reach the servo until the source moves to port 0, and the last two must equal the model's. A Sync of the domain that time bases 1 and 2 share, received on port 1 with software timestamps on, must reach software with the receive timestamp of time base 1. The context of role 3 then becomes a master with a Sync interval of 256 cycles, and its one-step Syncs must leave exactly 256 cycles apart as the generator builds them. After its role is written to disabled and back to master, their sequenceIds must start again at 0. Next, the generated stream is held until the generator has taken three of those Syncs, a Delay_Req of time base 1 arrives for the master context of port 0, and time base 1 is remapped to another domain once the Delay_Req has been trapped. After the release the Delay_Resp must carry the new domainNumber and equal the generator's frame from the model's RX timestamp. Time base 3 is then set to 10 µs before second 8, and a Sync of its domain arrives at port 1, whose ``rx_latency`` is 0xFFFFFFFF, less than 65,536 ns after that second. Its record must carry a timestamp in second 7 and equal the model's. Last, port 1 sends two own one-step Syncs with ``tx_latency`` 0xFFFFFFFF, one of the domain that time bases 1 and 2 now share, where only time base 1 has a master context on the port, and one of time base 3, set to leave less than 65,536 ns before second 10. Both must be own, equal the transmit model, and the second must carry an originTimestamp in second 10. Last, the stream is held again behind three Syncs taken by the generator, and 14 Delay_Reqs arrive for the master context of port 0. ``o_cpu_in_tready`` must first fall once 11 or 12 of them have been trapped, and after the release each must be answered once, equal to the model's Delay_Resp
+     - the two-port block, with the bench's own model of the receive unit written from the CPU path chapter. Forty frames enter the trapped-frame stream, one for each rule: 2,048 and 2,049 octets, a middle beat with ``tkeep`` 0x7F, a last beat with ``tkeep`` 0 and 0x2F, ingress ports 3, 5 and 6, IPv4 with IHL 6 (also to UDP port 5000 and with protocol 6), a first and a later IPv4 fragment, IPv6 with a hop-by-hop header and with next header 6, UDP lengths that differ from the IP payload, IP packets that run past the frame, frames cut inside the UDP header and the PTP header, messageLength one below the minimum of six types and at the minimum of three, past an Ethernet frame and inside its padding, a domain held by two table entries and by an invalid one, a Delay_Req and a Sync for a context of role 3, and a Pdelay_Req with peer delay off. Every frame for software must be one record, in order, byte for byte and with the chapter's metadata, CPU_MALFORMED of each port must equal the model's count, and nothing may be generated. A Delay_Req for a master context must go to software while its port is disabled, and to the responder once the port is enabled, where DELAY_REQ_NO_TS counts it. Send requests of 0, 513 and 1,023 octets must be answered OKAY, leave SWTX_SEND bit 31 and SWTX_STATUS clear and send nothing, and a following request of 64 octets must leave as written. Port 0 then receives a Sync, Delay_Req, Pdelay_Req, Pdelay_Resp and Follow_Up under no role, a master and a slave context, peer delay on and software timestamps on, and STORE_OCCUPANCY must follow the insertion table of the Receive shim chapter. A Sync to UDP port 320, a Sync of an unmapped domain and a repeated key must leave no entry, TS_DUPLICATE must gain one, and a disabled port must empty its bank. Ten event messages leave port 1 of an E2E time base with the port's own identity, port 0's and another clockIdentity, under a master and a disabled context and with peer delay off and on. Each must be own, transparent or neither as the Transmit shim chapter classifies it, and leave equal to the transmit model. The requester of port 1 then runs with ``pdelay_interval`` 300 and a template with ``vlans`` 3. Its Pdelay_Reqs must leave exactly 1,024 cycles apart, each equal to the generator's frame with two tags, none may leave while time base 0 is unmapped, its timer must run on meanwhile, and its sequenceIds must count on from 0 across a cleared ``peer_enable``. Pdelay_Resps without an RX timestamp, mapped to time base 1, for port 0's identity, for another sequenceId and for the outstanding request, and then a Pdelay_Resp_Follow_Up, must raise PDELAY_FOREIGN by two and PDELAY_RESP_LATE, PDELAY_RESP_LOST and PDELAY_FU_LATE by one. PDELAY_RESP_LOST must count each request that a launch replaced without a response once, and a Pdelay_Req without an RX timestamp must get no answer. With the switch model on, a slave context of port 0 runs four exchanges with a one-step master while port 1 is the source of its time base for the first two. No measurement may reach the servo until the source moves to port 0, and the last two must equal the model's. A Sync of the domain that time bases 1 and 2 share, received on port 1 with software timestamps on, must reach software with the receive timestamp of time base 1. The context of role 3 then becomes a master with a Sync interval of 256 cycles, and its one-step Syncs must leave exactly 256 cycles apart as the generator builds them. After its role is written to disabled and back to master, their sequenceIds must start again at 0. Next, the generated stream is held until the generator has taken three of those Syncs, a Delay_Req of time base 1 arrives for the master context of port 0, and time base 1 is remapped to another domain once the Delay_Req has been trapped. After the release the Delay_Resp must carry the new domainNumber and equal the generator's frame from the model's RX timestamp. Time base 3 is then set to 10 µs before second 8, and a Sync of its domain arrives at port 1, whose ``rx_latency`` is 0xFFFFFFFF, less than 65,536 ns after that second. Its record must carry a timestamp in second 7 and equal the model's. Last, port 1 sends two own one-step Syncs with ``tx_latency`` 0xFFFFFFFF, one of the domain that time bases 1 and 2 now share, where only time base 1 has a master context on the port, and one of time base 3, set to leave less than 65,536 ns before second 10. Both must be own, equal the transmit model, and the second must carry an originTimestamp in second 10. Last, the stream is held again behind three Syncs taken by the generator, and 14 Delay_Reqs arrive for the master context of port 0. ``o_cpu_in_tready`` must first fall once 11 or 12 of them have been trapped, and after the release each must be answered once, equal to the model's Delay_Resp. The slave context of port 0 then runs two exchanges with a master 50,000 s ahead of it, and both measurements must equal the model's with both one-way terms saturated (master to slave −2 x (2^61 − 1), slave to master 2 x (2^61 − 1)). Four frames of 2,048 octets and one of 60 enter the trapped-frame stream for software while software reads nothing. SW_QUEUE_DROP must gain exactly one, the four must be read back byte for byte, and a frame sent once the queue has been read must be queued
      - CPU path chapter (Framing, Parsing, Classification, Stalls, Software receive queue, Message contents, Encapsulation, Software frames), Receive parsing chapter (Domain table), Receive shim chapter (RX timestamp, Timestamp insertion), Timestamp store chapter (Insert, Port disable), Transmit shim chapter (Timestamp point, Classification, Edits), Exchange protocol chapter (Contexts and events, Configuration, Schedule, Measurements, Delay_Resp responder), Peer delay chapter (Launch, Matching, Responder)
      - none of its own
 
@@ -869,7 +869,7 @@ Each normative rule of the Receive shim, Transmit shim, Edit engine, Receive par
      - lookup of event messages, correctionField restored for hardware
      - ``tb_review``, ``tb_swq``
    * - CPU path (Software receive queue)
-     - token bucket, 64 records, record words
+     - token bucket, 64 records, 1,024 words of data, record words
      - ``tb_swq``, ``tb_swq_tlv``, ``tb_epoch_bits``, ``tb_cpu_rules``
    * - CPU path (Message contents, Encapsulation)
      - every kind from its descriptor and the template
@@ -896,7 +896,7 @@ Each normative rule of the Receive shim, Transmit shim, Edit engine, Receive par
      - E2E and P2P measurements, epoch discards
      - ``tb_e2e``, ``tb_corner_epoch4``, ``tb_corner_epoch5``, ``tb_cov_exchange``, ``tb_p2p_1``, ``tb_xchg_ctx``
    * - Exchange protocol (Measurements)
-     - an exchange reaches the servo only from the source port of its time base
+     - an exchange reaches the servo only from the source port of its time base, and one-way terms of timestamps 32,768 s or more apart saturate
      - ``tb_cpu_rules``
    * - Exchange protocol (Delay_Resp responder)
      - answer from the RX timestamp, DELAY_REQ_NO_TS
@@ -938,9 +938,6 @@ The rules below have no top-level check. Where a unit bench covers one, it is na
    * - CPU path (Stalls)
      - ``o_cpu_in_tready`` low in the cycle after four frames wait in the decided queue
      - ``tb_cpu_rules`` checks only the number of frames trapped before the fall, since the decision cycle shows at no port
-   * - CPU path (Software receive queue)
-     - a frame dropped because its data would overwrite the 1,024 words that software has not read
-     - only the 64-record limit is reached (``tb_swq``)
    * - CPU path (Latency)
      - the first beat 12 cycles after the take, the last beat of 16 after 27, the Follow_Up bound of 235 cycles
      - the take shows at no port. The requirement's Follow_Up latency is measured by ``tb_follow_up``
@@ -953,9 +950,6 @@ The rules below have no top-level check. Where a unit bench covers one, it is na
    * - Exchange protocol (Contexts and events)
      - issue order of results, messages and visits, the interlock and the queue reservations
      - the chapter leaves them to the top-level benches, and none checks them directly
-   * - Exchange protocol (Measurements)
-     - one-way terms saturate at ±(2^61 − 1)
-     - no bench drives timestamps 32,768 s apart
    * - Exchange protocol (Follow_Up path)
      - a report and the timeout of its credit in one cycle
      - see Requests that meet in one cycle
@@ -968,9 +962,9 @@ The rules below have no top-level check. Where a unit bench covers one, it is na
 
 ``tb_cpu_rules`` takes every expected value from the chapters. Its model of the receive unit applies the framing, parsing and classification rules in the chapter's order to each trapped frame, on the configuration in force when the frame is sent, and gives the frame's fate, its record metadata (``swq_meta``, with no timestamp, since no frame of the bench passes a receive shim) and its malformed count. The insertion table and the transmit classification are the bench's own from the shim chapters, and the transmit model gives only the edited bytes. The Pdelay_Reqs come from ``gen_frame`` on a copy of the configuration with two tags. The counts of the peer-delay requester follow from the launches seen on the generated stream, with the launch that a cleared ``peer_enable`` separates left uncounted. The measurements come from ``expect_exchanges`` of ``fz_tb_exchange.svh`` on the exchanges made after the source moved, and the shared domain's record from ``swq_meta`` with the receive model's entry. The bench does not check when the generator takes a descriptor, only that the latency is the same for every Pdelay_Req. It does not show that the halves of an exchange from another source are cleared rather than kept, since the next Sync and Delay_Req replace them in either case. The stall is expected after 11 trapped frames by the chapter's sizes (a responder queue of two, the output register, a lookup queue of four and four frames in the decided queue), or after 12 if the responder's descriptor output is a register of its own, which the Exchange protocol chapter leaves open. The simulator showed 12. The stream source of the environment can give a beat a ``tkeep`` of the bench's choice (``keep_override`` of ``fz_stream_frame``).
 
-The checks of the rules were shown to fail once in the simulator on copies of the bench with a wrong expected value, never committed: a limit of 2,049 octets, the IHL rule of the receive parser, a sparse middle beat taken as legal, an absent port counted, 63 octets for Announce, four octets more for an Ethernet messageLength, the highest entry of a domain, role 3 as master, the port's ``enable`` ignored, 512 octets expected refused, an interval of 1,025, sequenceIds restarted by ``peer_enable``, DELAY_REQ_NO_TS expected zero, Pdelay_Reqs expected while unmapped, a software frame with one bit changed, the PTP bit of the records inverted, one tag expected, PDELAY_FOREIGN, PDELAY_RESP_LOST and PDELAY_FU_LATE one lower, the replaced requests counted across the cleared ``peer_enable`` or once more, the response without an RX timestamp left out, a Sync inserted for a master context, peer delay ignored in the insertion, a Follow_Up inserted, no flush, no duplicate, a Sync to port 320 inserted, own frames expected for port 0's identity, for a disabled context and for a Pdelay_Resp with peer delay off, the source never moved or at port 0 from the start, the exchanges paired one place off, the shared domain's record expected with time base 2 or without a timestamp, Syncs expected 257 cycles apart or without the restart, and the Delay_Resp expected with the old domainNumber. A copy without the hold sent the Delay_Resp before the remap with the old domainNumber and failed both of its checks. The borrowed second failed with second 8 expected, and with ``rx_latency`` left at zero, the carried second with second 9 expected and with ``tx_latency`` left at zero, the shared domain on transmit with an unchanged frame expected, the stall expected after exactly 11 frames, without the hold, and with one answer expected missing. Each copy failed on the check it was meant for. The checks that only confirm the stimulus (frames sent and seen, captures placed near a second, messages judged before the next launch, the Delay_Req trapped before the remap), the zero software drop counters, the OKAY answers to the send requests and the empty generated stream after the trapped frames were not made to fail.
+The checks of the rules were shown to fail once in the simulator on copies of the bench with a wrong expected value, never committed: a limit of 2,049 octets, the IHL rule of the receive parser, a sparse middle beat taken as legal, an absent port counted, 63 octets for Announce, four octets more for an Ethernet messageLength, the highest entry of a domain, role 3 as master, the port's ``enable`` ignored, 512 octets expected refused, an interval of 1,025, sequenceIds restarted by ``peer_enable``, DELAY_REQ_NO_TS expected zero, Pdelay_Reqs expected while unmapped, a software frame with one bit changed, the PTP bit of the records inverted, one tag expected, PDELAY_FOREIGN, PDELAY_RESP_LOST and PDELAY_FU_LATE one lower, the replaced requests counted across the cleared ``peer_enable`` or once more, the response without an RX timestamp left out, a Sync inserted for a master context, peer delay ignored in the insertion, a Follow_Up inserted, no flush, no duplicate, a Sync to port 320 inserted, own frames expected for port 0's identity, for a disabled context and for a Pdelay_Resp with peer delay off, the source never moved or at port 0 from the start, the exchanges paired one place off, the shared domain's record expected with time base 2 or without a timestamp, Syncs expected 257 cycles apart or without the restart, and the Delay_Resp expected with the old domainNumber. A copy without the hold sent the Delay_Resp before the remap with the old domainNumber and failed both of its checks. The borrowed second failed with second 8 expected, and with ``rx_latency`` left at zero, the carried second with second 9 expected and with ``tx_latency`` left at zero, the shared domain on transmit with an unchanged frame expected, the stall expected after exactly 11 frames, without the hold, with one answer expected missing, the saturated terms expected with the other sign or unsaturated, a master only 1,000 s away, no queue drop expected, three frames of 2,048 octets, and five records expected. Each copy failed on the check it was meant for. The checks that only confirm the stimulus (frames sent and seen, captures placed near a second, messages judged before the next launch, the Delay_Req trapped before the remap), the zero software drop counters, the OKAY answers to the send requests and the empty generated stream after the trapped frames were not made to fail.
 
-In the simulator (``make test TESTS=tb_cpu_rules SIMS=simulator SEEDS="1 2 3"``) the bench passed with 359 checks on each seed, in 7.7, 8.6 and 8.2 s of processor time on the loaded host, over 82,128 cycles. In Verilator (``make test TESTS=tb_cpu_rules SIMS=verilator``) it passed with 359 checks on seeds 1, 2 and 3, seed 1 in 7.2 s of processor time. The shared build of the two-port block, which now holds five benches, took 228 s of wall time and 498 s of processor time on six jobs. No rule checked by the bench failed in either simulator, so it adds no known issue. An earlier version passed a member of a queue element to a function by reference, which Verilator refuses to translate and which would have stopped the whole shared build. A translation by hand (``--cc`` with the shared build's flags) showed it before the build, and the bench now passes local copies. After the change to the stream source, ``tb_exchange_late``, ``tb_peer_copies`` and ``tb_ports2_e2e`` passed again in Verilator, and ``tb_swq``, ``tb_swq_tlv``, ``tb_env_reset`` and ``tb_reset`` in the simulator, all with seed 1. No other bench was run again. A first version wrote ``peer_enable`` ahead of ``pdelay_interval`` and saw no Pdelay_Req for 4,296 cycles, because the timer had started with the interval of one second. A first version also enabled the port again before its Delay_Req was decided. Both were faults of the bench.
+In the simulator (``make test TESTS=tb_cpu_rules SIMS=simulator SEEDS="1 2 3"``) the bench passed with 373 checks on each seed, in 8.3, 7.1 and 9.0 s of processor time on the loaded host, over 103,305 cycles. In Verilator (``make test TESTS=tb_cpu_rules SIMS=verilator``) the version without the saturated terms and the queue's room passed with 359 checks on seeds 1, 2 and 3, seed 1 in 7.2 s of processor time. The shared build of the two-port block, which now holds five benches, took 228 s of wall time and 498 s of processor time on six jobs. No rule checked by the bench failed in either simulator, so it adds no known issue. An earlier version passed a member of a queue element to a function by reference, which Verilator refuses to translate and which would have stopped the whole shared build. A translation by hand (``--cc`` with the shared build's flags) showed it before the build, and the bench now passes local copies. After the change to the stream source, ``tb_exchange_late``, ``tb_peer_copies`` and ``tb_ports2_e2e`` passed again in Verilator, and ``tb_swq``, ``tb_swq_tlv``, ``tb_env_reset`` and ``tb_reset`` in the simulator, all with seed 1. No other bench was run again. A first version wrote ``peer_enable`` ahead of ``pdelay_interval`` and saw no Pdelay_Req for 4,296 cycles, because the timer had started with the interval of one second. A first version also enabled the port again before its Delay_Req was decided. Both were faults of the bench.
 
 Cover points
 ============
