@@ -964,7 +964,7 @@ The rules below have no top-level check. Where a unit bench covers one, it is na
 
 The checks of the rules were shown to fail once in the simulator on copies of the bench with a wrong expected value, never committed: a limit of 2,049 octets, the IHL rule of the receive parser, a sparse middle beat taken as legal, an absent port counted, 63 octets for Announce, four octets more for an Ethernet messageLength, the highest entry of a domain, role 3 as master, the port's ``enable`` ignored, 512 octets expected refused, an interval of 1,025, sequenceIds restarted by ``peer_enable``, DELAY_REQ_NO_TS expected zero, Pdelay_Reqs expected while unmapped, a software frame with one bit changed, the PTP bit of the records inverted, one tag expected, PDELAY_FOREIGN, PDELAY_RESP_LOST and PDELAY_FU_LATE one lower, the replaced requests counted across the cleared ``peer_enable`` or once more, the response without an RX timestamp left out, a Sync inserted for a master context, peer delay ignored in the insertion, a Follow_Up inserted, no flush, no duplicate, a Sync to port 320 inserted, own frames expected for port 0's identity, for a disabled context and for a Pdelay_Resp with peer delay off, the source never moved or at port 0 from the start, the exchanges paired one place off, the shared domain's record expected with time base 2 or without a timestamp, Syncs expected 257 cycles apart or without the restart, and the Delay_Resp expected with the old domainNumber. A copy without the hold sent the Delay_Resp before the remap with the old domainNumber and failed both of its checks. The borrowed second failed with second 8 expected, and with ``rx_latency`` left at zero, the carried second with second 9 expected and with ``tx_latency`` left at zero, the shared domain on transmit with an unchanged frame expected, the stall expected after exactly 11 frames, without the hold, with one answer expected missing, the saturated terms expected with the other sign or unsaturated, a master only 1,000 s away, no queue drop expected, three frames of 2,048 octets, and five records expected. Each copy failed on the check it was meant for. The checks that only confirm the stimulus (frames sent and seen, captures placed near a second, messages judged before the next launch, the Delay_Req trapped before the remap), the zero software drop counters, the OKAY answers to the send requests and the empty generated stream after the trapped frames were not made to fail.
 
-In the simulator (``make test TESTS=tb_cpu_rules SIMS=simulator SEEDS="1 2 3"``) the bench passed with 373 checks on each seed, in 8.3, 7.1 and 9.0 s of processor time on the loaded host, over 103,305 cycles. In Verilator (``make test TESTS=tb_cpu_rules SIMS=verilator``) the version without the saturated terms and the queue's room passed with 359 checks on seeds 1, 2 and 3, seed 1 in 7.2 s of processor time. The final version was translated by Verilator (``--cc`` with the shared build's flags) without an error, and its build and run in Verilator are still to be made, because the host's build slot stayed taken. The shared build of the two-port block, which now holds five benches, took 228 s of wall time and 498 s of processor time on six jobs. No rule checked by the bench failed in either simulator, so it adds no known issue. An earlier version passed a member of a queue element to a function by reference, which Verilator refuses to translate and which would have stopped the whole shared build. A translation by hand (``--cc`` with the shared build's flags) showed it before the build, and the bench now passes local copies. After the change to the stream source, ``tb_exchange_late``, ``tb_peer_copies`` and ``tb_ports2_e2e`` passed again in Verilator, and ``tb_swq``, ``tb_swq_tlv``, ``tb_env_reset`` and ``tb_reset`` in the simulator, all with seed 1. No other bench was run again. A first version wrote ``peer_enable`` ahead of ``pdelay_interval`` and saw no Pdelay_Req for 4,296 cycles, because the timer had started with the interval of one second. A first version also enabled the port again before its Delay_Req was decided. Both were faults of the bench.
+In the simulator (``make test TESTS=tb_cpu_rules SIMS=simulator SEEDS="1 2 3"``) the bench passed with 373 checks on each seed, in 8.3, 7.1 and 9.0 s of processor time on the loaded host, over 103,305 cycles. In Verilator (``make test TESTS=tb_cpu_rules SIMS=verilator SEEDS="1 2 3"``) it passed with 373 checks on each seed, in 10.3, 9.4 and 10.5 s of processor time. The shared build of the two-port block, which now holds five benches, took 241 s of wall time and 466 s of processor time on three jobs. No rule checked by the bench failed in either simulator, so it adds no known issue. An earlier version passed a member of a queue element to a function by reference, which Verilator refuses to translate and which would have stopped the whole shared build. A translation by hand (``--cc`` with the shared build's flags) showed it before the build, and the bench now passes local copies. After the change to the stream source, ``tb_exchange_late``, ``tb_peer_copies`` and ``tb_ports2_e2e`` passed again in Verilator, and ``tb_swq``, ``tb_swq_tlv``, ``tb_env_reset`` and ``tb_reset`` in the simulator, all with seed 1. No other bench was run again. A first version wrote ``peer_enable`` ahead of ``pdelay_interval`` and saw no Pdelay_Req for 4,296 cycles, because the timer had started with the interval of one second. A first version also enabled the port again before its Delay_Req was decided. Both were faults of the bench.
 
 Cover points
 ============
