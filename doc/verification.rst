@@ -776,6 +776,11 @@ Test plan
      - Registers chapter (Bus interface, Address map, Global registers, Time base registers, Port registers, Context registers, Time-base commands, Counters, Step epochs), Time bases chapter (Rate word, Slew, Step, Set-time, Step epoch, Command timing, Snapshot), Servo chapter (Measurements), Pulse per second chapter (1PPS outputs, Inputs, Configuration)
      - none of its own
 
+   * - ``tb_cpu_rules``
+     - the two-port block, with the bench's own model of the receive unit written from the CPU path chapter. Forty frames enter the trapped-frame stream, one for each rule: 2,048 and 2,049 octets, a middle beat with ``tkeep`` 0x7F, a last beat with ``tkeep`` 0 and 0x2F, ingress ports 3, 5 and 6, IPv4 with IHL 6 (also to UDP port 5000 and with protocol 6), a first and a later IPv4 fragment, IPv6 with a hop-by-hop header and with next header 6, UDP lengths that differ from the IP payload, IP packets that run past the frame, frames cut inside the UDP header and the PTP header, messageLength one below the minimum of six types and at the minimum of three, past an Ethernet frame and inside its padding, a domain held by two table entries and by an invalid one, a Delay_Req and a Sync for a context of role 3, and a Pdelay_Req with peer delay off. Every frame for software must be one record, in order, byte for byte and with the chapter's metadata, CPU_MALFORMED of each port must equal the model's count, and nothing may be generated. A Delay_Req for a master context must go to software while its port is disabled, and to the responder once the port is enabled, where DELAY_REQ_NO_TS counts it. Send requests of 0, 513 and 1,023 octets must be answered OKAY, leave SWTX_SEND bit 31 and SWTX_STATUS clear and send nothing, and a following request of 64 octets must leave as written. Port 0 then receives a Sync, Delay_Req, Pdelay_Req, Pdelay_Resp and Follow_Up under no role, a master and a slave context, peer delay on and software timestamps on, and STORE_OCCUPANCY must follow the insertion table of the Receive shim chapter. A Sync to UDP port 320, a Sync of an unmapped domain and a repeated key must leave no entry, TS_DUPLICATE must gain one, and a disabled port must empty its bank. Ten event messages leave port 1 of an E2E time base with the port's own identity, port 0's and another clockIdentity, under a master and a disabled context and with peer delay off and on. Each must be own, transparent or neither as the Transmit shim chapter classifies it, and leave equal to the transmit model. The requester of port 1 then runs with ``pdelay_interval`` 300 and a template with ``vlans`` 3. Its Pdelay_Reqs must leave exactly 1,024 cycles apart, each equal to the generator's frame with two tags, none may leave while time base 0 is unmapped, its timer must run on meanwhile, and its sequenceIds must count on from 0 across a cleared ``peer_enable``. Pdelay_Resps without an RX timestamp, mapped to time base 1, for port 0's identity, for another sequenceId and for the outstanding request, and then a Pdelay_Resp_Follow_Up, must raise PDELAY_FOREIGN by two and PDELAY_RESP_LATE, PDELAY_RESP_LOST and PDELAY_FU_LATE by one. PDELAY_RESP_LOST must count each request that a launch replaced without a response once, and a Pdelay_Req without an RX timestamp must get no answer. With the switch model on, a slave context of port 0 runs four exchanges with a one-step master while port 1 is the source of its time base for the first two. No measurement may reach the servo until the source moves to port 0, and the last two must equal the model's. A Sync of the domain that time bases 1 and 2 share, received on port 1 with software timestamps on, must reach software with the receive timestamp of time base 1. The context of role 3 then becomes a master with a Sync interval of 256 cycles, and its one-step Syncs must leave exactly 256 cycles apart as the generator builds them. After its role is written to disabled and back to master, their sequenceIds must start again at 0. Next, the generated stream is held until the generator has taken three of those Syncs, a Delay_Req of time base 1 arrives for the master context of port 0, and time base 1 is remapped to another domain once the Delay_Req has been trapped. After the release the Delay_Resp must carry the new domainNumber and equal the generator's frame from the model's RX timestamp. Time base 3 is then set to 10 µs before second 8, and a Sync of its domain arrives at port 1, whose ``rx_latency`` is 0xFFFFFFFF, less than 65,536 ns after that second. Its record must carry a timestamp in second 7 and equal the model's. Last, port 1 sends two own one-step Syncs with ``tx_latency`` 0xFFFFFFFF, one of the domain that time bases 1 and 2 now share, where only time base 1 has a master context on the port, and one of time base 3, set to leave less than 65,536 ns before second 10. Both must be own, equal the transmit model, and the second must carry an originTimestamp in second 10. Last, the stream is held again behind three Syncs taken by the generator, and 14 Delay_Reqs arrive for the master context of port 0. ``o_cpu_in_tready`` must first fall once 11 or 12 of them have been trapped, and after the release each must be answered once, equal to the model's Delay_Resp. The slave context of port 0 then runs two exchanges with a master 50,000 s ahead of it, and both measurements must equal the model's with both one-way terms saturated (master to slave −2 x (2^61 − 1), slave to master 2 x (2^61 − 1)). Four frames of 2,048 octets and one of 60 enter the trapped-frame stream for software while software reads nothing. SW_QUEUE_DROP must gain exactly one, the four must be read back byte for byte, and a frame sent once the queue has been read must be queued
+     - CPU path chapter (Framing, Parsing, Classification, Stalls, Software receive queue, Message contents, Encapsulation, Software frames), Receive parsing chapter (Domain table), Receive shim chapter (RX timestamp, Timestamp insertion), Timestamp store chapter (Insert, Port disable), Transmit shim chapter (Timestamp point, Classification, Edits), Exchange protocol chapter (Contexts and events, Configuration, Schedule, Measurements, Delay_Resp responder), Peer delay chapter (Launch, Matching, Responder)
+     - none of its own
+
 The benches that use the stand-in under ``dv/top/selfcheck`` (an ideal delay line with the block's ports, an abort beat after reset and a simple register responder) check the testbench code itself. They are not part of ``make test``.
 
 Rules of the registers, time bases, servo and 1PPS chapters
@@ -976,6 +981,203 @@ No check covers the following rules.
 Each check of the bench was made to fail once in the simulator, with seed 1, on a copy with a wrong expected value or with the event removed, never committed: a reset value, SLVERR taken as OKAY and the reverse, the ID at address 0x0003, the buffer read, a field width, the byte lanes of TB_GATE and IRQ_STATUS, a rate word added to the zero command, lane 0 taken to act, the snapshot one cycle late, the set-time of 10^9 ns applied, the rate word one cycle late, the bound from cycle e + 7, a set-time that keeps the slew, a step cycle that consumes it, an epoch advanced twice, a pulse that resumes after the enable, the servo of time base 3 enabled and that of time base 0 disabled, the status and EPOCH_DISCARD values, the inputs enabled or a record expected while they are disabled, the PPS_REJECTED and EVENT_REJECTED values, the two filters swapped, the input record left unread, no 1PPS edge, the output never enabled, the disable before the pulse, and the model's slew cut short or never started. Each copy failed on the check it was meant for.
 
 The 1PPS output case runs last, because Verilator stops a run at its first failed check and the other checks then still run there. With seeds 1 and 2, ``make test TESTS=tb_spec_rules SIMS=simulator`` ran the bench in 6.8 s and 5.5 s of processor time (the runner's ``times.tsv``), with 207 checks passed and the one above failed. In Verilator, ``make test TESTS=tb_spec_rules SIMS=verilator`` (seed 1, seven jobs) made the shared build of the one-port block, which then held 21 tests, in 547 s of processor time, and ran the bench in 1.9 s. Every check before the last case passed, and the run failed the same check in cycle 18,106 and stopped there, so only the closing check over the whole run, after that case, did not run in Verilator.
+
+Rules of the shim, store, CPU path and exchange chapters
+--------------------------------------------------------
+
+Each normative rule of the Receive shim, Transmit shim, Edit engine, Receive parsing, Timestamp store, CPU path, Exchange protocol and Peer delay chapters (a value, a limit, a counter, an order, a field edit, a refusal or a side effect) was looked up in this test plan and in the sources of the top-level benches. A rule is covered where a check of a bench compares what the rule gives, and the first table names the benches whose checks were found. The unit benches of the edit engine, the store, the exchange unit and the peer-delay unit are named where their own chapter says that they check the rule. Their sources were not read for this table, and no bench but ``tb_cpu_rules`` was run for it.
+
+.. list-table:: Rules and the checks that cover them
+   :header-rows: 1
+   :widths: 26 44 30
+
+   * - chapter (section)
+     - rule
+     - check
+   * - Receive shim, Transmit shim (Delay line)
+     - 12 cycles of delay, idle output in cycles 0 to 11, no frame dropped, gaps kept
+     - ``tb_line_rate``
+   * - Receive shim (Timestamp point, RX timestamp)
+     - timestamp, epoch and count of the capture less ``rx_latency``, with the seconds borrowed after a second boundary
+     - ``tb_e2e`` (measurements), ``tb_swq`` and ``tb_epoch_bits`` (records), ``tb_cpu_rules`` (the borrow)
+   * - Receive shim (Transparent edit), Peer delay (Use of the link delay)
+     - the frames that are edited, and the net amount with the asymmetry and the link delay
+     - ``tb_tc``, ``tb_p2p_4``, ``tb_p2p_6``, transparent-clock invariant
+   * - Receive shim (Transparent edit)
+     - a frame that fails a later check leaves with its edit, a bad FCS stays bad
+     - ``tb_malformed``
+   * - Receive shim, Transmit shim (Request timing), Edit engine (Request sets, Short frames)
+     - request cycles, refused frames, RX_EDIT_REFUSED and TX_EDIT_REFUSED
+     - ``tb_runts``, ``tb_edit``
+   * - Receive shim (Timestamp insertion)
+     - insertion by message, role, ``sw_timestamps``, ``peer_enable`` and ``enable``, none for a general message, UDP port 320 or an unmapped domain
+     - ``tb_cpu_rules``, ``tb_malformed``
+   * - Receive shim (Timestamp insertion)
+     - insertion four cycles after the terminate
+     - ``tb_collide`` (the tick sweeps are placed from it)
+   * - Receive shim, Transmit shim, Edit engine (Reset)
+     - error column in the first reset cycle, idle until the first start
+     - ``tb_reset``, ``tb_env_reset``, ``tb_edit``
+   * - Transmit shim (Classification)
+     - own by {``clock_id``, PORT + 1} with a master or slave context, or with ``peer_enable`` for peer-delay messages, and transparent otherwise
+     - ``tb_cpu_rules``, ``tb_collide``
+   * - Transmit shim (Timestamp point, Edits)
+     - one-step Sync with the seconds carried past a boundary, own one-step Pdelay_Resp, transparent Sync and Delay_Req
+     - ``tb_master``, ``tb_cov_roles``, ``tb_peer``, ``tb_p2p_2``, ``tb_tc``, ``tb_cpu_rules``, Follow_Up and transparent-clock invariants
+   * - Transmit shim (Edits), Edit engine (UDP checksum)
+     - IPv4 checksum of a one-step Sync zeroed, a zero checksum kept, 0xFFFF for a computed zero, the IPv6 compensation octets and TX_NO_TRAILER
+     - ``tb_cov_roles``, ``tb_tc``, ``tb_edit``
+   * - Transmit shim (Timestamp insertion)
+     - the consumer of each insert
+     - ``tb_master`` and ``tb_e2e`` (exchange), ``tb_peer`` and ``tb_p2p_1`` (peer delay), ``tb_swq`` and ``tb_epoch_bits`` (software)
+   * - Transmit shim (Drain)
+     - FCS spoiled in a window, TX_DRAINED
+     - ``tb_drain``, ``tb_tc``, ``tb_cov_tags``
+   * - Edit engine (every section)
+     - field edits, checksum, trailer, FCS, deadlines and request sets
+     - ``tb_edit``, ``tb_edit_no_ipv6``
+   * - Receive parsing (Framing, Recognition, Checks and drop reasons)
+     - PTP recognition and the first failed check
+     - ``tb_drops``, ``tb_malformed``, ``tb_cov_tags``, ``tb_runts``
+   * - Receive parsing (Domain table), CPU path (Classification)
+     - the lowest valid entry that holds the domain, in the receive unit, in the key of the receive shim's insert and in the transmit shim's classification
+     - ``tb_cpu_rules``
+   * - Timestamp store (Insert)
+     - duplicate and full-bank refusals, their counters and interrupt, RX ahead of TX in one cycle
+     - ``tb_cov_store``, ``tb_corner_overflow``, ``tb_overflow_same_cycle``, ``tb_swq``, ``tb_cpu_rules``
+   * - Timestamp store (Aging, Port disable, Occupancy, Requests that meet)
+     - tick cycles, expiry, flush, the count and its cycles, and the meetings that show at the ports
+     - ``tb_collide``, ``tb_cov_store``, ``tb_master``, ``tb_exchange_late``, ``tb_cpu_rules``
+   * - Timestamp store (Queues)
+     - notifications held in the bank, none lost under a held stream
+     - ``tb_note_load``, ``tb_note_overflow``, ``tb_hold_room``
+   * - Timestamp store (every section)
+     - cycle by cycle against a reference
+     - ``tb_ts_store`` and its runs on one and four ports
+   * - CPU path (Streams)
+     - the abort beat after reset, beats dropped until a start bit
+     - ``tb_reset``, ``tb_env_reset``
+   * - CPU path (Framing)
+     - a start bit before ``tlast``, a beat without a start, under 14 octets
+     - ``tb_swq``
+   * - CPU path (Framing)
+     - ``tkeep`` of a middle and a last beat, over 2,048 octets, an ingress port of ``NUM_PORTS`` or more
+     - ``tb_cpu_rules``
+   * - CPU path (Parsing)
+     - versionPTP
+     - ``tb_swq``
+   * - CPU path (Parsing)
+     - IHL above 5 whatever the UDP ports, fragments, IPv6 extension headers, UDP and IP lengths, cut frames, messageLength against its type and the frame
+     - ``tb_cpu_rules``
+   * - CPU path (Classification)
+     - destination by type and role, an unmapped domain, copies of messages with TLVs
+     - ``tb_swq``, ``tb_swq_tlv``, ``tb_peer_copies``, ``tb_corner_negative_tlv``
+   * - CPU path (Classification)
+     - a disabled port, role 3, peer delay off
+     - ``tb_cpu_rules``
+   * - CPU path (Stalls)
+     - the stream backs up behind a hardware destination that holds its message, and no frame is lost
+     - ``tb_cpu_rules``
+   * - CPU path (Timestamp lookup)
+     - lookup of event messages, correctionField restored for hardware
+     - ``tb_review``, ``tb_swq``
+   * - CPU path (Software receive queue)
+     - token bucket, 64 records, 1,024 words of data, record words
+     - ``tb_swq``, ``tb_swq_tlv``, ``tb_epoch_bits``, ``tb_cpu_rules``
+   * - CPU path (Message contents, Encapsulation)
+     - every kind from its descriptor and the template
+     - ``tb_master``, ``tb_e2e``, ``tb_peer``, ``tb_p2p_1``, ``tb_cpu_rules`` (``vlans`` 3 taken as 2, the domain of a remapped time base)
+   * - CPU path (Software frames)
+     - sent as written, busy bits, pending requests, length 0 or above 512 discarded
+     - ``tb_swtx``, ``tb_collide``, ``tb_collide_buffer``, ``tb_cpu_rules``
+   * - CPU path (Arbitration and output)
+     - strict priority, round robin, the 64-frame rule
+     - ``tb_gen_order``, ``tb_gen_order_wait``, ``tb_swtx_order``, ``tb_cov_exchange``
+   * - Exchange protocol (Contexts and events, Configuration, Schedule)
+     - launches per interval, role 3 taken as disabled, the Sync counter cleared by a role change
+     - ``tb_hold_room``, ``tb_gen_order_wait``, ``tb_cpu_rules``
+   * - Exchange protocol (Follow_Up path)
+     - eight owed Follow_Ups, credits returned by report and by timeout
+     - ``tb_hold_room``, ``tb_corner_overflow``, ``tb_overflow_same_cycle``, ``tb_note_load``
+   * - Exchange protocol (Slave: Sync and Follow_Up)
+     - serial order, parent, nanoseconds range, pending age, SYNC_NO_TS
+     - ``tb_wrap``, ``tb_corner_wrap``, ``tb_corner``, ``tb_env_link``
+   * - Exchange protocol (Slave: Delay_Req and Delay_Resp)
+     - t3 results, misses and stale results, identity discards
+     - ``tb_exchange_late``, ``tb_cov_exchange``
+   * - Exchange protocol (Measurements)
+     - E2E and P2P measurements, epoch discards
+     - ``tb_e2e``, ``tb_corner_epoch4``, ``tb_corner_epoch5``, ``tb_cov_exchange``, ``tb_p2p_1``, ``tb_xchg_ctx``
+   * - Exchange protocol (Measurements)
+     - an exchange reaches the servo only from the source port of its time base, and one-way terms of timestamps 32,768 s or more apart saturate
+     - ``tb_cpu_rules``
+   * - Exchange protocol (Delay_Resp responder)
+     - answer from the RX timestamp, DELAY_REQ_NO_TS
+     - ``tb_master``, ``tb_slaves``, ``tb_swq_tlv``, ``tb_swq``, ``tb_cpu_rules``
+   * - Peer delay (Launch)
+     - sequenceIds from 0, the interval of at least 1,024 cycles, no launch while time base 0 is unmapped, counters kept across ``peer_enable``
+     - ``tb_p2p_1``, ``tb_cpu_rules``
+   * - Peer delay (Matching)
+     - precedence of the discards and their counters
+     - ``tb_p2p_1``, ``tb_p2p_3``, ``tb_p2p_5``, ``tb_peer_copies``, ``tb_p2p``, and ``tb_cpu_rules`` for a time base other than 0, a response without an RX timestamp and a follow-up after it
+   * - Peer delay (Link delay)
+     - formula, body discards, the ±1 ms limit, outputs cleared with ``peer_enable``
+     - ``tb_p2p_1``, ``tb_p2p_6``, ``tb_p2p``
+   * - Peer delay (Responder)
+     - one-step and two-step descriptors, both records in use, no answer without an RX timestamp
+     - ``tb_peer``, ``tb_p2p_2``, ``tb_follow_up_peer``, ``tb_cpu_rules``
+
+The rules below have no top-level check. Where a unit bench covers one, it is named.
+
+.. list-table:: Rules that no top-level check covers
+   :header-rows: 1
+   :widths: 26 44 30
+
+   * - chapter (section)
+     - rule
+     - why no check
+   * - Receive shim (Timestamp insertion)
+     - ``rx_latency`` and ``asymmetry`` read in cycle n + 1, the link delay in n + 2, the domain table and ``tc_mode`` two cycles after domainNumber, the insertion rules in the cycle before the insertion
+     - no bench writes these registers while a frame is in the shim
+   * - Transmit shim (Timestamp point, Classification, Timestamp insertion)
+     - ``tx_latency`` and ``asymmetry`` latched with the capture, the table and roles read with ``o_type_valid``, ``clock_id`` with ``o_hdr_valid``, ``enable`` and ``sw_timestamps`` in the cycle before the insertion, and the insertion three cycles after the terminate
+     - as above, and the TX insertion is seen only through the store
+   * - Timestamp store (Lookup)
+     - a result four to six cycles after the lookup is accepted, and the waits at the compare
+     - the lookup shows at no port (``tb_ts_store`` only)
+   * - Timestamp store (Requests that meet)
+     - an insert write and a lookup compare of one key, a lookup compare and a port disable, two lookups of one key, a tick and the release of a pending entry
+     - see Requests that meet in one cycle (``tb_ts_store`` only)
+   * - CPU path (Stalls)
+     - ``o_cpu_in_tready`` low in the cycle after four frames wait in the decided queue
+     - ``tb_cpu_rules`` checks only the number of frames trapped before the fall, since the decision cycle shows at no port
+   * - CPU path (Latency)
+     - the first beat 12 cycles after the take, the last beat of 16 after 27, the Follow_Up bound of 235 cycles
+     - the take shows at no port. The requirement's Follow_Up latency is measured by ``tb_follow_up``
+   * - CPU path (Encapsulation)
+     - a generated IPv6 UDP checksum that computes to zero is sent as 0xFFFF
+     - no bench is known to reach it
+   * - Exchange protocol (Contexts and events)
+     - a role change clears the row, except for the Sync counter that ``tb_cpu_rules`` shows starting again at zero
+     - no check of the slave's halves, last sequenceId and pending age after a role change was found
+   * - Exchange protocol (Contexts and events)
+     - issue order of results, messages and visits, the interlock and the queue reservations
+     - the chapter leaves them to the top-level benches, and none checks them directly
+   * - Exchange protocol (Follow_Up path)
+     - a report and the timeout of its credit in one cycle
+     - see Requests that meet in one cycle
+   * - Peer delay (Responder)
+     - a third two-step Pdelay_Req overwrites the record written earlier, whose follow-up is never sent
+     - ``tb_peer`` fills both records and no more
+   * - Peer delay (Launch, Limits)
+     - a request raised in the cycle it is served, a launch and a message in one cycle, complete requests of several ports computed lowest port first
+     - these show at no port
+
+``tb_cpu_rules`` takes every expected value from the chapters. Its model of the receive unit applies the framing, parsing and classification rules in the chapter's order to each trapped frame, on the configuration in force when the frame is sent, and gives the frame's fate, its record metadata (``swq_meta``, with no timestamp, since no frame of the bench passes a receive shim) and its malformed count. The insertion table and the transmit classification are the bench's own from the shim chapters, and the transmit model gives only the edited bytes. The Pdelay_Reqs come from ``gen_frame`` on a copy of the configuration with two tags. The counts of the peer-delay requester follow from the launches seen on the generated stream, with the launch that a cleared ``peer_enable`` separates left uncounted. The measurements come from ``expect_exchanges`` of ``fz_tb_exchange.svh`` on the exchanges made after the source moved, and the shared domain's record from ``swq_meta`` with the receive model's entry. The bench does not check when the generator takes a descriptor, only that the latency is the same for every Pdelay_Req. It does not show that the halves of an exchange from another source are cleared rather than kept, since the next Sync and Delay_Req replace them in either case. The stall is expected after 11 trapped frames by the chapter's sizes (a responder queue of two, the output register, a lookup queue of four and four frames in the decided queue), or after 12 if the responder's descriptor output is a register of its own, which the Exchange protocol chapter leaves open. The simulator showed 12. The stream source of the environment can give a beat a ``tkeep`` of the bench's choice (``keep_override`` of ``fz_stream_frame``).
+
+The checks of the rules were shown to fail once in the simulator on copies of the bench with a wrong expected value, never committed: a limit of 2,049 octets, the IHL rule of the receive parser, a sparse middle beat taken as legal, an absent port counted, 63 octets for Announce, four octets more for an Ethernet messageLength, the highest entry of a domain, role 3 as master, the port's ``enable`` ignored, 512 octets expected refused, an interval of 1,025, sequenceIds restarted by ``peer_enable``, DELAY_REQ_NO_TS expected zero, Pdelay_Reqs expected while unmapped, a software frame with one bit changed, the PTP bit of the records inverted, one tag expected, PDELAY_FOREIGN, PDELAY_RESP_LOST and PDELAY_FU_LATE one lower, the replaced requests counted across the cleared ``peer_enable`` or once more, the response without an RX timestamp left out, a Sync inserted for a master context, peer delay ignored in the insertion, a Follow_Up inserted, no flush, no duplicate, a Sync to port 320 inserted, own frames expected for port 0's identity, for a disabled context and for a Pdelay_Resp with peer delay off, the source never moved or at port 0 from the start, the exchanges paired one place off, the shared domain's record expected with time base 2 or without a timestamp, Syncs expected 257 cycles apart or without the restart, and the Delay_Resp expected with the old domainNumber. A copy without the hold sent the Delay_Resp before the remap with the old domainNumber and failed both of its checks. The borrowed second failed with second 8 expected, and with ``rx_latency`` left at zero, the carried second with second 9 expected and with ``tx_latency`` left at zero, the shared domain on transmit with an unchanged frame expected, the stall expected after exactly 11 frames, without the hold, with one answer expected missing, the saturated terms expected with the other sign or unsaturated, a master only 1,000 s away, no queue drop expected, three frames of 2,048 octets, and five records expected. Each copy failed on the check it was meant for. The checks that only confirm the stimulus (frames sent and seen, captures placed near a second, messages judged before the next launch, the Delay_Req trapped before the remap), the zero software drop counters, the OKAY answers to the send requests and the empty generated stream after the trapped frames were not made to fail.
+
+In the simulator (``make test TESTS=tb_cpu_rules SIMS=simulator SEEDS="1 2 3"``) the bench passed with 373 checks on each seed, in 8.3, 7.1 and 9.0 s of processor time on the loaded host, over 103,305 cycles. In Verilator (``make test TESTS=tb_cpu_rules SIMS=verilator SEEDS="1 2 3"``) it passed with 373 checks on each seed, in 10.3, 9.4 and 10.5 s of processor time. The shared build of the two-port block, which now holds five benches, took 241 s of wall time and 466 s of processor time on three jobs. No rule checked by the bench failed in either simulator, so it adds no known issue. An earlier version passed a member of a queue element to a function by reference, which Verilator refuses to translate and which would have stopped the whole shared build. A translation by hand (``--cc`` with the shared build's flags) showed it before the build, and the bench now passes local copies. After the change to the stream source, ``tb_exchange_late``, ``tb_peer_copies`` and ``tb_ports2_e2e`` passed again in Verilator, and ``tb_swq``, ``tb_swq_tlv``, ``tb_env_reset`` and ``tb_reset`` in the simulator, all with seed 1. No other bench was run again. A first version wrote ``peer_enable`` ahead of ``pdelay_interval`` and saw no Pdelay_Req for 4,296 cycles, because the timer had started with the interval of one second. A first version also enabled the port again before its Delay_Req was decided. Both were faults of the bench.
 
 Cover points
 ============
