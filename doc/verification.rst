@@ -187,12 +187,12 @@ Every bench passed in the simulator, ``tb_pps_loop`` included (4 simulated secon
 * ``tb_pps_loop`` reached its wall-clock limit of 5,400 s after 3,151 s of processor time. The last progress line in its log is cycle 50,331,648 of the 625,008,283 of the 3 simulated seconds that the bench runs in Verilator, and what it printed after that was lost with the process. ``make regress`` builds it with the flags of ``make test`` (``-O0``, line and user coverage), which ran about 16,000 cycles a processor second, where ``make pps-servo`` builds it at ``-O3`` without coverage. At that rate the whole run needs about 39,000 processor seconds in Verilator, so the failure comes from the bench's build and wall-clock limit and is not a kill by its cycle watchdog.
 
 Wall-clock limits
-~~~~~~~~~~~~~~~~~
+-----------------
 
 The cycle watchdog of each testbench is the guard against a hang, and it fails the test at a fixed cycle whatever the host's load. The wall-clock limit only stops a run that hangs outside simulated time, so it is set well above the run's time. A bench without a ``timeout`` line takes ``TEST_TIMEOUT`` (600 s), and a line below ``TEST_TIMEOUT`` is raised to it, so ``TEST_TIMEOUT`` on the command line raises every limit. A limit is three times the larger of the wall and processor seconds that the bench took in the run described under CI, rounded up to a whole minute, and a bench carries a line only where that exceeds ``TEST_TIMEOUT``. Five runs in the simulator needed one (``tb_corner_negative_tb1`` to ``tb_corner_negative_tb3``, ``tb_cov_roles`` and ``tb_cov_servo_tb1``, 780 to 2,460 s). The Verilator runs of that measurement had not ended when the limits were set. The servo benches keep their earlier limit of 1,200 s and ``tb_servo_target`` its 3,600 s, and their Verilator runs on the one-port block took at most 103 s (see Shortened Verilator runs). The Verilator runs of the other top-level tests have not been measured since the drain window became short, so ``TEST_TIMEOUT`` is not yet checked against them. After its summary the runner lists every run and build that took more than a third of its limit (``margin under three``), which marks a limit to raise. A build is stopped after ``BUILD_TIMEOUT`` (10,800 s), because the shared build of the default block ran past 2,700 s of wall time with two jobs on the loaded host.
 
 Verilator builds
-~~~~~~~~~~~~~~~~
+----------------
 
 A cycle of the block costs Verilator several times what it costs the simulator. Verilator evaluates the clocked logic of every unit in every cycle, busy or idle, and the servo tests send one exchange every 4,096 cycles, so most of their cycles are idle. A profile of ``tb_servo_target`` built alone in Verilator (``perf record`` at 499 samples a second) put 82 % of the processor time in the block's clocked logic, 6 % in sampling the assertions, 5 % in the testbench and 3 % in Verilator's runtime library. Of the clocked logic, the eight ports' shims took 43 % of the samples and the timestamp store's banks 31 %, whose per-entry loops Verilator unrolls with the line and branch counters of each entry inside. The model of the one-port block is a fifth of the C++ of the default block (9.5 MB against 44.4 MB, as ``make lint`` reports them). The table gives that bench's first 64 exchanges, with the earlier post-reset window of 524,288 cycles (about 787,000 cycles in all), in three builds of the bench alone, each built and run once with the Verilator command of ``make test`` of that time, started by hand, on a host loaded by other work. No make target measures these figures.
 
@@ -247,7 +247,7 @@ Verilator's ``-fno-inline-funcs`` was tried on ``tb_ts_store`` to shrink its C++
 Processor seconds are a fair measure of a run on a loaded host, but not of a build. ``tb_ts_store`` built by hand with the flags of ``make test`` (``OPT_FAST=-O0``, no compiler cache) at a load average of 30 to 40 took 720 s of processor time to build and 45 s to run, against 267 s and 42 s in the table above. In the same hour ``make test`` spent 994 s of processor time on the shared build of the one-port block. Build figures are therefore compared only between builds made side by side on the same host.
 
 Shortened Verilator runs
-~~~~~~~~~~~~~~~~~~~~~~~~
+------------------------
 
 Every bench runs in full in the simulator in CI. In Verilator, which is there for coverage, the servo benches run on the one-port block (``// block verilator: rtl/fz_ports1.f``), since their subject is one time base steered through port 0 and does not depend on the port count, and ``tb_servo_target`` also stops after its first 128 exchanges (``// args verilator: +exchanges=128``). That run still checks every servo command against the double-precision model and every Sync's edge, and it writes ``servo target not judged`` to its log, since the simulator's full run judges the target. The thirteen servo benches were run once in the simulator on a copy of their file lists with ``rtl/fz_ports1.f`` in place of ``rtl/fz.f`` (by hand, seed 1, ``tb_servo_target`` with ``+exchanges=128``), and every one passed. In Verilator on the one-port block (``make test BUILD=build/p1v TESTS="tb_servo_* tb_cov_servo_* tb_ports1_*" SIMS=verilator``, seed 1) the shared build took 345 s of processor time, ``tb_servo_target`` 24 s (against 2,679 s in full on eight ports in the earlier CI run) and the other servo benches 28 to 102 s each, against 450 to 800 s on eight ports. Two of them failed there: ``tb_servo_modes_4`` (31 of 57 exchanges within 16 ns from the 14th after the step, worst 34.77 ns) and ``tb_servo_modes_6`` (servo commands differ from the double-precision model). Both failures came from the benches, not the block (Servo modes), and after the benches were mended both run on the one-port block in Verilator with the others.
 
@@ -276,7 +276,7 @@ The five negative path delay benches (``tb_corner_negative``, ``tb_corner_negati
 ``make coverage-full`` runs the benches that a line shortens in Verilator, in full and on their own block, into ``build/full``, and compares the two sets of runs, each merged with the other Verilator runs of ``make test`` (which must have run). It writes the line, branch and cover points that only one of the two sets hits to ``build/full/compare.txt``. It has not been run. It needs the Verilator runs of ``make test`` first, which took 20,281 s of processor time in runs and 5,163 s in builds in the run described under Results, and its own full runs need the shared Verilator build of the default block, which did not finish in the ``make regress`` run described under Running. The points that only the full Verilator runs hit are therefore not known. ``make coverage`` has judged the shortened runs together with the other Verilator runs of ``make test`` and passed, in the run given under Results and in the one described under CI.
 
 CI
-~~
+--
 
 ``make ci`` runs ``make lint`` (Verilator and slang on the five builds, and the format check, side by side on ``LINT_JOBS`` cores), ``make test``, ``make elab`` (design rules of synthesis on the five builds), ``make coverage``, ``make formal`` and ``make mutants-ci``, each even after an earlier one has failed. It writes the wall and processor seconds of each step, counting every process that the step waited for, to ``build/ci-STEP.time``, prints them after the step and prints their sums before the tests' summary line ``N passed, M failed``. ``.ci/run`` installs the packages and runs ``make ci``.
 
@@ -1445,7 +1445,7 @@ The checks of both benches were made to fail once on scratch copies of the bench
 In the simulator (``make test TESTS="tb_exchange_late tb_peer_copies" SIMS=simulator``) ``tb_exchange_late`` passed with 101 checks and ``tb_peer_copies`` with 59 on seeds 1 to 4, each run in about 6 s of processor time. In Verilator (the same command with ``SIMS=verilator``, seed 1) both passed, in 3.8 s and 2.2 s of processor time, and the shared build of the two-port block, which then held four benches, took 499 s of processor time on two jobs. With the model's change, ``tb_env``, ``tb_wrap``, ``tb_corner_wrap`` and ``tb_corner_epoch4`` passed again in the simulator and ``tb_ports2_e2e`` and ``tb_ports2_line_rate`` in both simulators (seed 1). No other bench was run again.
 
 Runts and request sets
-~~~~~~~~~~~~~~~~~~~~~~
+----------------------
 
 ``tb_runts`` drives every port both ways with raw XGMII words, so that it can place start characters two words apart, leave a frame without a terminate, put error characters anywhere and send a terminate with no start. Each of its two phases has 40 bursts per port and direction. A burst is a whole Sync (the port's own one-step Sync on transmit, a link partner's Syncs on receive, transparent Syncs of an E2E time base both ways), one to six runts of 1 to 15 words cut from such Syncs, sometimes a stray terminate, sometimes two or three runts nine or ten words apart, and sometimes a whole Sync right behind the last runt. Runts nine or ten words apart are the spacing at which two spoil requests leave the next frame without a request set. The first phase runs inside the post-reset drain window, so every event message towards the PCS that reaches domainNumber carries a spoil request. The second runs after it, where one-step and transparent frames carry their edits. No frame starts within 4,000 cycles of the end of the window.
 
@@ -1530,7 +1530,7 @@ The bench does not check the notification handshake itself (``tb_note_load`` and
 In the simulator (``make test TESTS=tb_hold_room SIMS=simulator``) the bench passed with seeds 1 to 4, with 190 checks each, in 4.9 to 6.3 s of processor time per run (the runner's ``times.tsv``). The FOLLOW_UP_TIMEOUT reads gave 0 to 7, one more for each credit, at cycles 2,550 to 4,342 of the hold. In Verilator (``make test TESTS=tb_hold_room SIMS=verilator``, seed 1) it passed with the same 190 checks and the same reads in 2.1 s of processor time. It joins the shared build of the one-port block, which then held 18 tests and took 503 s of processor time on two jobs on the shared host. What the extra test module adds to that build was not measured.
 
 Generator order, simultaneous inserts and epoch bits
-===================================================
+====================================================
 
 Four top-level tests share ``dv/top/tb_proto.sv``, which takes its case from ``PROTO_CASE`` and its module name from ``PROTO_TOP``. The switch model holds each frame from the CPU port for 385 cycles, the most that the interface allows for PTP frames, so the egress of a generated frame, and every descriptor that follows from it, comes well after the frames around it have left the stream.
 
