@@ -80,7 +80,7 @@ A slew moves O by a signed amount spread over many cycles, at most ``slew_bound`
 * if \|P_i\| ≥ B, s_i(n) = sign(P_i) x B and P_i decreases in magnitude by B,
 * otherwise s_i(n) = P_i and P_i becomes 0.
 
-So a slew ends exactly: the increments add up to the commanded amount, and the last one is the remainder. With B = 0 the pending amount is held and nothing is applied. A step cycle neither applies nor consumes the slew. A set-time command clears P_i, unless the same command carries a slew, whose amount then replaces P_i. A change of ``slew_bound`` applies from the increment of cycle n + 7 when it is written in cycle n.
+So a slew ends exactly: the increments add up to the commanded amount, and the last one is the remainder. With B = 0 the pending amount is held and nothing is applied. A step cycle neither applies nor consumes the slew. A set-time command clears P_i, unless the same command carries a slew, whose amount then replaces P_i. A change of ``slew_bound`` applies from the increment of cycle n + 7 when the field changes in cycle n, which is the cycle after the write executes.
 
 Step
 ^^^^
