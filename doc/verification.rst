@@ -177,6 +177,99 @@ Every bench passed in the simulator, ``tb_pps_loop`` included (4 simulated secon
 * The shared Verilator build of the default block, which the other 76 top-level benches need, was started on one job, since the two runs of ``tb_pps_loop`` held the other two cores, and a build keeps the jobs it is started with. After 49 minutes it had compiled 5 of its 403 C++ files and held 3.3 GB on a host out of memory, and it was stopped by hand so that the builds queued behind it could start. Those 76 benches were therefore not run in Verilator, and this run gives no Verilator result for the default block and no full Verilator run of the servo benches on eight ports. The processor time of the stopped build (about 700 s) is not in the figures above.
 * ``tb_pps_loop`` reached its wall-clock limit of 5,400 s after 3,151 s of processor time. The last progress line in its log is cycle 50,331,648 of the 625,008,283 of the 3 simulated seconds that the bench runs in Verilator, and what it printed after that was lost with the process. ``make regress`` builds it with the flags of ``make test`` (``-O0``, line and user coverage), which ran about 16,000 cycles a processor second, where ``make pps-servo`` builds it at ``-O3`` without coverage. At that rate the whole run needs about 39,000 processor seconds in Verilator, so the failure comes from the bench's build and wall-clock limit and is not a kill by its cycle watchdog.
 
+The Verilator half was run again on this revision's RTL, with ``nice -n 10 taskset -c 6,7 make test BUILD=build/regress FULL=1 LONG=1 ALL_SIMS=1 SIMS=verilator TEST_JOBS=3 VERILATOR_JOBS=2 VERILATOR_BUILDS=1``, which is the command of ``make regress`` limited to Verilator, on two cores of the host shared with other work. Every Verilator build of that run took a lock that the host's other large jobs share, to bound the memory in use. The run was stopped by hand after 8,146 s of wall time, before it had ended, so the runner printed no summary and the figures below come from ``build/regress/test/times.tsv`` and the run logs. The simulator half was not run again.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 10 10 10 30
+
+   * - benches
+     - passed
+     - failed
+     - not run
+     - processor seconds
+   * - the 78 tests of the default block
+     - 78
+     - 0
+     - 0
+     - 1,548 (build), 7,362 (runs)
+   * - ``tb_pps_loop``
+     - 0
+     - 1
+     - 0
+     - 64 (build), 3,660 (run)
+   * - the 5 tests of the one-port block
+     - 5
+     - 0
+     - 0
+     - 281 (build), 22 (runs)
+   * - the lean block and the blocks of two and four ports (14 tests), the other unit benches and ``tb_env`` (16)
+     - 0
+     - 0
+     - 30
+     - none
+
+The shared build of the default block finished this time, in 1,899 s of wall time on two jobs. Every one of its 78 tests passed in Verilator with its whole stimulus on eight ports, the benches that ``make test`` shortens there among them:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 20
+
+   * - bench, eight ports, whole stimulus
+     - checks
+     - processor seconds
+   * - ``tb_servo_target``
+     - 12
+     - 2,066
+   * - ``tb_servo_modes_1``
+     - 556,695
+     - 209
+   * - ``tb_servo_modes_2``
+     - 556,883
+     - 178
+   * - ``tb_servo_modes_3``
+     - 940,671
+     - 399
+   * - ``tb_servo_modes_4``
+     - 13
+     - 211
+   * - ``tb_servo_modes_5``
+     - 1,219,586
+     - 538
+   * - ``tb_servo_modes_6``
+     - 1,077,306
+     - 434
+   * - ``tb_servo_modes_7``
+     - 434,269
+     - 166
+   * - ``tb_cov_servo_tb1``
+     - 556,905
+     - 197
+   * - ``tb_cov_servo_tb2``
+     - 556,727
+     - 170
+   * - ``tb_cov_servo_tb3``
+     - 556,632
+     - 210
+   * - ``tb_servo_step``
+     - 17
+     - 266
+   * - ``tb_servo_sw_slew``
+     - 22
+     - 198
+   * - ``tb_malformed``
+     - 10,447
+     - 43
+   * - ``tb_collide``
+     - 3,031
+     - 27
+
+``tb_servo_target`` judged the target in this run and found 1,000 of 1,000 exchanges within ±16 ns, with a 99th percentile of 7.47 ns and a worst of 8.10 ns. The other 63 tests of the default block took 2 to 485 s of processor time each (``tb_p2p_6`` the most), 2,048 s together.
+
+``tb_pps_loop`` again reached its wall-clock limit of 5,400 s, this time after 3,660 s of processor time, as one of three processes on the two cores. Its last progress line was cycle 67,108,864 (edge 1) at 4,447 s of wall time, of the 625,008,283 cycles that it runs in Verilator. The build of the one-port block took 2,178 s of wall time for 281 s of processor time, most of it spent waiting for the shared lock, and its five tests passed. The 30 tests that did not run were waiting behind the build of the two-port block, which was itself waiting for the lock when the run was stopped, and none of them had been built.
+
+Several of the full runs on eight ports came close to their wall-clock limits on the loaded host, and four of them took more than a third of their limit in processor time alone: ``tb_servo_target`` (2,066 s of 3,600 s, 2,737 s of wall time), ``tb_servo_modes_5`` (538 of 1,200), ``tb_servo_modes_6`` (434 of 1,200) and ``tb_servo_step`` (266 of 600). These limits were never checked against full Verilator runs on eight ports (Wall-clock limits) and have not been changed.
+
 Wall-clock limits
 ~~~~~~~~~~~~~~~~~
 
@@ -264,7 +357,7 @@ The five negative path delay benches (``tb_corner_negative``, ``tb_corner_negati
      - one port, whole stimulus
      - eight ports, whole stimulus
 
-``make coverage-full`` runs the benches that a line shortens in Verilator, in full and on their own block, into ``build/full``, and compares the two sets of runs, each merged with the other Verilator runs of ``make test`` (which must have run). It writes the line, branch and cover points that only one of the two sets hits to ``build/full/compare.txt``. It has not been run. It needs the Verilator runs of ``make test`` first, which took 20,281 s of processor time in runs and 5,163 s in builds in the run described under Results, and its own full runs need the shared Verilator build of the default block, which did not finish in the ``make regress`` run described under Running. The points that only the full Verilator runs hit are therefore not known, and ``make coverage`` has not yet judged a CI run with the shortened benches in place.
+``make coverage-full`` runs the benches that a line shortens in Verilator, in full and on their own block, into ``build/full``, and compares the two sets of runs, each merged with the other Verilator runs of ``make test`` (which must have run). It writes the line, branch and cover points that only one of the two sets hits to ``build/full/compare.txt``. It has not been run. It needs the Verilator runs of ``make test`` in the same build folder first, which took 20,281 s of processor time in runs and 5,163 s in builds in the run described under Results, and the Verilator half of ``make regress``, which was run ahead of it on the same two cores, had not ended when it was stopped (Running). The full runs that it makes are the same commands as the Verilator runs of those benches in ``make regress``, and all fifteen passed there, but their coverage was not compared with that of the shortened runs. The points that only the full Verilator runs hit are therefore not known, and ``make coverage`` has not yet judged a CI run with the shortened benches in place.
 
 CI
 ~~

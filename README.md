@@ -128,7 +128,7 @@ from the last CI run, on the final RTL before the bench fix of `tb_collide_guard
 | mutants | 30 or more drawn rows killed, at most two waived | 36 of 37 rows killed (four of them in the servo), row 22 survives and is waived as proved equivalent, 797 s of processor time | `make mutants-ci` |
 | CI time on eight cores | about 7,200 processor seconds for `make ci` | missed: `make ci` spent 11,925 s of processor time and 2,902 s of wall time on six cores of the host, shared with two layouts and equivalence runs: lint 97 s, test 10,445 s (Verilator builds 4,089 s, Verilator runs 3,150 s, simulator runs 3,194 s), formal 575 s, mutants 797 s | `.ci/run` |
 | CI time on two cores | `.ci/run` within 90 minutes | missed in the last run held to two cores, on an earlier copy with 108 benches and 33 mutant rows: 5,781 s (96 minutes) of wall time and 10,953 s of processor time. The copy with 113 benches and 37 rows has not been run on two cores | `taskset -c 0,1 .ci/run` |
-| every bench in full in both simulators | passes | not met: 137 passed and 77 failed. All 107 benches passed in the simulator. In Verilator 30 passed, 76 did not run because the shared build of the default block was stopped unfinished to leave the host memory for the layout, and `tb_pps_loop` reached its wall-clock limit of 5,400 s after 3,151 s of processor time (verification chapter, Running) | `make regress` |
+| every bench in full in both simulators | passes | not met. In the simulator all 107 benches passed, on the RTL before this one. In Verilator, on this RTL, the run was stopped unfinished: the 78 tests of the default block and the 5 of the one-port block passed, the servo benches, `tb_malformed` and `tb_collide` among them on eight ports with their whole stimulus (`tb_servo_target` 1,000 of 1,000 within ±16 ns, worst 8.10 ns), `tb_pps_loop` reached its wall-clock limit of 5,400 s after 3,660 s of processor time, and 30 benches did not run (verification chapter, Running) | `make regress` |
 | layout of the whole block | every net routed, no DRC violation, no negative setup or hold slack at WC and BC | met at eight, four and two ports (Layout). Eight ports: 1,166,492 cells, 53.8 % utilization, setup +252.5 ps (WC) and +917.9 ps (BC), hold +18.8 ps (WC) and +8.2 ps (BC), 0 DRC violations, 0 unrouted nets, on the RTL before the generator's transmit-buffer change. Two ports on the final RTL: 488,240 cells, setup +616.6 ps and +1,136.5 ps, hold +19.6 ps and +5.8 ps, 0 and 0 | `make pnr-synth pnr-layout PNR_BUILD=fz`, `PNR_BUILD=fz_ports2` |
 | equivalence of the routed netlist | proved equal to the source | not met: no verdict at eight ports, where every check of the chain through the synthesized netlist passed but the synthesized timestamp store's, which ended undecided after 3,584 s with 79 points open (Layout, Equivalence). The two-port netlist of the final RTL has no verdict for the same unit | `make pnr-equiv` |
 | gate level | `tb_gate_reset` and `tb_e2e` pass on the synthesized one-port netlist | passed on the final RTL: `tb_gate_reset` (21 control outputs known in each of 2,000 cycles) and `tb_e2e` in full (172 checks, 36 exchanges, 259,418 cycles, 442 s of processor time) on a netlist of 291,018 cells. On the routed two-port netlist `tb_gate_reset` passed and `tb_e2e` did not end within its hour (Known issues) | `make pnr-gates`, `make pnr-gates-routed` |
@@ -280,7 +280,7 @@ still inside the block's own post-reset window (Known issues).
 
 - CI misses its time budget after two attempts. The last `make ci` spent 11,925 s of processor time on six cores of the host against about 7,200, and `.ci/run` held to two cores took 96 minutes against 90 on an earlier copy with fewer benches, which is within CI's hard limit of 120 minutes by 24 (Measured results). This copy adds five benches and four mutant rows, and has not been timed on two cores. Most of the time goes to Verilator's builds and runs of the whole block, which coverage needs, and to the simulator's full runs, which CI must keep. A two-core machine slower than this host could pass the hard limit.
 - `make test` runs shortened stimuli in Verilator for the benches in the verification chapter's
-  table (Shortened Verilator runs). `make coverage-full`, which lists the points that only the full Verilator runs hit, has not been run, so what the shortened runs lose is known only from the trial of the negative path delay benches on one port (verification chapter, Shortened Verilator runs).
+  table (Shortened Verilator runs). `make coverage-full`, which lists the points that only the full Verilator runs hit, has not been run, so what the shortened runs lose is known only from the trial of the negative path delay benches on one port (verification chapter, Shortened Verilator runs). The full runs themselves passed in Verilator in `make regress`.
 - `tb_runts` checks the refused frames and the frames spoiled by the post-reset window only with
   the default window, which the simulator builds. Verilator builds it with the other top-level
   tests around the short window, which ends before the bench's first phase, so there it checks the
@@ -356,6 +356,8 @@ still inside the block's own post-reset window (Known issues).
 - The servo has no formal proof.
 - The test runner gives a Verilator build the cores that are free when it starts and keeps that number, so a large build started beside long runs compiles on one core. `make coverage-full` does not check that `rtl/` is unchanged since the runs it compares, and counts the coverage of failed runs.
 - `tb_pps_loop` cannot end within its wall-clock limit in the Verilator run of `make regress`, which builds it with the coverage options of `make test` (about 16,000 cycles per processor second for 625 million cycles). `make pps-servo` builds it without coverage.
+- `make regress` has not ended in Verilator. In the last run it was stopped with 30 benches not run (the unit benches, `tb_env` and the tests of the lean block and of the blocks of two and four ports), and the simulator half was last run on the RTL before this one.
+- Four full Verilator runs on eight ports in `make regress` took more than a third of their wall-clock limit in processor time alone (`tb_servo_target` 2,066 s against a limit of 3,600 s, `tb_servo_modes_5` 538 s and `tb_servo_modes_6` 434 s against 1,200 s, `tb_servo_step` 266 s against 600 s), and `tb_servo_modes_5` took 949 s of wall time on the loaded host. Their limits were never checked against full Verilator runs on eight ports and have not been changed.
 - `NUM_PORTS` must be 1, 2, 4 or 8. Other counts are refused at elaboration, because port-indexed
   arrays are read with indexes of full width.
 - `make synth` on the final RTL misses the clock by 15.8 ps on one endpoint, the high half of the servo's integral product (`u_servo.ki_high_r[31]`), whose 16-by-17 multiply runs in one stage behind the integral gain's register, which drives 20 to 27 loads unbuffered before layout. The run on the RTL before the generator's transmit-buffer change, which does not touch the servo, listed no failing endpoint (+93.2 ps), so the worst path moves between runs of nearly the same RTL, as it did before on the exchange context's job output (-118.5 ps in one run). The eight-port layout, which repairs such paths, met setup with +252.5 ps. The path is not mended in the RTL: splitting the multiply adds a stage to the servo's sequence, which the Servo chapter's latencies and the servo benches fix cycle by cycle.
