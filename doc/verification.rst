@@ -114,7 +114,7 @@ Invariants
 
 Each rule was made to fire once in the simulator on a scratch bench of the one-port block that is not kept in the project. It forced the request or the block's outputs in seventeen cases: an unknown ``arvalid`` and ``rready``, an unknown address, data and strobe, a read withdrawn and a write address changed before their ready, an unknown ``rvalid`` and ``awready``, an unknown ``rresp`` and ``rdata``, a read response withdrawn and a write response changed before their ready, a read response with no read, a write response after the address but before the data, and the codes 01 and 11. Every case failed the run with the rule it aimed at, and the same bench without a forced case passed with no violation.
 
-With the checker, every top-level test that includes the harness was run once in the simulator (``make test SIMS=simulator`` with ``TESTS`` set to the 97 names, seed 1). All 97 passed, in 3,122 s of processor time, and their checkers saw 95,187 writes and 83,459 reads answered with no violation. The line-rate tests (``tb_line_rate``, ``tb_lean_line_rate``, ``tb_ports1_line_rate``, ``tb_ports2_line_rate`` and ``tb_ports4_line_rate``) make no register access, so there the checker judges only that the valids and readies stay known. A copy of ``tb_collide_guard`` whose forced request register has no initial value, as before the fix described under Requests that meet in one cycle, fails in the simulator at the first edge of the force (cycle 2,058) on an unknown ``awvalid``, ``wvalid``, ``bready``, ``arvalid`` and ``rready``. In Verilator, ``make test SIMS=verilator`` with seed 1 passed ``tb_hold_room``, ``tb_collide_guard``, ``tb_collide`` and ``tb_ports1_e2e`` on the shared build of the one-port block and ``tb_exchange_late`` and ``tb_ports2_e2e`` on that of the two-port block, with the checker and after the benches took ``own_sync_frame``, with no violation. The shared build of the default block was stopped unfinished, so ``tb_note_overflow`` and the other tests of that block have not run in Verilator with the checker.
+With the checker, every top-level test that includes the harness was run once in the simulator (``make test SIMS=simulator`` with ``TESTS`` set to the 97 names, seed 1). All 97 passed, in 3,122 s of processor time, and their checkers saw 95,187 writes and 83,459 reads answered with no violation. The line-rate tests (``tb_line_rate``, ``tb_lean_line_rate``, ``tb_ports1_line_rate``, ``tb_ports2_line_rate`` and ``tb_ports4_line_rate``) make no register access, so there the checker judges only that the valids and readies stay known. A copy of ``tb_collide_guard`` whose forced request register has no initial value, as before the fix described under Requests that meet in one cycle, fails in the simulator at the first edge of the force (cycle 2,058) on an unknown ``awvalid``, ``wvalid``, ``bready``, ``arvalid`` and ``rready``. In Verilator, ``make test SIMS=verilator`` with seed 1 passed ``tb_hold_room``, ``tb_collide_guard``, ``tb_collide`` and ``tb_ports1_e2e`` on the shared build of the one-port block and ``tb_exchange_late`` and ``tb_ports2_e2e`` on that of the two-port block, with the checker and after the benches took ``own_sync_frame``, with no violation. The shared build of the default block was stopped unfinished then, and every top-level test ran with the checker in both simulators in the CI run described under Results, where none failed but the known ``tb_spec_rules`` case.
 
 Packet captures
 ===============
@@ -1707,7 +1707,7 @@ Each new check was shown to fail once in the simulator on a copy of the bench wi
 
 In the simulator, ``make test TESTS="tb_collide tb_collide_buffer tb_collide_guard" SIMS=simulator`` with seed 1 passed ``tb_collide`` with 3,031 checks in 19.4 s of processor time (eight ports, against 20 s before these cases) and ``tb_collide_guard`` with 22 checks in 6.0 s, and ``tb_collide_buffer`` failed as described above, the three together in 29 s, before the generator's change. ``tb_collide`` also passed with seed 2 and ``tb_collide_guard`` with seeds 2 and 3. Their first shared build of the one-port block stopped in Verilator's front end on a queue element passed to a task by reference, which was mended, and a front-end run by hand (``--lint-only`` with the build's options on the shared file list) then passed. In a run of ``.ci/run`` after the generator's change, ``tb_collide`` (3,031 checks) and ``tb_collide_buffer`` (336 checks) passed in Verilator on the one-port block, and ``tb_collide_guard`` failed there (below).
 
-The generator's bypass word later came to load only in a cycle in which a write meets the read of its word, which leaves the frame's data unchanged. On that RTL, with seed 1 in the simulator, ``tb_collide`` passed with 3,031 checks and ``tb_collide_buffer`` with 336, and ``make formal FORMAL_ONLY='fz_msg_gen__*'`` proved the generator's three properties in 102 s of processor time. A scratch copy of the generator whose bypass word never took the meeting write failed ``tb_collide_buffer`` on the word written four cycles after the first beat. The two benches were not run in Verilator on that RTL.
+The generator's bypass word later came to load only in a cycle in which a write meets the read of its word, which leaves the frame's data unchanged. On that RTL, with seed 1 in the simulator, ``tb_collide`` passed with 3,031 checks and ``tb_collide_buffer`` with 336, and ``make formal FORMAL_ONLY='fz_msg_gen__*'`` proved the generator's three properties in 102 s of processor time. A scratch copy of the generator whose bypass word never took the meeting write failed ``tb_collide_buffer`` on the word written four cycles after the first beat. Both then passed in both simulators in the CI run of the release RTL, with the same counts of checks.
 
 ``tb_collide_guard`` first failed in Verilator with seed 1 (``make test TESTS=tb_collide_guard SIMS=verilator``). The check of the software slew's execution expected cycle 5,275 and found 5,276, and the run stopped there. Both simulators saw the measurement handed over in cycle 5,264, so the bench's sampling at the clock edge was not the cause. The bench writes TB_COMMAND by forcing a request register of its own onto the AXI4-Lite pins, and that register had no initial value. The simulator started it unknown, and the slave took the unknown valid bits as low. Verilator started it from random state, which with seed 1 set ``awvalid``, ``arvalid`` and ``rready`` with unmapped addresses. The slave therefore held a stray write address from the force on and paired the TB_COMMAND data with it, and a read was taken every three cycles. One of these reads executed in cycle t + 11, when the write was first held, so the write executed in t + 12. The block followed the Registers chapter (Bus interface) in both, and the fault was the bench's. The request now starts at zero. A trace of the pins from cycle t + 9 to t + 14 was then the same in both simulators, and the bench passed with seeds 1, 2 and 3 in both (``make test TESTS=tb_collide_guard SEEDS="1 2 3"``), 22 checks each. Copies of the bench that expected the execution in cycle t + 10 or t + 12 failed that check with seed 1 in the simulator, and so did a copy that forced the request with ``arvalid`` and ``rready`` set, with the cycles that Verilator had shown. None of these copies is part of the project.
 
@@ -2133,7 +2133,7 @@ The servo's rows add to the time of ``make mutants-ci``. On two cores of the loa
 Results
 =======
 
-The last run of ``.ci/run`` on a clean copy with an empty home folder, on six cores of a host that also ran two layouts and equivalence checks, passed in 2,912 s of wall time (``make ci`` 2,902 s and 11,925 s of processor time): ``make lint`` in 97 s of processor time, ``make test`` with 225 of 226 runs passing and ``tb_collide_guard`` failing in Verilator as a listed known issue (10,445 s: Verilator's builds 4,089 s, its runs 3,150 s, the simulator's runs 3,194 s), ``make elab``, ``make coverage`` with 1,027 of 1,042 line points (98.6 %), 1,281 of 1,310 branch points (97.8 %) and 321 of 321 cover points over 112 Verilator runs, ``make formal`` with 31 proved and 3 bounded in 575 s, and ``make mutants-ci`` with 36 of 37 rows killed and row 22 waived in 797 s. The bench fix of ``tb_collide_guard`` came after that run and was run in both simulators with three seeds (Requests that meet in one cycle). The tables below are those of an earlier run, with 108 benches and 33 mutant rows.
+The last run of ``.ci/run`` on a clean copy of the release RTL with an empty home folder, on six cores of the host (``taskset -c 2-7``) while a synthesis ran on the other two, passed in 2,569 s of wall time (``make ci`` 2,563 s and 12,693 s of processor time): ``make lint`` in 90 s of processor time, ``make test`` with 228 of 230 runs passing and ``tb_spec_rules`` failing one check in both simulators as a listed known issue (11,300 s: Verilator's builds 4,294 s, its runs 3,404 s, the simulator's runs 3,586 s), ``make elab``, ``make coverage`` with 1,030 of 1,043 line points (98.8 %), 1,292 of 1,314 branch points (98.3 %) and 321 of 321 cover points, ``make formal`` with 31 proved and 3 bounded in 647 s, and ``make mutants-ci`` with 36 of 37 rows killed and row 22 waived in 644 s. Its build folder held 663 MB at the end. The tables below are those of an earlier run, with 108 benches and 33 mutant rows.
 
 The results below come from one run of ``.ci/run`` (``make lint``, ``make test`` in both simulators, ``make elab``, ``make coverage``, ``make formal`` and ``make mutants-ci``) on a clean copy of the design with an empty home folder, with seed 1, held to six cores of the eight-core host (``taskset -c 2-7``) while other work shared the host. Later commits changed the coverage exclusion row named below and the documents only.
 
