@@ -416,5 +416,6 @@ post-reset window (Known issues).
   level a t3 lookup misses only after a port disable, so a miss by aging or by another lookup is not
   driven (verification chapter, Late, missing and stale TX timestamps).
 - `tb_spec_rules` fails one check in both simulators: `o_pps` of a time base stays high in the first cycle in which its `pps_enable` is clear and falls one cycle later, where the Pulse per second chapter (1PPS outputs) ends a pulse at once (verification chapter, Rules of the registers, time bases, servo and 1PPS chapters). A pulse cut short by software is thus one cycle (3.2 ns) longer than the chapter allows. The mend, which gives the 1PPS unit the enable's next value from the register unit, is left for after this release, since it changes two units that would need layout and equivalence again.
+- The reference model takes the minimum messageLength of each message type from the design's own package (`fz_min_msg_len` of `fz_pkg`), so a wrong entry there would go unseen by the benches that rely on the model. `tb_cpu_rules` and `tb_malformed` hold their own tables from the Receive parsing chapter and check those lengths at the ports.
 - `tb_spec_rules` and `tb_cpu_rules` list the rules of their chapters that no test checks (verification chapter, the two Rules sections).
 
