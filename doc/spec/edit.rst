@@ -1,12 +1,27 @@
 Edit engine
 -----------
 
-Both port shims pass XGMII through one edit engine, ``fz_edit``. The engine is a delay line of exactly 12 cycles on the 36-bit XGMII word. Fields of a frame are changed in place as the frame moves through it: bytes are overwritten at given offsets, a signed amount is added to correctionField, the UDP checksum is kept valid and the FCS is updated. Preamble, control characters, frame length and gaps are never changed, and no frame is dropped. The shim that instantiates the engine decides which edits a frame receives. The engine only applies them.
+Both port shims pass XGMII through one edit engine, ``fz_edit``. The engine is a delay line of exactly 12 cycles of its clock on the XGMII word. Its parameter ``LANES`` gives the width: 4 lanes (36-bit ``fz_xgmii_t``) on the 10 Gb/s ports, clocked by ``i_clk``, and 8 lanes (72-bit ``fz_xgmii_wide_t``) on the 25 Gb/s ports, clocked by ``i_wide_clk``. One RTL serves both widths, and every rule of this chapter holds at both unless it names a width. Fields of a frame are changed in place as the frame moves through it: bytes are overwritten at given offsets, a signed amount is added to correctionField, the UDP checksum is kept valid and the FCS is updated. Preamble, control characters, frame length and gaps are never changed, and no frame is dropped. The shim that instantiates the engine decides which edits a frame receives. The engine only applies them.
 
 Frame positions
 ~~~~~~~~~~~~~~~
 
-On the 32-bit XGMII used here a start character is always in lane 0. The word that holds the start character is word 0 of the frame, word 1 holds the rest of the preamble and the start frame delimiter, and the destination address begins in lane 0 of word 2. Offsets in this chapter are frame byte offsets with destination address byte 0 at offset 0, so byte ``b`` is in lane ``b mod 4`` of word ``2 + floor(b / 4)``. Lane 0 is ``data[7:0]`` and ``ctrl[0]``.
+At 4 lanes a start character is always in lane 0. At 8 lanes it is in lane 0 or lane 4. The word that holds the start character is word 0 of the frame. The start character takes the place of the first preamble octet, so the preamble and the start frame delimiter fill the seven lanes after it. Offsets in this chapter are frame byte offsets with destination address byte 0 at offset 0. With ``W`` the lane count and ``s`` the lane of the start character, byte ``b`` is in lane ``(s + 8 + b) mod W`` of word ``floor((s + 8 + b) / W)``:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - width and start
+     - byte ``b``
+   * - 4 lanes
+     - lane ``b mod 4`` of word ``2 + floor(b / 4)``
+   * - 8 lanes, start in lane 0
+     - lane ``b mod 8`` of word ``1 + floor(b / 8)``
+   * - 8 lanes, start in lane 4
+     - lane ``(b + 4) mod 8`` of word ``1 + floor((b + 4) / 8)``
+
+Lane 0 is ``data[7:0]`` and ``ctrl[0]``.
 
 Timing is stated in cycles relative to the frame: word ``n`` is at the input ``i_word`` in cycle ``n``, at stage ``k`` of the line in cycle ``n + k`` and on ``o_word`` in cycle ``n + 12``.
 
@@ -31,6 +46,10 @@ Ports
      - dir
      - type
      - function
+   * - ``LANES``
+     - param
+     - int
+     - 4 or 8, the lanes of the XGMII word. Other values are refused at elaboration.
    * - ``USE_IPV6``
      - param
      - bit
@@ -38,14 +57,14 @@ Ports
    * - ``i_clk``, ``i_rst_n``
      - in
      - 1
-     - clock and synchronous active-low reset
+     - clock and synchronous active-low reset of the engine's domain (``i_wide_clk`` and ``i_wide_rst_n`` at 8 lanes)
    * - ``i_word``
      - in
-     - ``fz_xgmii_t``
+     - ``fz_xgmii_t`` or ``fz_xgmii_wide_t``
      - XGMII word entering the line
    * - ``o_word``
      - out
-     - ``fz_xgmii_t``
+     - ``fz_xgmii_t`` or ``fz_xgmii_wide_t``
      - XGMII word leaving the line, ``i_word`` of 12 cycles earlier with edits, driven from a register
    * - ``i_layout_valid``
      - in
@@ -79,6 +98,10 @@ Ports
      - in
      - 1
      - requests that the head frame's FCS be inverted
+   * - ``i_spoil_not_ready``
+     - in
+     - 1
+     - requests that the head frame's FCS be inverted because its port is not ready. Only 8-lane shims drive it, and 4-lane shims tie it low.
    * - ``o_no_trailer``
      - out
      - 1
@@ -86,7 +109,11 @@ Ports
    * - ``o_spoiled``
      - out
      - 1
-     - one-cycle pulse for each frame with a request set whose FCS was inverted by ``i_spoil``, in the cycle in which its first FCS byte is on ``o_word``
+     - one-cycle pulse for each frame with a request set whose FCS was inverted by ``i_spoil`` and that had no ``i_spoil_not_ready``, in the cycle in which its first FCS byte is on ``o_word``
+   * - ``o_spoiled_not_ready``
+     - out
+     - 1
+     - one-cycle pulse for each frame with a request set whose FCS was inverted by ``i_spoil_not_ready``, in the cycle in which its first FCS byte is on ``o_word``
    * - ``o_refused``
      - out
      - 1
@@ -164,12 +191,12 @@ When a timestamp overwrite occurs on IPv6, the checksum field keeps its value an
 FCS
 ~~~
 
-The engine runs CRC-32 over the difference between the edited and the arriving data bytes (their bitwise exclusive or, zero where nothing changed), with initial value zero, the reflected Ethernet polynomial and no final inversion, and exclusive-ors the result into the FCS bytes, least significant byte into the first FCS byte. By the linearity of the CRC, a correct FCS becomes the FCS of the edited frame, and a wrong FCS stays wrong by the same pattern. A frame with ``i_spoil`` requested has its resulting FCS inverted (exclusive or with 0xFFFFFFFF) and causes one ``o_spoiled`` pulse. The FCS bytes that are changed or inverted are those in word 2 or later, and only in lanes that carry a data character.
+The engine runs CRC-32 over the difference between the edited and the arriving data bytes (their bitwise exclusive or, zero where nothing changed), with initial value zero, the reflected Ethernet polynomial and no final inversion, and exclusive-ors the result into the FCS bytes, least significant byte into the first FCS byte. By the linearity of the CRC, a correct FCS becomes the FCS of the edited frame, and a wrong FCS stays wrong by the same pattern. A frame with ``i_spoil`` or ``i_spoil_not_ready`` requested has its resulting FCS inverted (exclusive or with 0xFFFFFFFF) once, and causes one pulse, on ``o_spoiled_not_ready`` when ``i_spoil_not_ready`` was among the requests and on ``o_spoiled`` otherwise. The FCS bytes that are changed or inverted are those in the word that holds destination address byte 0 or later (word 2 at 4 lanes, word 1 at 8 lanes), and only in lanes that carry a data character.
 
 Request deadlines
 ~~~~~~~~~~~~~~~~~
 
-Each request must be made no later than the cycle given below, measured from the frame's words. ``n_c``, ``n_o``, ``n_s`` and ``n_f`` are the words holding the first byte of correctionField, of the timestamp field, of the UDP checksum and of the FCS. A request made after its deadline gives an undefined result for that frame and is flagged by an assertion. The layout and the addend may be written again before their deadlines, and the last value written counts. A frame is edited only after its layout has been written, and ``i_corr_apply`` and ``i_corr_valid`` may come in either order.
+Each request must be made no later than the cycle given below, measured from the frame's words. ``n_c``, ``n_o``, ``n_s``, ``n_t`` and ``n_f`` are the words holding the first byte of correctionField, of the timestamp field, of the UDP checksum, of the compensation octets and of the FCS. At 8 lanes the engine takes the arriving field bytes one stage later than at 4 lanes, so the layout may come one cycle later. A request made after its deadline gives an undefined result for that frame and is flagged by an assertion. The trailer's arithmetic needs the overwrite, the addend and the apply six cycles before the compensation octets reach the select stage. At 4 lanes the octets are at least 11 words behind the checksum, so ``n_t + 4`` is never the earliest deadline there, while at 8 lanes they can be 5 words behind it and ``n_t + 4`` is then ``n_s + 9``. The layout and the addend may be written again before their deadlines, and the last value written counts. A frame is edited only after its layout has been written, and ``i_corr_apply`` and ``i_corr_valid`` may come in either order.
 
 .. list-table::
    :header-rows: 1
@@ -178,47 +205,62 @@ Each request must be made no later than the cycle given below, measured from the
    * - request
      - latest cycle
    * - layout
-     - ``n + 1`` for the lowest word ``n`` among the fields that the frame's requests touch. A later write may add the trailer, by ``n_t + 1`` for the word ``n_t`` holding its first octet, and must keep the other fields
+     - ``n + 1`` at 4 lanes and ``n + 2`` at 8 lanes, for the lowest word ``n`` among the fields that the frame's requests touch. A later write may add the trailer, by ``n_t + 1`` at 4 lanes and ``n_t + 2`` at 8 lanes, and must keep the other fields
    * - addend (``i_corr_valid``)
-     - ``n_c + 8``, and ``n_s + 6`` when ``csum`` is not ``CSUM_NONE`` and no overwrite has been requested. An overwrite requested in the same cycle as the addend counts as requested
+     - ``n_c + 8``, and ``n_s + 6`` when ``csum`` is not ``CSUM_NONE`` and no overwrite has been requested. An overwrite requested in the same cycle as the addend counts as requested. With an overwrite on a layout with a trailer, also ``n_t + 4``
    * - ``i_corr_apply``
-     - ``n_c + 10``, and ``n_s + 10`` when ``csum`` is not ``CSUM_NONE``
+     - ``n_c + 10``, and ``n_s + 10`` when ``csum`` is not ``CSUM_NONE``. With an overwrite on a layout with a trailer, also ``n_t + 4``
    * - ``i_ovr_valid``
-     - ``n_o + 10``, and ``n_s + 10`` when ``csum`` is not ``CSUM_NONE``
-   * - ``i_spoil``
+     - ``n_o + 10``, and ``n_s + 10`` when ``csum`` is not ``CSUM_NONE``. On a layout with a trailer, also ``n_t + 4``
+   * - ``i_spoil``, ``i_spoil_not_ready``
      - ``n_f + 10``
 
 Request sets
 ~~~~~~~~~~~~
 
-A frame runs from a word with a start character in lane 0 up to and including the first word that holds a terminate character in any lane, which may be the start word itself. When another start character comes first, the frame ends with the word before it. Words between frames are gap words. The edit requests are ``i_corr_apply``, ``i_ovr_valid`` and ``i_spoil``. A layout or an addend alone changes nothing and is not an edit request.
+A frame runs from its start character up to and including the first terminate character after it. Its words are the start word, the word of that terminate and every word between, so the start word may also be the last word. When another start character comes first, the frame ends before it: with the word before that start, or with lanes 0 to 3 of the start word when the start is in lane 4. At 8 lanes one word can therefore hold the last bytes of a frame, in lanes 0 to 3, and a lane-4 start of the next frame. Such a word is the last word of the first frame and word 0 of the second. A terminate and a start in one word leave a gap of at most 4 octets, and the receive side of a legal link sees gaps of 5 octets or more, so the engine meets such words only from damaged links. Words between frames are gap words. The edit requests are ``i_corr_apply``, ``i_ovr_valid``, ``i_spoil`` and ``i_spoil_not_ready``. A layout or an addend alone changes nothing and is not an edit request.
 
-The engine keeps two request sets. Each frame takes a set in the cycle in which its start character is at ``i_word``, and the set then holds every request made for the frame. A set stays held by its frame as follows:
+The engine keeps two request sets at 4 lanes and three at 8 lanes. Each frame takes a set in the cycle in which its start character is at ``i_word``, and the set then holds every request made for the frame. A set stays held by its frame as follows:
 
 * A frame that has had no edit request by the next start character gives its set back in the cycle of that start character, and its words from then on are treated as words of a frame without a set. Because such a frame has no edit, its output does not change.
 * A frame with an edit request holds its set through cycle ``e + 10``, where ``e`` is the cycle in which its last word was at ``i_word``, because the select stage reads the set until then.
 
-A start character in cycle ``m`` takes a set that no frame holds in cycle ``m``, after the set of the previous frame has been given back if it is given back in that cycle. When neither set is free, the new frame has no set. The previous frame's last word is at ``i_word`` no later than cycle ``m - 1``, so a frame whose start character comes at least 10 cycles after the previous one always has a set. Every frame that can carry a PTP event message is longer than that, so legal traffic never meets a frame without a set. More exactly, a frame that starts in cycle ``m`` can be refused only when the previous frame started in cycle ``m - 9`` or later and either had an edit request by cycle ``m - 1`` or had no set itself. A run of refused frames therefore always begins after a frame that made an edit request within 8 cycles of its start character. Which frames can meet this depends on how early the shim makes its requests, and each shim chapter says so under Request timing.
+A start character in cycle ``m`` takes a set that no frame holds in cycle ``m``, after the set of the previous frame has been given back if it is given back in that cycle. When no set is free, the new frame has no set. The previous frame's last word is at ``i_word`` no later than cycle ``m - 1``, or in cycle ``m`` when it shares the start word.
 
-All requests made for a frame without a set are ignored, and none of its bytes is edited. When such a frame has an edit request while it is the head frame, its FCS bytes are inverted where ``i_spoil`` would invert them, ``o_refused`` pulses once in the cycle in which its first FCS byte is on ``o_word``, and ``o_spoiled`` does not pulse. The receiver then drops the frame, so it cannot leave with a wrong time or with another frame's edit. A frame whose terminate character is in word 2 still has the bytes before it in word 2 inverted, but gives no pulse, because the pulse needs an FCS byte in a word without a terminate. A frame with its terminate in word 0 or 1, or with no terminate, has nothing inverted and gives no pulse. The shims count the pulses in the port counters ``RX_EDIT_REFUSED`` and ``TX_EDIT_REFUSED`` (Registers, Counters), so a refused frame without an FCS is not counted. Such a frame was cut short or lost its terminate, and the receiver drops it without the inverted FCS.
+At 4 lanes a frame whose start character comes at least 10 cycles after the previous one always has a set. Every frame that can carry a PTP event message is longer than that, so legal traffic never meets a frame without a set. More exactly, a frame that starts in cycle ``m`` can be refused only when the previous frame started in cycle ``m - 9`` or later and either had an edit request by cycle ``m - 1`` or had no set itself. A run of refused frames therefore always begins after a frame that made an edit request within 8 cycles of its start character.
 
-Starts one cycle apart can put a frame's word at every stage from 0 to 10 while each of those frames still needs its set, so a line that never refused would need eleven sets. Each set holds the layout, the addend, the timestamp and the checksum and trailer arithmetic of a frame, and the engine is instantiated in both shims of each of the eight ports. Two sets and a refusal cost far fewer cells and keep a single rule for verification.
+At 8 lanes every set held in cycle ``m`` belongs to a frame whose last word was at ``i_word`` in cycle ``m - 10`` or later. A frame that starts in cycle ``m`` can therefore be refused only when two frames started in cycles ``m - 10`` to ``m - 1`` and the earlier of them made an edit request before the next start character. Legal frames start at least 10 cycles apart (see Set count), so only damaged input is refused.
+
+Which frames can meet these conditions depends on how early the shim makes its requests, and each shim chapter says so under Request timing.
+
+All requests made for a frame without a set are ignored, and none of its bytes is edited. When such a frame has an edit request while it is the head frame, its FCS bytes are inverted where ``i_spoil`` would invert them, ``o_refused`` pulses once in the cycle in which its first FCS byte is on ``o_word``, and neither ``o_spoiled`` nor ``o_spoiled_not_ready`` pulses. The receiver then drops the frame, so it cannot leave with a wrong time or with another frame's edit. A frame whose terminate character is in the word of destination address byte 0 (word 2 at 4 lanes, word 1 at 8 lanes) still has the bytes before it in that word inverted, but gives no pulse, because the pulse needs an FCS byte in a word without a terminate. A frame whose terminate comes before that word, or with no terminate, has nothing inverted and gives no pulse. The shims count the pulses in the port counters ``RX_EDIT_REFUSED`` and ``TX_EDIT_REFUSED`` (Registers, Counters), so a refused frame without an FCS is not counted. Such a frame was cut short or lost its terminate, and the receiver drops it without the inverted FCS.
+
+Set count
+~~~~~~~~~
+
+Starts one cycle apart can put a frame's word at every stage from 0 to 10 while each of those frames still needs its set, so a line that never refused would need eleven sets. Each set holds the layout, the addend, the timestamp and the checksum and trailer arithmetic of a frame, and the engine is instantiated in both shims of every port. A few sets and a refusal cost far fewer cells and keep a single rule for verification. The count at each width follows from the closest starts of legal frames.
+
+At 4 lanes every frame that can carry a PTP event message is at least 21 words long, far above the 10 cycles that two sets need.
+
+At 8 lanes a minimum frame of 64 octets with its start character, preamble and SFD fills exactly 9 words, so its terminate is in word 9. The next start comes at least 5 octets after the terminate and must be in lane 0 or 4, so legal starts are at least 80 octets (10 words) apart, and every frame of 64 to 67 octets ends in word 9. A frame that starts in cycle ``m`` and has an edit request holds its set through cycle ``m + 19``, and the start two frames later is in cycle ``m + 20`` or later. More generally, for every legal frame the start two frames later comes at least 11 cycles after its last word, and in back-to-back minimum frames it comes exactly 11 cycles after it. Two sets would therefore carry legal traffic with no cycle to spare: a hold one cycle longer would refuse every third frame with an edit request. The engine keeps three sets at 8 lanes, so that a refusal needs two starts within ten cycles, which only frames of at most 9 words give.
 
 Short frames
 ~~~~~~~~~~~~
 
 Only data bytes are changed. When a frame's data bytes end before the end of correctionField, of the timestamp field or of the compensation octets, that field keeps its arriving bytes, and a correction left out this way causes no checksum change. The engine learns the frame end only after it has decided the checksum of an overwrite request, so an IPv4 checksum is still set to 0x0000 (which is always valid), and an IPv6 checksum is still left unchanged with no trailer written, which leaves it wrong if correctionField was changed. A field byte that arrives as a control character is not changed either, and the UDP checksum of such a frame is not kept valid. The FCS is updated for the bytes that did change, so a correct FCS stays correct.
 
-A frame that the next start character ends has no FCS, and its data bytes run to the end of its last word. It is treated as a short frame whose data bytes end there: a field that runs past its last word keeps its arriving bytes, with the checksum consequences above, and the fields before that are edited as usual. Error, idle and other control characters inside a frame do not end it, and only their lanes are left unchanged.
+A frame that the next start character ends has no FCS, and its data bytes run to the end of its last word, or to lane 3 of the start word when a lane-4 start ends it. It is treated as a short frame whose data bytes end there: a field that runs past its last word keeps its arriving bytes, with the checksum consequences above, and the fields before that are edited as usual. Error, idle and other control characters inside a frame do not end it, and only their lanes are left unchanged.
 
 Reset
 ~~~~~
 
-While ``i_rst_n`` is low the output register is loaded with idle words (0x07 in all lanes, ``ctrl`` 0xF), and the line and all requests are cleared. The output is inside a frame from a word with a start character up to the word before the one holding its terminate. If ``o_word`` is inside a frame at the first clock edge of a reset, the output register is loaded with an error column instead (0xFE in all four lanes, ``ctrl`` 0xF), so the cut frame ends with error characters in the first reset cycle.
+While ``i_rst_n`` is low the output register is loaded with idle words (0x07 in every lane, every ``ctrl`` bit set), and the line and all requests are cleared. The output is inside a frame from a word with a start character that no terminate follows in the same word, up to the word before the one holding its terminate. If ``o_word`` is inside a frame at the first clock edge of a reset, the output register is loaded with an error column instead (0xFE in every lane, every ``ctrl`` bit set), so the cut frame ends with error characters in the first reset cycle.
 
-After reset every input word is replaced by an idle word until the first word with a start character in lane 0, which passes, and from then on frames pass normally. So a frame in progress when reset ends leaves as idle up to and including its terminate, error or sequence words in the gap leave as idle, and a frame that starts in the first cycle after reset is carried normally.
+After reset every input word is replaced by an idle word until the first word with a start character, which passes, and from then on frames pass normally. When that start is in lane 4, lanes 0 to 3 of its word are replaced by idle. So a frame in progress when reset ends leaves as idle up to and including its terminate, error or sequence words in the gap leave as idle, and a frame that starts in the first cycle after reset is carried normally.
 
 Testbench
 ~~~~~~~~~
 
 The engine has its own testbench, ``tb_edit``, run by ``make test`` in both simulators, and again as ``tb_edit_no_ipv6`` on the engine built with ``USE_IPV6`` = 0 and without IPv6 frames. It drives back-to-back frames (Ethernet, UDP over IPv4 and IPv6, zero to two VLAN tags, minimum-size frames with no idle word between them, odd message lengths, good and bad UDP checksums, IPv4 checksums of zero, good and bad FCS) with random requests placed anywhere inside their deadlines, and resets in mid-traffic. A reference inside the testbench applies the rules of this chapter to each frame and recomputes the UDP checksum, the compensation octets and the CRC-32 of the edited frame from scratch, and every output word and event pulse is compared bit for bit. Directed frames make the checksum and the trailer compute to zero, keep a zero trailer on a zero change, keep a zero IPv4 checksum, end the data inside the edited fields, and put an error character among the FCS bytes. Bursts of one to six runts (1 to 15 words, with and without a terminate, some with an error character, starts down to one cycle apart) come before about one frame in seven, and each runt may have a spoil request or a layout alone. The testbench keeps the two request sets by the rule of Request sets, so a frame or runt without a set is expected unchanged apart from its inverted FCS and its ``o_refused`` pulse. The run fails if any of these cases is not reached, among them a frame with edits and a runt with a spoil refused a set, and a frame edited right after a runt.
+
+The bench covers 4 lanes only. An 8-lane bench, ``tb_edit_wide``, is planned with the same reference at 8 lanes, lane-4 starts, three request sets, back-to-back minimum frames 10 words apart with an edit request on every frame, words holding a terminate and a start, and the readiness spoil. It is not yet written.
