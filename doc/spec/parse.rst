@@ -1,17 +1,19 @@
 Receive parsing
 ---------------
 
-Every RX shim walks the headers of each frame word by word as it enters from the PCS, recognizes PTP messages, extracts the common header and checks the frame. The walk never stalls or changes the frame. Its results decide whether the RX timestamp unit edits correctionField and inserts a timestamp into the store, and each PTP frame produces exactly one pulse on the port's drop vector, which the counters take. The same header walker runs in the TX shims, and the CPU path applies the same field rules at 64 bits.
+Every RX shim walks the headers of each frame word by word as it enters from the PCS, recognizes PTP messages, extracts the common header and checks the frame. The walk never stalls or changes the frame. Its results decide whether the RX timestamp unit edits correctionField and inserts a timestamp into the store, and each PTP frame produces exactly one pulse on the port's drop vector, which the counters take (a frame that starts while a wide port is not ready excepted, see Receive shim, Readiness). The same header walker runs in the TX shims, at 4 lanes on the 10 Gb/s ports and at 8 lanes on the 25 Gb/s ports, and the CPU path applies the same field rules at 64 bits.
 
 Framing
 ~~~~~~~
 
-A frame begins with a start character (0xFB with its control bit set) in lane 0. The rest of that word and the next word hold the preamble and SFD, which are not checked. Frame byte k, counted from the first byte of the destination address, is therefore carried in lane k mod 4 of the word that follows the start word by 2 + floor(k / 4) words. The frame ends at the first control character after the start word:
+A frame begins with a start character (0xFB with its control bit set) in lane 0, or at 8 lanes in lane 0 or lane 4. The start character and the seven lanes after it hold the preamble and SFD, which are not checked. Frame byte k, counted from the first byte of the destination address, is in the lane and word that Edit engine, Frame positions, gives: at 4 lanes in lane k mod 4 of the word that follows the start word by 2 + floor(k / 4) words. The frame ends at the first control character after the start character:
 
 * a terminate character (0xFD) in lane j ends the frame normally, and the bytes in lanes below j are its last bytes;
-* any other control character (error 0xFE, idle, sequence, or a start character) ends the frame with an XGMII error. A start character in lane 0 that ends a frame this way also begins the next frame, which is walked like any other. After any other ending character the bytes up to the next start character are ignored.
+* any other control character (error 0xFE, idle, sequence, or a start character) ends the frame with an XGMII error. A start character that ends a frame this way also begins the next frame, which is walked like any other. After any other ending character the bytes up to the next start character are ignored.
 
-Header bytes are read in four-byte groups that begin at offsets 2 modulo 4, so every group is completed by lanes 0 and 1 of an XGMII word. A group is read only when all four lanes of that word carry data characters. A byte that shares its word with the ending control character, or whose group is completed by that word, is therefore never read, and a field that is not read counts as absent.
+At 8 lanes a word can hold a terminate in lanes 0 to 3 and a start character in lane 4. The gap between the two frames is then at most 4 octets, shorter than any gap of a legal link, so the word is damaged input. The frame that the terminate ends is ended with an XGMII error although its terminate is in place, and the start character begins the next frame, which is walked like any other.
+
+Header bytes are read in four-byte groups that begin at offsets 2 modulo 4, so at 4 lanes every group is completed by lanes 0 and 1 of an XGMII word, and at 8 lanes by lane 1 or lane 5. A group is read only when every lane of the word that completes it carries a data character. A byte that shares its word with the ending control character, or whose group is completed by that word, is therefore never read, and a field that is not read counts as absent.
 
 The frame length is the number of bytes from the destination address through the FCS, saturating at 65,535. The FCS is correct when the IEEE 802.3 CRC-32 over all these bytes, FCS included, leaves the usual residue. Words outside a frame are ignored, and a frame that ends inside its preamble has length zero and is not PTP.
 
@@ -93,7 +95,7 @@ Every PTP frame is checked, and the first rule in the table that it fails gives 
      - the frame fails when
    * - 1
      - ``DROP_XGMII``
-     - it ended with a control character other than a terminate (see Framing)
+     - it ended with a control character other than a terminate, or at 8 lanes its terminate shares its word with the next start character (see Framing)
    * - 2
      - ``DROP_FCS``
      - its FCS is wrong
@@ -135,7 +137,7 @@ The four time bases share one table, common to all ports. Entry i holds ``cfg.tb
 Header walker
 ~~~~~~~~~~~~~
 
-The walker module (fz_hdr_walk) is shared by the RX and TX shims. It takes one XGMII word per cycle, and every output is registered. The RX shim feeds it the input word registered once.
+The walker module (fz_hdr_walk) is shared by the RX and TX shims. It takes one XGMII word of 4 or 8 lanes per cycle (parameter ``LANES``), and every output is registered. Every pulse below comes one cycle after the walker's input word named in it, at both widths. The RX shim feeds it the input word registered once.
 
 .. list-table::
    :header-rows: 1
@@ -160,4 +162,4 @@ The walker module (fz_hdr_walk) is shared by the RX and TX shims. It takes one X
    * - ``o_end``, ``o_ptp``, ``o_frame_len``, ``o_fcs_ok``, ``o_drop``
      - pulse two cycles after the word that ends the frame, with the PTP flag, the frame length, the FCS result and the drop reason by the table above without the domain check. ``o_drop`` is ``DROP_NONE`` for a frame that is not PTP.
 
-The byte offset of each header section is 2 modulo 4, because the Ethernet header with its tags is 14 + 4v bytes long and every later section is a multiple of four bytes. The walker therefore assembles each section word from lanes 2 and 3 of one XGMII word and lanes 0 and 1 of the next, and every field sits at a fixed position in these words.
+The byte offset of each header section is 2 modulo 4, because the Ethernet header with its tags is 14 + 4v bytes long and every later section is a multiple of four bytes. At 4 lanes the walker therefore assembles each section word from lanes 2 and 3 of one XGMII word and lanes 0 and 1 of the next, and every field sits at a fixed position in these words. At 8 lanes a section word is either lanes 2 to 5 of one word or lanes 6 and 7 of one word and lanes 0 and 1 of the next. Which of the two it is depends on the start lane and on the section's offset modulo 8, so the 8-lane walker keeps both alignments.
