@@ -2,14 +2,14 @@
 Fuzhou-PTP interface
 =======================
 
-Fuzhou-PTP is an IEEE 1588 version 2 timing block for eight 10 Gb/s Ethernet ports. It sits inline between each port's PCS and MAC, in both directions, and beside the switch's CPU port. Every frame crosses a per-port shim of exactly 12 cycles. The shims timestamp PTP event messages, edit correctionField and originTimestamp in flight and keep the UDP checksum and the FCS valid. PTP frames that the switch traps to its CPU port reach the block on an AXI4-Stream input, where they meet their timestamps and drive the timed protocol in hardware. Frames that the block builds leave on an AXI4-Stream output towards the CPU port, and the switch sends each one out of the port named in its side band. Software reaches the block through AXI4-Lite only.
+Fuzhou-PTP is an IEEE 1588 version 2 timing block for eight Ethernet ports, of which the highest-numbered ``NUM_WIDE`` run at 25 Gb/s and the others at 10 Gb/s. It sits inline between each port's PCS and MAC, in both directions, and beside the switch's CPU port. Every frame crosses a per-port shim of exactly 12 cycles of its port's clock. The shims timestamp PTP event messages, edit correctionField and originTimestamp in flight and keep the UDP checksum and the FCS valid. PTP frames that the switch traps to its CPU port reach the block on an AXI4-Stream input, where they meet their timestamps and drive the timed protocol in hardware. Frames that the block builds leave on an AXI4-Stream output towards the CPU port, and the switch sends each one out of the port named in its side band. Software reaches the block through AXI4-Lite only.
 
 This document specifies everything that can be observed at the block's ports and registers. The chapters included below specify each function in turn. Where two requests can meet on one address or resource, the chapter that owns the resource gives the outcome or states that the order is free.
 
 Ports
 =====
 
-All ports are synchronous to ``i_clk`` except ``i_pps`` and ``i_event``, which are asynchronous.
+All ports are synchronous to ``i_clk`` except ``i_pps`` and ``i_event``, which are asynchronous, and ``i_wide_rst_n`` and the four wide XGMII ports, which are synchronous to ``i_wide_clk``.
 
 .. list-table::
    :header-rows: 1
@@ -27,22 +27,46 @@ All ports are synchronous to ``i_clk`` except ``i_pps`` and ``i_event``, which a
      - in
      - 1
      - synchronous reset, active low
+   * - ``i_wide_clk``
+     - in
+     - 1
+     - 390.625 MHz clock (2.56 ns), the word rate of a 25 Gb/s port on the 64-bit XGMII
+   * - ``i_wide_rst_n``
+     - in
+     - 1
+     - synchronous reset of the wide domain, active low
    * - ``i_pcs_rx``
      - in
      - NUM_PORTS x 36
-     - XGMII receive from the PCS, per port ``{data[31:0], ctrl[3:0]}``, lane 0 in ``data[7:0]`` and ``ctrl[0]``
+     - XGMII receive from the PCS, per port ``{data[31:0], ctrl[3:0]}``, lane 0 in ``data[7:0]`` and ``ctrl[0]``. The entries of wide ports are ignored.
    * - ``o_mac_rx``
      - out
      - NUM_PORTS x 36
-     - XGMII receive towards the MAC, ``i_pcs_rx`` delayed by 12 cycles with edits
+     - XGMII receive towards the MAC, ``i_pcs_rx`` delayed by 12 cycles with edits. The entries of wide ports carry idle.
    * - ``i_mac_tx``
      - in
      - NUM_PORTS x 36
-     - XGMII transmit from the MAC
+     - XGMII transmit from the MAC. The entries of wide ports are ignored.
    * - ``o_pcs_tx``
      - out
      - NUM_PORTS x 36
-     - XGMII transmit towards the PCS, ``i_mac_tx`` delayed by 12 cycles with edits
+     - XGMII transmit towards the PCS, ``i_mac_tx`` delayed by 12 cycles with edits. The entries of wide ports carry idle.
+   * - ``i_pcs_rx_wide``
+     - in
+     - WIDE_SLOTS x 72
+     - 64-bit XGMII receive from the 25 Gb/s PCS, per wide port ``fz_xgmii_wide_t`` (``{data[63:0], ctrl[7:0]}``), lane 0 in ``data[7:0]`` and ``ctrl[0]``, already retimed to ``i_wide_clk`` by the PCS
+   * - ``o_mac_rx_wide``
+     - out
+     - WIDE_SLOTS x 72
+     - 64-bit XGMII receive towards the MAC, ``i_pcs_rx_wide`` delayed by 12 wide cycles with edits
+   * - ``i_mac_tx_wide``
+     - in
+     - WIDE_SLOTS x 72
+     - 64-bit XGMII transmit from the MAC
+   * - ``o_pcs_tx_wide``
+     - out
+     - WIDE_SLOTS x 72
+     - 64-bit XGMII transmit towards the PCS, ``i_mac_tx_wide`` delayed by 12 wide cycles with edits
    * - ``i_cpu_in_t*``
      - in
      - 64-bit data
@@ -105,6 +129,9 @@ Parameters
    * - ``USE_IPV6``
      - 1
      - UDP/IPv6 encapsulation
+   * - ``NUM_WIDE``
+     - 4
+     - number of 25 Gb/s ports, the highest-numbered ones (see Wide ports). 0 gives release 1.0's block.
    * - ``RESET_DRAIN_CYCLES``
      - 2^19
      - length of the post-reset drain window in cycles (Registers, Drain windows). The product keeps the default. The testbench builds the block with a short window, except for the tests of the window itself.
@@ -150,11 +177,16 @@ Builds with ``NUM_PORTS`` of 1, 2 and 4 are linted and elaborated beside the def
      - 2
      - 4
      - 8
-   * - BUILD register, default options
-     - 0x00040701
-     - 0x00040702
-     - 0x00040704
-     - 0x00040708
+   * - wide ports in the tested build (``NUM_WIDE``)
+     - 1
+     - 1
+     - 2
+     - 4
+   * - BUILD register, default options and the tested ``NUM_WIDE``
+     - 0x01040701
+     - 0x01040702
+     - 0x02040704
+     - 0x04040708
 
 Everything else is the same at every port count:
 
@@ -165,6 +197,37 @@ Everything else is the same at every port count:
 * the four time bases, the exchange's interval limits, its eight Follow_Up credits and its queue depths.
 
 A port index at or above ``NUM_PORTS`` in a message or request is handled as the chapters state: a trapped frame is malformed, a store lookup misses, and a time base whose ``source_port`` is at or above ``NUM_PORTS`` receives no measurement from any exchange, because no context of that port exists.
+
+Wide ports
+----------
+
+Ports ``NUM_PORTS`` − ``NUM_WIDE`` to ``NUM_PORTS`` − 1 are the wide ports. Each runs at 25 Gb/s on the 64-bit XGMII of the wide XGMII ports, with 8-lane RX and TX shims in the wide domain, and keeps its port number everywhere else: its store bank, its exchange contexts, its peer-delay state, its port registers and counters and the port field of the CPU streams are those of the same index at 10 Gb/s. Port p of a wide port uses slot p − (``NUM_PORTS`` − ``NUM_WIDE``) of the wide XGMII ports. The wide XGMII ports have ``WIDE_SLOTS`` = ``NUM_WIDE`` entries, or one when ``NUM_WIDE`` is 0, so that no port of the top level has zero width. The inputs of an unused slot are ignored and its outputs carry idle.
+
+``NUM_WIDE`` may be 0, ``NUM_PORTS`` / 2 rounded up, or ``NUM_PORTS``. Other values are refused at elaboration.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 28 56
+
+   * - ``NUM_PORTS``
+     - allowed ``NUM_WIDE``
+     - wide ports in the tested build
+   * - 1
+     - 0, 1
+     - port 0
+   * - 2
+     - 0, 1, 2
+     - port 1
+   * - 4
+     - 0, 2, 4
+     - ports 2 and 3
+   * - 8
+     - 0, 4, 8
+     - ports 4 to 7 in the default and lean builds, and all eight in the all-wide build
+
+``NUM_WIDE`` 0 is release 1.0's block of 10 Gb/s ports, with the same behaviour at every port. The wide domain is then empty, ``i_wide_clk`` and ``i_wide_rst_n`` are ignored, and BUILD bits 27:24 read 0. The build with ``NUM_WIDE`` 8 and the lean build at the default ``NUM_WIDE`` are linted, elaborated and tested beside the default build, and the reduced builds keep half of their ports wide, rounded up, as the table of Reduced port counts gives.
+
+The two clocks and their resets, the crossings between the domains and the first cycles after each reset are given under Clock and reset, and the wide domain's time copy, readiness and crossings in the Wide domain chapter.
 
 Builds without options
 ----------------------
@@ -199,20 +262,56 @@ A slave context on a port of a build without peer delay always uses the Delay_Re
 Clock and reset
 ===============
 
-The block has one clock and one reset, so a reset always resets the whole block. While ``i_rst_n`` is low:
+The block has two clock domains. The core domain runs on ``i_clk`` and is reset by ``i_rst_n``. It holds every unit of release 1.0 and the shims of the 10 Gb/s ports. The wide domain runs on ``i_wide_clk`` and is reset by ``i_wide_rst_n``. It holds the 8-lane shims of the wide ports, the wide domain's time copy and the wide side of every crossing. Each reset is synchronous to its own clock and resets its own domain only, and either can be asserted at any time, alone or with the other.
 
-* every XGMII output carries idle (0x07 on all lanes, control 0xF), and an output that was inside a frame when reset was asserted carries an error column (0xFE on all lanes, control 0xF) in the first reset cycle, so the cut frame is never taken as good;
+The block assumes only that each clock is within ±200 ppm of its nominal frequency, 312.5 MHz for ``i_clk`` and 390.625 MHz for ``i_wide_clk``. It assumes no phase relation, so a wide clock derived from the same reference as ``i_clk`` (exactly 5/4 of it, at a fixed phase) and a wide clock from another oscillator (with a slowly slipping phase) are both served. Signals pass between the domains only through the crossings that the Wide domain chapter lists.
+
+While ``i_rst_n`` is low:
+
+* every narrow XGMII output carries idle (0x07 on all lanes, control 0xF), and an output that was inside a frame when reset was asserted carries an error column (0xFE on all lanes, control 0xF) in the first reset cycle, so the cut frame is never taken as good;
 * ``o_cpu_in_tready``, ``o_axil_awready``, ``o_axil_wready`` and ``o_axil_arready`` are low, ``o_cpu_out_tvalid``, ``o_axil_bvalid`` and ``o_axil_rvalid`` are low, and no transfer is accepted or started;
 * ``o_irq`` and ``o_pps`` are low.
 
-When reset ends:
+While ``i_wide_rst_n`` is low, every wide XGMII output carries idle (0x07 on all eight lanes, control 0xFF), and an output that was inside a frame when reset was asserted carries an error column (0xFE on all eight lanes, control 0xFF) in the first reset cycle.
 
-* every XGMII input word is replaced by idle until the first word with a start character in lane 0, so a frame in progress when reset ends is passed as idle through its terminate and no shim emits a partial frame;
+When ``i_rst_n`` goes high:
+
+* every narrow XGMII input word is replaced by idle until the first word with a start character in lane 0, so a frame in progress when reset ends is passed as idle through its terminate and no shim emits a partial frame;
 * the trapped-frame stream drops beats until one has the start-of-frame bit (``tuser[3]``) set;
 * the first transfer on the generated-frame stream is a single beat with ``tlast`` set, ``tkeep`` zero and the abort bit (``tuser[3]``) set, which closes any frame that the reset cut in the switch;
-* every register holds its reset value, and the drain window of the transmit shims starts (see the TX shim chapter).
+* every register holds its reset value, and the post-reset drain window of the transmit shims starts, at the narrow and the wide ports alike (see the TX shim chapter and Registers, Drain windows).
 
-The first cycle after reset ends is an ordinary cycle on every interface. A transfer offered in that cycle is accepted by the usual handshake rules.
+When ``i_wide_rst_n`` goes high, every wide XGMII input word is replaced by idle until the first word with a start character in lane 0 or lane 4 (lanes 0 to 3 of a word with a lane-4 start are replaced too), so a frame in progress is passed as idle through its terminate.
+
+The first cycle after a reset ends is an ordinary cycle on every interface of its domain. A transfer offered in that cycle is accepted by the usual handshake rules.
+
+Reset of one domain
+-------------------
+
+A reset of one domain while the other runs does not stop the other domain's traffic. What each domain does meanwhile is given in the table, for a reset in mid-traffic with the other domain's clock and reset running. When both resets are asserted, each domain behaves as its own row gives, and the wide ports become ready after the later of the two ends. A wide port is ready when the wide domain's time copy has taken a sample since the later of the two resets, no core reset has been seen since, and the port's configuration has crossed since the later of the two resets (Wide domain, Readiness). While a wide port is not ready, both of its shims spoil the FCS of every PTP event message that starts and count it (Receive shim, Readiness), so no frame leaves a wide port with a time taken from a stale copy or a configuration at its reset values.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 18 18 18 18 18
+
+   * - reset
+     - wide XGMII ports
+     - narrow XGMII ports
+     - CPU streams
+     - AXI4-Lite and ``o_irq``
+     - crossings and wide time
+   * - ``i_wide_rst_n`` alone
+     - Outputs idle in reset, an open output frame ended with an error column in the first reset cycle. After reset a frame in progress at an input passes as idle up to its terminate, and a frame that starts in the first cycle after reset is carried with the usual 12 wide cycles. The ports are not ready until the time copy has taken a fresh sample and the configuration has crossed again, and PTP event messages that start before are spoiled and counted in ``RX_NOT_READY`` and ``TX_NOT_READY``.
+     - No change. Frames pass, are timestamped and are edited as before. A transparent frame that entered a wide port before the reset keeps the ingress subtraction made then.
+     - No change. A frame trapped from a wide port whose insertion was in a crossing FIFO when the reset came finds no timestamp, as for a lookup miss (CPU path, Timestamp lookup).
+     - No change, and an access in the first cycle after the wide reset ends is taken as usual. Counters keep their values. Counter pulses of wide shims that were in a crossing FIFO are lost. WIDE_STATUS shows the wide ports not ready from the cycle in which the core side sees the wide reset until they are ready again.
+     - The wide side of every crossing resets. The core side sees the reset through a synchronized flag, and each FIFO is emptied on both sides, so no insertion or counter pulse written before the reset reaches the store or a counter after it. The first sample after the reset is loaded outright, and the sample flag's edge detector starts from the synchronized flag, so only a sample toggled after the reset is taken. The configuration holds send their values again.
+   * - ``i_rst_n`` alone
+     - Not reset. Frames keep passing with 12 wide cycles of latency, and none is cut. The wide side sees the core reset through the core's ready level, which the core holds low from its reset until its first sample is held (at least 16 core cycles, so a one-cycle reset is seen). From then the time and configuration are stale and the ports are not ready, so PTP event messages that start are spoiled and counted, and nothing is inserted. The first sample after the core reset is a reload, loaded outright, and the ports are ready again once it is taken and the configuration has crossed. The post-reset drain window then spoils event messages at the wide TX shims as at the narrow ones.
+     - As release 1.0: idle in reset with an error column for a cut frame, and after reset idle until the first start character.
+     - As release 1.0: no transfer in reset, the abort beat first after it, trapped beats dropped until a start-of-frame bit.
+     - As release 1.0: every ready and valid low in reset, every register at its reset value after it, and an access in the first cycle after reset taken as usual. WIDE_STATUS reads not ready until the wide ports are ready again.
+     - The core side of every crossing resets, and each FIFO is emptied on both sides, so no entry written before the reset is read after it. The configuration holds send the reset values and then every value that software writes.
 
 Streams to the CPU port
 =======================
@@ -231,7 +330,7 @@ Each port and time base pair is a context with a role: disabled, master or slave
 Observation points
 ==================
 
-Two internal boundaries are part of this specification so that a testbench can observe them without depending on the rest of the implementation. The time bus is the output ``o_time_bus`` of instance ``u_phc`` inside ``fz_top`` (type ``fz_time_bus_t``), with the timing given in the time bases chapter. The measurements entering the servo are ``i_meas_valid``, ``o_meas_ready`` and ``i_meas`` of instance ``u_servo`` (type ``fz_meas_t``), with a transfer in every cycle in which valid and ready are both high. The servo's commands are observed at the time unit's inputs and outputs ``i_servo_cmd``, ``o_servo_cmd_done``, ``o_servo_cmd_dropped`` and ``o_phase_change`` of ``u_phc``, and its answers to software slews on ``o_sw_slew_done`` and ``o_sw_slew_amount``, with the timing given in the time bases chapter.
+Two internal boundaries are part of this specification so that a testbench can observe them without depending on the rest of the implementation. The time bus is the output ``o_time_bus`` of instance ``u_phc`` inside ``fz_top`` (type ``fz_time_bus_t``), with the timing given in the time bases chapter. The measurements entering the servo are ``i_meas_valid``, ``o_meas_ready`` and ``i_meas`` of instance ``u_servo`` (type ``fz_meas_t``), with a transfer in every cycle in which valid and ready are both high. The servo's commands are observed at the time unit's inputs and outputs ``i_servo_cmd``, ``o_servo_cmd_done``, ``o_servo_cmd_dropped`` and ``o_phase_change`` of ``u_phc``, and its answers to software slews on ``o_sw_slew_done`` and ``o_sw_slew_amount``, with the timing given in the time bases chapter. The wide domain's time bus and lead bus are the outputs ``o_time_bus`` and ``o_lead_bus`` of instance ``u_wide_time`` (fz_wide_time) inside ``fz_top``, and its readiness is that instance's ``o_ready``, with the timing and the bound against the core time bus given in the Wide domain chapter.
 
 Functions
 =========
