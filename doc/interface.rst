@@ -262,7 +262,7 @@ A slave context on a port of a build without peer delay always uses the Delay_Re
 Clock and reset
 ===============
 
-The block has two clock domains. The core domain runs on ``i_clk`` and is reset by ``i_rst_n``. It holds every unit of release 1.0 and the shims of the 10 Gb/s ports. The wide domain runs on ``i_wide_clk`` and is reset by ``i_wide_rst_n``. It holds the 8-lane shims of the wide ports, the wide domain's time copy and the wide side of every crossing. Each reset is synchronous to its own clock and resets its own domain only, and either can be asserted at any time, alone or with the other.
+The block has two clock domains. The core domain runs on ``i_clk`` and is reset by ``i_rst_n``. It holds every other unit and the shims of the 10 Gb/s ports. The wide domain runs on ``i_wide_clk`` and is reset by ``i_wide_rst_n``. It holds the 8-lane shims of the wide ports, the wide domain's time copy and the wide side of every crossing. Each reset is synchronous to its own clock and resets its own domain only, and either can be asserted at any time, alone or with the other.
 
 The block assumes only that each clock is within ±200 ppm of its nominal frequency, 312.5 MHz for ``i_clk`` and 390.625 MHz for ``i_wide_clk``. It assumes no phase relation, so a wide clock derived from the same reference as ``i_clk`` (exactly 5/4 of it, at a fixed phase) and a wide clock from another oscillator (with a slowly slipping phase) are both served. Signals pass between the domains only through the crossings that the Wide domain chapter lists.
 
@@ -308,9 +308,9 @@ A reset of one domain while the other runs does not stop the other domain's traf
      - The wide side of every crossing resets. The core side sees the reset through a synchronized flag, and each FIFO is emptied on both sides, so no insertion or counter pulse written before the reset reaches the store or a counter after it. The first sample after the reset is loaded outright, and the sample flag's edge detector starts from the synchronized flag, so only a sample toggled after the reset is taken. The configuration holds send their values again.
    * - ``i_rst_n`` alone
      - Not reset. Frames keep passing with 12 wide cycles of latency, and none is cut. The wide side sees the core reset through the core's ready level, which the core holds low from its reset until its first sample is held (at least 16 core cycles, so a one-cycle reset is seen). From then the time and configuration are stale and the ports are not ready, so PTP event messages that start are spoiled and counted, and nothing is inserted. The first sample after the core reset is a reload, loaded outright, and the ports are ready again once it is taken and the configuration has crossed. The post-reset drain window then spoils event messages at the wide TX shims as at the narrow ones.
-     - As release 1.0: idle in reset with an error column for a cut frame, and after reset idle until the first start character.
-     - As release 1.0: no transfer in reset, the abort beat first after it, trapped beats dropped until a start-of-frame bit.
-     - As release 1.0: every ready and valid low in reset, every register at its reset value after it, and an access in the first cycle after reset taken as usual. WIDE_STATUS reads not ready until the wide ports are ready again.
+     - As given above: idle in reset with an error column for a cut frame, and after reset idle until the first start character.
+     - As given above: no transfer in reset, the abort beat first after it, trapped beats dropped until a start-of-frame bit.
+     - As given above: every ready and valid low in reset, every register at its reset value after it, and an access in the first cycle after reset taken as usual. WIDE_STATUS reads not ready until the wide ports are ready again.
      - The core side of every crossing resets, and each FIFO is emptied on both sides, so no entry written before the reset is read after it. The configuration holds send the reset values and then every value that software writes.
 
 Streams to the CPU port

@@ -127,7 +127,7 @@ The shim gives its requests to the edit engine for the frame whose start charact
    * - timestamp overwrite
      - the first cycle that is at least cycle K + 4, at least four cycles after ``o_type_valid`` and no earlier than ``o_hdr_valid``
 
-At 4 lanes the release 1.0 figures hold: the addend comes in cycle 15 or later, and the capture at the output leaves no earlier cycle. At 8 lanes every request meets its deadline (Edit engine, Request deadlines) in every encapsulation, tag count and start lane, which the table shows as the request's cycle and its deadline. The count addend is that of a transparent Sync or Delay_Req and of an own one-step Pdelay_Resp. The fraction is that of an own one-step Sync, and the fraction again that of a transparent Sync found to be own. The overwrite's deadline includes ``n_t + 4`` over IPv6, for a Sync of 44 octets with compensation octets, whose trailer is the earliest. A PTP message of the minimum length is assumed, and a longer one moves no field that a request touches except the trailer, which it moves later.
+At 4 lanes the addend comes in cycle 15 or later, because the capture is taken at the output. At 8 lanes every request meets its deadline (Edit engine, Request deadlines) in every encapsulation, tag count and start lane, which the table shows as the request's cycle and its deadline. The count addend is that of a transparent Sync or Delay_Req and of an own one-step Pdelay_Resp. The fraction is that of an own one-step Sync, and the fraction again that of a transparent Sync found to be own. The overwrite's deadline includes ``n_t + 4`` over IPv6, for a Sync of 44 octets with compensation octets, whose trailer is the earliest. A PTP message of the minimum length is assumed, and a longer one moves no field that a request touches except the trailer, which it moves later.
 
 .. list-table:: Transmit requests at 8 lanes, cycle and deadline
    :header-rows: 1
