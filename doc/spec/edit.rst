@@ -240,7 +240,7 @@ Set count
 
 Starts one cycle apart can put a frame's word at every stage from 0 to 10 while each of those frames still needs its set, so a line that never refused would need eleven sets. Each set holds the layout, the addend, the timestamp and the checksum and trailer arithmetic of a frame, and the engine is instantiated in both shims of every port. A few sets and a refusal cost far fewer cells and keep a single rule for verification. The count at each width follows from the closest starts of legal frames.
 
-At 4 lanes every frame that can carry a PTP event message is at least 21 words long, far above the 10 cycles that two sets need.
+At 4 lanes starts are in lane 0 only, so legal frames of at least 64 octets start at least 80 octets (20 words) apart, far above the 10 cycles that two sets need.
 
 At 8 lanes a minimum frame of 64 octets with its start character, preamble and SFD fills exactly 9 words, so its terminate is in word 9. The next start comes at least 5 octets after the terminate and must be in lane 0 or 4, so legal starts are at least 80 octets (10 words) apart, and every frame of 64 to 67 octets ends in word 9. A frame that starts in cycle ``m`` and has an edit request holds its set through cycle ``m + 19``, and the start two frames later is in cycle ``m + 20`` or later. More generally, for every legal frame the start two frames later comes at least 11 cycles after its last word, and in back-to-back minimum frames it comes exactly 11 cycles after it. Two sets would therefore carry legal traffic with no cycle to spare: a hold one cycle longer would refuse every third frame with an edit request. The engine keeps three sets at 8 lanes, so that a refusal needs two starts within ten cycles, which only frames of at most 9 words give.
 
