@@ -229,7 +229,7 @@ The plan for 25 Gb/s ports on a 64-bit datapath was reviewed before design work 
    * - W1
      - A transparent or one-step Sync, untagged Ethernet, leaves a wide port. At 8 bytes a word its correctionField is in words 3 and 4, so the addend must reach the edit engine by cycle 11, and over UDP/IPv4 the checksum word needs it by cycle 12, but a TX capture at the shim output, as at 10 Gb/s, gives the egress count only in cycle 15.
      - high (wrong correction or checksum on every wide port)
-     - The 8-lane TX shim latches its capture as the start character enters, from a lead bus that equals the wide time bus exactly 12 wide cycles later, and the time copy applies every sample to the lead copy first (Transmit shim, Timestamp point, and Wide domain). The request cycles and deadlines were recomputed for every encapsulation, tag count and start lane (Receive shim and Transmit shim, Request timing). The recomputation found two more limits at 8 lanes: the receive layout of a UDP frame whose destination port shares a word with its checksum came one cycle after the checksum was captured, and the IPv6 trailer bounds the overwrite, the addend and the apply at ``n_t + 4``, which can be ``n_s + 9``. The 8-lane engine takes field bytes one stage later, so its layout deadline is ``n + 2``, and the engine chapter gives the trailer deadline at both widths (Edit engine, Request deadlines).
+     - The 8-lane TX shim latches its capture as the start character enters, from a lead bus that equals the wide time bus exactly 12 wide cycles later, and the time copy applies every sample to the lead copy first (Transmit shim, Timestamp point, and Wide clock domain, Time copy). The request cycles and deadlines were recomputed for every encapsulation, tag count and start lane (Receive shim and Transmit shim, Request timing). The recomputation found two more limits at 8 lanes: the receive layout of a UDP frame whose destination port shares a word with its checksum came one cycle after the checksum was captured, and the IPv6 trailer bounds the overwrite, the addend and the apply at ``n_t + 4``, which can be ``n_s + 9``. The 8-lane engine takes field bytes one stage later, so its layout deadline is ``n + 2``, and the engine chapter gives the trailer deadline at both widths (Edit engine, Request deadlines).
      - Planned, not yet written: ``tb_wide_edits``, one-step Sync, one-step Pdelay_Resp and transparent Sync in every encapsulation and tag count with lane-0 and lane-4 starts, leaving wide ports, bit for bit against the model, and the environment's checker that the lead bus equals the wide bus 12 cycles later in every cycle. The deadline tables come from the request rules by calculation, with no run.
    * - W2
      - A wide reset pulses while time base 0 is transparent, and a Sync enters a wide RX port in the first cycle after it. The port is not ready for about 23 wide cycles, the Sync leaves without its ingress subtraction, and a narrow TX shim adds about 2 s. An own one-step Sync leaving a wide port in that window is not recognized and leaves with originTimestamp zero.
@@ -239,22 +239,22 @@ The plan for 25 Gb/s ports on a 64-bit datapath was reviewed before design work 
    * - W3
      - A core reset alone clears the crossing FIFO's read pointer while the write pointer keeps 13, so the core replays 13 old entries (false counts, duplicates, a Follow_Up for a Sync from before the reset). A wide reset moves the Gray write pointer by three bits at once, and the core can sample a value that pops stale rows.
      - high (data corruption)
-     - A reset of either domain empties the FIFO on both sides, its pointers never restart on one side alone, no half-changed Gray value is read, and no entry written before a reset is read after it (Wide domain). The reset table of the interface chapter gives what each port sees meanwhile (Clock and reset, Reset of one domain).
+     - A reset of either domain empties the FIFO on both sides, its pointers never restart on one side alone, no half-changed Gray value is read, and no entry written before a reset is read after it (Wide clock domain, FIFO). The reset table of the interface chapter gives what each port sees meanwhile (Clock and reset, Reset of one domain).
      - Planned, not yet written: the formal proof of ``fz_cdc_fifo`` with each reset alone, and ``tb_wide_reset_counts``, in which every insertion and counter of the top-level reset tests is counted against the model.
    * - W4
      - The core toggles the sample flag, a wide reset ends 8 core cycles later, and the wide edge detector, reset to 0, takes the standing 1 as a new sample: the copy runs 25.6 ns (up to 48 ns) behind, and a one-step Sync or a slave's t2 carries that error.
      - high (wrong time)
-     - After a wide reset the edge detector starts from the synchronized flag, so only a real edge takes a sample, and the first sample after the reset is loaded outright (Wide domain).
+     - After a wide reset the edge detector starts from the synchronized flag, so only a real edge takes a sample, and the first sample after the reset is loaded outright (Wide clock domain, Taking a sample and Reloads).
      - Planned, not yet written: ``tb_wide_reset_phase``, a wide reset ending at every phase of the 16-cycle sample period, with the copy within its bound from the first timestamp.
    * - W5
      - A core reset alone restarts every time base at zero with its epoch unchanged. The wide copy is 2 s ahead and may neither jump back nor absorb, so transparent frames between the domains gain or lose 2 s, or the "never backward" checker fails a correct design.
      - high (wrong time)
-     - The first sample after each core reset is marked as a reload and loaded outright, and until it is taken the wide ports are not ready (Wide domain, and Clock and reset, Reset of one domain). The checker allows a backward move only at a reload.
+     - The first sample after each core reset is marked as a reload and loaded outright, and until it is taken the wide ports are not ready (Wide clock domain, Reloads, and Clock and reset, Reset of one domain). The checker allows a backward move only at a reload.
      - Planned, not yet written: ``tb_wide_core_reset``, a core reset alone under wide traffic, then transparent frames both ways between narrow and wide ports and a wide slave's first measurements against the model.
    * - W6
      - The time-copy bound of about ±1.3 ns ignores the core bus's own 3.2 ns steps and a slew, so a checker at that bound fails a correct copy.
      - medium
-     - The Wide domain chapter derives the bound from the crossing, the core bus's steps, the rate word, a slew and the drift of both clocks, for C and for D_t separately, and the checker uses it.
+     - The Wide clock domain chapter derives the bound from the crossing, the core bus's steps, the rate word, a slew and the drift of both clocks, for C and for D_t separately, and the checker uses it.
      - Planned, not yet written: the copy checker of the top-level environment at the derived bound, with the wide clock at exactly 5/4 of ``i_clk`` and at ±100 ppm.
    * - W7
      - A terminate and a start in one 64-bit word is a gap of at most 4 octets, below the 5 that the receive side can see, so it is not legal traffic, and the shims must still keep every request within its frame. The review took legal minimum frames as 9.625 words apart and a set as held for about 21 cycles, so two request sets would refuse every third frame with an edit request.

@@ -227,7 +227,7 @@ Ports ``NUM_PORTS`` − ``NUM_WIDE`` to ``NUM_PORTS`` − 1 are the wide ports. 
 
 ``NUM_WIDE`` 0 is release 1.0's block of 10 Gb/s ports, with the same behaviour at every port. The wide domain is then empty, ``i_wide_clk`` and ``i_wide_rst_n`` are ignored, and BUILD bits 27:24 read 0. The build with ``NUM_WIDE`` 8 and the lean build at the default ``NUM_WIDE`` are linted, elaborated and tested beside the default build, and the reduced builds keep half of their ports wide, rounded up, as the table of Reduced port counts gives.
 
-The two clocks and their resets, the crossings between the domains and the first cycles after each reset are given under Clock and reset, and the wide domain's time copy, readiness and crossings in the Wide domain chapter.
+The two clocks and their resets, the crossings between the domains and the first cycles after each reset are given under Clock and reset, and the wide domain's time copy, readiness and crossings in the Wide clock domain chapter.
 
 Builds without options
 ----------------------
@@ -264,7 +264,7 @@ Clock and reset
 
 The block has two clock domains. The core domain runs on ``i_clk`` and is reset by ``i_rst_n``. It holds every other unit and the shims of the 10 Gb/s ports. The wide domain runs on ``i_wide_clk`` and is reset by ``i_wide_rst_n``. It holds the 8-lane shims of the wide ports, the wide domain's time copy and the wide side of every crossing. Each reset is synchronous to its own clock and resets its own domain only, and either can be asserted at any time, alone or with the other.
 
-The block assumes only that each clock is within ±200 ppm of its nominal frequency, 312.5 MHz for ``i_clk`` and 390.625 MHz for ``i_wide_clk``. It assumes no phase relation, so a wide clock derived from the same reference as ``i_clk`` (exactly 5/4 of it, at a fixed phase) and a wide clock from another oscillator (with a slowly slipping phase) are both served. Signals pass between the domains only through the crossings that the Wide domain chapter lists.
+The block assumes only that each clock is within ±200 ppm of its nominal frequency, 312.5 MHz for ``i_clk`` and 390.625 MHz for ``i_wide_clk``. It assumes no phase relation, so a wide clock derived from the same reference as ``i_clk`` (exactly 5/4 of it, at a fixed phase) and a wide clock from another oscillator (with a slowly slipping phase) are both served. Signals pass between the domains only through the crossings that the Wide clock domain chapter lists (Signals that cross).
 
 While ``i_rst_n`` is low:
 
@@ -288,7 +288,7 @@ The first cycle after a reset ends is an ordinary cycle on every interface of it
 Reset of one domain
 -------------------
 
-A reset of one domain while the other runs does not stop the other domain's traffic. What each domain does meanwhile is given in the table, for a reset in mid-traffic with the other domain's clock and reset running. When both resets are asserted, each domain behaves as its own row gives, and the wide ports become ready after the later of the two ends. A wide port is ready when the wide domain's time copy has taken a sample since the later of the two resets, no core reset has been seen since, and the port's configuration has crossed since the later of the two resets (Wide domain, Readiness). While a wide port is not ready, both of its shims spoil the FCS of every PTP event message that starts and count it (Receive shim, Readiness), so no frame leaves a wide port with a time taken from a stale copy or a configuration at its reset values.
+A reset of one domain while the other runs does not stop the other domain's traffic. What each domain does meanwhile is given in the table, for a reset in mid-traffic with the other domain's clock and reset running. When both resets are asserted, each domain behaves as its own row gives, and the wide ports become ready after the later of the two ends. A wide port is ready when the wide domain's time copy has taken a sample since the later of the two resets, no core reset has been seen since, and the port's configuration has crossed since the later of the two resets (Wide clock domain, Readiness). While a wide port is not ready, both of its shims spoil the FCS of every PTP event message that starts and count it (Receive shim, Readiness), so no frame leaves a wide port with a time taken from a stale copy or a configuration at its reset values.
 
 .. list-table::
    :header-rows: 1
@@ -330,7 +330,7 @@ Each port and time base pair is a context with a role: disabled, master or slave
 Observation points
 ==================
 
-Two internal boundaries are part of this specification so that a testbench can observe them without depending on the rest of the implementation. The time bus is the output ``o_time_bus`` of instance ``u_phc`` inside ``fz_top`` (type ``fz_time_bus_t``), with the timing given in the time bases chapter. The measurements entering the servo are ``i_meas_valid``, ``o_meas_ready`` and ``i_meas`` of instance ``u_servo`` (type ``fz_meas_t``), with a transfer in every cycle in which valid and ready are both high. The servo's commands are observed at the time unit's inputs and outputs ``i_servo_cmd``, ``o_servo_cmd_done``, ``o_servo_cmd_dropped`` and ``o_phase_change`` of ``u_phc``, and its answers to software slews on ``o_sw_slew_done`` and ``o_sw_slew_amount``, with the timing given in the time bases chapter. The wide domain's time bus and lead bus are the outputs ``o_time_bus`` and ``o_lead_bus`` of instance ``u_wide_time`` (fz_wide_time) inside ``fz_top``, and its readiness is that instance's ``o_ready``, with the timing and the bound against the core time bus given in the Wide domain chapter.
+Two internal boundaries are part of this specification so that a testbench can observe them without depending on the rest of the implementation. The time bus is the output ``o_time_bus`` of instance ``u_phc`` inside ``fz_top`` (type ``fz_time_bus_t``), with the timing given in the time bases chapter. The measurements entering the servo are ``i_meas_valid``, ``o_meas_ready`` and ``i_meas`` of instance ``u_servo`` (type ``fz_meas_t``), with a transfer in every cycle in which valid and ready are both high. The servo's commands are observed at the time unit's inputs and outputs ``i_servo_cmd``, ``o_servo_cmd_done``, ``o_servo_cmd_dropped`` and ``o_phase_change`` of ``u_phc``, and its answers to software slews on ``o_sw_slew_done`` and ``o_sw_slew_amount``, with the timing given in the time bases chapter. The wide domain's time bus and lead bus are the outputs ``o_time_bus`` and ``o_lead_bus`` of instance ``u_wide_time`` (fz_wide_time) inside ``fz_top``, and its readiness is that instance's ``o_ready``, with the timing and the bound against the core time bus given in the Wide clock domain chapter.
 
 Functions
 =========

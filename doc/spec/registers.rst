@@ -51,7 +51,7 @@ Address map
 ==============  ==========================================  =============================
 address         block                                       size
 ==============  ==========================================  =============================
-0x0000          global registers                            0x0160
+0x0000          global registers                            0x0200
 0x0400          time base *t* at 0x0400 + 0x80 x *t*         4 x 0x80
 0x0800          port *p* at 0x0800 + 0x80 x *p*              ``NUM_PORTS`` x 0x80
 0x0C00          context (*p*, *t*) at 0x0C00 + 0x20 x       ``NUM_PORTS`` x 4 x 0x20
@@ -73,7 +73,8 @@ address      name                 access  reset        fields
 ===========  ===================  ======  ===========  ============================================
 0x0000       ID                   RO      0x465A0100   31:16 0x465A, 15:8 major 1, 7:0 minor 0
 0x0004       BUILD                RO      see text     7:0 ``NUM_PORTS``, 8 ``USE_TC``, 9 ``USE_P2P``,
-                                                       10 ``USE_IPV6``, 19:16 number of time bases
+                                                       10 ``USE_IPV6``, 19:16 number of time bases,
+                                                       27:24 ``NUM_WIDE``
 0x0008       CONTROL              WO      0            0 clear all counters (write 1)
 0x000C       DRAIN_STATUS         RO      0x00000001   0 post-reset window, 7:4 window of time base
                                                        3 to 0 (``o_drain``)
@@ -116,8 +117,8 @@ address      name                 access  reset        fields
  to 0x015C   INPUT_EPOCH_7                             record, eight words
 ===========  ===================  ======  ===========  ============================================
 
-BUILD reads the parameters of the instance, for example 0x00040708 for the default build with
-eight ports.
+BUILD reads the parameters of the instance, for example 0x04040708 for the default build with
+eight ports, four of them wide. The registers of the wide ports are under Wide ports.
 
 Units of the global fields: ``age_tick`` is in cycles per age tick of the timestamp store and
 ``age_limit`` in ticks, so the reset values age an entry out after about 1 ms. ``drain_cycles``
@@ -333,10 +334,14 @@ Port *p* counter *k* is at 0x1000 + 0x80 x *p* + 4 x *k*:
 26   PDELAY_BODY_DISCARD    two-step exchange discarded for its body timestamps
 27   RX_EDIT_REFUSED        receive frame with an edit request, no request set and its FCS inverted
 28   TX_EDIT_REFUSED        transmit frame with an edit request, no request set and its FCS inverted
+29   RX_NOT_READY           PTP event message spoiled at a wide RX shim, port not ready
+30   TX_NOT_READY           PTP event message spoiled at a wide TX shim, port not ready
+31   WIDE_FIFO_REFUSED      run of writes refused by a full crossing FIFO of the port's shims
 ===  =====================  ====================================================================
 
 Counters 19 to 26 count the peer-delay discards that the peer delay chapter defines, with the
-precedence given there. They read zero when ``USE_P2P`` is 0.
+precedence given there. They read zero when ``USE_P2P`` is 0. Counters 29 to 31 count events of
+the wide ports and read zero on a 10 Gb/s port (see Wide ports).
 
 Global counter *k* is at 0x1400 + 4 x *k*:
 
@@ -374,6 +379,54 @@ cycle in which the read executes. The timestamp store chapter (Occupancy) define
 the cycle in which each insert, lookup, tick and port disable reaches it. Writes are ignored, and
 the registers of ports at or above ``NUM_PORTS`` are unmapped.
 
+Wide ports
+----------
+
+The readiness of the wide ports is shown in one global register:
+
+=======  ===========  ======  =====  ==============================================================
+address  name         access  reset  fields
+=======  ===========  ======  =====  ==============================================================
+0x01A0   WIDE_STATUS  RO      0      0 ready, the wide domain's time copy is valid
+=======  ===========  ======  =====  ==============================================================
+
+WIDE_STATUS bit 0 is ``o_ready`` of the wide domain's time copy, passed through the synchronizer
+into the core domain (Wide clock domain, Readiness, and Signals that cross), so a read shows the
+level of two to three core cycles before. It is zero while either domain is in reset, until the
+copy has taken a reload after the later of the two resets, and always when ``NUM_WIDE`` is 0. A
+wide port is ready when ``o_ready`` is high and the port's configuration has crossed. After either
+reset the configuration hold is valid well before ``o_ready`` rises, by wide cycle 13 against 26
+after a wide reset and within 35 ns against 119 ns after a core reset, so bit 0 gives the
+readiness of every wide port. Interrupt bits WIDE_READY and WIDE_NOT_READY report each change
+(see Interrupts).
+
+Counters 29 and 30 of a wide port count the frames that its shims spoiled because the port was not
+ready (Receive shim and Transmit shim, Readiness), one per frame. The pulses reach the counters
+through the shim's crossing FIFO (Wide clock domain, FIFO). A pulse that was in a FIFO when either
+domain was reset is lost, and so are the pulses of frames spoiled during a core reset and until
+the FIFO accepts writes again, at most 38.5 ns after the core reset ends.
+
+Counter 31 counts refusals of the port's two crossing FIFOs. The wide side of each FIFO sets a
+refusal flag when it refuses a write because the FIFO is full, and sends the flag with the next
+entry that it accepts. The core side counts one in each cycle in which an entry with the flag
+leaves either FIFO of the port. The counter therefore counts runs of refused writes rather than
+each write, and two runs that reach the core in the same cycle from the RX and the TX FIFO count
+once. A full FIFO cannot arise from legal traffic, so the counter reads zero in normal operation.
+Writes refused while a FIFO flushes after a reset set no flag. The counters of a wide port are
+reset by ``i_rst_n`` and cleared by CONTROL bit 0 like every other, and a wide reset alone leaves
+them as they are.
+
+The configuration that the wide shims read, the drain windows and each wide port's link delay
+reach the wide domain through configuration holds (Wide clock domain, Held register). A write that
+executes in core cycle w drives its new value from cycle w + 1, so the value changes at the edge
+that ends cycle w. The hold shows it at its wide side by the 10th wide edge after that edge, at
+most 25.6 ns (8 core cycles) later. A wide shim latches its configuration with each start
+character (Receive shim, Configuration at 8 lanes), so every frame whose start character is on a
+wide shim's input in a wide cycle that begins at that 10th wide edge or later uses the new value,
+and every frame whose start character came before the edge that ends cycle w uses the old one. A
+frame that starts between uses one of the two values, never a mix of both. The same latency
+applies to a drain window that a write starts and to a new link delay.
+
 Interrupts
 ----------
 
@@ -403,6 +456,8 @@ bit     name               condition
 19:16   LOCK_LOST          ``locked`` of time base 3 to 0 falls
 23:20   HOLDOVER           ``holdover`` of time base 3 to 0 rises
 27:24   STEPPED            ``stepped`` of time base 3 to 0 rises
+28      WIDE_READY         WIDE_STATUS bit 0 rises
+29      WIDE_NOT_READY     WIDE_STATUS bit 0 falls
 ======  =================  ===============================================================
 
 TB_STATUS shows ``locked`` and ``holdover`` as they are.
@@ -581,4 +636,4 @@ Reset
 
 ``i_rst_n`` resets every register of this chapter to the value in its table, empties both record
 buffers, drops a held send request, loads the post-reset drain counter with ``RESET_DRAIN_CYCLES`` and clears the
-time-base drain counters. The shadow registers are zero after reset.
+time-base drain counters. The shadow registers are zero after reset. ``i_wide_rst_n`` resets no register of this chapter.

@@ -3,7 +3,7 @@ Receive shim
 
 Each port has one RX shim between the PCS and the MAC. It is a delay line of exactly 12 cycles of its clock on the XGMII word: 4 lanes on ``i_clk`` at a 10 Gb/s port, 8 lanes on ``i_wide_clk`` at a 25 Gb/s port. The lane count is the parameter ``LANES`` of one RTL, and the rules below hold at both widths unless they name one. It timestamps the start character of every frame, walks and checks the headers as described in Receive parsing, subtracts the ingress time from correctionField of transparent event messages, and inserts an RX timestamp into the port's bank of the timestamp store at the end of a good frame that has a consumer. It never drops, shortens or delays a frame beyond the 12 cycles, and it never changes control characters, the preamble, the frame length or the gaps between frames.
 
-At 8 lanes the shim runs in the wide domain. Its configuration and link delay come from configuration holds, its time bus is the wide domain's time bus, and its insertions and counter pulses reach the store and the counters through the port's crossing FIFO (Wide domain). Frames pass the shim whatever the state of the core domain.
+At 8 lanes the shim runs in the wide domain. Its configuration and link delay come from configuration holds, its time bus is the wide domain's time bus, and its insertions and counter pulses reach the store and the counters through the port's crossing FIFO (Wide clock domain, FIFO). Frames pass the shim whatever the state of the core domain.
 
 Ports
 ~~~~~
@@ -54,7 +54,7 @@ With n counted from the first cycle after reset, ``o_mac(n + 12)`` equals ``i_pc
 Timestamp point
 ~~~~~~~~~~~~~~~
 
-The shim registers the time bus once. In the cycle n in which a start character is on ``i_pcs``, it latches the capture vector from that register, so the vector holds C(n − 1), D_0(n − 1) to D_3(n − 1) and E_0(n − 1) to E_3(n − 1), the values that its time bus carried in the cycle before (see Time bases, and Wide domain for the wide bus). A word's time is the time of its lane 0. At 8 lanes a byte lane takes 0.32 ns, so a start character in lane 4 is 1.28 ns later than its word. The shim adds the lane offset Q to the capture, with Q = 83,886 units of 2^-16 ns (1.28 ns, rounded down) for a lane-4 start and Q = 0 for a lane-0 start and at 4 lanes. ``rx_latency`` is the delay from the start character at the reference plane (the PHY's medium interface) to ``i_pcs``, so the RX timestamp is the capture less this latency. Software sets it from the PHY's and PCS's fixed latencies.
+The shim registers the time bus once. In the cycle n in which a start character is on ``i_pcs``, it latches the capture vector from that register, so the vector holds C(n − 1), D_0(n − 1) to D_3(n − 1) and E_0(n − 1) to E_3(n − 1), the values that its time bus carried in the cycle before (see Time bases, and Wide clock domain, Wide bus, for the wide bus). A word's time is the time of its lane 0. At 8 lanes a byte lane takes 0.32 ns, so a start character in lane 4 is 1.28 ns later than its word. The shim adds the lane offset Q to the capture, with Q = 83,886 units of 2^-16 ns (1.28 ns, rounded down) for a lane-4 start and Q = 0 for a lane-0 start and at 4 lanes. ``rx_latency`` is the delay from the start character at the reference plane (the PHY's medium interface) to ``i_pcs``, so the RX timestamp is the capture less this latency. Software sets it from the PHY's and PCS's fixed latencies.
 
 All amounts below are integers in units of 2^-16 ns. A time D is taken as the total (sec x 10^9 + ns) x 2^16 + floor(frac / 2^16), and the count as Cc = (ns x 2^16 + floor(frac / 2^16)) mod 2^64, which is the format of correctionField. ``rx_latency`` is unsigned 32 bits, written L. ``asymmetry`` is signed 32 bits, written A, positive when the master-to-slave direction is the longer. ``i_link_delay`` is signed 40 bits (``fz_link_delay_t``), written P.
 
@@ -287,17 +287,17 @@ The insertion is one cycle of ``o_ins_valid``, four cycles after the word holdin
 
 With n the cycle of the start character on ``i_pcs``, ``rx_latency`` and ``asymmetry`` are read in cycle n + 1 and ``i_link_delay`` in cycle n + 2. The domain table and ``tc_mode`` are read two cycles after the word holding domainNumber is on ``i_pcs``, and the insertion rules (``enable``, ``sw_timestamps``, ``peer_enable`` and the roles) in the cycle before the insertion.
 
-At 8 lanes the insertion is written into the port's receive crossing FIFO, and the store takes it from the FIFO's core side on the same insert path as a 4-lane insertion (Wide domain). The interface chapter gives the cycle by which it is in the store.
+At 8 lanes the insertion is written into the port's receive crossing FIFO, and the store takes it from the FIFO's core side on the same insert path as a 4-lane insertion (Wide clock domain, FIFO). The interface chapter gives the cycle by which it is in the store.
 
 Configuration at 8 lanes
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
-At 8 lanes the shim latches, in cycle n of the start character on ``i_pcs``, every field of ``i_cfg`` that it reads, ``i_link_delay`` and ``i_ready``, and every read of these for the frame, in the cycles given above, takes the latched copy. Each configuration hold changes its output whole in one cycle (Wide domain), so every frame is handled with one consistent set of values, either all from before a register write or all from after it. Registers, Wide ports, gives the cycles from a register write to the first frame that uses it.
+At 8 lanes the shim latches, in cycle n of the start character on ``i_pcs``, every field of ``i_cfg`` that it reads, ``i_link_delay`` and ``i_ready``, and every read of these for the frame, in the cycles given above, takes the latched copy. Each configuration hold changes its output whole in one cycle (Wide clock domain, Held register), so every frame is handled with one consistent set of values, either all from before a register write or all from after it. Registers, Wide ports, gives the cycles from a register write to the first frame that uses it.
 
 Readiness
 ~~~~~~~~~
 
-A wide port is ready when the wide domain's time is valid and the port's configuration has crossed since the later of the two resets (Wide domain, Readiness), which the shim sees on ``i_ready``. A frame that starts while its port is not ready is handled as follows, whatever the configuration and the header checks:
+A wide port is ready when the wide domain's time is valid and the port's configuration has crossed since the later of the two resets (Wide clock domain, Readiness), which the shim sees on ``i_ready``. A frame that starts while its port is not ready is handled as follows, whatever the configuration and the header checks:
 
 * when the walker finds a PTP event message (Receive parsing, Recognition), the shim requests ``i_spoil_not_ready`` with ``o_type_valid``, so the frame leaves with its FCS inverted and the receiver drops it;
 * the shim makes no other edit request, no insertion and no drop pulse;

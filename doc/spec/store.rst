@@ -135,7 +135,7 @@ A notification is queued only when its entry is stored, in the same cycle as the
 Insert
 ~~~~~~
 
-An insert passes two stages in its bank. In the first, its key is compared with every stored key and the lowest free entry is chosen. In the second, it is refused or written. When the RX and TX shims of a port insert in the same cycle, the RX insert goes first and the TX insert follows one cycle later, so no insert waits more than one cycle. A shim presents at most one insert in any three consecutive cycles (a minimum frame takes 21 cycles). The inserts of a wide port come from the core side of its two crossing FIFOs, on the same two inputs (Wide domain). At 8 lanes a frame that inserts covers at least 70 octets with its preamble, so inserting frames start at least 9 wide cycles (7.2 core cycles) apart, and the FIFO keeps them at least three core cycles apart as well.
+An insert passes two stages in its bank. In the first, its key is compared with every stored key and the lowest free entry is chosen. In the second, it is refused or written. When the RX and TX shims of a port insert in the same cycle, the RX insert goes first and the TX insert follows one cycle later, so no insert waits more than one cycle. A shim presents at most one insert in any three consecutive cycles (a minimum frame takes 21 cycles). The inserts of a wide port come from the core side of its two crossing FIFOs, on the same two inputs (Wide clock domain, FIFO). At 8 lanes a frame that inserts covers at least 70 octets with its preamble, so inserting frames start at least 9 wide cycles (7.2 core cycles) apart, and the FIFO keeps them at least three core cycles apart as well.
 
 The second stage handles an insert in this order of precedence:
 

@@ -3,7 +3,7 @@ Transmit shim
 
 Each port has one TX shim between the MAC and the PCS. It is a delay line of exactly 12 cycles of its clock on the XGMII word (the edit engine): 4 lanes on ``i_clk`` at a 10 Gb/s port, 8 lanes on ``i_wide_clk`` at a 25 Gb/s port. The lane count is the parameter ``LANES`` of one RTL, and the rules below hold at both widths unless they name one. It walks the headers of every frame with the walker described in Receive parsing, timestamps the start character as it leaves towards the PCS, completes one-step and transparent messages in flight, and inserts the egress timestamps of two-step and request messages into the port's bank of the timestamp store. During a drain window it spoils the FCS of PTP event messages. It never drops, shortens or delays a frame beyond the 12 cycles, and it never changes control characters, the preamble, the frame length or the gaps between frames.
 
-At 8 lanes the shim runs in the wide domain, with its configuration and drain state from configuration holds, the wide domain's time and lead buses, and its insertions and counter pulses sent through the port's crossing FIFO (Wide domain).
+At 8 lanes the shim runs in the wide domain, with its configuration and drain state from configuration holds, the wide domain's time and lead buses, and its insertions and counter pulses sent through the port's crossing FIFO (Wide clock domain).
 
 Ports
 ~~~~~
@@ -23,7 +23,7 @@ Ports
      - drain windows: ``all`` after reset, ``tb[i]`` for time base i
    * - ``i_time_bus``
      - in
-     - time bus from the time unit, registered once in the shim. At 8 lanes the shim takes the wide domain's lead bus here (Wide domain), also registered once.
+     - time bus from the time unit, registered once in the shim. At 8 lanes the shim takes the wide domain's lead bus here (Wide clock domain, Time copy), also registered once.
    * - ``i_ready``
      - in
      - 8 lanes only: the port is ready (Receive shim, Readiness). Tied high at 4 lanes.
@@ -57,7 +57,7 @@ With n counted from the first cycle after reset, ``o_pcs(n + 12)`` equals ``i_ma
 Timestamp point
 ~~~~~~~~~~~~~~~
 
-The shim registers its bus once. Let m be the cycle in which a start character is on ``o_pcs``, 12 cycles after the cycle n in which it was on ``i_mac``. At 4 lanes the shim latches the capture vector from its register of the time bus in cycle m, so the vector holds C(m − 1), D_0(m − 1) to D_3(m − 1) and E_0(m − 1) to E_3(m − 1) (see Time bases). At 8 lanes it latches the vector in cycle n from its register of the lead bus, which equals the wide domain's time bus exactly 12 cycles later in every cycle (Wide domain, Lead bus). The vector then holds the same values C(m − 1) to E_3(m − 1) of the wide time bus, and it is ready 12 cycles earlier, which the deadlines at 8 lanes need. ``tx_latency`` is the delay from ``o_pcs`` to the reference plane at the PHY's medium interface, so the egress time is the capture plus this latency. ``tx_latency`` and ``asymmetry`` are latched with the capture vector. A start character in lane 4 of an 8-lane word is 1.28 ns later than its word, and the lane offset Q of the RX shim chapter (83,886 units of 2^-16 ns for a lane-4 start, otherwise 0) is added to the capture.
+The shim registers its bus once. Let m be the cycle in which a start character is on ``o_pcs``, 12 cycles after the cycle n in which it was on ``i_mac``. At 4 lanes the shim latches the capture vector from its register of the time bus in cycle m, so the vector holds C(m − 1), D_0(m − 1) to D_3(m − 1) and E_0(m − 1) to E_3(m − 1) (see Time bases). At 8 lanes it latches the vector in cycle n from its register of the lead bus, which equals the wide domain's time bus exactly 12 cycles later in every cycle (Wide clock domain, Wide bus). The vector then holds the same values C(m − 1) to E_3(m − 1) of the wide time bus, and it is ready 12 cycles earlier, which the deadlines at 8 lanes need. ``tx_latency`` is the delay from ``o_pcs`` to the reference plane at the PHY's medium interface, so the egress time is the capture plus this latency. ``tx_latency`` and ``asymmetry`` are latched with the capture vector. A start character in lane 4 of an 8-lane word is 1.28 ns later than its word, and the lane offset Q of the RX shim chapter (83,886 units of 2^-16 ns for a lane-4 start, otherwise 0) is added to the capture.
 
 All amounts are integers in units of 2^-16 ns, as in the RX shim chapter: a time D is (sec x 10^9 + ns) x 2^16 + floor(frac / 2^16), and the count is Cc = (ns x 2^16 + floor(frac / 2^16)) mod 2^64, the format of correctionField. ``tx_latency`` is unsigned 32 bits, written L. ``asymmetry`` is signed 32 bits, written A. For a frame of time base i:
 
@@ -338,7 +338,7 @@ A frame whose walker drop reason is ``DROP_NONE``, whose message is an event mes
      - ``sw_timestamps`` is set
      - ``CONS_SW``
 
-The insertion is one cycle of ``o_ins_valid``, three cycles after the word holding the frame's terminate is on ``i_mac``, so it precedes the frame's last word on ``o_pcs``. ``enable`` and ``sw_timestamps`` are read in the cycle before the insertion. At 8 lanes the insertion is written into the port's transmit crossing FIFO, and the store takes it from the FIFO's core side as a TX insert of the port (Wide domain).
+The insertion is one cycle of ``o_ins_valid``, three cycles after the word holding the frame's terminate is on ``i_mac``, so it precedes the frame's last word on ``o_pcs``. ``enable`` and ``sw_timestamps`` are read in the cycle before the insertion. At 8 lanes the insertion is written into the port's transmit crossing FIFO, and the store takes it from the FIFO's core side as a TX insert of the port (Wide clock domain, FIFO).
 
 .. list-table::
    :header-rows: 1
