@@ -232,7 +232,7 @@ The plan for 25 Gb/s ports on a 64-bit datapath was reviewed before design work 
      - The 8-lane TX shim latches its capture as the start character enters, from a lead bus that equals the wide time bus exactly 12 wide cycles later, and the time copy applies every sample to the lead copy first (Transmit shim, Timestamp point, and Wide clock domain, Time copy). The request cycles and deadlines were recomputed for every encapsulation, tag count and start lane (Receive shim and Transmit shim, Request timing). The recomputation found two more limits at 8 lanes: the receive layout of a UDP frame whose destination port shares a word with its checksum came one cycle after the checksum was captured, and the IPv6 trailer bounds the overwrite, the addend and the apply at ``n_t + 4``, which can be ``n_s + 9``. The 8-lane engine takes field bytes one stage later, so its layout deadline is ``n + 2``, and the engine chapter gives the trailer deadline at both widths (Edit engine, Request deadlines).
      - Planned, not yet written: ``tb_wide_edits``, one-step Sync, one-step Pdelay_Resp and transparent Sync in every encapsulation and tag count with lane-0 and lane-4 starts, leaving wide ports, bit for bit against the model, and the environment's checker that the lead bus equals the wide bus 12 cycles later in every cycle. The deadline tables come from the request rules by calculation, with no run.
    * - W2
-     - A wide reset pulses while time base 0 is transparent, and a Sync enters a wide RX port in the first cycle after it. The port is not ready for about 23 wide cycles, the Sync leaves without its ingress subtraction, and a narrow TX shim adds about 2 s. An own one-step Sync leaving a wide port in that window is not recognized and leaves with originTimestamp zero.
+     - A wide reset pulses while time base 0 is transparent, and a Sync enters a wide RX port in the first cycle after it. The port is not ready for tens of wide cycles (up to 46, Wide clock domain, Readiness), the Sync leaves without its ingress subtraction, and a narrow TX shim adds about 2 s. An own one-step Sync leaving a wide port in that window is not recognized and leaves with originTimestamp zero.
      - high (wrong time)
      - While a wide port is not ready, both of its shims spoil the FCS of every PTP event message that starts, whatever the configuration, make no other edit and no insertion, and count the frame in ``RX_NOT_READY`` or ``TX_NOT_READY``. Readiness is latched with the configuration at the frame's start (Receive shim, Readiness). WIDE_STATUS and the interrupt bits WIDE_READY and WIDE_NOT_READY show it to software (Registers, Wide ports).
      - Planned, not yet written: ``tb_wide_reset_ready``, each reset alone in mid-traffic with a transparent Sync and an own one-step Sync entering a wide port in the first cycle after the reset ends, every such frame spoiled and counted and none leaving with a wrong time, and a register access in the same cycle.

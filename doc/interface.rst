@@ -201,7 +201,7 @@ A port index at or above ``NUM_PORTS`` in a message or request is handled as the
 Wide ports
 ----------
 
-Ports ``NUM_PORTS`` − ``NUM_WIDE`` to ``NUM_PORTS`` − 1 are the wide ports. Each runs at 25 Gb/s on the 64-bit XGMII of the wide XGMII ports, with 8-lane RX and TX shims in the wide domain, and keeps its port number everywhere else: its store bank, its exchange contexts, its peer-delay state, its port registers and counters and the port field of the CPU streams are those of the same index at 10 Gb/s. Port p of a wide port uses slot p − (``NUM_PORTS`` − ``NUM_WIDE``) of the wide XGMII ports. The wide XGMII ports have ``WIDE_SLOTS`` = ``NUM_WIDE`` entries, or one when ``NUM_WIDE`` is 0, so that no port of the top level has zero width. The inputs of an unused slot are ignored and its outputs carry idle.
+Ports ``NUM_PORTS`` − ``NUM_WIDE`` to ``NUM_PORTS`` − 1 are the wide ports. Each runs at 25 Gb/s on the 64-bit XGMII of the wide XGMII ports, with 8-lane RX and TX shims in the wide domain, and keeps its port number everywhere else: its store bank, its exchange contexts, its peer-delay state, its port registers and counters and the port field of the CPU streams are those of the same index at 10 Gb/s. Wide port p uses slot p − (``NUM_PORTS`` − ``NUM_WIDE``) of the wide XGMII ports. The wide XGMII ports have ``WIDE_SLOTS`` = ``NUM_WIDE`` entries, or one when ``NUM_WIDE`` is 0, so that no port of the top level has zero width. The inputs of an unused slot are ignored and its outputs carry idle.
 
 ``NUM_WIDE`` may be 0, ``NUM_PORTS`` / 2 rounded up, or ``NUM_PORTS``. Other values are refused at elaboration.
 
@@ -288,7 +288,7 @@ The first cycle after a reset ends is an ordinary cycle on every interface of it
 Reset of one domain
 -------------------
 
-A reset of one domain while the other runs does not stop the other domain's traffic. What each domain does meanwhile is given in the table, for a reset in mid-traffic with the other domain's clock and reset running. When both resets are asserted, each domain behaves as its own row gives, and the wide ports become ready after the later of the two ends. A wide port is ready when the wide domain's time copy has taken a sample since the later of the two resets, no core reset has been seen since, and the port's configuration has crossed since the later of the two resets (Wide clock domain, Readiness). While a wide port is not ready, both of its shims spoil the FCS of every PTP event message that starts and count it (Receive shim, Readiness), so no frame leaves a wide port with a time taken from a stale copy or a configuration at its reset values.
+A reset of one domain while the other runs does not stop the other domain's traffic. What each domain does meanwhile is given in the table, for a reset in mid-traffic with the other domain's clock and reset running. When both resets are asserted, each domain behaves as its own row gives, and the wide ports become ready after the later of the two ends. A wide port is ready when the wide domain's time copy is valid, which needs a reload taken after the later of the two resets and no core reset seen since, and the port's configuration has crossed since the later of the two resets (Wide clock domain, Readiness). While a wide port is not ready, both of its shims spoil the FCS of every PTP event message that starts and count it (Receive shim, Readiness), so no frame leaves a wide port with a time taken from a stale copy or a configuration at its reset values.
 
 .. list-table::
    :header-rows: 1
@@ -301,13 +301,13 @@ A reset of one domain while the other runs does not stop the other domain's traf
      - AXI4-Lite and ``o_irq``
      - crossings and wide time
    * - ``i_wide_rst_n`` alone
-     - Outputs idle in reset, an open output frame ended with an error column in the first reset cycle. After reset a frame in progress at an input passes as idle up to its terminate, and a frame that starts in the first cycle after reset is carried with the usual 12 wide cycles. The ports are not ready until the time copy has taken a fresh sample and the configuration has crossed again, and PTP event messages that start before are spoiled and counted in ``RX_NOT_READY`` and ``TX_NOT_READY``.
+     - Outputs idle in reset, an open output frame ended with an error column in the first reset cycle. After reset a frame in progress at an input passes as idle up to its terminate, and a frame that starts in the first cycle after reset is carried with the usual 12 wide cycles. The ports are not ready until the time copy has taken a fresh sample and the configuration has crossed again, at the latest in wide cycle 46 after the reset (Wide clock domain, Readiness), and PTP event messages that start before are spoiled and counted in ``RX_NOT_READY`` and ``TX_NOT_READY``. The crossing FIFOs accept writes again by wide cycle 12, before the first pulse of a frame that starts in cycle 0.
      - No change. Frames pass, are timestamped and are edited as before. A transparent frame that entered a wide port before the reset keeps the ingress subtraction made then.
      - No change. A frame trapped from a wide port whose insertion was in a crossing FIFO when the reset came finds no timestamp, as for a lookup miss (CPU path, Timestamp lookup).
      - No change, and an access in the first cycle after the wide reset ends is taken as usual. Counters keep their values. Counter pulses of wide shims that were in a crossing FIFO are lost. WIDE_STATUS shows the wide ports not ready from the cycle in which the core side sees the wide reset until they are ready again.
      - The wide side of every crossing resets. The core side sees the reset through a synchronized flag, and each FIFO is emptied on both sides, so no insertion or counter pulse written before the reset reaches the store or a counter after it. The first sample after the reset is loaded outright, and the sample flag's edge detector starts from the synchronized flag, so only a sample toggled after the reset is taken. The configuration holds send their values again.
    * - ``i_rst_n`` alone
-     - Not reset. Frames keep passing with 12 wide cycles of latency, and none is cut. The wide side sees the core reset through the core's ready level, which the core holds low from its reset until its first sample is held (at least 16 core cycles, so a one-cycle reset is seen). From then the time and configuration are stale and the ports are not ready, so PTP event messages that start are spoiled and counted, and nothing is inserted. The first sample after the core reset is a reload, loaded outright, and the ports are ready again once it is taken and the configuration has crossed. The post-reset drain window then spoils event messages at the wide TX shims as at the narrow ones.
+     - Not reset. Frames keep passing with 12 wide cycles of latency, and none is cut. The wide side sees the core reset through the core's ready level, which the core holds low from its reset until its first sample is held (at least 17 core cycles, so a one-cycle reset is seen), at most three wide cycles after the reset's first edge. From the cycle after, the time and configuration are stale and the ports are not ready, so PTP event messages that start are spoiled and counted, and nothing is inserted. A frame that started before is handled as usual, but its insertion and pulses are discarded by the FIFO flush. The first sample after the core reset is a reload, loaded outright, and the ports are ready again once it has reached the wide bus and the configuration has crossed, at most 121.6 ns after the core reset ends. Spoil pulses written while the FIFOs flush, up to 38.5 ns after the reset ends, are lost. The post-reset drain window then spoils event messages at the wide TX shims as at the narrow ones.
      - As given above: idle in reset with an error column for a cut frame, and after reset idle until the first start character.
      - As given above: no transfer in reset, the abort beat first after it, trapped beats dropped until a start-of-frame bit.
      - As given above: every ready and valid low in reset, every register at its reset value after it, and an access in the first cycle after reset taken as usual. WIDE_STATUS reads not ready until the wide ports are ready again.
@@ -318,7 +318,26 @@ Streams to the CPU port
 
 Frames on both streams run from the destination address through the last payload byte, with byte 0 in ``tdata[7:0]``. They carry no preamble and no FCS. ``tkeep`` is all ones on every beat except the last, where it is a contiguous run of ones from bit 0. On the trapped-frame stream ``tuser[2:0]`` holds the ingress port and ``tuser[3]`` is set on the first beat of every frame. On the generated-frame stream ``tuser[2:0]`` holds the egress port on every beat and ``tuser[3]`` is the abort bit. A frame whose last beat has the abort bit set must be dropped by the switch.
 
-The switch that the block is designed for presents a trapped frame no earlier than 16 cycles after its terminate left the RX shim, sends PTP frames from the CPU port ahead of data, so their egress is delayed by at most one maximum-size frame (385 cycles), and holds no frame longer than 1 ms. The drain window's reset value relies on the last figure.
+The switch that the block is designed for presents a trapped frame no earlier than 16 cycles after its terminate left the RX shim, sends PTP frames from the CPU port ahead of data, so their egress is delayed by at most one maximum-size frame (385 cycles), and holds no frame longer than 1 ms. The drain window's reset value relies on the last figure. For a frame from a wide port the earliest presentation is the same, 16 core cycles (51.2 ns) after its terminate left the wide RX shim.
+
+The RX insertion of a frame must be in the store before the frame is presented. A wide RX shim writes its insertion into its crossing FIFO at the wide edge that ends the fourth cycle after the terminate entered the shim, and the core side of the FIFO gives the entry to the store's insert input in the cycle in which it waits there (Wide clock domain, FIFO, and Timestamp store, Insert). Counted from that write edge:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 62 38
+
+   * - event
+     - time after the FIFO write
+   * - terminate on ``o_mac_rx_wide`` (7 wide cycles later)
+     - 17.92 ns
+   * - entry waiting at the FIFO's core side (second core edge after the write)
+     - at most 6.4 ns, or 9.6 ns when a synchronizer's first flop resolves late
+   * - insertion decided in the store, found by every lookup accepted from then on (two core cycles later)
+     - at most 12.8 ns, or 16.0 ns
+   * - earliest presentation on the trapped-frame stream (16 core cycles after the terminate)
+     - 69.12 ns
+
+The insertion is therefore in the store before the terminate leaves the RX shim, 0 core cycles after it, against 16 core cycles for the earliest presentation. A register between the FIFO and the store would add one core cycle and keep a margin of more than 15.
 
 Roles and time bases
 ====================
