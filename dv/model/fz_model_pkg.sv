@@ -1167,6 +1167,7 @@ package fz_model_pkg;
 
   // record sizes of the Registers and CPU path chapters
   localparam int SW_TS_WORDS = 11;
+  localparam int INPUT_TS_WORDS = 21;
   localparam int SWQ_META_WORDS = 8;
 
   // software transmit timestamp record of the Registers chapter (SW_TS_0 to SW_TS_10)
@@ -1189,10 +1190,24 @@ package fz_model_pkg;
     words[4] = tx.entry.ts.sec[31:0];
     words[5] = {2'd0, tx.entry.ts.ns};
     words[6] = {16'd0, tx.entry.ts.frac};
-    words[7] = tx.entry.count[63:32];
-    words[8] = tx.entry.count[31:0];
-    words[9] = tx.entry.epoch[63:32];
-    words[10] = tx.entry.epoch[31:0];
+    words[7] = tx.entry.epoch[63:32];
+    words[8] = tx.entry.epoch[31:0];
+    words[9] = tx.entry.count[63:32];
+    words[10] = tx.entry.count[31:0];
+  endfunction
+
+  // 1PPS and event timestamp record of the Registers chapter (INPUT_TS_0 to INPUT_TS_20)
+  function automatic void input_ts_record(input int source, input fz_ts_t [NUM_DOMAINS-1:0] stamps,
+                                          input fz_epoch_t [NUM_DOMAINS-1:0] epochs,
+                                          output logic [31:0] words[INPUT_TS_WORDS]);
+    words[0] = {1'b1, 29'd0, 2'(source)};
+    for (int t = 0; t < NUM_DOMAINS; t++) begin
+      words[1+3*t] = {stamps[t].frac, stamps[t].sec[47:32]};
+      words[2+3*t] = stamps[t].sec[31:0];
+      words[3+3*t] = {2'd0, stamps[t].ns};
+      words[13+2*t] = epochs[t][63:32];
+      words[14+2*t] = epochs[t][31:0];
+    end
   endfunction
 
   // software receive queue: record metadata and the token bucket (CPU path)

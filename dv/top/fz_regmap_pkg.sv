@@ -19,15 +19,14 @@ package fz_regmap_pkg;
   localparam logic [15:0] REG_PPS_IN_CTRL = 16'h0034;
   localparam logic [15:0] REG_PPS_WINDOW = 16'h0038;
   localparam logic [15:0] REG_PPS_IN_DELAY = 16'h003C;
-  localparam logic [15:0] REG_INPUT_TS = 16'h00C0;
+  localparam logic [15:0] REG_INPUT_TS = 16'h0140;
   localparam logic [15:0] REG_SWQ_DATA = 16'h0080;
   localparam logic [15:0] REG_SWQ_STATUS = 16'h0084;
   localparam logic [15:0] REG_SW_TS = 16'h0090;
-  localparam logic [15:0] REG_INPUT_EPOCH = 16'h0140;
 
-  // record layouts: the transmit record's epoch words follow its last word, which pops it
-  localparam int SW_TS_LAST = 8;
-  localparam int INPUT_TS_WORDS = 13;
+  // last word of each timestamp record, whose read empties the buffer
+  localparam int SW_TS_LAST = 10;
+  localparam int INPUT_TS_LAST = 20;
   localparam int TB_EPOCH_LO = 16'h34;
   localparam int TB_EPOCH_HI = 16'h38;
 
@@ -88,14 +87,12 @@ package fz_regmap_pkg;
     return 16'(16'h1400 + 4 * index);
   endfunction
 
-  // INPUT_EPOCH words of time base t: bits 63:32, then 31:0
-  function automatic logic [15:0] input_epoch_reg(int tb, bit low);
-    return 16'(REG_INPUT_EPOCH + 8 * tb + (low ? 4 : 0));
+  function automatic logic [15:0] sw_ts_reg(int word);
+    return 16'(REG_SW_TS + 4 * word);
   endfunction
 
-  // i-th read of a software transmit record: the epoch words above the last word go first
-  function automatic int sw_ts_read_word(int i);
-    return i < 2 ? SW_TS_LAST + 1 + i : i - 2;
+  function automatic logic [15:0] input_ts_reg(int word);
+    return 16'(REG_INPUT_TS + 4 * word);
   endfunction
 
   // the two-bit epoch fields that earlier software reads

@@ -604,54 +604,38 @@ module `CORNER_TOP;
   localparam int PPS_WINDOW_NS = 999_900_000;
 
   int records_checked;
+  fz_epoch_t [NUM_DOMAINS-1:0] pps_epochs;
 
   function automatic void pps_read_record(int base_tag);
-    for (int w = 0; w < 13; w++) env.host.read(16'(16'h00C0 + 4 * w), base_tag + w);
+    for (int w = 0; w < INPUT_TS_WORDS; w++) env.host.read(input_ts_reg(w), base_tag + w);
   endfunction
 
   // the record of an edge whose synchronized level first showed in the bus cycle of sync_edge
   function automatic void pps_check_record(int base_tag, longint unsigned sync_edge, string what);
     fz_time_bus_t bus = env.time_bus.at(sync_edge);
-    bit ok = read_result(base_tag) == 32'h8000_0000;
-    for (int t = 0; t < NUM_DOMAINS; t++) begin
-      fz_time_t value = bus.dom[t];
-      fz_ts_t stamp = ts_from_units(
-          time_units(value) - s128_t'(PPS_INPUT_DELAY) - s128_t'(cfg.global_cfg.pps_in_delay)
+    fz_ts_t [NUM_DOMAINS-1:0] stamps;
+    logic [31:0] expected[INPUT_TS_WORDS];
+    int wrong = 0;
+    for (int t = 0; t < NUM_DOMAINS; t++)
+      stamps[t] = ts_from_units(
+          time_units(bus.dom[t]) - s128_t'(PPS_INPUT_DELAY) - s128_t'(cfg.global_cfg.pps_in_delay)
       );
-      logic [31:0] word_a = {stamp.frac, stamp.sec[47:32]};
-      logic [31:0] word_b = stamp.sec[31:0];
-      logic [31:0] word_c = {2'd0, stamp.ns};
-      ok &= read_result(base_tag + 1 + 3 * t) == word_a;
-      ok &= read_result(base_tag + 2 + 3 * t) == word_b;
-      ok &= read_result(base_tag + 3 + 3 * t) == word_c;
-      if (t == 0 && !ok)
-        env.checks.note($sformatf(
-                        "%s: time base 0 read %08h %08h %08h, model %08h %08h %08h (bus cycle %0d)",
-                        what,
-                        read_result(
-                            base_tag + 1
-                        ),
-                        read_result(
-                            base_tag + 2
-                        ),
-                        read_result(
-                            base_tag + 3
-                        ),
-                        word_a,
-                        word_b,
-                        word_c,
-                        env.cycle_of(
-                            sync_edge
-                        )
-                        ));
+    input_ts_record(0, stamps, pps_epochs, expected);
+    for (int w = 0; w < INPUT_TS_WORDS; w++) begin
+      if (read_result(base_tag + w) === expected[w]) continue;
+      if (wrong == 0)
+        env.checks.note($sformatf("%s: word %0d read %08h, model %08h (bus cycle %0d)", what, w,
+                                  read_result(base_tag + w), expected[w], env.cycle_of(sync_edge)));
+      wrong++;
     end
     records_checked++;
-    env.checks.check(ok, $sformatf(
-                     "%s: record equals the time bases at bus cycle %0d less the input delay",
+    env.checks.check(wrong == 0, $sformatf(
+                     "%s: record equals the time bases at bus cycle %0d less the input delay, with their epochs (%0d words wrong)",
                      what,
                      env.cycle_of(
                          sync_edge
-                     )
+                     ),
+                     wrong
                      ));
   endfunction
 
@@ -679,6 +663,8 @@ module `CORNER_TOP;
     other_time.ns   = 30'd999_999_000;
     other_time.frac = 32'hDEAD_BEEF;
     set_time(TB_OTHER, other_time);
+    pps_epochs = '0;
+    pps_epochs[TB_OTHER] = 1;
     run_until_idle(2_000);
     env.time_checker.domains_follow_free = 0;
     env.pps_source.width_cycles = 1_000;
@@ -701,7 +687,7 @@ module `CORNER_TOP;
     pps_wait_edge(2);
     run_edges(1_500);
     pps_read_record(200);
-    env.host.read(16'h00C0, 250);
+    env.host.read(REG_INPUT_TS, 250);
     run_until_idle(2_000);
     pps_check_record(200, edge_2 + 2, "edge after a short glitch");
     env.checks.check(read_result(250) == 0, "short glitch gave no record of its own");
@@ -726,7 +712,7 @@ module `CORNER_TOP;
     env.pps_source.glitch_at = edge_3 + 20_000;
     env.pps_source.glitch_width = PPS_FILTER - 1;
     run_edges(edge_3 + 20_000 + 1_000 - env.edge_count);
-    env.host.read(16'h00C0, 350);
+    env.host.read(REG_INPUT_TS, 350);
     read_counters();
     env.checks.check(read_result(350) == 0, "rejected and filtered glitches gave no record");
     env.checks.check(global_value(7) == 1, $sformatf(

@@ -7,9 +7,6 @@ module tb_cov_irq;
   localparam int PORT = 1;
   localparam logic [7:0] DOMAIN = 8'd30;
   localparam int FILTER = 2;
-  localparam logic [15:0] REG_SW_TS_FIRST = 16'h0090;
-  localparam logic [15:0] REG_SW_TS_LAST = 16'h00B0;
-  localparam logic [15:0] REG_INPUT_TS_LAST = 16'h00F0;
   localparam int IRQ_SW_TS = 1;
   localparam int IRQ_INPUT_TS = 2;
 
@@ -24,12 +21,14 @@ module tb_cov_irq;
     env.checks.check(env.host.done[first].resp === 2'b00, $sformatf("read of %04h answered OKAY", addr));
   endtask
 
-  // a level bit stays set while its record is held and clears on a write of one once it is read out
-  task automatic clear_level_bit(int bit_index, logic [15:0] last_word, string what);
+  // a level bit stays set while its record is held, every word below the last read, and clears on a
+  // write of one once the last word is read
+  task automatic clear_level_bit(int bit_index, logic [15:0] first_word, logic [15:0] last_word, string what);
     logic [31:0] status;
     logic [31:0] word;
     read_one(REG_IRQ_STATUS, status);
     env.checks.check(status[bit_index] === 1'b1, $sformatf("%s interrupt raised (%08h)", what, status));
+    for (logic [15:0] address = first_word; address < last_word; address += 4) read_one(address, word);
     env.host.write(REG_IRQ_STATUS, 32'(1) << bit_index);
     run_until_idle(1_000);
     read_one(REG_IRQ_STATUS, status);
@@ -77,10 +76,10 @@ module tb_cov_irq;
     env.tx_gen[PORT].push(word_frame);
     run_until_idle(2_000);
     run_edges(100);
-    read_one(REG_SW_TS_FIRST, word);
+    read_one(REG_SW_TS, word);
     env.checks.check(word[31] === 1'b1 && word[15:0] == 16'd77 && word[30:28] == 3'(PORT), $sformatf(
                      "software timestamp record of Sync 77 on port %0d held (%08h)", PORT, word));
-    clear_level_bit(IRQ_SW_TS, REG_SW_TS_LAST, "SW_TS");
+    clear_level_bit(IRQ_SW_TS, REG_SW_TS, sw_ts_reg(SW_TS_LAST), "SW_TS");
 
     // one edge on each event input
     env.input_levels_on = 1;
@@ -89,7 +88,7 @@ module tb_cov_irq;
       read_one(REG_INPUT_TS, word);
       env.checks.check(word[31] === 1'b1 && word[1:0] == 2'(source), $sformatf(
                        "input record of source %0d held (%08h)", source, word));
-      clear_level_bit(IRQ_INPUT_TS, REG_INPUT_TS_LAST, $sformatf("INPUT_TS of source %0d", source));
+      clear_level_bit(IRQ_INPUT_TS, REG_INPUT_TS, input_ts_reg(INPUT_TS_LAST), $sformatf("INPUT_TS of source %0d", source));
     end
 
     // a reset while a register access is outstanding, and an access after it

@@ -233,7 +233,7 @@ module `LEAN_TOP;
                      "%0d software records, 6 expected", records.size()));
 
     // no software transmit timestamp for the IPv6 Delay_Req
-    read_register(16'h0090, value);
+    read_register(REG_SW_TS, value);
     env.checks.check(value == 0, $sformatf("no software transmit timestamp (SW_TS_0 0x%08h)", value
                      ));
 
@@ -431,17 +431,17 @@ module `LEAN_TOP;
         env.checks.check(seen.data == sent && !tx.own && tx.insert && tx.consumer == CONS_SW,
                          "own Pdelay_Req leaves untouched and is timestamped for software");
         first = env.host.done.size();
-        for (int i = 0; i < SW_TS_WORDS; i++) env.host.read(16'(REG_SW_TS + 4 * sw_ts_read_word(i)), 6000 + i);
+        for (int i = 0; i < SW_TS_WORDS; i++) env.host.read(sw_ts_reg(i), 6000 + i);
         run_until_idle(5_000);
         begin
           logic [31:0] words[SW_TS_WORDS];
           sw_ts_record(TX_PORT, tx, words);
           for (int i = 0; i < SW_TS_WORDS; i++)
-          env.checks.check(env.host.done[first+i].rdata == words[sw_ts_read_word(i)], $sformatf(
+          env.checks.check(env.host.done[first+i].rdata == words[i], $sformatf(
                            "software timestamp word %0d reads %08h, model %08h",
-                           sw_ts_read_word(i),
+                           i,
                            env.host.done[first+i].rdata,
-                           words[sw_ts_read_word(i)]
+                           words[i]
                            ));
         end
       end

@@ -239,13 +239,14 @@ module `PPS_TOP;
     logic [31:0] last_count;
     int window_rejects = 0;
     fz_ts_t [NUM_DOMAINS-1:0] expected_stamps[$];
+    fz_epoch_t [NUM_DOMAINS-1:0] expected_epochs[$];
     int expected_sources[$];
     fz_meas_t expected_meas[$];
     int records = 0;
     int read_state = 0;
     int tag = 5000;
     int first_tag;
-    logic [31:0] words[13];
+    logic [31:0] words[INPUT_TS_WORDS];
 
     configure();
     cfg.tb[TB_SERVO].servo_enable = 1;
@@ -336,6 +337,7 @@ module `PPS_TOP;
           fz_ts_t [NUM_DOMAINS-1:0] stamps;
           for (int t = 0; t < NUM_DOMAINS; t++) stamps[t] = input_timestamp(bus.dom[t], IN_DELAY);
           expected_stamps.push_back(stamps);
+          expected_epochs.push_back(bus.epoch);
           expected_sources.push_back(edge_now.source);
           if (edge_now.source == 0)
             expected_meas.push_back(pps_measurement(
@@ -356,7 +358,7 @@ module `PPS_TOP;
           words[0] = host_value(first_tag);
           if (words[0][31]) begin
             first_tag = tag;
-            for (int w = 1; w < 13; w++) env.host.read(16'(REG_INPUT_TS + 4 * w), tag++);
+            for (int w = 1; w < INPUT_TS_WORDS; w++) env.host.read(input_ts_reg(w), tag++);
             read_state = 2;
           end else begin
             read_state = 0;
@@ -364,9 +366,10 @@ module `PPS_TOP;
         end
         2:
         if (env.host.idle()) begin
-          for (int w = 1; w < 13; w++) words[w] = host_value(first_tag + w - 1);
+          for (int w = 1; w < INPUT_TS_WORDS; w++) words[w] = host_value(first_tag + w - 1);
           if (records < expected_sources.size())
-            check_record(records, words, expected_sources[records], expected_stamps[records]);
+            check_record(records, words, expected_sources[records], expected_stamps[records],
+                         expected_epochs[records]);
           else
             env.checks.check(
                 0, $sformatf(
@@ -427,13 +430,14 @@ module `PPS_TOP;
     int report[3] = '{-1, -1, -1};
     int expected_records[$];
     fz_ts_t [NUM_DOMAINS-1:0] stamps[int];
+    fz_epoch_t [NUM_DOMAINS-1:0] epochs[int];
     int rejects = 0;
     int records = 0;
     int next_stamp = 0;
     int index = 0;
     int tag = 6000;
     int first_tag;
-    logic [31:0] words[13];
+    logic [31:0] words[INPUT_TS_WORDS];
 
     configure();
     env.host.write(REG_PPS_IN_CTRL, {16'd0, 8'(FILTER), 5'd0, 2'b11, 1'b0});
@@ -495,6 +499,7 @@ module `PPS_TOP;
         fz_time_bus_t bus = env.time_bus.at(accepted_edges[next_stamp].key);
         for (int t = 0; t < NUM_DOMAINS; t++)
         stamps[next_stamp][t] = input_timestamp(bus.dom[t], IN_DELAY);
+        epochs[next_stamp] = bus.epoch;
         next_stamp++;
       end
     end
@@ -512,13 +517,13 @@ module `PPS_TOP;
       words[0] = host_value(first_tag);
       if (!words[0][31]) break;
       first_tag = tag;
-      for (int w = 1; w < 13; w++) env.host.read(16'(REG_INPUT_TS + 4 * w), tag++);
+      for (int w = 1; w < INPUT_TS_WORDS; w++) env.host.read(input_ts_reg(w), tag++);
       run_until_idle(5_000);
       run_edges(5);
-      for (int w = 1; w < 13; w++) words[w] = host_value(first_tag + w - 1);
+      for (int w = 1; w < INPUT_TS_WORDS; w++) words[w] = host_value(first_tag + w - 1);
       if (records < expected_records.size())
         check_record(records, words, accepted_edges[expected_records[records]].source,
-                     stamps[expected_records[records]]);
+                     stamps[expected_records[records]], epochs[expected_records[records]]);
       else
         env.checks.check(
             0, $sformatf(
@@ -684,17 +689,24 @@ module `PPS_TOP;
     return value;
   endfunction
 
-  function automatic void check_record(int index, logic [31:0] words[13], int source,
-                                       fz_ts_t [NUM_DOMAINS-1:0] stamps);
-    env.checks.check(words[0][1:0] == 2'(source), $sformatf(
-                     "record %0d from source %0d, model %0d", index, words[0][1:0], source));
+  // the epochs are the bus's in the timestamp cycle, as the stamps are
+  function automatic void check_record(int index, logic [31:0] words[INPUT_TS_WORDS], int source,
+                                       fz_ts_t [NUM_DOMAINS-1:0] stamps, fz_epoch_t [NUM_DOMAINS-1:0] epochs);
+    logic [31:0] expected[INPUT_TS_WORDS];
+    input_ts_record(source, stamps, epochs, expected);
+    env.checks.check(words[0] == expected[0], $sformatf(
+                     "record %0d from source %0d, model %0d (word 0 %08h)", index, words[0][1:0], source, words[0]));
     for (int t = 0; t < NUM_DOMAINS; t++) begin
       fz_ts_t seen;
+      fz_epoch_t seen_epoch = {words[13+2*t], words[14+2*t]};
       seen.frac = words[1+3*t][31:16];
       seen.sec  = {words[1+3*t][15:0], words[2+3*t]};
       seen.ns   = words[3+3*t][29:0];
-      env.checks.check(seen == stamps[t], $sformatf(
-                       "record %0d time base %0d: %p, model %p", index, t, seen, stamps[t]));
+      env.checks.check(
+          words[1+3*t] == expected[1+3*t] && words[2+3*t] == expected[2+3*t] && words[3+3*t] == expected[3+3*t],
+          $sformatf("record %0d time base %0d: %p, model %p", index, t, seen, stamps[t]));
+      env.checks.check(words[13+2*t] == expected[13+2*t] && words[14+2*t] == expected[14+2*t], $sformatf(
+                       "record %0d time base %0d: epoch %0d, bus %0d", index, t, seen_epoch, epochs[t]));
     end
   endfunction
 

@@ -942,24 +942,19 @@ module `PROTO_TOP;
       run_until_idle(50_000);
       run_edges(50);
 
-      // the transmit and 1PPS records waited in their buffers through the burst; epoch words first,
-      // because the last word pops the record
+      // the transmit and 1PPS records waited in their buffers through the burst, each read in
+      // address order
       begin
         logic [15:0] addresses[$];
         logic [31:0] values[$];
-        for (int i = 0; i < SW_TS_WORDS; i++)
-          addresses.push_back(16'(REG_SW_TS + 4 * sw_ts_read_word(i)));
+        for (int w = 0; w < SW_TS_WORDS; w++) addresses.push_back(sw_ts_reg(w));
         read_batch(addresses, values, sw_read_ok[k]);
-        for (int i = 0; i < SW_TS_WORDS; i++) sw_words[k][sw_ts_read_word(i)] = values[i];
+        for (int w = 0; w < SW_TS_WORDS; w++) sw_words[k][w] = values[w];
         addresses.delete();
-        for (int t = 0; t < NUM_DOMAINS; t++) begin
-          addresses.push_back(input_epoch_reg(t, 0));
-          addresses.push_back(input_epoch_reg(t, 1));
-        end
-        for (int w = 0; w < INPUT_TS_WORDS; w++) addresses.push_back(16'(REG_INPUT_TS + 4 * w));
+        for (int w = 0; w < INPUT_TS_WORDS; w++) addresses.push_back(input_ts_reg(w));
         read_batch(addresses, values, input_read_ok[k]);
-        for (int t = 0; t < NUM_DOMAINS; t++) input_epochs[k][t] = {values[2*t], values[2*t+1]};
-        for (int w = 0; w < INPUT_TS_WORDS; w++) input_words[k][w] = values[2*NUM_DOMAINS+w];
+        for (int w = 0; w < INPUT_TS_WORDS; w++) input_words[k][w] = values[w];
+        for (int t = 0; t < NUM_DOMAINS; t++) input_epochs[k][t] = {values[13+2*t], values[14+2*t]};
       end
     end
 
@@ -1017,7 +1012,7 @@ module `PROTO_TOP;
             sw_read_ok[k] && sw_words[k] == words && tx.entry.epoch == epoch_at[k][EPOCH_TB],
             $sformatf("stage %0d: software timestamp record equals the model, entry epoch %0d", k,
                       epoch_at[k][EPOCH_TB]));
-        held[1] = {sw_words[k][9], sw_words[k][10]};
+        held[1] = {sw_words[k][7], sw_words[k][8]};
         bits[1] = sw_ts_epoch_bits(sw_words[k][0]);
       end
       begin
@@ -1082,6 +1077,194 @@ module `PROTO_TOP;
                     ));
   endtask
 
+  // two records queued in each record buffer, each read in address order
+
+  localparam int QUEUED = 2;
+  localparam logic [31:0] RECORD_IN_DELAY = 32'd52_428;
+
+  // reads in one batch, in the order given, with their responses
+  task automatic read_words(input logic [15:0] addresses[$], output logic [31:0] values[$],
+                            output logic [1:0] responses[$]);
+    int first = env.host.done.size();
+    foreach (addresses[i]) env.host.read(addresses[i], 7300 + i);
+    run_until_idle(20_000);
+    values.delete();
+    responses.delete();
+    for (int i = 0; i < addresses.size() && first + i < env.host.done.size(); i++) begin
+      values.push_back(env.host.done[first+i].rdata);
+      responses.push_back(env.host.done[first+i].resp);
+    end
+  endtask
+
+  // software drains a buffer: every record in address order, each followed by a read of word 0, which
+  // must show the record behind it; once the last has left, every word reads zero
+  task automatic drain_buffer(string name, logic [15:0] base, int words, logic [31:0] expected[$],
+                              int epoch_first, int epoch_words);
+    int records = expected.size() / words;
+    logic [15:0] addresses[$];
+    logic [31:0] values[$];
+    logic [1:0] responses[$];
+    int refused = 0;
+    int not_zero = 0;
+    for (int r = 0; r <= records; r++) begin
+      for (int w = 0; w < words; w++) addresses.push_back(16'(base + 4 * w));
+      addresses.push_back(base);
+    end
+    read_words(addresses, values, responses);
+    env.checks.check(values.size() == addresses.size(), $sformatf(
+                     "%s buffer: %0d of %0d reads answered", name, values.size(), addresses.size()));
+    if (values.size() != addresses.size()) return;
+    foreach (responses[i]) if (responses[i] !== AXIL_OKAY) refused++;
+    env.checks.check(refused == 0, $sformatf("%s buffer: %0d reads not answered OKAY", name, refused));
+
+    for (int r = 0; r < records; r++) begin
+      int at = r * (words + 1);
+      int wrong = 0;
+      bit own_epochs = 1;
+      logic [31:0] next_word = r + 1 < records ? expected[(r+1)*words] : 32'h0;
+      for (int w = 0; w < words; w++) begin
+        if (values[at+w] === expected[r*words+w]) continue;
+        if (wrong == 0)
+          env.checks.note($sformatf("%s record %0d word %0d reads %08h, model %08h", name, r, w, values[at+w],
+                                    expected[r*words+w]));
+        wrong++;
+      end
+      for (int w = epoch_first; w < epoch_first + epoch_words; w++)
+        own_epochs &= values[at+w] === expected[r*words+w];
+      env.checks.check(wrong == 0, $sformatf(
+                       "%s record %0d read in address order equals the model (%0d of %0d words wrong)",
+                       name, r, wrong, words));
+      env.checks.check(own_epochs, $sformatf(
+                       "%s record %0d: words %0d to %0d carry its own epochs", name, r, epoch_first,
+                       epoch_first + epoch_words - 1));
+      env.checks.check(values[at+words] === next_word, $sformatf(
+                       "%s record %0d: word 0 after its last word reads %08h, %s %08h", name, r,
+                       values[at+words], r + 1 < records ? "next record" : "empty buffer", next_word));
+    end
+    for (int i = records * (words + 1); i < values.size(); i++) if (values[i] !== 0) not_zero++;
+    env.checks.check(not_zero == 0, $sformatf(
+                     "%s buffer empty after %0d records: %0d of %0d reads not zero", name, records, not_zero,
+                     words + 1));
+  endtask
+
+  task automatic case_record_order();
+    localparam int TB_OF[QUEUED] = '{EPOCH_TB, OTHER_TB};
+    localparam int SOURCE_OF[QUEUED] = '{0, 1};
+    longint unsigned epoch[NUM_DOMAINS] = '{default: 0};
+    fz_epoch_t [NUM_DOMAINS-1:0] epoch_at[QUEUED];
+    fz_ts_t [NUM_DOMAINS-1:0] stamps[QUEUED];
+    fz_xgmii_frame sw_frames[QUEUED];
+    fz_epoch_t entry_epochs[QUEUED];
+    logic [31:0] sw_expected[$];
+    logic [31:0] input_expected[$];
+    logic [15:0] old_input[$];
+    logic [31:0] values[$];
+    logic [1:0] responses[$];
+    int old_wrong = 0;
+    base_config();
+    cfg.port[TS_PORT].sw_timestamps = 1;
+    configure_and_wait_drain();
+    env.time_checker.domains_follow_free = 0;
+
+    // the 1PPS input and event 0 with every edge accepted, and shadows for the phase changes
+    env.host.write(REG_PPS_IN_CTRL, {16'd0, 8'd4, 5'd0, 2'b01, 1'b1});
+    env.host.write(REG_PPS_WINDOW, 32'd0);
+    env.host.write(REG_PPS_IN_DELAY, RECORD_IN_DELAY);
+    for (int t = 0; t < NUM_DOMAINS; t++) load_shadows(t);
+    env.input_levels_on = 1;
+    run_until_idle(20_000);
+
+    for (int r = 0; r < QUEUED; r++) begin
+      fz_frame request = ptp_frame(4'h1, cfg.tb[TB_OF[r]].domain, 60 + r, 64'h0050_C2FF_FE00_0900);
+      int tx_before = env.pcs_tx_mon[TS_PORT].frames.size();
+      longint unsigned rise;
+      fz_time_bus_t bus;
+
+      // t + 1 + r phase changes of time base t, so every epoch differs from the other record's
+      for (int t = 0; t < NUM_DOMAINS; t++)
+        for (int n = 0; n < t + 1 + r; n++) begin
+          phase_command(n + t, 4'(1 << t));
+          epoch[t]++;
+        end
+      run_until_idle(50_000);
+      run_edges(50);
+      for (int t = 0; t < NUM_DOMAINS; t++) begin
+        epoch_read_t read_now;
+        read_epoch(t, read_now);
+        env.checks.check(read_now.ok && read_now.value == epoch[t], $sformatf(
+                         "record %0d: time base %0d TB_EPOCH reads %0d, model %0d", r, t, read_now.value,
+                         epoch[t]));
+        epoch_at[r][t] = epoch[t];
+      end
+
+      // an edge on the input and a Delay_Req out of the port with software timestamps
+      rise = env.edge_count + 20;
+      env.input_levels[rise] = 3'(1 << SOURCE_OF[r]);
+      env.input_levels[rise+100] = 3'b000;
+      run_edges(200);
+      bus = env.time_bus.at(rise + 2);
+      for (int t = 0; t < NUM_DOMAINS; t++) stamps[r][t] = input_timestamp(bus.dom[t], RECORD_IN_DELAY);
+      env.queue_tx(TS_PORT, request.build_with_fcs());
+      run_until_idle(5_000);
+      run_edges(500);
+      env.checks.check(env.pcs_tx_mon[TS_PORT].frames.size() == tx_before + 1, $sformatf(
+                       "record %0d: one Delay_Req left port %0d", r, TS_PORT));
+      if (env.pcs_tx_mon[TS_PORT].frames.size() > tx_before)
+        sw_frames[r] = env.pcs_tx_mon[TS_PORT].frames[tx_before];
+    end
+
+    // the records as the models give them
+    for (int r = 0; r < QUEUED; r++) begin
+      logic [31:0] sw_words[SW_TS_WORDS];
+      logic [31:0] input_words[INPUT_TS_WORDS];
+      if (sw_frames[r] != null) begin
+        fz_drain_t drain = '0;
+        fz_tx_result tx = tx_model.predict(TS_PORT, sw_frames[r].data, 0, cfg, sw_frames[r].capture, drain);
+        env.checks.check(
+            tx.insert && tx.consumer == CONS_SW && tx.key.tb == TB_OF[r] && tx.entry.epoch == epoch_at[r][TB_OF[r]],
+            $sformatf("record %0d: the model timestamps the Delay_Req for software on time base %0d, epoch %0d",
+                      r, TB_OF[r], epoch_at[r][TB_OF[r]]));
+        sw_ts_record(TS_PORT, tx, sw_words);
+        entry_epochs[r] = tx.entry.epoch;
+      end else begin
+        sw_words = '{default: 'x};
+      end
+      input_ts_record(SOURCE_OF[r], stamps[r], epoch_at[r], input_words);
+      foreach (sw_words[w]) sw_expected.push_back(sw_words[w]);
+      foreach (input_words[w]) input_expected.push_back(input_words[w]);
+    end
+    env.checks.check(entry_epochs[0] != entry_epochs[1], $sformatf(
+                     "the two transmit records carry epochs %0d and %0d", entry_epochs[0], entry_epochs[1]));
+
+    // the release 1.0 input record, unmapped, with the first record held
+    for (int w = 0; w < 13; w++) old_input.push_back(16'(16'h00C0 + 4 * w));
+    read_words(old_input, values, responses);
+    foreach (old_input[i])
+      if (i >= values.size() || values[i] !== 0 || responses[i] !== AXIL_SLVERR) old_wrong++;
+    begin
+      int first = env.host.done.size();
+      env.host.write(16'h00F0, 32'hFFFF_FFFF);
+      run_until_idle(2_000);
+      if (env.host.done.size() != first + 1 || env.host.done[first].resp !== AXIL_SLVERR) old_wrong++;
+    end
+    env.checks.check(old_wrong == 0, $sformatf(
+                     "0x00C0 to 0x00F0 answer SLVERR and read zero with a record held (%0d of 14 accesses wrong)",
+                     old_wrong));
+
+    drain_buffer("transmit", REG_SW_TS, SW_TS_WORDS, sw_expected, 7, 2);
+    drain_buffer("1PPS and event", REG_INPUT_TS, INPUT_TS_WORDS, input_expected, 13, 8);
+
+    // neither buffer lost a record
+    begin
+      logic [31:0] value;
+      int counters[3] = '{GCNT_SW_TS_OVERFLOW, GCNT_PPS_REJECTED, GCNT_EVENT_REJECTED};
+      foreach (counters[i]) begin
+        read_register(global_counter(counters[i]), value);
+        env.checks.check(value == 0, $sformatf("global counter %0d reads %0d, model 0", counters[i], value));
+      end
+    end
+  endtask
+
   task automatic run_test();
     case (CASE)
       1: begin
@@ -1099,6 +1282,10 @@ module `PROTO_TOP;
       4: begin
         start_block("tb_gen_order_wait");
         case_software_wait();
+      end
+      5: begin
+        start_block("tb_record_order");
+        case_record_order();
       end
       default: $fatal(1, "tb_proto: no case %0d", CASE);
     endcase

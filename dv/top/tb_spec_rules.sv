@@ -266,10 +266,9 @@ module tb_spec_rules;
     add(entries, 16'h0080, 32'h0);
     add(entries, 16'h0084, 32'h0);
     for (int i = 0; i < 11; i++) add(entries, 16'(16'h0090 + 4 * i), 32'h0);
-    for (int i = 0; i < 13; i++) add(entries, 16'(16'h00C0 + 4 * i), 32'h0);
     add(entries, 16'h0100, 32'h0);
     add(entries, 16'h0104, 32'h0);
-    for (int i = 0; i < 8; i++) add(entries, 16'(16'h0140 + 4 * i), 32'h0);
+    for (int i = 0; i < 21; i++) add(entries, 16'(16'h0140 + 4 * i), 32'h0);
 
     for (int t = 0; t < NUM_DOMAINS; t++) begin
       add(entries, tb_reg(t, 16'h00), 32'(t));
@@ -366,19 +365,22 @@ module tb_spec_rules;
   task automatic phase_access_kinds();
     logic [15:0] unmapped[$] = '{
         16'h001C, 16'h0048, 16'h004C, 16'h006C, 16'h0070, 16'h007C, 16'h0088, 16'h008C, 16'h00BC, 16'h00F4,
-        16'h00FC, 16'h0108, 16'h013C, 16'h0160, 16'h03FC, 16'h043C, 16'h046C, 16'h04BC, 16'h0600, 16'h0880,
-        16'h08FC, 16'h0C80, 16'h0FFC, 16'h1074, 16'h1080, 16'h142C, 16'h1484, 16'h1500, 16'h4000, 16'h8400,
-        16'hFFFC};
+        16'h00FC, 16'h0108, 16'h013C, 16'h0194, 16'h01FC, 16'h03FC, 16'h043C, 16'h046C, 16'h04BC, 16'h0600,
+        16'h0880, 16'h08FC, 16'h0C80, 16'h0FFC, 16'h1074, 16'h1080, 16'h142C, 16'h1484, 16'h1500, 16'h4000,
+        16'h8400, 16'hFFFC};
     logic [15:0] read_only[$] = '{
-        16'h0000, 16'h0004, 16'h0044, 16'h0054, 16'h0064, 16'h0080, 16'h0084, 16'h0090, 16'h00C0, 16'h0104,
-        16'h0140, tb_reg(RULE_TB, TB_EPOCH_LO), tb_reg(RULE_TB, TB_EPOCH_HI), tb_reg(RULE_TB, 16'h78),
-        port_reg(0, 16'h78), port_reg(0, 16'h7C), port_counter(0, 0), port_counter(0, 12), global_counter(1),
-        store_occupancy(0)};
+        16'h0000, 16'h0004, 16'h0044, 16'h0054, 16'h0064, 16'h0080, 16'h0084, 16'h0090, 16'h00B8, 16'h0104,
+        16'h0140, 16'h0174, 16'h0190, tb_reg(RULE_TB, TB_EPOCH_LO), tb_reg(RULE_TB, TB_EPOCH_HI),
+        tb_reg(RULE_TB, 16'h78), port_reg(0, 16'h78), port_reg(0, 16'h7C), port_counter(0, 0), port_counter(0, 12),
+        global_counter(1), store_occupancy(0)};
     int unmapped_wrong = 0;
     int read_only_wrong = 0;
     logic [31:0] value;
     logic [1:0] resp;
     longint executed;
+
+    // the 1PPS and event record of release 1.0
+    for (int i = 0; i < 13; i++) unmapped.push_back(16'(16'h00C0 + 4 * i));
 
     foreach (unmapped[i]) begin
       access(0, unmapped[i], 0, 4'h0, value, resp, executed);
@@ -732,6 +734,11 @@ module tb_spec_rules;
     env.checks.check(word[31] === 1'b1 && word[1:0] === 2'd1, $sformatf(
                      "one-cycle pulse of event 0 reported with a filter of zero (%08h)", word));
     read_reg(16'h00F0, word, resp);
+    env.checks.check(word === 32'h0 && resp === SLVERR, $sformatf(
+                     "0x00F0, the last word of the release 1.0 record, unmapped with a record held (%08h, %b)",
+                     word, resp));
+    expect_reg(REG_INPUT_TS, 32'h8000_0001, "INPUT_TS_0 after a read of 0x00F0");
+    read_reg(input_ts_reg(INPUT_TS_LAST), word, resp);
     expect_reg(REG_INPUT_TS, 32'h0, "INPUT_TS_0 after the record's last word");
   endtask
 

@@ -438,7 +438,7 @@ module tb_swq;
       irq_cycle(8, 0, "SW_TS_OVERFLOW");
       for (int r = 0; r < SW_TS_HELD + 1; r++) begin
         int first = env.host.done.size();
-        for (int i = 0; i < SW_TS_WORDS; i++) env.host.read(16'(REG_SW_TS + 4 * sw_ts_read_word(i)), 6000 + i);
+        for (int i = 0; i < SW_TS_WORDS; i++) env.host.read(sw_ts_reg(i), 6000 + i);
         run_until_idle(5_000);
         run_edges(20);
         if (r < SW_TS_HELD && r < sent.size()) begin
@@ -450,17 +450,17 @@ module tb_swq;
           env.checks.check(tx.insert && tx.consumer == CONS_SW, $sformatf(
                            "model timestamps frame %0d for software", r));
           for (int i = 0; i < SW_TS_WORDS; i++)
-          env.checks.check(env.host.done[first+i].rdata == words[sw_ts_read_word(i)], $sformatf(
+          env.checks.check(env.host.done[first+i].rdata == words[i], $sformatf(
                            "software timestamp record %0d word %0d reads %08h, model %08h",
                            r,
-                           sw_ts_read_word(i),
+                           i,
                            env.host.done[first+i].rdata,
-                           words[sw_ts_read_word(i)]
+                           words[i]
                            ));
         end else begin
           env.checks.check(
-              env.host.done[first+2].rdata == 0, $sformatf(
-              "no record after %0d, word 0 reads %08h", SW_TS_HELD, env.host.done[first+2].rdata));
+              env.host.done[first].rdata == 0, $sformatf(
+              "no record after %0d, word 0 reads %08h", SW_TS_HELD, env.host.done[first].rdata));
         end
       end
       expected_sw_ts_overflow = SW_TS_FRAMES - SW_TS_HELD;

@@ -28,8 +28,9 @@ module tb_regs;
   localparam int A_SWQ_DATA = 'h0080;
   localparam int A_SWQ_STATUS = 'h0084;
   localparam int A_SW_TS = 'h0090;
-  localparam int A_INPUT_TS = 'h00C0;
-  localparam int A_INPUT_EPOCH = 'h0140;
+  localparam int A_INPUT_TS = 'h0140;
+  localparam int SW_TS_LAST = 10;
+  localparam int INPUT_TS_LAST = 20;
   localparam int TB_EPOCH_LO = 'h34;
   localparam int TB_EPOCH_HI = 'h38;
   localparam int A_SWTX_SEND = 'h0100;
@@ -742,14 +743,14 @@ module tb_regs;
       4: return value.entry.ts.sec[31:0];
       5: return {2'b00, value.entry.ts.ns};
       6: return {16'h0, value.entry.ts.frac};
-      7: return value.entry.count[63:32];
-      9: return value.entry.epoch[63:32];
-      10: return value.entry.epoch[31:0];
+      7: return value.entry.epoch[63:32];
+      8: return value.entry.epoch[31:0];
+      9: return value.entry.count[63:32];
       default: return value.entry.count[31:0];
     endcase
   endfunction
 
-  // words 0 to 12 of the record, then INPUT_EPOCH_0 to INPUT_EPOCH_7 as words 13 to 20
+  // the timestamps of the four time bases in words 1 to 12, their epochs in words 13 to 20
   function automatic logic [31:0] input_ts_word(input fz_input_ts_t value, input int word);
     int tb = (word - 1) / 3;
     if (word == 0) return {1'b1, 29'h0, value.source};
@@ -812,7 +813,8 @@ module tb_regs;
         'h0200,
         'h03FC,
         'h013C,
-        'h0160,
+        'h0194,
+        'h01FC,
         'h043C,
         'h046C,
         'h0600,
@@ -827,6 +829,7 @@ module tb_regs;
         'hFFFC
     };
     logic [1:0] response;
+    for (int address = 'h00C0; address <= 'h00F0; address += 4) addresses.push_back(address);
     if (NUM_PORTS < 8) begin
       addresses.push_back(A_PORT + 'h80 * NUM_PORTS);
       addresses.push_back(A_CTX + 'h80 * NUM_PORTS);
@@ -1194,22 +1197,29 @@ module tb_regs;
   endtask
 
   function automatic int record_address(input bit input_record, input int word);
-    if (input_record) return word > 12 ? A_INPUT_EPOCH + 4 * (word - 13) : A_INPUT_TS + 4 * word;
-    return A_SW_TS + 4 * word;
+    return (input_record ? A_INPUT_TS : A_SW_TS) + 4 * word;
   endfunction
 
-  // the record at the head of its queue: words in random order, some twice, the epoch words among
-  // them, the last word last
-  task automatic read_record(input bit input_record, input int reads);
-    int last_word = input_record ? 12 : 8;
-    int words = input_record ? 21 : 11;
-    repeat (reads) begin
-      int word = $urandom_range(0, words - 2);
-      if (word >= last_word) word++;
-      read_expect(record_address(input_record, word), record_word(input_record, word), OKAY);
+  // the record at the head of its queue: every word in address order, or words below the last in
+  // random order and some twice, then the last word
+  task automatic read_record(input bit input_record, input int reads, input bit in_order);
+    int last_word = input_record ? INPUT_TS_LAST : SW_TS_LAST;
+    if (in_order) begin
+      for (int word = 0; word < last_word; word++)
+        read_expect(record_address(input_record, word), record_word(input_record, word), OKAY);
+    end else begin
+      repeat (reads) begin
+        int word = $urandom_range(0, last_word - 1);
+        read_expect(record_address(input_record, word), record_word(input_record, word), OKAY);
+      end
     end
     read_expect(record_address(input_record, last_word), record_word(input_record, last_word),
                 OKAY);
+  endtask
+
+  // the release 1.0 1PPS and event record at 0x00C0 to 0x00F0 is unmapped and leaves a held record
+  task automatic read_old_input_words();
+    for (int address = 'h00C0; address <= 'h00F0; address += 4) read_expect(address, 0, SLVERR);
   endtask
 
   function automatic logic [31:0] record_word(input bit input_record, input int word);
@@ -1222,25 +1232,23 @@ module tb_regs;
       sw_ts_source.push_back(random_sw_ts());
       input_ts_source.push_back(random_input_ts());
     end
-    while (sw_ts_source.size() != 0 || sw_ts_loaded.size() != 0) begin
+    for (int record = 0; sw_ts_source.size() != 0 || sw_ts_loaded.size() != 0; record++) begin
       repeat (3) @(posedge clk);
-      read_record(0, 16);
+      read_record(0, 16, record % 2 == 0);
       void'(sw_ts_loaded.pop_front());
     end
-    while (input_ts_source.size() != 0 || input_ts_loaded.size() != 0) begin
+    for (int record = 0; input_ts_source.size() != 0 || input_ts_loaded.size() != 0; record++) begin
       repeat (3) @(posedge clk);
-      read_record(1, 30);
+      if (record == 1) read_old_input_words();
+      read_record(1, 30, record % 2 == 0);
       void'(input_ts_loaded.pop_front());
     end
-    // nothing held
+    // nothing held: every word reads zero, the last words too
     repeat (3) @(posedge clk);
+    for (int word = 0; word <= SW_TS_LAST; word++) read_expect(record_address(0, word), 0, OKAY);
+    for (int word = 0; word <= INPUT_TS_LAST; word++) read_expect(record_address(1, word), 0, OKAY);
     read_expect(A_SW_TS, 0, OKAY);
-    read_expect(A_SW_TS + 32, 0, OKAY);
-    read_expect(A_SW_TS + 36, 0, OKAY);
-    read_expect(A_SW_TS + 40, 0, OKAY);
     read_expect(A_INPUT_TS, 0, OKAY);
-    read_expect(A_INPUT_TS + 48, 0, OKAY);
-    for (int word = 0; word < 8; word++) read_expect(A_INPUT_EPOCH + 4 * word, 0, OKAY);
   endtask
 
   task automatic phase_transmit();

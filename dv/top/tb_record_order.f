@@ -1,0 +1,13 @@
++define+PROTO_TOP=tb_record_order
++define+PROTO_CASE=5
+-f rtl/fz.f
++incdir+dv/top
+dv/top/fz_tb_util_pkg.sv
+dv/top/fz_frame_pkg.sv
+dv/top/fz_env_pkg.sv
+dv/model/fz_model_pkg.sv
+dv/top/fz_top_env_pkg.sv
+dv/top/fz_regmap_pkg.sv
+dv/top/fz_cover_pkg.sv
+dv/top/fz_partner_pkg.sv
+dv/top/tb_proto.sv
