@@ -97,15 +97,14 @@
 #define FZ_IRQ_HOLDOVER(t) (1u << (20 + (t)))
 #define FZ_IRQ_STEPPED(t) (1u << (24 + (t)))
 
-/* software transmit timestamp record, words 0 to 8, the last word pops it */
+/* software transmit timestamp record, the last word pops it */
 #define FZ_SW_TS(w) (0x0090u + 4u * (w))
-#define FZ_SW_TS_WORDS 9u
-#define FZ_SW_TS_LAST FZ_SW_TS(8)
-
-/* epoch words of the held record, read before FZ_SW_TS_LAST, since after it they show the next record */
-#define FZ_SW_TS_EPOCH_WORDS 2u
-#define FZ_SW_TS_EPOCH_HI FZ_SW_TS(9)
-#define FZ_SW_TS_EPOCH_LO FZ_SW_TS(10)
+#define FZ_SW_TS_WORDS 11u
+#define FZ_SW_TS_LAST FZ_SW_TS(10)
+#define FZ_SW_TS_EPOCH_HI FZ_SW_TS(7)
+#define FZ_SW_TS_EPOCH_LO FZ_SW_TS(8)
+#define FZ_SW_TS_COUNT_HI FZ_SW_TS(9)
+#define FZ_SW_TS_COUNT_LO FZ_SW_TS(10)
 #define FZ_SW_TS_VALID (1u << 31)
 #define FZ_SW_TS_PORT_SHIFT 28
 #define FZ_SW_TS_PORT_MASK 0x70000000u
@@ -119,17 +118,17 @@
 #define FZ_SW_TS_TC_EDIT (1u << 20)
 #define FZ_SW_TS_SEQUENCE_MASK 0x0000FFFFu
 
-/* 1PPS and event timestamp record, the last word pops it, so read the epoch words first */
-#define FZ_INPUT_TS(w) (0x00C0u + 4u * (w))
-#define FZ_INPUT_TS_WORDS 13u
-#define FZ_INPUT_TS_LAST FZ_INPUT_TS(12)
+/* 1PPS and event timestamp record, the last word pops it */
+#define FZ_INPUT_TS(w) (0x0140u + 4u * (w))
+#define FZ_INPUT_TS_WORDS 21u
+#define FZ_INPUT_TS_LAST FZ_INPUT_TS(20)
 #define FZ_INPUT_TS_VALID (1u << 31)
 #define FZ_INPUT_TS_SOURCE_MASK 0x00000003u
 #define FZ_INPUT_TS_FRAC_SEC_HI(t) FZ_INPUT_TS(1 + 3 * (t))
 #define FZ_INPUT_TS_SEC_LO(t) FZ_INPUT_TS(2 + 3 * (t))
 #define FZ_INPUT_TS_NS(t) FZ_INPUT_TS(3 + 3 * (t))
-#define FZ_INPUT_EPOCH_HI(t) (0x0140u + 8u * (t))
-#define FZ_INPUT_EPOCH_LO(t) (0x0144u + 8u * (t))
+#define FZ_INPUT_TS_EPOCH_HI(t) FZ_INPUT_TS(13 + 2 * (t))
+#define FZ_INPUT_TS_EPOCH_LO(t) FZ_INPUT_TS(14 + 2 * (t))
 
 /* time base t */
 #define FZ_TB(t) (0x0400u + 0x80u * (t))

@@ -51,7 +51,7 @@ Address map
 ==============  ==========================================  =============================
 address         block                                       size
 ==============  ==========================================  =============================
-0x0000          global registers                            0x0160
+0x0000          global registers                            0x0200
 0x0400          time base *t* at 0x0400 + 0x80 x *t*         4 x 0x80
 0x0800          port *p* at 0x0800 + 0x80 x *p*              ``NUM_PORTS`` x 0x80
 0x0C00          context (*p*, *t*) at 0x0C00 + 0x20 x       ``NUM_PORTS`` x 4 x 0x20
@@ -107,13 +107,11 @@ address      name                 access  reset        fields
 0x0084       SWQ_STATUS           RO      0            0 a word is available
 0x0090       SW_TS_0 to SW_TS_10  RO      0            software transmit timestamp record, 11 words
  to 0x00B8
-0x00C0       INPUT_TS_0 to        RO      0            1PPS and event timestamp record, 13 words
- to 0x00F0   INPUT_TS_12
 0x0100       SWTX_SEND            RW      0            9:0 length in octets, 12 buffer, 18:16 egress
                                                        port, 31 request pending (read only)
 0x0104       SWTX_STATUS          RO      0            1:0 busy bit of buffer 1 and 0
-0x0140       INPUT_EPOCH_0 to     RO      0            step epochs of the 1PPS and event timestamp
- to 0x015C   INPUT_EPOCH_7                             record, eight words
+0x0140       INPUT_TS_0 to        RO      0            1PPS and event timestamp record, 21 words
+ to 0x0190   INPUT_TS_20
 ===========  ===================  ======  ===========  ============================================
 
 BUILD reads the parameters of the instance, for example 0x00040708 for the default build with
@@ -421,14 +419,15 @@ Timestamp records
 
 Software transmit timestamps and 1PPS or event timestamps reach software through one record
 buffer each. A buffer loads the next record from its source in the cycle after it becomes empty
-and holds it until software reads the record's last word, which empties the buffer in the cycle
-in which that read executes. Words may be read in any order and any number of times before the
-last one. Word 0 bit 31 shows whether a record is held. While none is held every word reads zero,
-and a read of the last word has no effect. A record therefore leaves as a whole, and the source
+and holds it until a read of the record's last word executes, which empties the buffer in that
+cycle. The last word is the highest address of the record, and every other word of the record,
+the step epochs included, lies below it in one block. A record read in address order is therefore
+read whole before the buffer empties. Words may be read in any order and any number of times
+before the last one. Word 0 bit 31 shows whether a record is held. While none is held every word
+reads zero, and a read of the last word has no effect. A record leaves as a whole, and the source
 queues further records behind the buffer.
 
-Software transmit timestamp record (SW_TS_0 at 0x0090 to SW_TS_10 at 0x00B8, last word SW_TS_8
-at 0x00B0):
+Software transmit timestamp record (SW_TS_0 at 0x0090 to SW_TS_10 at 0x00B8, last word SW_TS_10):
 
 ====  =======  ==================================================================================
 word  address  fields
@@ -441,33 +440,28 @@ word  address  fields
 4     0x00A0   timestamp seconds 31:0
 5     0x00A4   29:0 timestamp nanoseconds
 6     0x00A8   15:0 timestamp fraction, 2^-16 ns
-7     0x00AC   ``count`` 63:32
-8     0x00B0   ``count`` 31:0, last word
-9     0x00B4   step epoch 63:32
-10    0x00B8   step epoch 31:0
+7     0x00AC   step epoch 63:32
+8     0x00B0   step epoch 31:0
+9     0x00B4   ``count`` 63:32
+10    0x00B8   ``count`` 31:0, last word
 ====  =======  ==================================================================================
 
-1PPS and event timestamp record (INPUT_TS_0 at 0x00C0 to INPUT_TS_12 at 0x00F0, last word
-INPUT_TS_12, and INPUT_EPOCH_0 to INPUT_EPOCH_7 at 0x0140 to 0x015C). The edge is timestamped in
-all four time bases, each with the step epoch that the time base had in the cycle of the timestamp
-(Pulse per second, Timestamps):
+1PPS and event timestamp record (INPUT_TS_0 at 0x0140 to INPUT_TS_20 at 0x0190, last word
+INPUT_TS_20). The edge is timestamped in all four time bases, each with the step epoch that the
+time base had in the cycle of the timestamp (Pulse per second, Timestamps):
 
-============  =========================  ===========================================================
-word          address                    fields
-============  =========================  ===========================================================
-0             0x00C0                     31 valid, 1:0 ``source``
-1 + 3 x *t*   0x00C4 + 0x0C x *t*        31:16 fraction (2^-16 ns), 15:0 seconds 47:32 of time base
-                                         *t*
-2 + 3 x *t*   0x00C8 + 0x0C x *t*        seconds 31:0
-3 + 3 x *t*   0x00CC + 0x0C x *t*        29:0 nanoseconds, word 12 is the last word
-============  =========================  ===========================================================
-
-==================  ================  ===========================================================
-register            address           fields
-==================  ================  ===========================================================
-INPUT_EPOCH_(2t)    0x0140 + 8 x *t*  31:0 step epoch 63:32 of time base *t*
-INPUT_EPOCH_(2t+1)  0x0144 + 8 x *t*  31:0 step epoch 31:0 of time base *t*
-==================  ================  ===========================================================
+=============  =========================  ===========================================================
+word           address                    fields
+=============  =========================  ===========================================================
+0              0x0140                     31 valid, 1:0 ``source``
+1 + 3 x *t*    0x0144 + 0x0C x *t*        31:16 fraction (2^-16 ns), 15:0 seconds 47:32 of time base
+                                          *t*
+2 + 3 x *t*    0x0148 + 0x0C x *t*        seconds 31:0 of time base *t*
+3 + 3 x *t*    0x014C + 0x0C x *t*        29:0 nanoseconds of time base *t*
+13 + 2 x *t*   0x0174 + 8 x *t*           step epoch 63:32 of time base *t*
+14 + 2 x *t*   0x0178 + 8 x *t*           step epoch 31:0 of time base *t*, word 20 (0x0190) is the
+                                          last word
+=============  =========================  ===========================================================
 
 Step epochs
 -----------
@@ -482,11 +476,11 @@ executes (Time bases, Command timing), so a read that executes earlier returns t
 before the command.
 
 Every record that carries a timestamp of a time base also carries the full 64-bit epoch of that
-timestamp: words 9 and 10 of the software transmit timestamp record, INPUT_EPOCH_0 to
-INPUT_EPOCH_7 of the 1PPS and event record, and metadata words 6 and 7 of the software receive
-queue's record (CPU path, Software receive queue). The two-bit epoch fields of TB_STATUS and of
-word 0 of the records are bits 1:0 of the same values. They are kept for existing software and
-tell apart only timestamps fewer than four phase changes apart.
+timestamp: words 7 and 8 of the software transmit timestamp record, words 13 to 20 of the 1PPS
+and event record, and metadata words 6 and 7 of the software receive queue's record (CPU path,
+Software receive queue). The two-bit epoch fields of TB_STATUS and of word 0 of the records are
+bits 1:0 of the same values. They are kept for existing software and tell apart only timestamps
+fewer than four phase changes apart.
 
 A timestamp of time base *t* is current when no step, set-time or slew of *t* has taken effect on
 the bus since the cycle in which it was taken. Software reads the record's epoch, then TB_EPOCH_LO
@@ -496,31 +490,29 @@ Step epoch), so a record taken before any number of phase changes, from one upwa
 epoch below the one read, however long the record waited in the store, a queue or a record
 buffer. A stale record therefore never compares equal, and a current one always does.
 
-The epoch words of a record buffer sit above its last word, and a read of the last word empties
-the buffer, after which those addresses show the next record or zero. Software must read the
-epoch words of a record before its last word. Software that reads SW_TS_0 to SW_TS_10 in
-address order gets the next record's epoch in words 9 and 10 and can take a stale record as
-current, so the register header counts the transmit record as words 0 to 8 and gives the two
-epoch words their own constant.
-
 Layout changes
 ~~~~~~~~~~~~~~
 
-The following were added to carry the full epoch. Every earlier register address and field is
-unchanged, and the last words of both record buffers are as before. The software receive queue's
-record grows by two words, which moves its frame.
+The two timestamp records differ from release 1.0 as listed below. In release 1.0 the epoch words
+lay above the last word of their record, so software that read a record in address order took the
+epoch of the next record. Every other register address and field is as in release 1.0.
 
 ==========================================  ===================================================
-change                                      earlier layout
+this layout                                 release 1.0
 ==========================================  ===================================================
-TB_EPOCH_LO and TB_EPOCH_HI at offsets      unmapped
-0x34 and 0x38 of each time base
-SW_TS_9 and SW_TS_10 at 0x00B4 and 0x00B8   unmapped
-INPUT_EPOCH_0 to INPUT_EPOCH_7 at 0x0140    unmapped
-to 0x015C
-metadata words 6 and 7 of the software      six metadata words, the frame from word 6
-receive queue's record, the frame from
-word 8
+SW_TS_7 and SW_TS_8 hold the step epoch     SW_TS_7 and SW_TS_8 hold ``count``
+SW_TS_9 and SW_TS_10 hold ``count``         SW_TS_9 and SW_TS_10 hold the step epoch
+last word of the transmit record SW_TS_10   last word SW_TS_8 at 0x00B0
+at 0x00B8
+INPUT_TS_0 to INPUT_TS_12 at 0x0140 to      INPUT_TS_0 to INPUT_TS_12 at 0x00C0 to 0x00F0
+0x0170
+step epochs of the 1PPS and event record    INPUT_EPOCH_0 to INPUT_EPOCH_7 at 0x0140 to
+in INPUT_TS_13 to INPUT_TS_20 at 0x0174     0x015C
+to 0x0190
+last word of the 1PPS and event record      last word INPUT_TS_12 at 0x00F0
+INPUT_TS_20 at 0x0190
+0x00C0 to 0x00F0 unmapped                   the 1PPS and event record
+global registers block of 0x0200 bytes      0x0160 bytes
 ==========================================  ===================================================
 
 Software transmit buffer
