@@ -8,6 +8,7 @@ module fz_pps
     input  fz_cfg_t                        i_cfg,
     input  fz_time_bus_t                   i_time_bus,
     /* verilator lint_on UNUSEDSIGNAL */
+    input  logic         [NUM_DOMAINS-1:0] i_pps_enable_nxt,
     input  logic                           i_pps,
     input  logic         [            1:0] i_event,
     output logic         [NUM_DOMAINS-1:0] o_pps,
@@ -94,11 +95,12 @@ module fz_pps
         width_load_r[tb]   <= (i_cfg.tb[tb].pps_width == '0) ? '0 : i_cfg.tb[tb].pps_width - 32'd1;
 
 
-        // the crossing only selects between values that are ready
-        if (!i_cfg.tb[tb].pps_enable) begin
+        // the enable is taken at its next value, so the output is low from the first cycle in which
+        // the register reads clear, while a crossing still needs the enable set in its own cycle
+        if (!i_pps_enable_nxt[tb]) begin
           pulse_r[tb]     <= 1'b0;
           remaining_r[tb] <= '0;
-        end else if (crossing[tb]) begin
+        end else if (crossing[tb] && i_cfg.tb[tb].pps_enable) begin
           pulse_r[tb]     <= 1'b1;
           remaining_r[tb] <= width_load_r[tb];
         end else begin
@@ -463,13 +465,12 @@ module fz_pps
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
                      o_input_ts_valid |-> o_input_ts.epoch[tb] <= i_time_bus.epoch[tb])
     else $error("fz_pps: report carries an epoch the time base has not reached");
+
+    a_enable_low :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_cfg.tb[tb].pps_enable |-> !o_pps[tb])
+    else $error("fz_pps: output high while disabled");
   end
 
-  a_enable_low :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
-      !i_cfg.tb[0].pps_enable
-  ) |-> !o_pps[0])
-  else $error("fz_pps: output high while disabled");
 `endif
 
 endmodule

@@ -31,6 +31,7 @@ module fz_regs
     output logic              [            1:0] o_axil_rresp,
     output logic                                o_irq,
     output fz_cfg_t                             o_cfg,
+    output logic              [NUM_DOMAINS-1:0] o_pps_enable_nxt,
     output fz_drain_t                           o_drain,
     output fz_tb_cmd_t                          o_sw_cmd,
     output fz_tb_shadow_t     [NUM_DOMAINS-1:0] o_shadow,
@@ -218,18 +219,19 @@ module fz_regs
       .USE_P2P  (USE_P2P),
       .USE_IPV6 (USE_IPV6)
   ) u_config (
-      .i_clk          (i_clk),
-      .i_rst_n        (i_rst_n),
-      .i_addr         (exec_addr),
-      .i_write        (write_exec),
-      .i_wdata        (w_data_r),
-      .i_wstrb        (w_strb_r),
-      .o_hit          (config_hit),
-      .o_rdata        (config_data),
-      .o_cfg          (o_cfg),
-      .o_shadow       (o_shadow),
-      .i_snapshot_dom (i_snapshot.dom),
-      .o_drain_restart(drain_restart)
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_addr          (exec_addr),
+      .i_write         (write_exec),
+      .i_wdata         (w_data_r),
+      .i_wstrb         (w_strb_r),
+      .o_hit           (config_hit),
+      .o_rdata         (config_data),
+      .o_cfg           (o_cfg),
+      .o_shadow        (o_shadow),
+      .i_snapshot_dom  (i_snapshot.dom),
+      .o_drain_restart (drain_restart),
+      .o_pps_enable_nxt(o_pps_enable_nxt)
   );
 
   assign counter_clear = write_exec && (exec_byte_addr == REG_CONTROL) && w_strb_r[0] && w_data_r[0];

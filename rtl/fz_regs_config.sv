@@ -18,7 +18,8 @@ module fz_regs_config
     output fz_cfg_t                         o_cfg,
     output fz_tb_shadow_t [NUM_DOMAINS-1:0] o_shadow,
     input  fz_time_t      [NUM_DOMAINS-1:0] i_snapshot_dom,
-    output logic          [NUM_DOMAINS-1:0] o_drain_restart
+    output logic          [NUM_DOMAINS-1:0] o_drain_restart,
+    output logic          [NUM_DOMAINS-1:0] o_pps_enable_nxt
 );
 
   function automatic fz_cfg_t config_reset();
@@ -440,6 +441,17 @@ module fz_regs_config
     end
   end
 
+  // 1pps enables as they stand after this cycle
+  always_comb begin
+    for (int tb = 0; tb < NUM_DOMAINS; tb++) begin
+      o_pps_enable_nxt[tb] = cfg_r.tb[tb].pps_enable;
+    end
+    if (i_write && tb_sel && block_offset == TB_PPS_CTRL && i_wstrb[0]) begin
+      o_pps_enable_nxt[tb_index] = i_wdata[0];
+    end
+    if (!i_rst_n) o_pps_enable_nxt = '0;
+  end
+
   assign o_cfg = cfg_r;
   assign o_shadow = shadow_r;
 
@@ -455,6 +467,14 @@ module fz_regs_config
       {i_addr, i_wstrb}
   ))
   else $error("fz_regs_config: write with unknown address or strobes");
+
+  for (genvar tb = 0; tb < NUM_DOMAINS; tb++) begin : g_check
+    a_pps_enable_next :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) cfg_r.tb[tb].pps_enable == $past(
+        o_pps_enable_nxt[tb]
+    ))
+    else $error("fz_regs_config: 1pps enable differs from its next value of the cycle before");
+  end
 `endif
 
 endmodule

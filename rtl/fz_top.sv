@@ -70,6 +70,7 @@ module fz_top
 
   // configuration and status
   fz_cfg_t                                           cfg;
+  logic              [NUM_DOMAINS-1:0]               pps_enable_nxt;
   fz_drain_t                                         drain;
   fz_tb_cmd_t                                        sw_cmd;
   fz_tb_shadow_t     [NUM_DOMAINS-1:0]               shadow;
@@ -533,6 +534,7 @@ module fz_top
       .i_clk           (i_clk),
       .i_rst_n         (i_rst_n),
       .i_cfg           (cfg),
+      .i_pps_enable_nxt(pps_enable_nxt),
       .i_time_bus      (time_bus),
       .i_pps           (i_pps),
       .i_event         (i_event),
@@ -592,6 +594,7 @@ module fz_top
       .o_axil_rresp      (o_axil_rresp),
       .o_irq             (o_irq),
       .o_cfg             (cfg),
+      .o_pps_enable_nxt  (pps_enable_nxt),
       .o_drain           (drain),
       .o_sw_cmd          (sw_cmd),
       .o_shadow          (shadow),

@@ -58,6 +58,7 @@ module tb_pps_loop;
   fz_snapshot_t snapshot;
   logic pps_pin;
   logic [NUM_DOMAINS-1:0] pps_out;
+  logic [NUM_DOMAINS-1:0] pps_enable;
   logic pps_meas_valid;
   logic pps_meas_ready;
   fz_meas_t pps_meas;
@@ -70,6 +71,9 @@ module tb_pps_loop;
   logic epoch_discard;
   logic [NUM_DOMAINS-1:0] sw_slew_done;
   logic [NUM_DOMAINS-1:0][63:0] sw_slew_amount;
+
+  // the configuration is held, so the enables' next values are their values
+  always_comb for (int t = 0; t < NUM_DOMAINS; t++) pps_enable[t] = cfg.tb[t].pps_enable;
 
   fz_phc u_phc (
       .i_clk              (clk),
@@ -91,6 +95,7 @@ module tb_pps_loop;
       .i_clk           (clk),
       .i_rst_n         (rst_n),
       .i_cfg           (cfg),
+      .i_pps_enable_nxt(pps_enable),
       .i_time_bus      (time_bus),
       .i_pps           (pps_pin),
       .i_event         (2'b00),
