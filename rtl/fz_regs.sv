@@ -67,10 +67,8 @@ module fz_regs
 
   localparam logic [1:0] RESP_OKAY = 2'b00;
   localparam logic [1:0] RESP_SLVERR = 2'b10;
-  localparam fz_reg_addr_t SW_TS_LAST = REG_SW_TS + 16'(4 * SW_TS_LAST_WORD);
-  localparam fz_reg_addr_t SW_TS_END = REG_SW_TS + 16'(4 * (SW_TS_WORDS - 1));
+  localparam fz_reg_addr_t SW_TS_LAST = REG_SW_TS + 16'(4 * (SW_TS_WORDS - 1));
   localparam fz_reg_addr_t INPUT_TS_LAST = REG_INPUT_TS + 16'(4 * (INPUT_TS_WORDS - 1));
-  localparam fz_reg_addr_t INPUT_EPOCH_END = REG_INPUT_EPOCH + 16'(4 * (INPUT_EPOCH_WORDS - 1));
   localparam int PORT_INDEX_W = (NUM_PORTS > 1) ? $clog2(NUM_PORTS) : 1;
   // a one-port build masks the one-bit index of a one-entry array to zero, to keep its reads in range
   localparam logic [PORT_INDEX_W-1:0] PORT_INDEX_MASK = (NUM_PORTS > 1) ? '1 : '0;
@@ -134,7 +132,6 @@ module fz_regs
   logic [31:0] exec_data;
   logic [SW_TS_WORDS-1:0][31:0] sw_ts_words;
   logic [INPUT_TS_WORDS-1:0][31:0] input_ts_words;
-  logic [INPUT_EPOCH_WORDS-1:0][31:0] input_epoch_words;
   logic counter_clear;
 
   // step epochs, the high word held by a read of the low word
@@ -270,10 +267,10 @@ module fz_regs
       sw_ts_words[4] = sw_ts_r.entry.ts.sec[31:0];
       sw_ts_words[5] = {2'b00, sw_ts_r.entry.ts.ns};
       sw_ts_words[6] = {16'h0, sw_ts_r.entry.ts.frac};
-      sw_ts_words[7] = sw_ts_r.entry.count[63:32];
-      sw_ts_words[8] = sw_ts_r.entry.count[31:0];
-      sw_ts_words[9] = sw_ts_r.entry.epoch[63:32];
-      sw_ts_words[10] = sw_ts_r.entry.epoch[31:0];
+      sw_ts_words[7] = sw_ts_r.entry.epoch[63:32];
+      sw_ts_words[8] = sw_ts_r.entry.epoch[31:0];
+      sw_ts_words[9] = sw_ts_r.entry.count[63:32];
+      sw_ts_words[10] = sw_ts_r.entry.count[31:0];
     end
   end
 
@@ -282,19 +279,11 @@ module fz_regs
     if (input_ts_full_r) begin
       input_ts_words[0] = {1'b1, 29'h0, input_ts_r.source};
       for (int tb = 0; tb < NUM_DOMAINS; tb++) begin
-        input_ts_words[1+3*tb] = {input_ts_r.ts[tb].frac, input_ts_r.ts[tb].sec[47:32]};
-        input_ts_words[2+3*tb] = input_ts_r.ts[tb].sec[31:0];
-        input_ts_words[3+3*tb] = {2'b00, input_ts_r.ts[tb].ns};
-      end
-    end
-  end
-
-  always_comb begin
-    input_epoch_words = '0;
-    if (input_ts_full_r) begin
-      for (int tb = 0; tb < NUM_DOMAINS; tb++) begin
-        input_epoch_words[2*tb]   = input_ts_r.epoch[tb][63:32];
-        input_epoch_words[2*tb+1] = input_ts_r.epoch[tb][31:0];
+        input_ts_words[1+3*tb]  = {input_ts_r.ts[tb].frac, input_ts_r.ts[tb].sec[47:32]};
+        input_ts_words[2+3*tb]  = input_ts_r.ts[tb].sec[31:0];
+        input_ts_words[3+3*tb]  = {2'b00, input_ts_r.ts[tb].ns};
+        input_ts_words[13+2*tb] = input_ts_r.epoch[tb][63:32];
+        input_ts_words[14+2*tb] = input_ts_r.epoch[tb][31:0];
       end
     end
   end
@@ -313,10 +302,10 @@ module fz_regs
 
   // record words padded to a power of two for the read mux
   logic [15:0][31:0] sw_ts_padded;
-  logic [15:0][31:0] input_ts_padded;
+  logic [31:0][31:0] input_ts_padded;
 
   assign sw_ts_padded = 512'(sw_ts_words);
-  assign input_ts_padded = 512'(input_ts_words);
+  assign input_ts_padded = 1024'(input_ts_words);
 
   // port of a peer status read, only used below NUM_PORTS
   logic [PORT_INDEX_W-1:0] peer_port;
@@ -369,17 +358,13 @@ module fz_regs
       REG_SWTX_STATUS: local_data = {30'h0, i_swtx_busy};
       default: begin
         local_hit = 1'b0;
-        if (exec_byte_addr >= REG_SW_TS && exec_byte_addr <= SW_TS_END) begin
+        if (exec_byte_addr >= REG_SW_TS && exec_byte_addr <= SW_TS_LAST) begin
           local_hit  = 1'b1;
           local_data = sw_ts_padded[exec_addr[5:2]-REG_SW_TS[5:2]];
         end
         if (exec_byte_addr >= REG_INPUT_TS && exec_byte_addr <= INPUT_TS_LAST) begin
           local_hit  = 1'b1;
-          local_data = input_ts_padded[exec_addr[5:2]];
-        end
-        if (exec_byte_addr >= REG_INPUT_EPOCH && exec_byte_addr <= INPUT_EPOCH_END) begin
-          local_hit  = 1'b1;
-          local_data = input_epoch_words[exec_addr[4:2]];
+          local_data = input_ts_padded[5'(exec_addr[7:2]-REG_INPUT_TS[7:2])];
         end
         if (exec_addr[15:9] == TB_BASE[15:9]) begin
           if ({exec_addr[6:2], 2'b00} == TB_EPOCH_LO) begin
@@ -616,7 +601,7 @@ module fz_regs
 
   a_sw_ts_epoch_bits :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    sw_ts_full_r |-> sw_ts_words[0][22:21] == sw_ts_words[10][1:0])
+    sw_ts_full_r |-> sw_ts_words[0][22:21] == sw_ts_words[8][1:0])
   else $error("fz_regs: two-bit epoch of the transmit record differs from its full epoch");
 
   // requests taken and not yet answered, and how long a whole one waits

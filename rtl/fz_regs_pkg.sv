@@ -31,13 +31,10 @@ package fz_regs_pkg;
   localparam fz_reg_addr_t REG_SWQ_STATUS = 16'h0084;
   localparam fz_reg_addr_t REG_SW_TS = 16'h0090;
   localparam int SW_TS_WORDS = 11;
-  localparam int SW_TS_LAST_WORD = 8;
-  localparam fz_reg_addr_t REG_INPUT_TS = 16'h00C0;
-  localparam int INPUT_TS_WORDS = 13;
   localparam fz_reg_addr_t REG_SWTX_SEND = 16'h0100;
   localparam fz_reg_addr_t REG_SWTX_STATUS = 16'h0104;
-  localparam fz_reg_addr_t REG_INPUT_EPOCH = 16'h0140;
-  localparam int INPUT_EPOCH_WORDS = 8;
+  localparam fz_reg_addr_t REG_INPUT_TS = 16'h0140;
+  localparam int INPUT_TS_WORDS = 21;
 
   // blocks
   localparam fz_reg_addr_t TB_BASE = 16'h0400;
