@@ -841,7 +841,7 @@ Test plan
      - Exchange protocol chapter (Delay_Resp, Exchange), Time bases chapter (Step epoch), CPU path chapter (Arbitration and output)
      - response for another requester, epoch mismatch, wrap of the requester's sequenceId, a response right behind a software frame and behind an event message
    * - ``tb_cov_irq``
-     - a software transmit timestamp record and an input record of each event input. SW_TS and INPUT_TS must stay set after a write of one while the record is held, and clear on a write of one once its last word has been read, and each record must carry its sequenceId, port or source. A reset is then asserted while an AXI4-Lite access is outstanding, and ID must read 0x465A0100 after it
+     - a software transmit timestamp record and an input record of each event input. SW_TS and INPUT_TS must stay set after a write of one while the record is held and every word below the last has been read, and clear on a write of one once its last word has been read, and each record must carry its sequenceId, port or source. A reset is then asserted while an AXI4-Lite access is outstanding, and ID must read 0x465A0100 after it
      - Registers chapter (Interrupts, Timestamp records), Pulse per second chapter (Reports), Clock and reset section of the interface
      - level interrupts cleared, both event inputs, reset with an access outstanding
    * - ``tb_cov_servo_tb1`` to ``tb_cov_servo_tb3``
@@ -944,7 +944,7 @@ The normative rules of the Registers, Time bases, Servo and Pulse per second cha
      - the benches of ``cg_irq`` (Cover points), ``tb_cov_irq``, ``tb_swq``. NOTE_OVERFLOW is never raised (below)
    * - software receive queue window, timestamp record buffers, record epoch words
      - Registers (Software receive queue, Timestamp records, Step epochs)
-     - ``tb_swq``, ``tb_cov_irq``, ``tb_collide``, ``tb_epoch_bits``, ``tb_pps_edges_2`` and ``tb_pps_edges_3``, ``tb_regs``
+     - ``tb_swq``, ``tb_cov_irq``, ``tb_collide``, ``tb_epoch_bits``, ``tb_record_order``, ``tb_pps_edges_2`` and ``tb_pps_edges_3``, ``tb_regs``
    * - TB_EPOCH_LO as the bus shows it, TB_EPOCH_HI held by the last read of TB_EPOCH_LO and zero before the first
      - Registers (Step epochs)
      - ``tb_collide`` (reads around a step), ``tb_regs``, ``tb_spec_rules`` (zero after reset)
@@ -1514,7 +1514,7 @@ Eleven top-level tests check corner cases of the requirements. Six share one tes
      - Aging off, every port's bank filled with 64 ingress timestamps that no consumer takes, then two-step master contexts on all eight ports started together. The first Sync of each port must be refused and counted once in TS_OVERFLOW, must get no Follow_Up, and its credit must return by timeout (FOLLOW_UP_TIMEOUT reads 8), and the TS_OVERFLOW interrupt must be raised, masked and cleared. The fill is then aged out (TS_AGED reads 64 on each port), and the next two rounds of Syncs must each have their Follow_Up equal to the frame built from the model's egress time. No Follow_Up may appear that does not match its Sync.
      - Timestamp store (Insert), Exchange protocol (Follow_Up path)
    * - ``tb_corner_pps``
-     - The 1PPS input with a filter of 4 cycles and a window that accepts edges 100 µs to about 2 s apart, one time base set to another time. A clean edge, an edge after a 3-cycle glitch that ends 3 cycles before it, an edge that drops out for two cycles after two high ones, a 10-cycle glitch 16 µs after that edge, a 3-cycle glitch later, and a clean edge. Each accepted edge must give one record equal to the four time bases in the bus cycle in which the synchronized level first showed (two cycles after the pin, after the dropout for the third edge), less the input delay. The glitches must give no record, and the long one must be counted once in PPS_REJECTED. The INPUT_TS and PPS_REJECTED interrupts are raised, masked and cleared.
+     - The 1PPS input with a filter of 4 cycles and a window that accepts edges 100 µs to about 2 s apart, one time base set to another time. A clean edge, an edge after a 3-cycle glitch that ends 3 cycles before it, an edge that drops out for two cycles after two high ones, a 10-cycle glitch 16 µs after that edge, a 3-cycle glitch later, and a clean edge. Each accepted edge must give one record equal to the four time bases in the bus cycle in which the synchronized level first showed (two cycles after the pin, after the dropout for the third edge), less the input delay, with epoch 1 for the time base that was set and 0 for the others. The whole record is read in address order. The glitches must give no record, and the long one must be counted once in PPS_REJECTED. The INPUT_TS and PPS_REJECTED interrupts are raised, masked and cleared.
      - Pulse per second (Inputs, Expected-second window), Registers (Timestamp records)
    * - ``tb_corner_epoch4``, ``tb_corner_epoch5``
      - A slave context runs four exchanges with a two-step master and four with a one-step master, the Sync of each exchange ahead of its Delay_Req. Between the second Sync's t2 and the second Delay_Req's t3 software steps the time base four times (or five) by +20 µs. No measurement at the servo input may pair timestamps across the steps (path delay more than 5 µs from the 1 µs link), and the measurements and EPOCH_DISCARD must equal the model, which tells the two sides of a burst apart whatever the number of steps. The expected epoch of each measurement is the number of steps before it.
@@ -1646,6 +1646,9 @@ Four top-level tests share ``dv/top/tb_proto.sv``, which takes its case from ``P
    * - ``tb_epoch_bits``
      - Ten stages on time base 0. In each one a Sync enters port 2 (software timestamps on, no slave context) and reaches software with its receive timestamp, and a Delay_Req from the switch leaves port 3 (software timestamps on) and gives a software transmit timestamp record. Then software writes one command: a step of zero with either sign, a slew, a rate word, or a step whose nanoseconds are 10^9, in an order that makes eight phase changes. TB_STATUS must show the low two bits of the model's epoch after every stage, and each record must equal the model, with the entry's epoch equal to the number of phase changes before it. Software then takes a record's age as TB_STATUS bits less record bits modulo 4. That must be right for every record fewer than four phase changes old, and exactly the records four or eight phase changes old must look current.
      - Time bases (Step epoch), Registers (TB_STATUS, Timestamp records), CPU path (Software receive queue)
+   * - ``tb_record_order``
+     - Two records wait in each record buffer. Before each record every time base takes t + 1 phase changes (t + 2 for the second record), so the two records differ in every epoch and none is zero. Each record is a Delay_Req leaving port 3 (software timestamps on), of time base 0 and then 1, and an edge of the 1PPS input and then of event 0. With the first records held, 0x00C0 to 0x00F0 must answer SLVERR, reads zero, and leave the records held. Software then reads each buffer in address order in one run of reads: the first record, word 0, the second record, word 0, and every word once more. Each record must equal the transmit model or the 1PPS model (the time bus two cycles after the pin) with its own epochs, word 0 after the last word must show the second record and then zero, and every word must read zero once both have left. SW_TS_OVERFLOW, PPS_REJECTED and EVENT_REJECTED must read zero.
+     - Registers (Timestamp records, Step epochs, Bus interface)
 
 ``fz_gen_order_model`` applies every arbitration rule of the CPU path chapter, the 64-frame rule for a waiting software request included. In the simulator (``make test TESTS="tb_gen_order tb_gen_order_wait" SIMS=simulator``) ``tb_gen_order`` passed with 49 checks and ``tb_gen_order_wait`` with 16. There the second software frame left 65th after the hold, behind the first one and 64 frames of the second and third classes, with its first beat 585 cycles after the release.
 
@@ -1805,9 +1808,9 @@ Pulse per second
    * - ``tb_pps_edges_1``
      - All four outputs enabled, with compensations of 0, 1,000 ns, 999,999,999 ns and the 30-bit maximum (taken as 999,999,999), and widths of 1,000, 1, 0 (taken as 1) and 50,000 cycles. Set-time places every time base 30 µs before its threshold, then 20 µs before it followed by a step of 40 µs across it, then just past it followed by a step of 2 µs back across it (within one second for time base 1, into the previous second for the others), and finally with fast rate words 10 µs before it. Every cycle of every output must equal the waveform that the chapter's crossing rule gives from the time bus values, each crossing starting W cycles of high level in the next cycle (a forward jump of two seconds or more a cycle later) and a crossing during a pulse restarting it. The step back must start no pulse on any time base.
    * - ``tb_pps_edges_2``
-     - The 1PPS input every 20,000 cycles with jitter, a missing pulse, a 3-cycle and a 2-cycle glitch ahead of the edge (inside the filter's 4 cycles), an 8-cycle glitch 30 cycles ahead that is taken as the edge so the true edge falls outside the window, a 2-cycle low glitch inside a pulse, and a second pulse half a period after an edge. The window is 999,950,000 ns wide, so edges closer than 50 µs to the last accepted one are rejected. Event 0 and event 1 pulse between, event 1 with a 2-cycle glitch ahead and a pulse of exactly the filter's width, and once all three inputs rise in the same cycle. Software reads every record from INPUT_TS, and each must come from the source and carry the four timestamps that the model gives from the time bus two cycles after the pin changed, less 4.8 ns and the input delay, in order and lowest source first for the common edge. PPS_REJECTED must read the model's count of window rejects and EVENT_REJECTED zero. Time base 2 takes its time from the input with its servo enabled (window 4), and every 1PPS measurement the servo takes (``i_pps_meas`` of ``u_servo``) must equal the model's.
+     - The 1PPS input every 20,000 cycles with jitter, a missing pulse, a 3-cycle and a 2-cycle glitch ahead of the edge (inside the filter's 4 cycles), an 8-cycle glitch 30 cycles ahead that is taken as the edge so the true edge falls outside the window, a 2-cycle low glitch inside a pulse, and a second pulse half a period after an edge. The window is 999,950,000 ns wide, so edges closer than 50 µs to the last accepted one are rejected. Event 0 and event 1 pulse between, event 1 with a 2-cycle glitch ahead and a pulse of exactly the filter's width, and once all three inputs rise in the same cycle. Software reads every record from INPUT_TS in address order, and each must come from the source and carry the four timestamps that the model gives from the time bus two cycles after the pin changed, less 4.8 ns and the input delay, with the epochs that the bus showed in that cycle, in order and lowest source first for the common edge. PPS_REJECTED must read the model's count of window rejects and EVENT_REJECTED zero. Time base 2 takes its time from the input with its servo enabled (window 4), and every 1PPS measurement the servo takes (``i_pps_meas`` of ``u_servo``) must equal the model's.
    * - ``tb_pps_edges_3``
-     - Event inputs only, and software reads no record while they pulse: event 0 six times 1,000 cycles apart, event 1 three times between them, and both once in the same cycle. The register buffer takes the first report and each input's report register holds the next of its own, so the model rejects the later edges, and the edges of one cycle count one rejection (7 in all). The EVENT_REJECTED interrupt (bit 10) must be set, leave ``o_irq`` low while masked, drive it once enabled and clear on a write of one. Software then reads the three records, which must come from the model's sources in order (the buffer first, then the report registers, lowest source first) with the model's four timestamps. EVENT_REJECTED must read the model's count and PPS_REJECTED zero.
+     - Event inputs only, and software reads no record while they pulse: event 0 six times 1,000 cycles apart, event 1 three times between them, and both once in the same cycle. The register buffer takes the first report and each input's report register holds the next of its own, so the model rejects the later edges, and the edges of one cycle count one rejection (7 in all). The EVENT_REJECTED interrupt (bit 10) must be set, leave ``o_irq`` low while masked, drive it once enabled and clear on a write of one. Software then reads the three records, which must come from the model's sources in order (the buffer first, then the report registers, lowest source first) with the model's four timestamps and the bus's epochs. EVENT_REJECTED must read the model's count and PPS_REJECTED zero.
    * - ``tb_pps_edges_4``
      - Time base 2 follows the 1PPS input (16 edges 20,000 cycles apart, window 0) with its servo enabled, while software writes rate commands for time base 2 back to back in the first half of every period. The servo's commands are seen at the time unit's boundary (``i_servo_cmd``, ``o_servo_cmd_done`` and ``o_servo_cmd_dropped`` of ``u_phc``). A TB_COMMAND write executes in the cycle before its write response rises, and a servo command presented in that cycle must be answered by a drop in the next cycle, every other one by a done. At least one must meet a software command. SERVO_CMD_DROPPED must read the model's count, and the interrupts SERVO_CMD_DROPPED (bit 6) and STEPPED of time base 2 (bit 26, from a servo step that was taken) are raised, masked and cleared as in ``tb_pps_edges_3``.
 
