@@ -426,7 +426,7 @@ Test plan
    "``tb_cov_roles``", "every port a master of one time base (one-step on even ports and two-step on odd ones, changed over halfway), a slave of a second, and a transit port of an end-to-end and a peer-to-peer transparent time base, with port templates in every encapsulation and tag depth. Every one-step Sync must carry its egress time and every Follow_Up the egress time of its Sync, every port must send at least three one-step Syncs, Follow_Ups and Delay_Reqs, and each transit frame must leave the seven other ports with the transparent-clock invariant. Own one-step Syncs from the switch side over UDP/IPv4 (non-zero checksum) and over UDP/IPv6 without compensation octets must be counted by TX_NO_TRAILER as the model gives", "Transmit shim chapter (Edits), CPU path chapter (Message contents), Follow_Up and transparent-clock invariants", "every time base role on every port, every checksum case of the transmit shim"
    "``tb_cov_store``", "one bank filled with 70 Delay_Req timestamps that no consumer takes: STORE_OCCUPANCY must read 64, TS_OVERFLOW 6 and TS_DUPLICATE 0, and the TS_OVERFLOW interrupt must be raised and cleared by a write of one. Disabling the port must empty the bank without an aging count. On another port a slave's own Delay_Req leaves one cycle after a partner's Delay_Req arrives, with the offset swept by one cycle either way, so that the RX and the TX insert of one bank fall in the same cycle (checked on the monitors' terminate cycles), and the bank must keep every partner entry with no insert refused", "Timestamp store chapter (Insert, Port disable, Occupancy), Registers chapter (Interrupts)", "full bank, overflow, flush, RX and TX insert in one cycle"
    "``tb_cov_exchange``", "a slave context gets a Delay_Resp from its parent for another requester, then two exchanges, the first with a software step between the Sync and the Delay_Req. IDENTITY_DISCARD and EPOCH_DISCARD must each gain exactly one. A master context answers a requester whose sequenceId wraps from 0xFFFF to 0, and both Delay_Resps must carry the request's sequenceId and requestingPortIdentity. Six software frames of 512 octets are then sent 10 to 60 cycles after a Delay_Req each, and every one must appear on the generated stream as written, beside the six Delay_Resps. Last, the generated stream is held while a master context launches a Sync and a Delay_Req arrives, and on release the Delay_Resp must leave in the cycle after the Sync's last beat", "Exchange protocol chapter (Delay_Resp, Exchange), Time bases chapter (Step epoch), CPU path chapter (Arbitration and output)", "response for another requester, epoch mismatch, wrap of the requester's sequenceId, a response right behind a software frame and behind an event message"
-   "``tb_cov_irq``", "a software transmit timestamp record and an input record of each event input. SW_TS and INPUT_TS must stay set after a write of one while the record is held, and clear on a write of one once its last word has been read, and each record must carry its sequenceId, port or source. A reset is then asserted while an AXI4-Lite access is outstanding, and ID must read 0x465A0100 after it", "Registers chapter (Interrupts, Timestamp records), Pulse per second chapter (Reports), Clock and reset section of the interface", "level interrupts cleared, both event inputs, reset with an access outstanding"
+   "``tb_cov_irq``", "a software transmit timestamp record and an input record of each event input. SW_TS and INPUT_TS must stay set after a write of one while the record is held and every word below the last has been read, and clear on a write of one once its last word has been read, and each record must carry its sequenceId, port or source. A reset is then asserted while an AXI4-Lite access is outstanding, and ID must read 0x465A0100 after it", "Registers chapter (Interrupts, Timestamp records), Pulse per second chapter (Reports), Clock and reset section of the interface", "level interrupts cleared, both event inputs, reset with an access outstanding"
    "``tb_cov_servo_tb1`` to ``tb_cov_servo_tb3``", "``tb_servo_modes_1`` (holdover and its end) on time bases 1, 2 and 3, with all of its checks", "as ``tb_servo_modes_1``", "every servo decision on time bases 1 to 3"
    "``tb_collide``", "requests that meet on one register or resource, each placed by cycle with accesses driven straight onto the AXI4-Lite pins. A read of DROP_NONE and a write of CONTROL bit 0 executed two cycles before to two after the counter's pulse (four cycles after a good frame's terminate), a read and a write of CLOCK_ID_LO offered up to two cycles apart, and a write of one to DRAIN_DONE executed three cycles before to two after its condition in cycle ``RESET_DRAIN_CYCLES``. After further resets ``o_irq`` must first be high in cycle ``RESET_DRAIN_CYCLES`` + 2, DRAIN_STATUS bit 0 must read one in cycle ``RESET_DRAIN_CYCLES`` − 1 and zero in the next, and DRAIN_DONE zero in cycle ``RESET_DRAIN_CYCLES`` and one in the next. A CTX_ROLE write restarts a drain window two cycles before to two after its last cycle with DRAIN_STATUS read in the last cycle of the new window and the one after. One TB_COMMAND write carries a snapshot, a set-time and a step of time base 0 and a step of time base 1, and TB_EPOCH_LO is read two cycles before to two after a step reaches the bus. SWQ_DATA is read back to back at three phases while records arrive. Every outcome is the Registers or Time bases chapter's, and the set-time, step and snapshot values come from the time unit's arithmetic and the time bus. Every software frame and record must arrive whole and in order.
 
@@ -468,7 +468,7 @@ The normative rules of the Registers, Time bases, Servo and Pulse per second cha
    "STORE_OCCUPANCY in the cycle of the read", "Registers (Store status)", "``tb_collide``, ``tb_master``, ``tb_cov_store``"
    "an interrupt bit set in the cycle after its condition, ``o_irq`` in the cycle after, a clear meeting a set, IRQ_PENDING", "Registers (Interrupts, Concurrent requests)", "``tb_collide`` (DRAIN_DONE), ``tb_swq``, ``tb_regs``"
    "each interrupt bit raised, masked and cleared, level bits held while their level holds", "Registers (Interrupts)", "the benches of ``cg_irq`` (Cover points), ``tb_cov_irq``, ``tb_swq``. NOTE_OVERFLOW is never raised (below)"
-   "software receive queue window, timestamp record buffers, record epoch words", "Registers (Software receive queue, Timestamp records, Step epochs)", "``tb_swq``, ``tb_cov_irq``, ``tb_collide``, ``tb_epoch_bits``, ``tb_pps_edges_2`` and ``tb_pps_edges_3``, ``tb_regs``"
+   "software receive queue window, timestamp record buffers, record epoch words", "Registers (Software receive queue, Timestamp records, Step epochs)", "``tb_swq``, ``tb_cov_irq``, ``tb_collide``, ``tb_epoch_bits``, ``tb_record_order``, ``tb_pps_edges_2`` and ``tb_pps_edges_3``, ``tb_regs``"
    "TB_EPOCH_LO as the bus shows it, TB_EPOCH_HI held by the last read of TB_EPOCH_LO and zero before the first", "Registers (Step epochs)", "``tb_collide`` (reads around a step), ``tb_regs``, ``tb_spec_rules`` (zero after reset)"
    "transmit buffer writes, a request held until taken, bit 31, SLVERR while held, reads of the window zero", "Registers (Software transmit buffer)", "``tb_swtx``, ``tb_collide``, ``tb_collide_buffer``, ``tb_regs``, ``tb_spec_rules`` (read after a write)"
    "free-running time and count by the formula, nanoseconds below 10^9, domain times equal to F until the first command and growing in every cycle that is not a step cycle", "Time bases (Free-running counter and count, Domain time bases)", "``fz_time_checker`` in every top-level bench, ``tb_phc``"
@@ -734,7 +734,7 @@ Eleven top-level tests check corner cases of the requirements. Six share one tes
    "``tb_corner_negative_tlv``", "The same test (macro ``NEGATIVE_TLV``, bucket off on the port) with a 10-octet organization extension TLV after the body of every Sync, Follow_Up and Delay_Resp of the master. The measurements and servo commands must still equal the models, so the slave context used every message, and after the run every message of the master must be read from the software queue byte for byte as a copy: record word 0 bit 19 set, and for a Sync the entry that the model's receive timestamp gives (60 copies with seed 1).", "CPU path (Classification, Software receive queue), Exchange protocol (Measurements)"
    "``tb_corner_negative_tb1`` to ``tb_corner_negative_tb3``", "The same test on time base 1, 2 or 3 (macro ``SERVO_TB``, module name from ``NEGATIVE_TOP``), so the LOCKED, LOCK_LOST and HOLDOVER interrupts are raised, masked and cleared for every time base.", "Registers (Interrupts), Servo (Gate, PI filter)"
    "``tb_corner_overflow``", "Aging off, every port's bank filled with 64 ingress timestamps that no consumer takes, then two-step master contexts on all eight ports started together. The first Sync of each port must be refused and counted once in TS_OVERFLOW, must get no Follow_Up, and its credit must return by timeout (FOLLOW_UP_TIMEOUT reads 8), and the TS_OVERFLOW interrupt must be raised, masked and cleared. The fill is then aged out (TS_AGED reads 64 on each port), and the next two rounds of Syncs must each have their Follow_Up equal to the frame built from the model's egress time. No Follow_Up may appear that does not match its Sync.", "Timestamp store (Insert), Exchange protocol (Follow_Up path)"
-   "``tb_corner_pps``", "The 1PPS input with a filter of 4 cycles and a window that accepts edges 100 µs to about 2 s apart, one time base set to another time. A clean edge, an edge after a 3-cycle glitch that ends 3 cycles before it, an edge that drops out for two cycles after two high ones, a 10-cycle glitch 16 µs after that edge, a 3-cycle glitch later, and a clean edge. Each accepted edge must give one record equal to the four time bases in the bus cycle in which the synchronized level first showed (two cycles after the pin, after the dropout for the third edge), less the input delay. The glitches must give no record, and the long one must be counted once in PPS_REJECTED. The INPUT_TS and PPS_REJECTED interrupts are raised, masked and cleared.", "Pulse per second (Inputs, Expected-second window), Registers (Timestamp records)"
+   "``tb_corner_pps``", "The 1PPS input with a filter of 4 cycles and a window that accepts edges 100 µs to about 2 s apart, one time base set to another time. A clean edge, an edge after a 3-cycle glitch that ends 3 cycles before it, an edge that drops out for two cycles after two high ones, a 10-cycle glitch 16 µs after that edge, a 3-cycle glitch later, and a clean edge. Each accepted edge must give one record equal to the four time bases in the bus cycle in which the synchronized level first showed (two cycles after the pin, after the dropout for the third edge), less the input delay, with epoch 1 for the time base that was set and 0 for the others. The whole record is read in address order. The glitches must give no record, and the long one must be counted once in PPS_REJECTED. The INPUT_TS and PPS_REJECTED interrupts are raised, masked and cleared.", "Pulse per second (Inputs, Expected-second window), Registers (Timestamp records)"
    "``tb_corner_epoch4``, ``tb_corner_epoch5``", "A slave context runs four exchanges with a two-step master and four with a one-step master, the Sync of each exchange ahead of its Delay_Req. Between the second Sync's t2 and the second Delay_Req's t3 software steps the time base four times (or five) by +20 µs. No measurement at the servo input may pair timestamps across the steps (path delay more than 5 µs from the 1 µs link), and the measurements and EPOCH_DISCARD must equal the model, which tells the two sides of a burst apart whatever the number of steps. The expected epoch of each measurement is the number of steps before it.", "Time bases (Step epoch), Exchange protocol (Measurements)"
 
 The sequenceId wrap is covered in part by ``tb_wrap``: a two-step master from 65532 with a held Follow_Up released after the next Sync (before the wrap), a held Follow_Up released after a Follow_Up from another clock at sequenceId 0, a one-step Sync and its duplicate after the wrap, and the pending-age clear. ``tb_corner_wrap`` adds a Follow_Up lost at the wrap with the previous Follow_Up arriving after Sync 0, and a one-step master across the wrap with a lost Sync and late copies of the previous Sync. ``tb_e2e`` already includes exchanges with a negative path delay, without the servo.
@@ -831,6 +831,7 @@ Four top-level tests share ``dv/top/tb_proto.sv``, which takes its case from ``P
    "``tb_gen_order_wait``", "A software request behind a generator that never stands idle. Every context of every port is a one-step master with a Sync interval of 256 cycles, and a partner's Delay_Reqs arrive on every port (30 each, 40 cycles apart), so the second and third classes are always offered. With the stream held and nothing else offered, a first software request is taken at once, and a second one then waits behind it. The load starts while the stream is still held, and the stream is released 2,000 cycles later. The model replays the frames that left in their order, each offered just before its take, with the second request waiting from the start. The second software frame must leave where the model places it, after exactly 64 frames of other classes, and the stream must run back to back from the release to the frame before it, so that the generator always held a frame taken and unsent and only the 64-frame rule can have sent the request.", "CPU path (Arbitration and output)"
    "``tb_overflow_same_cycle``", "The exchange chapter (Schedule) keeps launches of different contexts at least 8 cycles apart, and the generator sends one frame at a time, so eight Syncs never leave the block in one cycle. The switch can still send them into their ports in one cycle, and this test does so. Eight two-step masters of time base 0 with one phase launch a Sync each in four rounds 30,000 cycles apart, and the switch holds the eight Syncs of a round until the last has left the stream and sends them all in one cycle, at most 385 cycles after the first left (checked on every port's transmit input). Before round 0 every bank is filled with 64 ingress timestamps of another time base, before round 2 the banks of the even ports, and each fill is aged out after its round. Each refused insert must count once in its port's TS_OVERFLOW, FOLLOW_UP_TIMEOUT must gain one per refused Sync, the TS_OVERFLOW interrupt is raised, masked and cleared, TS_AGED must count every fill, and every Sync into a free bank must have a Follow_Up equal to the frame built from the model's egress time, with none for a refused Sync. Eight Syncs in every round show that the credits came back.", "Timestamp store (Insert), Exchange protocol (Schedule, Follow_Up path)"
    "``tb_epoch_bits``", "Ten stages on time base 0. In each one a Sync enters port 2 (software timestamps on, no slave context) and reaches software with its receive timestamp, and a Delay_Req from the switch leaves port 3 (software timestamps on) and gives a software transmit timestamp record. Then software writes one command: a step of zero with either sign, a slew, a rate word, or a step whose nanoseconds are 10^9, in an order that makes eight phase changes. TB_STATUS must show the low two bits of the model's epoch after every stage, and each record must equal the model, with the entry's epoch equal to the number of phase changes before it. Software then takes a record's age as TB_STATUS bits less record bits modulo 4. That must be right for every record fewer than four phase changes old, and exactly the records four or eight phase changes old must look current.", "Time bases (Step epoch), Registers (TB_STATUS, Timestamp records), CPU path (Software receive queue)"
+   "``tb_record_order``", "Two records wait in each record buffer. Before each record every time base takes t + 1 phase changes (t + 2 for the second record), so the two records differ in every epoch and none is zero. Each record is a Delay_Req leaving port 3 (software timestamps on), of time base 0 and then 1, and an edge of the 1PPS input and then of event 0. With the first records held, 0x00C0 to 0x00F0 must answer SLVERR, read zero and leave the records held. Software then reads each buffer in address order in one run of reads: the first record, word 0, the second record, word 0, and every word once more. Each record must equal the transmit model or the 1PPS model (the time bus two cycles after the pin) with its own epochs, word 0 after the last word must show the second record and then zero, and every word must read zero once both have left. SW_TS_OVERFLOW, PPS_REJECTED and EVENT_REJECTED must read zero.", "Registers (Timestamp records, Step epochs, Bus interface)"
 
 ``fz_gen_order_model`` applies every arbitration rule of the CPU path chapter, the 64-frame rule for a waiting software request included. In the simulator (``make test TESTS="tb_gen_order tb_gen_order_wait" SIMS=simulator``) ``tb_gen_order`` passes with 49 checks and ``tb_gen_order_wait`` with 16. There the second software frame leaves 65th after the hold, behind the first one and 64 frames of the second and third classes, with its first beat 585 cycles after the release.
 
@@ -939,8 +940,8 @@ Pulse per second
 
    "test", "stimulus and checks"
    "``tb_pps_edges_1``", "All four outputs enabled, with compensations of 0, 1,000 ns, 999,999,999 ns and the 30-bit maximum (taken as 999,999,999), and widths of 1,000, 1, 0 (taken as 1) and 50,000 cycles. Set-time places every time base 30 µs before its threshold, then 20 µs before it followed by a step of 40 µs across it, then just past it followed by a step of 2 µs back across it (within one second for time base 1, into the previous second for the others), and finally with fast rate words 10 µs before it. Every cycle of every output must equal the waveform that the chapter's crossing rule gives from the time bus values, each crossing starting W cycles of high level in the next cycle (a forward jump of two seconds or more a cycle later) and a crossing during a pulse restarting it. The step back must start no pulse on any time base."
-   "``tb_pps_edges_2``", "The 1PPS input every 20,000 cycles with jitter, a missing pulse, a 3-cycle and a 2-cycle glitch ahead of the edge (inside the filter's 4 cycles), an 8-cycle glitch 30 cycles ahead that is taken as the edge so the true edge falls outside the window, a 2-cycle low glitch inside a pulse, and a second pulse half a period after an edge. The window is 999,950,000 ns wide, so edges closer than 50 µs to the last accepted one are rejected. Event 0 and event 1 pulse between, event 1 with a 2-cycle glitch ahead and a pulse of exactly the filter's width, and once all three inputs rise in the same cycle. Software reads every record from INPUT_TS, and each must come from the source and carry the four timestamps that the model gives from the time bus two cycles after the pin changed, less 4.8 ns and the input delay, in order and lowest source first for the common edge. PPS_REJECTED must read the model's count of window rejects and EVENT_REJECTED zero. Time base 2 takes its time from the input with its servo enabled (window 4), and every 1PPS measurement the servo takes (``i_pps_meas`` of ``u_servo``) must equal the model's."
-   "``tb_pps_edges_3``", "Event inputs only, and software reads no record while they pulse: event 0 six times 1,000 cycles apart, event 1 three times between them, and both once in the same cycle. The register buffer takes the first report and each input's report register holds the next of its own, so the model rejects the later edges, and the edges of one cycle count one rejection (7 in all). The EVENT_REJECTED interrupt (bit 10) must be set, leave ``o_irq`` low while masked, drive it once enabled and clear on a write of one. Software then reads the three records, which must come from the model's sources in order (the buffer first, then the report registers, lowest source first) with the model's four timestamps. EVENT_REJECTED must read the model's count and PPS_REJECTED zero."
+   "``tb_pps_edges_2``", "The 1PPS input every 20,000 cycles with jitter, a missing pulse, a 3-cycle and a 2-cycle glitch ahead of the edge (inside the filter's 4 cycles), an 8-cycle glitch 30 cycles ahead that is taken as the edge so the true edge falls outside the window, a 2-cycle low glitch inside a pulse, and a second pulse half a period after an edge. The window is 999,950,000 ns wide, so edges closer than 50 µs to the last accepted one are rejected. Event 0 and event 1 pulse between, event 1 with a 2-cycle glitch ahead and a pulse of exactly the filter's width, and once all three inputs rise in the same cycle. Software reads every record from INPUT_TS in address order, and each must come from the source and carry the four timestamps that the model gives from the time bus two cycles after the pin changed, less 4.8 ns and the input delay, with the epochs that the bus showed in that cycle, in order and lowest source first for the common edge. PPS_REJECTED must read the model's count of window rejects and EVENT_REJECTED zero. Time base 2 takes its time from the input with its servo enabled (window 4), and every 1PPS measurement the servo takes (``i_pps_meas`` of ``u_servo``) must equal the model's."
+   "``tb_pps_edges_3``", "Event inputs only, and software reads no record while they pulse: event 0 six times 1,000 cycles apart, event 1 three times between them, and both once in the same cycle. The register buffer takes the first report and each input's report register holds the next of its own, so the model rejects the later edges, and the edges of one cycle count one rejection (7 in all). The EVENT_REJECTED interrupt (bit 10) must be set, leave ``o_irq`` low while masked, drive it once enabled and clear on a write of one. Software then reads the three records, which must come from the model's sources in order (the buffer first, then the report registers, lowest source first) with the model's four timestamps and the bus's epochs. EVENT_REJECTED must read the model's count and PPS_REJECTED zero."
    "``tb_pps_edges_4``", "Time base 2 follows the 1PPS input (16 edges 20,000 cycles apart, window 0) with its servo enabled, while software writes rate commands for time base 2 back to back in the first half of every period. The servo's commands are seen at the time unit's boundary (``i_servo_cmd``, ``o_servo_cmd_done`` and ``o_servo_cmd_dropped`` of ``u_phc``). A TB_COMMAND write executes in the cycle before its write response rises, and a servo command presented in that cycle must be answered by a drop in the next cycle, every other one by a done. At least one must meet a software command. SERVO_CMD_DROPPED must read the model's count, and the interrupts SERVO_CMD_DROPPED (bit 6) and STEPPED of time base 2 (bit 26, from a servo step that was taken) are raised, masked and cleared as in ``tb_pps_edges_3``."
 
 Not done for the 1PPS unit: the servo's commands in ``tb_pps_edges_2`` are not compared with the double model. The expected-flag clearing after 10^9 + w ns is not reached in these runs.
