@@ -184,13 +184,13 @@ The rows below were found after the design was built, by directed tests, formal 
    * - L7
      - Software saw only bits 1:0 of the 64-bit step epoch (TB_STATUS, the transmit timestamp record and the receive queue's record), so a record taken four or eight phase changes before it was read carried the same two bits as the time base and looked current (``tb_epoch_bits``). The 1PPS and event record carried no epoch at all.
      - medium
-     - TB_EPOCH_LO and TB_EPOCH_HI give the full epoch of each time base, and every record carries the full epoch of its timestamps: words 9 and 10 of the transmit timestamp record, INPUT_EPOCH_0 to 7 for the 1PPS and event record, and metadata words 6 and 7 of the receive queue's record (Registers, Step epochs). The epoch never wraps, so a record from before any number of phase changes differs from the epoch read afterwards. The two-bit fields stay.
+     - TB_EPOCH_LO and TB_EPOCH_HI give the full epoch of each time base, and every record carries the full epoch of its timestamps: words 7 and 8 of the transmit timestamp record, words 13 to 20 of the 1PPS and event record, and metadata words 6 and 7 of the receive queue's record (Registers, Step epochs). The epoch never wraps, so a record from before any number of phase changes differs from the epoch read afterwards. The two-bit fields stay.
      - ``tb_epoch_bits`` with receive, transmit and 1PPS records from 1 to 1,030 phase changes old against TB_EPOCH_LO and TB_EPOCH_HI, ``tb_regs`` and ``tb_regs_lean`` for the new words and the held high word across a carry, ``tb_swq`` and ``tb_swq_tlv`` for the longer receive record (all pass in the simulator)
    * - L8
      - The register header gave ``FZ_SW_TS_WORDS`` as 11, so software that read the transmit timestamp record in address order read word 8 first, which emptied the buffer, and words 9 and 10 then returned the epoch of the next record. With record A of epoch 5 held, record B of epoch 6 behind it and TB_EPOCH at 6, A was taken as current.
      - medium
-     - ``FZ_SW_TS_WORDS`` is 9 again, so a loop over the record ends at its last word, and the epoch words have their own constant ``FZ_SW_TS_EPOCH_WORDS`` with a note that they are read first. Registers, Step epochs, names the hazard. The hardware is unchanged.
-     - No testbench includes the header. The testbench's register map reads words 9 and 10 before words 0 to 8, and with it ``tb_epoch_bits`` (215 checks) and ``tb_regs`` (2,662,547 checks) pass in the simulator, seed 1.
+     - Each record buffer ends at its highest address. The word whose read empties the buffer is the record's last and highest word, and every other word, the epochs included, sits below it in one block (Registers, Timestamp records). The transmit record keeps its 11 words at 0x0090 with the epoch in words 7 and 8, and the 1PPS and event record moves to 0x0140 to 0x0190 with its epochs in words 13 to 20. Software that reads a record in address order therefore reads it whole.
+     - ``tb_record_order`` reads two queued records of each buffer in address order with differing epochs and checks each against the model (43 checks), and ``tb_epoch_bits`` (215 checks), ``tb_regs`` and ``tb_regs_lean`` read every record in address order. All pass in both simulators, seed 1.
    * - L9
      - A transmit frame refused a request set and then cut by a start character before any terminate has no FCS, so the engine gives no ``o_refused`` pulse, while the port tables and counters 27 and 28 said that every refused frame is counted.
      - low

@@ -487,7 +487,7 @@ The normative rules of the Registers, Time bases, Servo and Pulse per second cha
    "``stepped`` on the servo's own step, ``locked`` and ``holdover`` in TB_STATUS and the interrupts", "Servo (Commands and status), Registers (Interrupts)", "``tb_servo_modes_1``, ``tb_pps_servo``, ``tb_pps_edges_4``, ``tb_corner_negative`` and its variants"
    "1PPS source and the bound at the edges", "Servo (1PPS source)", "``tb_pps_servo`` (first decision), ``tb_pps_loop`` (``make pps-servo``, outside CI), ``make pps-servo-model``"
    "crossing rule, compensation and its clamp, one pulse per forward move, none for a backward one, width of at least one cycle, a crossing during a pulse restarting it", "Pulse per second (1PPS outputs)", "``tb_pps``, ``tb_pps_edges_1``, ``tb_spec_rules``"
-   "an output low while ``pps_enable`` is clear, a pulse in progress ending at once", "Pulse per second (1PPS outputs)", "``tb_pps`` (output disabled throughout), ``tb_spec_rules`` (disabled during a pulse), which fails (below)"
+   "an output low while ``pps_enable`` is clear, a pulse in progress ending at once", "Pulse per second (1PPS outputs)", "``tb_pps`` (output disabled throughout), ``tb_spec_rules`` (disabled during a pulse)"
    "inputs ignored while disabled, a filter of zero taken as one", "Pulse per second (Inputs)", "``tb_spec_rules`` (pulses of all three inputs while disabled, one event pulse of one cycle)"
    "synchronizer, glitch filter, timestamp less 314,573 and ``pps_in_delay``, expected-second window, reports and their drops, measurements for the time bases with ``source_pps``", "Pulse per second (Inputs, Timestamps, Expected-second window, Reports, Counters)", "``tb_pps_in``, ``tb_pps_edges_2``, ``tb_pps_edges_3``, ``tb_pps_edges_4``, ``tb_pps_servo``, ``tb_corner_pps``"
    "defaults of the 1PPS, servo and time-base fields", "Pulse per second (Configuration), Servo (Configuration)", "``tb_regs``, ``tb_spec_rules`` (read through the block)"
@@ -517,7 +517,7 @@ No check covers the following rules.
    "one measurement register per time base that a newer edge overwrites, waiting measurements offered in order of time base", "Pulse per second (Reports)", "no bench holds the servo's 1PPS input back"
    "the first flip-flop of the synchronizer resolving late", "Pulse per second (Inputs)", "metastability is not modelled in simulation"
 
-``tb_spec_rules`` fails one check and is listed in ``dv/known_issues.txt``. The pulse of time base 2 at the second boundary starts in cycle 17,613, and PPS_CTRL of the time base is written with zero in its 493rd cycle. The write executes in cycle 18,105, so ``pps_enable`` is clear from cycle 18,106, in which the Pulse per second chapter (1PPS outputs) requires ``o_pps[2]`` low. The block drives it high in cycle 18,106 and low from cycle 18,107 on, so a pulse cut short by software is one cycle (3.2 ns) longer than the chapter allows. Every other of the 19,191 cycles compared follows the chapter, and the output stays low for the 800 cycles after the enable returns. Either the block should end the pulse in the first cycle of the clear field, or the chapter should give the cycle in which the output samples ``pps_enable``, as it does for ``pps_width``.
+``tb_spec_rules`` passes in both simulators. The pulse of time base 2 at the second boundary starts in cycle 17,613, and PPS_CTRL of the time base is written with zero so that the write executes in cycle 18,105. ``pps_enable`` is clear from cycle 18,106, and ``o_pps[2]`` is low from that cycle on, as the Pulse per second chapter (1PPS outputs) requires, because the 1PPS unit takes the enable as it will stand after the write. The bench fails on the release 1.0 RTL, which drove the output high for one cycle more.
 
 Each check of the bench has been made to fail once in the simulator, with seed 1, on a copy with a wrong expected value or with the event removed, never committed, and each copy failed on the check it was meant for.
 

@@ -119,8 +119,7 @@ Each line gives the issue, its reason and the section that holds the details. `d
 - `tb_runts` checks refused and drain-spoiled frames only in the simulator, because Verilator builds it with the short drain window (Verification, Post-reset drain window).
 - A one-step Sync or Pdelay_Resp 9 cycles behind a drain-spoiled runt is refused a request set and lost on the link, because both sets are held (Edit engine, Request sets).
 - RX_EDIT_REFUSED never counts in a top-level test, because no receive frame can be refused, so its path is covered only by `tb_edit` (Receive shim, Request timing).
-- The epoch words of a transmit timestamp record must be read before its last word, because that read empties the buffer (Registers, Step epochs).
-- `tb_spec_rules` fails one check in both simulators, because `o_pps` ends a pulse cut short by software one cycle late (Verification, Rules of the registers, time bases, servo and 1PPS chapters).
+- ID still reads version 1.0 although the timestamp records have moved, because the version changes with the release that brings the 25 Gb/s ports, so software cannot yet tell the two layouts apart (Registers, Layout changes).
 - Several cover points are proxies, because no port shows the event itself (Verification, Bins that no port shows directly).
 - The block's own sequenceId wrap is not covered, because it needs 65,536 launches of one context, 16.8 million cycles (Verification, Bins that no port shows directly).
 - Covergroup bins are merged over ports, because Verilator names bins by covergroup and not by instance (Verification, Coverage).
