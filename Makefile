@@ -140,12 +140,13 @@ lint-unit:
 
 test:
 	@$(PYTHON) scripts/run_tests.py --build $(BUILD)/test --seeds "$(SEEDS)" --tests "$(TESTS)" \
-	  --sims "$(SIMS)" --jobs $(TEST_JOBS) --build-jobs $(VERILATOR_JOBS) $(if $(VERILATOR_BUILDS),--builds $(VERILATOR_BUILDS)) \
+	  --sims "$(SIMS)" --ci-sims verilator --jobs $(TEST_JOBS) --build-jobs $(VERILATOR_JOBS) $(if $(VERILATOR_BUILDS),--builds $(VERILATOR_BUILDS)) \
 	  $(if $(VERILATOR_KEEP_OBJECTS),--keep-objects) --timeout $(TEST_TIMEOUT) --known $(KNOWN_ISSUES) \
 	  --build-timeout $(BUILD_TIMEOUT) $(if $(ALL_SIMS),--all-sims) $(if $(LONG),--long) $(if $(FULL),--full) \
-	  $(if $(SHORTENED),--shortened) --sim '$(VERILATOR_SIM)' --sim '$(SIMULATOR_RUN)' --shared '$(VERILATOR_SHARED)'
+	  $(if $(SHORTENED),--shortened) $(if $(PLAN),--plan) --sim '$(VERILATOR_SIM)' --sim '$(SIMULATOR_RUN)' --shared '$(VERILATOR_SHARED)'
 
-# every bench with its whole stimulus on its own block in both simulators, the long ones too
+# every bench with its whole stimulus on its own block in both simulators, the long ones too, where
+# make test runs a bench in the simulator only when its file list has a line '// ci sims:' that names it
 regress:
 	@$(MAKE) --no-print-directory test BUILD=$(BUILD)/regress FULL=1 LONG=1 ALL_SIMS=1 TESTS= SIMS=
 

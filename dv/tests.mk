@@ -30,7 +30,7 @@ servo-target:
 # simulator and three in Verilator, which is built at full optimisation without coverage
 .PHONY: pps-servo
 pps-servo:
-	$(MAKE) test TESTS=tb_pps_loop TEST_TIMEOUT=5400 VERILATOR_COVERAGE= \
+	$(MAKE) test TESTS=tb_pps_loop ALL_SIMS=1 TEST_TIMEOUT=5400 VERILATOR_COVERAGE= \
 	  VERILATOR_BENCH_CFLAGS='-O3 -MAKEFLAGS "OPT_FAST=-O3 OPT_SLOW=-O1 OPT_GLOBAL=-O2 OBJCACHE=$(OBJCACHE)"'
 
 # the 1PPS loop in the servo model alone, 4,000 s at each oscillator error and initial phase, the last

@@ -1,3 +1,4 @@
+// ci sims: verilator,simulator
 +define+COLLIDE_TOP=tb_collide_buffer
 +define+COLLIDE_BUFFER
 -f rtl/fz_ports1.f

@@ -1,4 +1,3 @@
-// sims: simulator
 // timeout: 1200
 // block verilator: rtl/fz_ports1.f
 // timeout simulator: 1500

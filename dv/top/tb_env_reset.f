@@ -1,3 +1,4 @@
+// ci sims: verilator,simulator
 -f rtl/fz.f
 +incdir+dv/top
 dv/top/fz_tb_util_pkg.sv

@@ -1,4 +1,3 @@
-// sims: simulator
 +define+FOLLOW_UP_TOP=tb_follow_up_peer
 +define+FOLLOW_UP_PEERS
 -f rtl/fz.f

@@ -1,3 +1,4 @@
+// ci sims: verilator,simulator
 +define+PROTO_TOP=tb_gen_order_wait
 +define+PROTO_CASE=4
 -f rtl/fz.f

@@ -1,3 +1,4 @@
+// ci sims: verilator,simulator
 // top: tb_reset
 -f rtl/fz_lean.f
 +incdir+dv/top

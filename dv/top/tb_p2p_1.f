@@ -1,4 +1,3 @@
-// sims: simulator
 +define+P2P_TOP=tb_p2p_1
 +define+P2P_CASE=1
 -f rtl/fz.f

@@ -1,4 +1,3 @@
-// sims: simulator
 +define+P2P_TOP=tb_p2p_5
 +define+P2P_CASE=5
 -f rtl/fz.f

@@ -1,4 +1,3 @@
-// sims: simulator
 +define+PPS_TOP=tb_pps_edges_1
 +define+PPS_CASE=1
 -f rtl/fz.f

@@ -1,4 +1,3 @@
-// sims: simulator
 +define+PPS_TOP=tb_pps_edges_2
 +define+PPS_CASE=2
 -f rtl/fz.f

@@ -1,4 +1,3 @@
-// sims: simulator
 +define+PPS_TOP=tb_pps_edges_3
 +define+PPS_CASE=3
 -f rtl/fz.f

@@ -1,4 +1,3 @@
-// sims: simulator
 +define+PPS_TOP=tb_pps_edges_4
 +define+PPS_CASE=4
 -f rtl/fz.f

@@ -1,4 +1,3 @@
-// sims: simulator
 // timeout: 1200
 // block verilator: rtl/fz_ports1.f
 +define+SERVO_MODES_TOP=tb_servo_modes_7

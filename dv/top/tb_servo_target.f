@@ -1,3 +1,4 @@
+// ci sims: verilator,simulator
 // timeout: 3600
 // block verilator: rtl/fz_ports1.f
 // args verilator: +exchanges=128

@@ -1,4 +1,3 @@
-// sims: simulator
 -f rtl/fz.f
 +incdir+dv/top
 dv/top/fz_tb_util_pkg.sv

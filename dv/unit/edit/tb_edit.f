@@ -1,3 +1,4 @@
+// ci sims: verilator,simulator
 // dut: fz_edit
 rtl/fz_pkg.sv
 rtl/fz_util_pkg.sv

@@ -1,3 +1,4 @@
+// ci sims: verilator,simulator
 // dut: fz_phc
 rtl/fz_pkg.sv
 rtl/fz_phc_base.sv

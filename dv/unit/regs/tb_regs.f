@@ -1,3 +1,4 @@
+// ci sims: verilator,simulator
 rtl/fz_pkg.sv
 rtl/fz_regs_pkg.sv
 rtl/fz_regs_config.sv

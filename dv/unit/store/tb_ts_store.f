@@ -1,3 +1,5 @@
+// ci sims: verilator,simulator
+// params verilator: -GNUM_PORTS=4
 // dut: fz_ts_store
 rtl/fz_pkg.sv
 rtl/fz_fifo.sv
