@@ -43,6 +43,10 @@ export CCACHE_DIR := $(CURDIR)/$(BUILD)/ccache
 VERILATOR_CFLAGS ?= -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1 OBJCACHE=$(OBJCACHE)"
 VERILATOR_BENCH_CFLAGS ?= -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O1 OBJCACHE=$(OBJCACHE)"
 
+# Verilator groups a model's C++ by the jobs of its build, and a bench built alone on six jobs took
+# about twice the processor time of one built on one or two, so such a build keeps two groups
+VERILATOR_BENCH_GROUPS ?= 2
+
 # simulation: random initial state, assertions on
 # the block's sequential logic is split into many functions, which the C++ compiler takes in parallel
 # and far faster than one function of several megabytes
@@ -51,7 +55,8 @@ VERILATOR_BUILD = $(VERILATOR) --binary --timing --assert -Wno-fatal -Wno-lint -
   -f {flist} --top-module {top} -Mdir {dir}/obj
 VERILATOR_RUN_ARGS = +seed={seed} +verilator+seed+{seed} +verilator+rand+reset+2 \
   +verilator+coverage+file+{out}/coverage_{seed}.dat
-VERILATOR_SIM = verilator@@$(call VERILATOR_BUILD,$(VERILATOR_BENCH_CFLAGS)) -j {jobs}@@{dir}/obj/V{top} \
+VERILATOR_SIM = verilator@@$(call VERILATOR_BUILD,$(VERILATOR_BENCH_CFLAGS)) -j {jobs} \
+  --output-groups $(VERILATOR_BENCH_GROUPS)@@{dir}/obj/V{top} \
   $(VERILATOR_RUN_ARGS)@@
 
 # the top-level tests share one build per block file list and parameter set
