@@ -443,6 +443,88 @@ The Verilator builds of the whole block that these figures need did not finish o
 
 With the short window, every top-level test of ``dv/top`` was run once in the simulator with three jobs (``make test SIMS=simulator TEST_JOBS=3`` with ``TESTS`` set to the 90 names). They took 3,045 processor seconds together, and all passed except ``tb_review_4``, whose step case assumed a time base past 200 us when it starts, which only the default window gave. That case now waits for 125,000 cycles after reset, and ``tb_review_1`` to ``tb_review_6`` and ``tb_drain`` passed again on their own afterwards.
 
+Runs in CI and in make regress
+==============================
+
+``make test``, which CI runs, runs every bench once in Verilator, whose runs give the coverage that ``make coverage`` judges. A bench also runs in the simulator only where its file list holds the line ``// ci sims: verilator,simulator``. The runner stops before the first build if such a line leaves out Verilator or names a simulator that the Makefile does not define. ``make regress`` runs every bench with its whole stimulus on its own block in both simulators, ``tb_pps_loop`` included, and is run before each release. ``SIMS=`` and ``ALL_SIMS=1`` name the simulators in place of these lines, so ``make test TESTS=tb_drain SIMS=simulator`` runs that bench in the simulator. ``make test PLAN=1`` prints every run that the same command would make, with its build and what shortens it, and runs nothing.
+
+A simulator run stays in CI for one of three reasons:
+
+* The bench starts from unknown state or judges unknown values. The simulator is four-state and starts only the block from random state, so only there can an unknown value reach the block's ports, which the reset benches, the units' ``$isunknown`` assertions and the register port checker's rules on unknown valids and payloads judge (Invariants).
+* The bench carries the concurrent assertion of a formal property (Formal proofs). Each such assertion runs in the simulator in at least one bench of CI that drives its unit.
+* The bench measures a target under Measured results in the README, and Verilator runs it shortened. The simulator's run is then the full measurement.
+
+A unit bench's line ``// params NAME: -GNAME=VALUE`` sets parameters of its top module in simulator NAME, and ``FULL=1`` leaves it out, as it does the ``args`` and ``block`` lines (Running). Benches whose file lists come to the same files, defines and parameters around the same top module share one build. ``tb_ts_store`` therefore runs in Verilator on four ports from the build of ``tb_ts_store_ports4``, which is then the same simulation as that of ``tb_ts_store_ports4``. Its eight-port store is still simulated in CI, by the simulator's run of ``tb_ts_store`` and by the top-level tests of the default block. ``make coverage`` gave the same 1,030 of 1,043 line points, 1,292 of 1,314 branch points and 321 of 321 cover points with the four-port run as with the eight-port one.
+
+Every build holds ``VERILATOR_JOBS`` cores, at most ``TEST_JOBS``. It starts on all of them as soon as one core is free, and no other build or run starts until the cores it took are free again, so a build never compiles on fewer cores than it was given. A bench built alone keeps its C++ in two groups (``VERILATOR_BENCH_GROUPS``), because Verilator splits a model into one group per job and a unit bench built on six jobs took about twice the processor time of the same bench built on one or two.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 20 18 38
+
+   * - bench
+     - Verilator in CI
+     - simulator in CI
+     - why the simulator runs it in CI
+   * - ``tb_servo_target``
+     - one port, 128 of 1,512 exchanges
+     - eight ports, full
+     - The servo target, which the shortened run does not judge. The full run also carries ``a_meas_queue_room`` of ``fz_xchg`` with measurements taken by the servo.
+   * - ``tb_reset``, ``tb_env_reset``, ``tb_lean_reset``
+     - full
+     - full
+     - Reset benches, from unknown testbench state, on the default and lean blocks.
+   * - ``tb_collide_buffer``, ``tb_collide_guard``
+     - full, one port
+     - full, one port
+     - They force AXI4-Lite requests of their own onto the pins, which the register port checker holds to known valids only in the simulator.
+   * - ``tb_fifo``
+     - full
+     - full
+     - ``a_order`` and ``a_ready_full`` of ``fz_fifo``.
+   * - ``tb_edit``
+     - full
+     - full
+     - ``a_framing_kept``, ``a_no_edit_delay`` and ``a_unrequested_kept`` of ``fz_edit``.
+   * - ``tb_phc``
+     - full
+     - full
+     - ``a_time_ns_range`` and ``a_forward`` of ``fz_phc_base``.
+   * - ``tb_regs``
+     - full
+     - full
+     - ``a_one_response``, ``a_bvalid_stable``, ``a_rvalid_stable`` and ``a_no_unrequested`` of ``fz_regs``.
+   * - ``tb_xchg_ctx``
+     - full
+     - full
+     - ``a_one_in_flight``, ``a_interlock``, ``a_applied_once`` and ``a_pending_bound`` of ``fz_xchg_ctx``.
+   * - ``tb_ts_store``
+     - four ports, the build of ``tb_ts_store_ports4``
+     - eight ports, full
+     - The assertions of ``fz_ts_bank`` (``a_key_unique``, ``a_hit_key``, ``a_hit_data``, ``a_owner``, ``a_consume_once``, ``a_held``, ``a_note_after_entry``, ``a_order_room``, ``a_occupancy``, ``a_read_taken``), ``fz_ts_store`` (``a_note_order``, ``a_note_place``, ``a_note_queued``, ``a_no_note_overflow``, ``a_compare_wait_bound``, ``a_result_one_client``) and ``fz_ts_merge`` (``a_order``, ``a_one_grant``, ``a_serve``) at the product's eight ports.
+   * - ``tb_follow_up``
+     - full
+     - full
+     - ``a_fifo_room`` and ``a_owed_matches`` of ``fz_xchg_credit``, with 32 two-step master contexts owing Follow_Ups.
+   * - ``tb_gen_order_wait``
+     - full
+     - full
+     - ``a_stream_stable``, ``a_frame_ends`` and ``a_sw_served`` of ``fz_msg_gen``, with a software request waiting behind 64 frames.
+   * - ``tb_swq``
+     - full
+     - full
+     - ``a_bucket_bound`` of ``fz_msg_rx``, with a port's token bucket on.
+   * - ``tb_servo_modes_1`` to ``tb_servo_modes_7``, ``tb_cov_servo_tb1`` to ``tb_cov_servo_tb3``, ``tb_servo_step``, ``tb_servo_sw_slew``, ``tb_malformed``, ``tb_collide``
+     - one port, whole stimulus
+     - not run
+     - Moved to ``make regress``, which runs them on eight ports in both simulators. CI runs none of them on eight ports.
+   * - every other bench
+     - full, on its own block
+     - not run
+     - Moved to ``make regress``. The targets of ``tb_line_rate``, ``tb_burst``, ``tb_follow_up_peer`` and ``tb_slaves`` are measured in CI by their full Verilator runs.
+
+Every top-level bench of the table includes the harness around the whole block, so every assertion of the block's units also runs in the simulator in each of them. The mutant runs of ``make mutants-ci`` stay in the simulator, and every row stays in CI. Where a row's test has no simulator run in ``make test`` (``tb_peer``, ``tb_master``, ``tb_tc``, ``tb_e2e``, ``tb_wrap``, ``tb_p2p_store``, ``tb_servo_step``, ``tb_pps_in``, ``tb_servo_modes_7`` and ``tb_servo_modes_1``), the mutant runner runs its baseline in the simulator itself. No test, cover point or mutant row leaves CI, and the coverage gate judges the same Verilator runs as before, one per bench.
+
 Coverage
 ========
 
