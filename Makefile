@@ -146,8 +146,28 @@ test:
 	  $(if $(SHORTENED),--shortened) --sim '$(VERILATOR_SIM)' --sim '$(SIMULATOR_RUN)' --shared '$(VERILATOR_SHARED)'
 
 # every bench with its whole stimulus on its own block in both simulators, the long ones too
+# Every run has passed within 1,200 s or has a limit of its own of at least three times its time,
+# so the least limit of 3,600 s keeps three times the time of every run.
+REGRESS_TIMEOUT := 3600
+
+# tb_pps_loop runs 625 million cycles in Verilator, which a build with coverage at -O0 would take
+# more than ten hours over. It is built as make pps-servo builds it, in a folder of its own, and
+# runs on one of the TEST_JOBS cores beside the other benches.
+REGRESS_OPTIMISED := tb_pps_loop
+REGRESS_BENCHES = $(filter-out $(REGRESS_OPTIMISED),$(basename $(notdir $(wildcard dv/unit/*/tb_*.f dv/top/*.f))))
+
 regress:
-	@$(MAKE) --no-print-directory test BUILD=$(BUILD)/regress FULL=1 LONG=1 ALL_SIMS=1 TESTS= SIMS=
+	@mkdir -p $(BUILD)/regress; \
+	$(MAKE) --no-print-directory test BUILD=$(BUILD)/regress/optimised FULL=1 LONG=1 ALL_SIMS=1 SIMS= \
+	  TESTS="$(REGRESS_OPTIMISED)" TEST_JOBS=1 TEST_TIMEOUT=$(REGRESS_TIMEOUT) $(VERILATOR_OPTIMISED) \
+	  > $(BUILD)/regress/optimised.log 2>&1 & optimised=$$!; \
+	status=0; \
+	$(MAKE) --no-print-directory test BUILD=$(BUILD)/regress FULL=1 LONG=1 ALL_SIMS=1 SIMS= \
+	  TESTS="$(REGRESS_BENCHES)" TEST_JOBS=$$(( $(TEST_JOBS) > 1 ? $(TEST_JOBS) - 1 : 1 )) \
+	  TEST_TIMEOUT=$(REGRESS_TIMEOUT) || status=1; \
+	wait $$optimised || status=1; \
+	cat $(BUILD)/regress/optimised.log; \
+	exit $$status
 
 # judges the coverage files of the Verilator runs that make test left, and runs nothing itself
 COVERAGE_LINE_TARGET := 90

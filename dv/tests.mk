@@ -26,12 +26,16 @@ SHORTENED ?=
 servo-target:
 	$(MAKE) test TESTS=tb_servo_target SIMS=simulator
 
+# Verilator build of one bench at full optimisation without coverage, for a bench of hundreds of
+# millions of cycles
+VERILATOR_OPTIMISED = VERILATOR_COVERAGE= \
+  VERILATOR_BENCH_CFLAGS='-O3 -MAKEFLAGS "OPT_FAST=-O3 OPT_SLOW=-O1 OPT_GLOBAL=-O2 OBJCACHE=$(OBJCACHE)"'
+
 # the 1PPS loop of the time unit, the 1PPS unit and the servo over four simulated seconds in the
-# simulator and three in Verilator, which is built at full optimisation without coverage
+# simulator and three in Verilator
 .PHONY: pps-servo
 pps-servo:
-	$(MAKE) test TESTS=tb_pps_loop TEST_TIMEOUT=5400 VERILATOR_COVERAGE= \
-	  VERILATOR_BENCH_CFLAGS='-O3 -MAKEFLAGS "OPT_FAST=-O3 OPT_SLOW=-O1 OPT_GLOBAL=-O2 OBJCACHE=$(OBJCACHE)"'
+	$(MAKE) test TESTS=tb_pps_loop TEST_TIMEOUT=5400 $(VERILATOR_OPTIMISED)
 
 # the 1PPS loop in the servo model alone, 4,000 s at each oscillator error and initial phase, the last
 # 2,000 s judged against the Servo chapter's bound

@@ -1,4 +1,6 @@
 // timeout: 1800
+// timeout verilator full: 5400
+// timeout simulator full: 5400
 -f rtl/fz.f
 +incdir+dv/top
 dv/top/fz_tb_util_pkg.sv

@@ -1,4 +1,6 @@
 // timeout: 3600
+// timeout verilator full: 10800
+// timeout simulator full: 10800
 // block verilator: rtl/fz_ports1.f
 // args verilator: +exchanges=128
 -f rtl/fz.f

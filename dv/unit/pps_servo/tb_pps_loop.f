@@ -1,6 +1,8 @@
 // dut: fz_servo
 // long:
 // timeout: 5400
+// timeout verilator full: 11760
+// timeout simulator full: 6000
 -y rtl
 +libext+.sv
 rtl/fz_pkg.sv
