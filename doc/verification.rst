@@ -157,7 +157,7 @@ Lines at the head of a file list steer the runner.
    * - ``// timeout NAME full: SECONDS``
      - wall-clock limit in simulator NAME with ``FULL=1``
 
-``FULL=1`` leaves out the ``args`` and ``block`` lines, so every bench runs its whole stimulus on its own block. ``make regress`` runs ``make test`` with ``FULL=1`` and ``LONG=1`` into ``build/regress``, which is every bench in full in both simulators, ``tb_pps_loop`` included. It is not part of CI.
+``FULL=1`` leaves out the ``args`` and ``block`` lines, so every bench runs its whole stimulus on its own block. ``make regress`` runs ``make test`` with ``FULL=1`` and ``LONG=1`` into ``build/regress``, which is every bench in full in both simulators, ``tb_pps_loop`` included. It is not part of CI. ``tb_pps_loop`` runs 625,008,283 cycles in Verilator, so ``make regress`` builds it there as ``make pps-servo`` does, at ``-O3`` and without coverage (``VERILATOR_OPTIMISED`` in ``dv/tests.mk``), in a runner of its own into ``build/regress/optimised``. That runner takes one of the ``TEST_JOBS`` cores beside the runner of the other benches, and its summary is printed after theirs. In that build the bench passed in Verilator with seed 1 (30 checks, 3 simulated seconds in 1,152 s of wall time and 1,142 s of processor time, 542,626 cycles a second, against about 16,000 with coverage at ``-O0``), run by hand with the command of that runner limited to Verilator.
 
 ``make regress`` has been run once, on the RTL of the branch point of this revision, with ``nice -n 15 make regress TEST_JOBS=3 VERILATOR_BUILDS=1 VERILATOR_JOBS=3`` on the eight-core host while other work held it at a load average of 13 to 37 and at times left no free memory. It ended with ``137 passed, 77 failed`` after 6,422 s of wall time and 11,220 s of processor time as the runner counts it (``build/regress/test/times.tsv``).
 
@@ -282,7 +282,7 @@ Several of the full runs on eight ports came close to their wall-clock limits on
 Wall-clock limits
 -----------------
 
-The cycle watchdog of each testbench is the guard against a hang, and it fails the test at a fixed cycle whatever the host's load. The wall-clock limit only stops a run that hangs outside simulated time, so it is set well above the run's time. A bench without a ``timeout`` line takes ``TEST_TIMEOUT`` (600 s), and a line below ``TEST_TIMEOUT`` is raised to it, so ``TEST_TIMEOUT`` on the command line raises every limit. A limit is three times the larger of the wall and processor seconds that the bench took in the run described under CI, rounded up to a whole minute, and a bench carries a line only where that exceeds ``TEST_TIMEOUT``. Five runs in the simulator needed one (``tb_corner_negative_tb1`` to ``tb_corner_negative_tb3``, ``tb_cov_roles`` and ``tb_cov_servo_tb1``, 780 to 2,460 s). The Verilator runs of that measurement had not ended when the limits were set. The servo benches keep their earlier limit of 1,200 s and ``tb_servo_target`` its 3,600 s, and their Verilator runs on the one-port block took at most 103 s (see Shortened Verilator runs). The Verilator runs of the other top-level tests have not been measured since the drain window became short, so ``TEST_TIMEOUT`` is not yet checked against them. After its summary the runner lists every run and build that took more than a third of its limit (``margin under three``), which marks a limit to raise. A build is stopped after ``BUILD_TIMEOUT`` (10,800 s), because the shared build of the default block ran past 2,700 s of wall time with two jobs on the loaded host.
+The cycle watchdog of each testbench is the guard against a hang, and it fails the test at a fixed cycle whatever the host's load. The wall-clock limit only stops a run that hangs outside simulated time, so it is set well above the run's time. A bench without a ``timeout`` line takes ``TEST_TIMEOUT`` (600 s), and a line below ``TEST_TIMEOUT`` is raised to it, so ``TEST_TIMEOUT`` on the command line raises every limit. A limit is three times the larger of the wall and processor seconds that the bench took in the run described under CI, rounded up to a whole minute, and a bench carries a line only where that exceeds ``TEST_TIMEOUT``. Five runs in the simulator needed one (``tb_corner_negative_tb1`` to ``tb_corner_negative_tb3``, ``tb_cov_roles`` and ``tb_cov_servo_tb1``, 780 to 2,460 s). The Verilator runs of that measurement had not ended when the limits were set. The servo benches keep their earlier limit of 1,200 s and ``tb_servo_target`` its 3,600 s, and their Verilator runs on the one-port block took at most 103 s (see Shortened Verilator runs). The Verilator runs of the other top-level tests have not been measured since the drain window became short, so ``TEST_TIMEOUT`` is not yet checked against them. In ``make regress`` every limit is at least 3,600 s (``REGRESS_TIMEOUT``). Every run without a longer limit of its own has passed within 1,200 s in its simulator, so this is at least three times its time. Three benches carry limits for full runs (``timeout NAME full``): ``tb_servo_target`` 10,800 s and ``tb_p2p_6`` 5,400 s in both simulators, three times the limits within which they passed (``tb_servo_target`` took 2,737 s of wall time on eight ports in Verilator and ``tb_p2p_6`` 485 s of processor time), and ``tb_pps_loop`` 6,000 s in the simulator, three times the 1,981 s of wall time of its last run there, and 11,760 s in Verilator, three times the 3,906 s that its 625,008,283 cycles take at the slowest pace seen for the optimised build (160,000 cycles a second, Speed). After its summary the runner lists every run and build that took more than a third of its limit (``margin under three``), which marks a limit to raise. A build is stopped after ``BUILD_TIMEOUT`` (10,800 s), because the shared build of the default block ran past 2,700 s of wall time with two jobs on the loaded host.
 
 Verilator builds
 ----------------

@@ -391,9 +391,8 @@ post-reset window (Known issues).
 - Collisions that the specification states and no port can place in one cycle, because the cycle of one of the two events shows at no port, or because a switch that keeps to the interface never lets them meet: a Follow_Up report and the timeout of its credit, a peer-delay request raised in the cycle it is served, a peer-delay launch against an arriving message or lookup result, and the store's insert write against a lookup of the same key, lookup against port disable, two lookups of one key, and a tick against the release of a pending entry. `tb_ts_store` meets the store's pairs only by chance. The verification chapter (Requests that meet in one cycle) gives the reason for each and the tests of the pairs that are placed.
 - The servo has no formal proof.
 - The test runner gives a Verilator build the cores that are free when it starts and keeps that number, so a large build started beside long runs compiles on one core. `make coverage-full` does not check that `rtl/` is unchanged since the runs it compares, and counts the coverage of failed runs.
-- `tb_pps_loop` cannot end within its wall-clock limit in the Verilator run of `make regress`, which builds it with the coverage options of `make test` (about 16,000 cycles per processor second for 625 million cycles). `make pps-servo` builds it without coverage.
 - `make regress` has not ended in Verilator. In the last run it was stopped with 30 benches not run (the unit benches, `tb_env` and the tests of the lean block and of the blocks of two and four ports), and the simulator half was last run on the RTL before this one.
-- Four full Verilator runs on eight ports in `make regress` took more than a third of their wall-clock limit in processor time alone (`tb_servo_target` 2,066 s against a limit of 3,600 s, `tb_servo_modes_5` 538 s and `tb_servo_modes_6` 434 s against 1,200 s, `tb_servo_step` 266 s against 600 s), and `tb_servo_modes_5` took 949 s of wall time on the loaded host. Their limits were never checked against full Verilator runs on eight ports and have not been changed.
+- Four full Verilator runs on eight ports in `make regress` took more than a third of their wall-clock limit in processor time alone (`tb_servo_target` 2,066 s against a limit of 3,600 s, `tb_servo_modes_5` 538 s and `tb_servo_modes_6` 434 s against 1,200 s, `tb_servo_step` 266 s against 600 s), and `tb_servo_modes_5` took 949 s of wall time on the loaded host. `make regress` now gives every run at least 3,600 s and `tb_servo_target` 10,800 s, three times the limits within which they passed, but `make regress` has not been run in full with these limits (verification chapter, Wall-clock limits).
 - `NUM_PORTS` must be 1, 2, 4 or 8. Other counts are refused at elaboration, because port-indexed
   arrays are read with indexes of full width.
 - The four-port and two-port layouts were made from earlier RTL, and only the eight-port block has been laid out and proved from the release RTL (Layout).
