@@ -67,7 +67,7 @@ make ci
 | target | what it does |
 |---|---|
 | `make lint`, `make lint-unit UNIT=fz_name` | Verilator `-Wall`, slang and the format check on every build, or on one module and the modules it instantiates |
-| `make test` | unit and top-level benches in Verilator and the simulator from random initial state, the long ones shortened in Verilator as the verification chapter gives (Shortened Verilator runs); `TESTS=`, `SIMS=` and `SEEDS=` select |
+| `make test` | unit and top-level benches from random initial state, each once in Verilator and in the simulator only where its file list has a line `// ci sims: verilator,simulator` (the servo target's full run, the reset benches, the benches that force their own register requests and those that carry the formal properties' assertions), the long ones shortened in Verilator (Verification, Runs in CI and in make regress); `TESTS=`, `SIMS=` and `SEEDS=` select, and `PLAN=1` lists the runs |
 | `make regress` | every bench with its whole stimulus on its own block in both simulators, the long ones included (not in CI) |
 | `make coverage`, `make coverage-full` | merges the Verilator coverage that `make test` left and fails below 90 % of the line or branch points of `rtl/` or on an unhit cover point not listed as a known issue, or runs in full what `make test` shortens and lists the points that only one of the two sets hits (not in CI) |
 | `make servo-target`, `make pps-servo`, `make pps-servo-model` | the servo target test alone in the simulator (6.7 million cycles), the time unit, 1PPS unit and servo steered from an ideal 1PPS source (four simulated seconds in the simulator, three in Verilator, not in `make test`), and the 1PPS loop in the NumPy model over a sweep of oscillator errors |
@@ -143,11 +143,8 @@ Each line gives the issue, its reason and the section that holds the details. `d
 - `tb_malformed` sends error characters only to a time base without transparent edits and no damaged frame through the CPU port, because the model does not predict edits past an error character (Verification, Test plan).
 - Seven pairs of requests that the specification orders in one cycle are placed by no test, because one of the two events shows at no port (Verification, Requests that meet in one cycle).
 - The servo has no formal proof, because none has been written, and it is held to the NumPy model in simulation only (Verification, Targets and the servo model).
-- A large Verilator build started beside long runs compiles on one core, because the runner gives a build the cores free at its start (Verification, Running).
 - `make coverage-full` counts the coverage of failed runs and does not check that `rtl/` is unchanged since the runs it compares, so its list can mix failed or stale runs (Verification, Shortened Verilator runs).
 - `make regress` has not ended in Verilator, and its simulator half ran on the RTL before the release, because the Verilator half was stopped unfinished (Verification, Results).
-- `tb_pps_loop` cannot end within its wall-clock limit in the Verilator half of `make regress`, because that build carries coverage (Verification, Results).
-- The wall-clock limits of four servo benches were never checked against full Verilator runs on eight ports, which used more than a third of them (Verification, Wall-clock limits).
 - `NUM_PORTS` must be 1, 2, 4 or 8, because port-indexed arrays are read with indexes of full width (interface chapter, Parameters).
 - Only the eight-port block has been laid out from the release RTL, because the four-port and two-port layouts predate it (Implementation, Layout).
 - Output hold at BC and input hold at WC are pessimistic by about 330 ps, because the flow times both corners in one mode (Implementation, Layout).
