@@ -2,14 +2,15 @@ module fz_edit
   import fz_pkg::*;
   import fz_util_pkg::*;
 #(
+    parameter int LANES = 4,
     parameter bit USE_IPV6 = 1'b1
 ) (
     input logic i_clk,
     input logic i_rst_n,
 
-    // xgmii in and out, 12 cycles apart
-    input  fz_xgmii_t i_word,
-    output fz_xgmii_t o_word,
+    // xgmii in and out, 12 cycles apart, laid out as {data, ctrl}
+    input  logic [9*LANES-1:0] i_word,
+    output logic [9*LANES-1:0] o_word,
 
     // requests for the frame whose start was last at the input
     input logic                   i_layout_valid,
@@ -32,10 +33,13 @@ module fz_edit
   localparam int EDIT_STAGE = DEPTH - 1;
   localparam int SELECT_STAGE = EDIT_STAGE - 1;
   localparam int DECODE_STAGE = SELECT_STAGE - 1;
-  localparam int LANES = 4;
   localparam int SLOTS = 2;
-  localparam int INDEX_W = 10;
+  localparam int TAG_W = $clog2(SLOTS);
+  localparam int LANE_BITS = $clog2(LANES);
   localparam int OFFSET_W = EDIT_OFF_W + 1;
+  localparam int INDEX_W = OFFSET_W - LANE_BITS;
+  localparam int FIRST_DATA_WORD = 2;
+  localparam int FCS_BYTES = 4;
   localparam int CORR_BYTES = 8;
   localparam int CSUM_BYTES = 2;
   localparam int FIELDS = 4;
@@ -43,15 +47,27 @@ module fz_edit
   localparam int FIELD_OVR = 1;
   localparam int FIELD_CSUM = 2;
   localparam int FIELD_TRAILER = 3;
-  localparam fz_xgmii_t XGMII_ERROR_WORD = '{data: 32'hFEFE_FEFE, ctrl: 4'hF};
+
+  typedef struct packed {
+    logic [8*LANES-1:0] data;
+    logic [LANES-1:0]   ctrl;
+  } word_t;
+
+  localparam word_t IDLE_WORD = '{data: {LANES{XGMII_IDLE}}, ctrl: '1};
+  localparam word_t ERROR_WORD = '{data: {LANES{XGMII_ERROR}}, ctrl: '1};
 
   typedef logic [INDEX_W-1:0] index_t;
+  typedef logic [TAG_W-1:0] tag_t;
 
-  function automatic logic is_start(input fz_xgmii_t word);
+  if (LANES != 4) begin : g_lane_count
+    $error("fz_edit: LANES must be 4");
+  end
+
+  function automatic logic is_start(input word_t word);
     return word.ctrl[0] && word.data[7:0] == XGMII_START;
   endfunction
 
-  function automatic logic [LANES-1:0] term_lanes(input fz_xgmii_t word);
+  function automatic logic [LANES-1:0] term_lanes(input word_t word);
     logic [LANES-1:0] lanes;
     for (int lane = 0; lane < LANES; lane++) begin
       lanes[lane] = word.ctrl[lane] && word.data[8*lane+:8] == XGMII_TERM;
@@ -76,16 +92,16 @@ module fz_edit
   endfunction
 
   // input after reset
-  logic      skip_r;
-  logic      skip_nxt;
-  fz_xgmii_t in_word;
-  logic      in_start;
+  logic  skip_r;
+  logic  skip_nxt;
+  word_t in_word;
+  logic  in_start;
 
   always_comb begin
     in_word  = i_word;
     skip_nxt = skip_r && !is_start(i_word);
     if (skip_nxt) begin
-      in_word = XGMII_IDLE_WORD;
+      in_word = IDLE_WORD;
     end
   end
 
@@ -102,8 +118,8 @@ module fz_edit
   // head frame and its request set
   logic               head_own_r;
   logic               head_own;
-  logic               head_tag_r;
-  logic               head_tag;
+  tag_t               head_tag_r;
+  tag_t               head_tag;
   logic               head_edited_r;
   logic               head_edited;
   index_t             head_index_r;
@@ -113,6 +129,7 @@ module fz_edit
   logic   [SLOTS-1:0] older_held_r;
   logic   [SLOTS-1:0] member_held_r;
   logic   [SLOTS-1:0] held;
+  tag_t               free_tag;
 
   assign edit_request = i_corr_apply || i_ovr_valid || i_spoil;
 
@@ -121,8 +138,18 @@ module fz_edit
   assign release_set = in_start && head_own_r && !head_edited_r;
   assign held = older_held_r | (member_held_r & {SLOTS{head_edited_r}});
 
+  // lowest free set, the last one when none is free
+  always_comb begin
+    free_tag = tag_t'(SLOTS - 1);
+    for (int slot = SLOTS - 2; slot >= 0; slot--) begin
+      if (!held[slot]) begin
+        free_tag = tag_t'(slot);
+      end
+    end
+  end
+
   assign head_own = in_start ? held != '1 : head_own_r;
-  assign head_tag = in_start ? held[0] : head_tag_r;
+  assign head_tag = in_start ? free_tag : head_tag_r;
   assign head_edited = edit_request || (head_edited_r && !in_start);
   assign head_index = in_start ? '0 : next_index(head_index_r);
 
@@ -141,12 +168,12 @@ module fz_edit
   end
 
   // delay line, output register last
-  fz_xgmii_t [DEPTH:1] line_r;
-  fz_xgmii_t           edited;
-  logic                out_open_r;
-  logic                out_open;
-  logic                out_start;
-  logic                out_term;
+  word_t [DEPTH:1] line_r;
+  word_t           edited;
+  logic            out_open_r;
+  logic            out_open;
+  logic            out_start;
+  logic            out_term;
 
   assign out_start = is_start(line_r[DEPTH]);
   assign out_term  = term_lanes(line_r[DEPTH]) != '0;
@@ -154,8 +181,8 @@ module fz_edit
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      line_r[DEPTH-1:1] <= {(DEPTH - 1) {XGMII_IDLE_WORD}};
-      line_r[DEPTH]     <= out_open ? XGMII_ERROR_WORD : XGMII_IDLE_WORD;
+      line_r[DEPTH-1:1] <= {(DEPTH - 1) {IDLE_WORD}};
+      line_r[DEPTH]     <= out_open ? ERROR_WORD : IDLE_WORD;
       out_open_r        <= 1'b0;
     end else begin
       line_r     <= {edited, line_r[DEPTH-2:1], in_word};
@@ -167,18 +194,20 @@ module fz_edit
 
   // set of each word up to the select stage, and the words of the head frame
   // frame words only, so gap words never hold a set
-  logic                  input_open_r;
-  logic                  input_in_frame;
-  logic [SELECT_STAGE:1] own_r;
-  logic [SELECT_STAGE:1] own;
-  logic [SELECT_STAGE:1] tag_r;
-  logic [SELECT_STAGE:1] member_r;
-  logic [     SLOTS-1:0] older_held;
-  logic [     SLOTS-1:0] member_held;
-  logic [  EDIT_STAGE:1] mark_r;
-  logic                  mark_in;
+  logic                                  input_open_r;
+  logic                                  input_in_frame;
+  logic [                SELECT_STAGE:1] own_r;
+  logic [                SELECT_STAGE:1] own;
+  logic [TAG_W*(SELECT_STAGE+1)-1:TAG_W] tag_r;
+  tag_t [                SELECT_STAGE:1] tag;
+  logic [                SELECT_STAGE:1] member_r;
+  logic [                     SLOTS-1:0] older_held;
+  logic [                     SLOTS-1:0] member_held;
+  logic [                  EDIT_STAGE:1] mark_r;
+  logic                                  mark_in;
 
   assign input_in_frame = in_start || input_open_r;
+  assign tag = tag_r;
 
   always_comb begin
     for (int stage = 1; stage <= SELECT_STAGE; stage++) begin
@@ -192,9 +221,9 @@ module fz_edit
     older_held  = '0;
     member_held = '0;
     for (int slot = 0; slot < SLOTS; slot++) begin
-      member_held[slot] = head_own && input_in_frame && head_tag == 1'(slot);
+      member_held[slot] = head_own && input_in_frame && head_tag == tag_t'(slot);
       for (int stage = 1; stage < SELECT_STAGE; stage++) begin
-        if (own[stage] && tag_r[stage] == 1'(slot)) begin
+        if (own[stage] && tag[stage] == tag_t'(slot)) begin
           if (in_start || !member_r[stage]) begin
             older_held[slot] = 1'b1;
           end else begin
@@ -220,7 +249,7 @@ module fz_edit
     end else begin
       input_open_r  <= input_in_frame && term_lanes(in_word) == '0;
       own_r         <= {own[SELECT_STAGE-1:1], head_own && input_in_frame};
-      tag_r         <= {tag_r[SELECT_STAGE-1:1], head_tag};
+      tag_r         <= {tag_r[TAG_W*SELECT_STAGE-1:TAG_W], head_tag};
       member_r      <= {member_r[SELECT_STAGE-1:1] & {(SELECT_STAGE - 1) {!in_start}}, 1'b1};
       older_held_r  <= older_held;
       member_held_r <= member_held;
@@ -276,11 +305,11 @@ module fz_edit
   logic            [OFFSET_W-1:0]       capture_end_offset;
 
   // a frame that the next start cuts ends with its word, as though an fcs followed
-  assign capture_offset = {capture_index_r, 2'b00} - OFFSET_W'(8);
+  assign capture_offset = {capture_index_r, LANE_BITS'(0)} - OFFSET_W'(8);
   assign capture_term = term_lanes(line_r[CAPTURE_STAGE]);
   assign capture_cut = capture_term == '0 && is_start(line_r[CAPTURE_STAGE-1]);
-  assign capture_end = (capture_term != '0 || capture_cut) && capture_index_r >= index_t'(2);
-  assign capture_end_offset = capture_cut ? capture_offset + OFFSET_W'(2 * LANES)
+  assign capture_end = (capture_term != '0 || capture_cut) && capture_index_r >= index_t'(FIRST_DATA_WORD);
+  assign capture_end_offset = capture_cut ? capture_offset + OFFSET_W'(LANES + FCS_BYTES)
       : capture_offset + OFFSET_W'($countones(
       before_term(capture_term)
   ));
@@ -288,10 +317,11 @@ module fz_edit
   for (genvar slot = 0; slot < SLOTS; slot++) begin : g_slot
     logic head;
     logic capture;
-    assign head = head_own && head_tag == 1'(slot);
-    assign capture = capture_in_frame && own[CAPTURE_STAGE] && tag_r[CAPTURE_STAGE] == 1'(slot);
+    assign head = head_own && head_tag == tag_t'(slot);
+    assign capture = capture_in_frame && own[CAPTURE_STAGE] && tag[CAPTURE_STAGE] == tag_t'(slot);
 
     fz_edit_frame #(
+        .LANES   (LANES),
         .USE_IPV6(USE_IPV6)
     ) u_frame (
         .i_clk               (i_clk),
@@ -331,8 +361,8 @@ module fz_edit
   fz_edit_off_t                                               decode_csum_off;
   fz_edit_off_t                                               decode_trailer_off;
   logic                                                       decode_layout_valid;
-  fz_xgmii_t                                                  decode_word;
-  logic                                                       decode_tag;
+  word_t                                                      decode_word;
+  tag_t                                                       decode_tag;
   logic                                                       decode_start;
   logic                                                       decode_in_frame;
   index_t                                                     decode_index;
@@ -349,7 +379,7 @@ module fz_edit
   logic                                                       first_ovr;
 
   assign decode_word = line_r[DECODE_STAGE];
-  assign decode_tag = tag_r[DECODE_STAGE];
+  assign decode_tag = tag[DECODE_STAGE];
   assign decode_corr_off = slot_layout[decode_tag].corr_off;
   assign decode_ovr_off = slot_layout[decode_tag].ovr_off;
   assign decode_csum_off = slot_layout[decode_tag].csum_off;
@@ -362,18 +392,18 @@ module fz_edit
   assign decode_index = decode_start ? '0 : next_index(select_index_r);
   assign decode_term = term_lanes(decode_word);
   assign after_term = is_start(line_r[DECODE_STAGE-1]) ? '0 : term_lanes(line_r[DECODE_STAGE-1]);
-  assign decode_offset = {decode_index, 2'b00} - OFFSET_W'(8);
+  assign decode_offset = {decode_index, LANE_BITS'(0)} - OFFSET_W'(8);
 
   // the fcs is the four bytes before the terminate, which is in this word or the one after
   always_comb begin
     data_lanes = '0;
     fcs_lanes  = '0;
     fcs_byte   = '0;
-    if (decode_in_frame && decode_index >= index_t'(2)) begin
+    if (decode_in_frame && decode_index >= index_t'(FIRST_DATA_WORD)) begin
       if (decode_term != '0) begin
         fcs_lanes = before_term(decode_term);
         for (int lane = 0; lane < LANES; lane++) begin
-          fcs_byte[lane] = 2'(lane - $countones(before_term(decode_term)) + LANES);
+          fcs_byte[lane] = 2'(lane - $countones(before_term(decode_term)) + FCS_BYTES);
         end
       end else if (after_term != '0) begin
         data_lanes = before_term(after_term);
@@ -408,7 +438,7 @@ module fz_edit
       open = data_lanes[lane] && !decode_word.ctrl[lane] && decode_layout_valid;
       for (int slot = 0; slot < SLOTS; slot++) begin
         logic slot_open;
-        slot_open = open && decode_tag == 1'(slot);
+        slot_open = open && decode_tag == tag_t'(slot);
         for (int i = 0; i < CORR_BYTES; i++) begin
           corr_select[lane][slot][i] = slot_open && corr_index == OFFSET_W'(i);
         end
@@ -465,14 +495,14 @@ module fz_edit
 
   // difference from the arriving bytes, a cycle ahead of the edit
   // the slot select is folded into the registered lane selects, so no tag fans out here
-  logic [     31:0]             select_data;
-  logic                         select_tag;
-  logic                         select_own;
-  logic [LANES-1:0][       7:0] difference;
-  logic [LANES-1:0][FIELDS-1:0] field_hit;
+  logic [8*LANES-1:0]             select_data;
+  tag_t                           select_tag;
+  logic                           select_own;
+  logic [  LANES-1:0][       7:0] difference;
+  logic [  LANES-1:0][FIELDS-1:0] field_hit;
 
   assign select_data = line_r[SELECT_STAGE].data;
-  assign select_tag  = tag_r[SELECT_STAGE];
+  assign select_tag  = tag[SELECT_STAGE];
 
   // the set may pass to a new frame in this very cycle, whose requests its outputs already show
   assign select_own  = own[SELECT_STAGE];
@@ -564,10 +594,10 @@ module fz_edit
   end
 
   // apply the difference and fold it into the fcs
-  fz_xgmii_t        edit_word;
-  logic      [31:0] crc_r;
-  logic      [31:0] crc_nxt;
-  logic      [31:0] fcs_mask;
+  word_t        edit_word;
+  logic  [31:0] crc_r;
+  logic  [31:0] crc_nxt;
+  logic  [31:0] fcs_mask;
 
   assign edit_word = line_r[EDIT_STAGE];
 
@@ -575,13 +605,12 @@ module fz_edit
   always_comb begin
     edited = edit_word;
     edited.data = edit_word.data ^ difference_r;
-    unique case (edit_data_lanes_r)
-      4'b0001: crc_nxt = fz_crc32_step(crc_r, {32'h0, difference_r}, 4'd1);
-      4'b0011: crc_nxt = fz_crc32_step(crc_r, {32'h0, difference_r}, 4'd2);
-      4'b0111: crc_nxt = fz_crc32_step(crc_r, {32'h0, difference_r}, 4'd3);
-      4'b1111: crc_nxt = fz_crc32_step(crc_r, {32'h0, difference_r}, 4'd4);
-      default: crc_nxt = crc_r;
-    endcase
+    crc_nxt = crc_r;
+    for (int count = 1; count <= LANES; count++) begin
+      if (edit_data_lanes_r == LANES'((1 << count) - 1)) begin
+        crc_nxt = fz_crc32_step(crc_r, 64'(difference_r), 4'(count));
+      end
+    end
     fcs_mask = crc_nxt ^ (edit_spoil_r || mark_r[EDIT_STAGE] ? 32'hFFFF_FFFF : 32'h0);
     for (int lane = 0; lane < LANES; lane++) begin
       if (edit_fcs_lanes_r[lane] && !edit_word.ctrl[lane]) begin
@@ -637,7 +666,7 @@ module fz_edit
 
   // deadlines of the head frame's requests, in words from its start
   function automatic index_t word_of(input fz_edit_off_t offset);
-    return index_t'(2) + index_t'(offset >> 2);
+    return index_t'(FIRST_DATA_WORD) + index_t'(offset >> LANE_BITS);
   endfunction
 
   logic   head_known;
@@ -696,8 +725,8 @@ module fz_edit
   a_ovr_in_time :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_ovr_valid && head_known |-> !ovr_late);
 
-  function automatic logic [31:0] control_bits(input logic [LANES-1:0] ctrl);
-    logic [31:0] bits;
+  function automatic logic [8*LANES-1:0] control_bits(input logic [LANES-1:0] ctrl);
+    logic [8*LANES-1:0] bits;
     for (int lane = 0; lane < LANES; lane++) begin
       bits[8*lane+:8] = {8{ctrl[lane]}};
     end
@@ -705,24 +734,24 @@ module fz_edit
   endfunction
 
   // words taken at the input, a line of its own cleared by reset
-  fz_xgmii_t [DEPTH:1] taken_r;
+  word_t [DEPTH:1] taken_r;
   logic past_rst_n_r;
 
   always_ff @(posedge i_clk) begin
     past_rst_n_r <= i_rst_n;
     if (!i_rst_n) begin
-      taken_r <= {DEPTH{XGMII_IDLE_WORD}};
+      taken_r <= {DEPTH{IDLE_WORD}};
     end else begin
       taken_r <= {taken_r[DEPTH-1:1], in_word};
     end
   end
 
   a_framing_kept :
-  assert property (@(posedge i_clk) past_rst_n_r && i_rst_n |-> o_word.ctrl == taken_r[DEPTH].ctrl
-      && (o_word.data & control_bits(
-      o_word.ctrl
+  assert property (@(posedge i_clk) past_rst_n_r && i_rst_n
+      |-> line_r[DEPTH].ctrl == taken_r[DEPTH].ctrl && (line_r[DEPTH].data & control_bits(
+      line_r[DEPTH].ctrl
   )) == (taken_r[DEPTH].data & control_bits(
-      o_word.ctrl
+      line_r[DEPTH].ctrl
   )))
   else $error("fz_edit: control lane or character changed");
 

@@ -1,6 +1,7 @@
 module fz_edit_frame
   import fz_pkg::*;
 #(
+    parameter int LANES = 4,
     parameter bit USE_IPV6 = 1'b1
 ) (
     input logic i_clk,
@@ -20,7 +21,7 @@ module fz_edit_frame
     // arriving bytes of this frame
     input logic                i_capture,
     input logic [EDIT_OFF_W:0] i_capture_offset,
-    input logic [        31:0] i_capture_data,
+    input logic [ 8*LANES-1:0] i_capture_data,
     input logic                i_capture_end,
     input logic [EDIT_OFF_W:0] i_capture_end_offset,
 
@@ -42,7 +43,6 @@ module fz_edit_frame
   localparam int CORR_BYTES = 8;
   localparam int CSUM_BYTES = 2;
   localparam int OVR_WORDS = EDIT_OVR_BYTES / 2;
-  localparam int LANES = 4;
   localparam int FCS_BYTES = 4;
   localparam int OFFSET_W = EDIT_OFF_W + 1;
 
