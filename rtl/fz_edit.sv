@@ -21,24 +21,28 @@ module fz_edit
     input logic                   i_ovr_valid,
     input logic            [79:0] i_ovr_value,
     input logic                   i_spoil,
+    input logic                   i_spoil_not_ready,
 
     // events
     output logic o_no_trailer,
     output logic o_spoiled,
+    output logic o_spoiled_not_ready,
     output logic o_refused
 );
 
   localparam int DEPTH = SHIM_LATENCY;
-  localparam int CAPTURE_STAGE = 2;
+  localparam int CAPTURE_STAGE = LANES == 8 ? 3 : 2;
   localparam int EDIT_STAGE = DEPTH - 1;
   localparam int SELECT_STAGE = EDIT_STAGE - 1;
   localparam int DECODE_STAGE = SELECT_STAGE - 1;
-  localparam int SLOTS = 2;
+  localparam int SLOTS = LANES == 8 ? 3 : 2;
   localparam int TAG_W = $clog2(SLOTS);
   localparam int LANE_BITS = $clog2(LANES);
+  localparam int MIDDLE = LANES / 2;
+  localparam logic [LANES-1:0] LOW_LANES = LANES'((1 << MIDDLE) - 1);
   localparam int OFFSET_W = EDIT_OFF_W + 1;
   localparam int INDEX_W = OFFSET_W - LANE_BITS;
-  localparam int FIRST_DATA_WORD = 2;
+  localparam int FIRST_DATA_WORD = LANES == 8 ? 1 : 2;
   localparam int FCS_BYTES = 4;
   localparam int CORR_BYTES = 8;
   localparam int CSUM_BYTES = 2;
@@ -59,12 +63,20 @@ module fz_edit
   typedef logic [INDEX_W-1:0] index_t;
   typedef logic [TAG_W-1:0] tag_t;
 
-  if (LANES != 4) begin : g_lane_count
-    $error("fz_edit: LANES must be 4");
+  if (!(LANES inside {4, 8})) begin : g_lane_count
+    $error("fz_edit: LANES must be 4 or 8");
   end
 
-  function automatic logic is_start(input word_t word);
+  function automatic logic start_at_0(input word_t word);
     return word.ctrl[0] && word.data[7:0] == XGMII_START;
+  endfunction
+
+  function automatic logic start_at_4(input word_t word);
+    return LANES == 8 && word.ctrl[MIDDLE] && word.data[8*MIDDLE+:8] == XGMII_START;
+  endfunction
+
+  function automatic logic is_start(input word_t word);
+    return start_at_0(word) || start_at_4(word);
   endfunction
 
   function automatic logic [LANES-1:0] term_lanes(input word_t word);
@@ -91,17 +103,55 @@ module fz_edit
     return (index == '1) ? index : index + 1'b1;
   endfunction
 
+  // lanes of the frame that runs into the word, which a start in lane 4 ends by lane 3
+  function automatic logic [LANES-1:0] older_lanes(input word_t word);
+    return start_at_4(word) ? LOW_LANES : '1;
+  endfunction
+
+  // a frame runs on past the word's last lane
+  function automatic logic open_after(input word_t word, input logic open);
+    logic [LANES-1:0] term;
+    term = term_lanes(word);
+    return start_at_4(word) ? (term >> MIDDLE) == '0 : (open || start_at_0(word)) && term == '0;
+  endfunction
+
+  // a word belongs to the frame open at its lane 0, else to the frame that it starts
+  function automatic index_t index_after(input word_t next, input word_t word, input logic open,
+                                         input index_t index);
+    if (start_at_0(next) || (start_at_4(next) && !open_after(word, open))) begin
+      return '0;
+    end
+    return start_at_4(word) ? index_t'(1) : next_index(index);
+  endfunction
+
+  function automatic logic late_after(input word_t next, input word_t word, input logic open,
+                                      input logic late);
+    if (start_at_0(next)) begin
+      return 1'b0;
+    end
+    return (start_at_4(next) && !open_after(word, open)) || start_at_4(word) || late;
+  endfunction
+
+  // byte offset of lane 0, with the start in lane 0 or lane 4
+  function automatic logic [OFFSET_W-1:0] word_offset(input index_t index, input logic late);
+    return {index, LANE_BITS'(0)} - OFFSET_W'(8) - (late ? OFFSET_W'(MIDDLE) : OFFSET_W'(0));
+  endfunction
+
   // input after reset
   logic  skip_r;
   logic  skip_nxt;
   word_t in_word;
   logic  in_start;
 
+  // a first start in lane 4 passes with lanes 0 to 3 idle
   always_comb begin
     in_word  = i_word;
     skip_nxt = skip_r && !is_start(i_word);
-    if (skip_nxt) begin
-      in_word = IDLE_WORD;
+    for (int lane = 0; lane < LANES; lane++) begin
+      if (skip_r && !start_at_0(i_word) && !(start_at_4(i_word) && lane >= MIDDLE)) begin
+        in_word.data[8*lane+:8] = XGMII_IDLE;
+        in_word.ctrl[lane] = 1'b1;
+      end
     end
   end
 
@@ -131,7 +181,7 @@ module fz_edit
   logic   [SLOTS-1:0] held;
   tag_t               free_tag;
 
-  assign edit_request = i_corr_apply || i_ovr_valid || i_spoil;
+  assign edit_request = i_corr_apply || i_ovr_valid || i_spoil || i_spoil_not_ready;
 
   // a set stays held while its frame has a word at stages 1 to 10, unless the frame is the head
   // and has no edit request, which gives the set back at the next start
@@ -156,7 +206,7 @@ module fz_edit
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       head_own_r    <= 1'b0;
-      head_tag_r    <= 1'b0;
+      head_tag_r    <= '0;
       head_edited_r <= 1'b0;
       head_index_r  <= '1;
     end else begin
@@ -172,12 +222,8 @@ module fz_edit
   word_t           edited;
   logic            out_open_r;
   logic            out_open;
-  logic            out_start;
-  logic            out_term;
 
-  assign out_start = is_start(line_r[DEPTH]);
-  assign out_term  = term_lanes(line_r[DEPTH]) != '0;
-  assign out_open  = (out_start || out_open_r) && !out_term;
+  assign out_open = open_after(line_r[DEPTH], out_open_r);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -196,6 +242,7 @@ module fz_edit
   // frame words only, so gap words never hold a set
   logic                                  input_open_r;
   logic                                  input_in_frame;
+  logic                                  in_shared;
   logic [                SELECT_STAGE:1] own_r;
   logic [                SELECT_STAGE:1] own;
   logic [TAG_W*(SELECT_STAGE+1)-1:TAG_W] tag_r;
@@ -208,6 +255,10 @@ module fz_edit
 
   assign input_in_frame = in_start || input_open_r;
   assign tag = tag_r;
+
+  // a word that ends one frame in lanes 0 to 3 and starts the next in lane 4 keeps the older
+  // frame's set, so none of the new frame's requests can reach it
+  assign in_shared = start_at_4(in_word) && !start_at_0(in_word) && input_open_r;
 
   always_comb begin
     for (int stage = 1; stage <= SELECT_STAGE; stage++) begin
@@ -247,41 +298,63 @@ module fz_edit
       member_held_r <= '0;
       mark_r        <= '0;
     end else begin
-      input_open_r  <= input_in_frame && term_lanes(in_word) == '0;
-      own_r         <= {own[SELECT_STAGE-1:1], head_own && input_in_frame};
-      tag_r         <= {tag_r[TAG_W*SELECT_STAGE-1:TAG_W], head_tag};
-      member_r      <= {member_r[SELECT_STAGE-1:1] & {(SELECT_STAGE - 1) {!in_start}}, 1'b1};
-      older_held_r  <= older_held;
+      input_open_r <= open_after(in_word, input_open_r);
+      own_r <= {
+        own[SELECT_STAGE-1:1], in_shared ? head_own_r && head_edited_r : head_own && input_in_frame
+      };
+      tag_r <= {tag_r[TAG_W*SELECT_STAGE-1:TAG_W], in_shared ? head_tag_r : head_tag};
+      member_r <= {member_r[SELECT_STAGE-1:1] & {(SELECT_STAGE - 1) {!in_start}}, !in_shared};
+      older_held_r <= older_held;
       member_held_r <= member_held;
       for (int stage = 1; stage < EDIT_STAGE; stage++) begin
         mark_r[stage+1] <= mark_r[stage] || (!head_own && edit_request && !in_start && member_r[stage]);
       end
-      mark_r[1] <= mark_in;
+      mark_r[1] <= in_shared ? !head_own_r && head_edited_r : mark_in;
     end
   end
 
   // frame positions at the capture and select stages
+  word_t  capture_word;
   logic   capture_open_r;
   index_t capture_index_r;
+  logic   capture_late_r;
   logic   select_open_r;
   index_t select_index_r;
+  logic   select_late_r;
   logic   capture_in_frame;
-  logic   select_in_frame;
+  logic   decode_open;
+  index_t decode_index;
+  logic   decode_late;
 
-  assign capture_in_frame = is_start(line_r[CAPTURE_STAGE]) || capture_open_r;
-  assign select_in_frame  = is_start(line_r[SELECT_STAGE]) || select_open_r;
+  assign capture_word = line_r[CAPTURE_STAGE];
+  assign capture_in_frame = is_start(capture_word) || capture_open_r;
+  assign decode_open = open_after(line_r[SELECT_STAGE], select_open_r);
+  assign decode_index = index_after(
+      line_r[DECODE_STAGE], line_r[SELECT_STAGE], select_open_r, select_index_r
+  );
+  assign decode_late = late_after(
+      line_r[DECODE_STAGE], line_r[SELECT_STAGE], select_open_r, select_late_r
+  );
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       capture_open_r  <= 1'b0;
       capture_index_r <= '1;
+      capture_late_r  <= 1'b0;
       select_open_r   <= 1'b0;
       select_index_r  <= '1;
+      select_late_r   <= 1'b0;
     end else begin
-      capture_open_r  <= capture_in_frame && term_lanes(line_r[CAPTURE_STAGE]) == '0;
-      capture_index_r <= is_start(line_r[CAPTURE_STAGE-1]) ? '0 : next_index(capture_index_r);
-      select_open_r   <= select_in_frame && term_lanes(line_r[SELECT_STAGE]) == '0;
-      select_index_r  <= is_start(line_r[DECODE_STAGE]) ? '0 : next_index(select_index_r);
+      capture_open_r <= open_after(capture_word, capture_open_r);
+      capture_index_r <= index_after(
+          line_r[CAPTURE_STAGE-1], capture_word, capture_open_r, capture_index_r
+      );
+      capture_late_r <= late_after(
+          line_r[CAPTURE_STAGE-1], capture_word, capture_open_r, capture_late_r
+      );
+      select_open_r <= decode_open;
+      select_index_r <= decode_index;
+      select_late_r <= decode_late;
     end
   end
 
@@ -298,18 +371,28 @@ module fz_edit
   logic            [   SLOTS-1:0][15:0] slot_trailer;
   logic            [   SLOTS-1:0]       slot_no_trailer;
   logic            [   SLOTS-1:0]       slot_spoil;
+  logic            [   SLOTS-1:0]       slot_spoil_not_ready;
   logic            [OFFSET_W-1:0]       capture_offset;
   logic            [   LANES-1:0]       capture_term;
   logic                                 capture_cut;
+  logic                                 capture_cut_early;
   logic                                 capture_end;
   logic            [OFFSET_W-1:0]       capture_end_offset;
 
-  // a frame that the next start cuts ends with its word, as though an fcs followed
-  assign capture_offset = {capture_index_r, LANE_BITS'(0)} - OFFSET_W'(8);
-  assign capture_term = term_lanes(line_r[CAPTURE_STAGE]);
-  assign capture_cut = capture_term == '0 && is_start(line_r[CAPTURE_STAGE-1]);
-  assign capture_end = (capture_term != '0 || capture_cut) && capture_index_r >= index_t'(FIRST_DATA_WORD);
+  // a frame that the next start cuts ends with its word, or with lane 3 for a start in lane 4,
+  // as though an fcs followed
+  assign capture_offset = word_offset(capture_index_r, capture_late_r);
+  assign capture_term = term_lanes(capture_word) & older_lanes(capture_word);
+  assign capture_cut_early = capture_term == '0 && start_at_4(capture_word);
+  assign capture_cut = capture_term == '0 && !start_at_4(
+      capture_word
+  ) && start_at_0(
+      line_r[CAPTURE_STAGE-1]
+  );
+  assign capture_end = (capture_term != '0 || capture_cut || capture_cut_early)
+      && capture_index_r >= index_t'(FIRST_DATA_WORD);
   assign capture_end_offset = capture_cut ? capture_offset + OFFSET_W'(LANES + FCS_BYTES)
+      : capture_cut_early ? capture_offset + OFFSET_W'(MIDDLE + FCS_BYTES)
       : capture_offset + OFFSET_W'($countones(
       before_term(capture_term)
   ));
@@ -335,9 +418,10 @@ module fz_edit
         .i_ovr_valid         (head && i_ovr_valid),
         .i_ovr_value         (i_ovr_value),
         .i_spoil             (head && i_spoil),
+        .i_spoil_not_ready   (head && i_spoil_not_ready),
         .i_capture           (capture),
         .i_capture_offset    (capture_offset),
-        .i_capture_data      (line_r[CAPTURE_STAGE].data),
+        .i_capture_data      (capture_word.data),
         .i_capture_end       (capture_end),
         .i_capture_end_offset(capture_end_offset),
         .o_layout_valid      (slot_layout_valid[slot]),
@@ -351,7 +435,8 @@ module fz_edit
         .o_trailer_write     (slot_trailer_write[slot]),
         .o_trailer           (slot_trailer[slot]),
         .o_no_trailer        (slot_no_trailer[slot]),
-        .o_spoil             (slot_spoil[slot])
+        .o_spoil             (slot_spoil[slot]),
+        .o_spoil_not_ready   (slot_spoil_not_ready[slot])
     );
   end
 
@@ -362,16 +447,18 @@ module fz_edit
   fz_edit_off_t                                               decode_trailer_off;
   logic                                                       decode_layout_valid;
   word_t                                                      decode_word;
+  word_t                                                      after_word;
   tag_t                                                       decode_tag;
-  logic                                                       decode_start;
   logic                                                       decode_in_frame;
-  index_t                                                     decode_index;
   logic         [   LANES-1:0]                                decode_term;
+  logic         [   LANES-1:0]                                decode_end;
   logic         [   LANES-1:0]                                after_term;
+  logic         [   LANES-1:0]                                after_end;
   logic         [OFFSET_W-1:0]                                decode_offset;
   logic         [   LANES-1:0]                                data_lanes;
   logic         [   LANES-1:0]                                fcs_lanes;
   logic         [   LANES-1:0][      1:0]                     fcs_byte;
+  logic                                                       fcs_whole;
   logic         [   LANES-1:0][SLOTS-1:0][    CORR_BYTES-1:0] corr_select;
   logic         [   LANES-1:0][SLOTS-1:0][EDIT_OVR_BYTES-1:0] ovr_select;
   logic         [   LANES-1:0][SLOTS-1:0][    CSUM_BYTES-1:0] csum_select;
@@ -379,34 +466,60 @@ module fz_edit
   logic                                                       first_ovr;
 
   assign decode_word = line_r[DECODE_STAGE];
-  assign decode_tag = tag[DECODE_STAGE];
-  assign decode_corr_off = slot_layout[decode_tag].corr_off;
-  assign decode_ovr_off = slot_layout[decode_tag].ovr_off;
-  assign decode_csum_off = slot_layout[decode_tag].csum_off;
-  assign decode_trailer_off = slot_layout[decode_tag].trailer_off;
-  assign decode_layout_valid = own[DECODE_STAGE] && slot_layout_valid[decode_tag];
-  assign decode_start = is_start(decode_word);
-  assign decode_in_frame = decode_start || (select_in_frame && term_lanes(
-      line_r[SELECT_STAGE]
-  ) == '0);
-  assign decode_index = decode_start ? '0 : next_index(select_index_r);
-  assign decode_term = term_lanes(decode_word);
-  assign after_term = is_start(line_r[DECODE_STAGE-1]) ? '0 : term_lanes(line_r[DECODE_STAGE-1]);
-  assign decode_offset = {decode_index, LANE_BITS'(0)} - OFFSET_W'(8);
+  assign decode_tag  = tag[DECODE_STAGE];
 
-  // the fcs is the four bytes before the terminate, which is in this word or the one after
+  // a tag past the last set, which no frame is given, picks none
+  always_comb begin
+    decode_corr_off = '0;
+    decode_ovr_off = '0;
+    decode_csum_off = '0;
+    decode_trailer_off = '0;
+    decode_layout_valid = 1'b0;
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      if (decode_tag == tag_t'(slot)) begin
+        decode_corr_off = slot_layout[slot].corr_off;
+        decode_ovr_off = slot_layout[slot].ovr_off;
+        decode_csum_off = slot_layout[slot].csum_off;
+        decode_trailer_off = slot_layout[slot].trailer_off;
+        decode_layout_valid = own[DECODE_STAGE] && slot_layout_valid[slot];
+      end
+    end
+  end
+  assign after_word = line_r[DECODE_STAGE-1];
+  assign decode_in_frame = is_start(decode_word) || decode_open;
+  assign decode_term = term_lanes(decode_word) & older_lanes(decode_word);
+  assign decode_end = before_term(decode_term);
+  assign after_term = start_at_0(
+      after_word
+  ) ? '0 : term_lanes(
+      after_word
+  ) & older_lanes(
+      after_word
+  );
+  assign after_end = before_term(after_term);
+  assign decode_offset = word_offset(decode_index, decode_late);
+
+  // the fcs is the four bytes before the terminate, which is in this word or the one after;
+  // fcs_whole marks a word that holds all four, past the word of destination address byte 0
   always_comb begin
     data_lanes = '0;
     fcs_lanes  = '0;
     fcs_byte   = '0;
+    fcs_whole  = 1'b0;
     if (decode_in_frame && decode_index >= index_t'(FIRST_DATA_WORD)) begin
       if (decode_term != '0) begin
-        fcs_lanes = before_term(decode_term);
-        for (int lane = 0; lane < LANES; lane++) begin
-          fcs_byte[lane] = 2'(lane - $countones(before_term(decode_term)) + FCS_BYTES);
+        for (int lane = 0; lane + FCS_BYTES < LANES; lane++) begin
+          data_lanes[lane] = decode_end[lane+FCS_BYTES];
         end
+        fcs_lanes = decode_end & ~data_lanes;
+        fcs_whole = decode_end[FCS_BYTES-1] && decode_index > index_t'(FIRST_DATA_WORD);
+        for (int lane = 0; lane < LANES; lane++) begin
+          fcs_byte[lane] = 2'(lane - $countones(decode_end) + FCS_BYTES);
+        end
+      end else if (start_at_4(decode_word)) begin
+        data_lanes = older_lanes(decode_word);
       end else if (after_term != '0) begin
-        data_lanes = before_term(after_term);
+        data_lanes = (after_end << (LANES - FCS_BYTES)) | LANES'((1 << (LANES - FCS_BYTES)) - 1);
         fcs_lanes  = ~data_lanes;
         for (int lane = 0; lane < LANES; lane++) begin
           fcs_byte[lane] = 2'(lane - $countones(data_lanes));
@@ -414,40 +527,46 @@ module fz_edit
       end else begin
         data_lanes = '1;
       end
+
+      // destination address byte 0 is in lane 4 of word 1 after a start in lane 4
+      if (decode_late && decode_index == index_t'(FIRST_DATA_WORD)) begin
+        data_lanes = data_lanes & ~LOW_LANES;
+      end
     end
   end
 
-  // which field byte each data lane would take, and from which slot
+  // which field byte each data lane would take, and from which slot; lane 0 is placed against
+  // each field once, so that every lane compares with constants alone
+  logic [OFFSET_W-1:0] corr_base;
+  logic [OFFSET_W-1:0] ovr_base;
+  logic [OFFSET_W-1:0] csum_base;
+  logic [OFFSET_W-1:0] trailer_base;
+
+  assign corr_base = decode_offset - OFFSET_W'(decode_corr_off);
+  assign ovr_base = decode_offset - OFFSET_W'(decode_ovr_off);
+  assign csum_base = decode_offset - OFFSET_W'(decode_csum_off);
+  assign trailer_base = decode_offset - OFFSET_W'(decode_trailer_off);
+
   always_comb begin
     corr_select = '0;
     ovr_select = '0;
     csum_select = '0;
     trailer_select = '0;
     for (int lane = 0; lane < LANES; lane++) begin
-      logic [OFFSET_W-1:0] offset;
-      logic [OFFSET_W-1:0] corr_index;
-      logic [OFFSET_W-1:0] ovr_index;
-      logic [OFFSET_W-1:0] csum_index;
-      logic [OFFSET_W-1:0] trailer_index;
-      logic                open;
-      offset = decode_offset + OFFSET_W'(lane);
-      corr_index = offset - OFFSET_W'(decode_corr_off);
-      ovr_index = offset - OFFSET_W'(decode_ovr_off);
-      csum_index = offset - OFFSET_W'(decode_csum_off);
-      trailer_index = offset - OFFSET_W'(decode_trailer_off);
+      logic open;
       open = data_lanes[lane] && !decode_word.ctrl[lane] && decode_layout_valid;
       for (int slot = 0; slot < SLOTS; slot++) begin
         logic slot_open;
         slot_open = open && decode_tag == tag_t'(slot);
         for (int i = 0; i < CORR_BYTES; i++) begin
-          corr_select[lane][slot][i] = slot_open && corr_index == OFFSET_W'(i);
+          corr_select[lane][slot][i] = slot_open && corr_base == OFFSET_W'(i - lane);
         end
         for (int i = 0; i < EDIT_OVR_BYTES; i++) begin
-          ovr_select[lane][slot][i] = slot_open && ovr_index == OFFSET_W'(i);
+          ovr_select[lane][slot][i] = slot_open && ovr_base == OFFSET_W'(i - lane);
         end
         for (int i = 0; i < CSUM_BYTES; i++) begin
-          csum_select[lane][slot][i] = slot_open && csum_index == OFFSET_W'(i);
-          trailer_select[lane][slot][i] = slot_open && trailer_index == OFFSET_W'(i);
+          csum_select[lane][slot][i] = slot_open && csum_base == OFFSET_W'(i - lane);
+          trailer_select[lane][slot][i] = slot_open && trailer_base == OFFSET_W'(i - lane);
         end
       end
     end
@@ -470,12 +589,14 @@ module fz_edit
   logic [LANES-1:0][SLOTS-1:0][    CSUM_BYTES-1:0] csum_select_r;
   logic [LANES-1:0][SLOTS-1:0][    CSUM_BYTES-1:0] trailer_select_r;
   logic                                            first_ovr_r;
+  logic                                            fcs_whole_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       data_lanes_r     <= '0;
       fcs_lanes_r      <= '0;
       fcs_byte_r       <= '0;
+      fcs_whole_r      <= 1'b0;
       corr_select_r    <= '0;
       ovr_select_r     <= '0;
       csum_select_r    <= '0;
@@ -485,6 +606,7 @@ module fz_edit
       data_lanes_r     <= data_lanes;
       fcs_lanes_r      <= fcs_lanes;
       fcs_byte_r       <= fcs_byte;
+      fcs_whole_r      <= fcs_whole;
       corr_select_r    <= corr_select;
       ovr_select_r     <= ovr_select;
       csum_select_r    <= csum_select;
@@ -562,12 +684,31 @@ module fz_edit
     end
   end
 
+  logic select_spoil;
+  logic select_not_ready;
+  logic select_no_trailer;
+
+  always_comb begin
+    select_spoil = 1'b0;
+    select_not_ready = 1'b0;
+    select_no_trailer = 1'b0;
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      if (select_tag == tag_t'(slot)) begin
+        select_spoil = slot_spoil[slot];
+        select_not_ready = slot_spoil_not_ready[slot];
+        select_no_trailer = slot_ovr_write[slot] && slot_no_trailer[slot];
+      end
+    end
+  end
+
   logic [LANES-1:0][7:0] difference_r;
   logic [LANES-1:0]      changed_r;
   logic [LANES-1:0]      edit_data_lanes_r;
   logic [LANES-1:0]      edit_fcs_lanes_r;
   logic [LANES-1:0][1:0] edit_fcs_byte_r;
+  logic                  edit_fcs_whole_r;
   logic                  edit_spoil_r;
+  logic                  edit_not_ready_r;
   logic                  edit_no_trailer_r;
 
   always_ff @(posedge i_clk) begin
@@ -577,7 +718,9 @@ module fz_edit
       edit_data_lanes_r <= '0;
       edit_fcs_lanes_r  <= '0;
       edit_fcs_byte_r   <= '0;
+      edit_fcs_whole_r  <= 1'b0;
       edit_spoil_r      <= 1'b0;
+      edit_not_ready_r  <= 1'b0;
       edit_no_trailer_r <= 1'b0;
     end else begin
       difference_r <= difference;
@@ -587,28 +730,64 @@ module fz_edit
       edit_data_lanes_r <= data_lanes_r;
       edit_fcs_lanes_r <= fcs_lanes_r;
       edit_fcs_byte_r <= fcs_byte_r;
-      edit_spoil_r <= select_own && slot_spoil[select_tag];
-      edit_no_trailer_r <= select_own && first_ovr_r && slot_ovr_write[select_tag]
-          && slot_no_trailer[select_tag];
+      edit_fcs_whole_r <= fcs_whole_r;
+      edit_spoil_r <= select_own && select_spoil;
+      edit_not_ready_r <= select_own && select_not_ready;
+      edit_no_trailer_r <= select_own && first_ovr_r && select_no_trailer;
     end
   end
 
   // apply the difference and fold it into the fcs
-  word_t        edit_word;
-  logic  [31:0] crc_r;
-  logic  [31:0] crc_nxt;
-  logic  [31:0] fcs_mask;
+  word_t             edit_word;
+  logic  [LANES-1:0] crc_lanes;
+  logic  [     31:0] crc_r;
+  logic  [     31:0] crc_nxt;
+  logic  [     31:0] fcs_mask;
 
   assign edit_word = line_r[EDIT_STAGE];
 
-  // one flat crc per byte count, so no byte step waits on the select of the one before
+  // the first data word after a start in lane 4 has data in lanes 4 to 7 only; the crc is still
+  // zero there and so are the differences below lane 4, so the step runs from lane 0
+  always_comb begin
+    crc_lanes = edit_data_lanes_r;
+    if (LANES == 8) begin
+      for (int lane = LANES - 2; lane >= 0; lane--) begin
+        crc_lanes[lane] = crc_lanes[lane] | crc_lanes[lane+1];
+      end
+    end
+  end
+
+  // one flat crc per byte count, each bit the parity of a constant mask over the state and the
+  // differences, so that no byte step waits on the one before
+  typedef logic [LANES:1][31:0][32+8*LANES-1:0] crc_masks_t;
+
+  function automatic crc_masks_t crc_masks();
+    crc_masks_t masks;
+    for (int count = 1; count <= LANES; count++) begin
+      for (int column = 0; column < 32 + 8 * LANES; column++) begin
+        logic [32+8*LANES-1:0] unit;
+        logic [31:0] image;
+        unit  = (32 + 8 * LANES)'(1) << column;
+        image = fz_crc32_step(unit[31:0], 64'(unit[32+:8*LANES]), 4'(count));
+        for (int bit_index = 0; bit_index < 32; bit_index++) begin
+          masks[count][bit_index][column] = image[bit_index];
+        end
+      end
+    end
+    return masks;
+  endfunction
+
+  localparam crc_masks_t CRC_MASKS = crc_masks();
+
   always_comb begin
     edited = edit_word;
     edited.data = edit_word.data ^ difference_r;
     crc_nxt = crc_r;
     for (int count = 1; count <= LANES; count++) begin
-      if (edit_data_lanes_r == LANES'((1 << count) - 1)) begin
-        crc_nxt = fz_crc32_step(crc_r, 64'(difference_r), 4'(count));
+      if (crc_lanes == LANES'((1 << count) - 1)) begin
+        for (int bit_index = 0; bit_index < 32; bit_index++) begin
+          crc_nxt[bit_index] = ^(CRC_MASKS[count][bit_index] &{difference_r, crc_r});
+        end
       end
     end
     fcs_mask = crc_nxt ^ (edit_spoil_r || mark_r[EDIT_STAGE] ? 32'hFFFF_FFFF : 32'h0);
@@ -628,28 +807,32 @@ module fz_edit
     end
   end
 
-  // events
+  // events, in the word of the first fcs byte
   logic first_fcs;
   logic no_trailer_r;
   logic spoiled_r;
+  logic not_ready_r;
   logic refused_r;
 
-  assign first_fcs = edit_fcs_lanes_r != '0 && term_lanes(edit_word) == '0;
+  assign first_fcs = edit_fcs_lanes_r != '0 && (term_lanes(edit_word) == '0 || edit_fcs_whole_r);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       no_trailer_r <= 1'b0;
       spoiled_r    <= 1'b0;
+      not_ready_r  <= 1'b0;
       refused_r    <= 1'b0;
     end else begin
       no_trailer_r <= edit_no_trailer_r;
-      spoiled_r    <= first_fcs && edit_spoil_r;
+      spoiled_r    <= first_fcs && edit_spoil_r && !edit_not_ready_r;
+      not_ready_r  <= first_fcs && edit_not_ready_r;
       refused_r    <= first_fcs && mark_r[EDIT_STAGE];
     end
   end
 
   assign o_no_trailer = no_trailer_r;
   assign o_spoiled = spoiled_r;
+  assign o_spoiled_not_ready = not_ready_r;
   assign o_refused = refused_r;
 
 `ifndef SYNTHESIS
@@ -665,15 +848,38 @@ module fz_edit
   end
 
   // deadlines of the head frame's requests, in words from its start
-  function automatic index_t word_of(input fz_edit_off_t offset);
-    return index_t'(FIRST_DATA_WORD) + index_t'(offset >> LANE_BITS);
+  localparam int LAYOUT_LEAD = CAPTURE_STAGE - 1;
+
+  // with a trailer the addend reaches the compensation octets in eight cycles at 4 lanes and in
+  // six at 8 lanes, which picks the carry late
+  localparam int TRAILER_ADDEND_LEAD = LANES == 8 ? 4 : 2;
+
+  logic head_late_r;
+  logic head_late;
+
+  assign head_late = in_start ? start_at_4(in_word) : head_late_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      head_late_r <= 1'b0;
+    end else begin
+      head_late_r <= head_late;
+    end
+  end
+
+  function automatic index_t word_of(input fz_edit_off_t offset, input logic late);
+    return index_t'((OFFSET_W'(offset) + OFFSET_W'(8) + (late ? OFFSET_W'(MIDDLE) : OFFSET_W'(0)))
+        >> LANE_BITS);
   endfunction
 
   logic   head_known;
   logic   head_csum;
+  logic   head_trailer;
+  logic   head_ovr;
   index_t head_corr_word;
   index_t head_ovr_word;
   index_t head_csum_word;
+  index_t head_trailer_word;
   index_t layout_corr_word;
   index_t layout_csum_word;
   index_t layout_trailer_word;
@@ -685,25 +891,31 @@ module fz_edit
 
   assign head_known = head_own && slot_layout_valid[head_tag] && !in_start;
   assign head_csum = slot_layout[head_tag].csum != CSUM_NONE;
-  assign head_corr_word = word_of(slot_layout[head_tag].corr_off);
-  assign head_ovr_word = word_of(slot_layout[head_tag].ovr_off);
-  assign head_csum_word = word_of(slot_layout[head_tag].csum_off);
-  assign layout_corr_word = word_of(i_layout.corr_off);
-  assign layout_csum_word = word_of(i_layout.csum_off);
-  assign layout_trailer_word = word_of(i_layout.trailer_off);
+  assign head_trailer = slot_layout[head_tag].csum == CSUM_IPV6 && slot_layout[head_tag].trailer;
+  assign head_ovr = i_ovr_valid || slot_ovr_write[head_tag];
+  assign head_corr_word = word_of(slot_layout[head_tag].corr_off, head_late);
+  assign head_ovr_word = word_of(slot_layout[head_tag].ovr_off, head_late);
+  assign head_csum_word = word_of(slot_layout[head_tag].csum_off, head_late);
+  assign head_trailer_word = word_of(slot_layout[head_tag].trailer_off, head_late);
+  assign layout_corr_word = word_of(i_layout.corr_off, head_late);
+  assign layout_csum_word = word_of(i_layout.csum_off, head_late);
+  assign layout_trailer_word = word_of(i_layout.trailer_off, head_late);
 
-  assign layout_late = !in_start && (head_index > layout_corr_word + 1'b1
-      || (i_layout.csum != CSUM_NONE && head_index > layout_csum_word + 1'b1));
+  assign layout_late = !in_start && (head_index > layout_corr_word + index_t'(LAYOUT_LEAD)
+      || (i_layout.csum != CSUM_NONE && head_index > layout_csum_word + index_t'(LAYOUT_LEAD)));
   assign layout_changed = i_layout.csum != slot_layout[head_tag].csum
       || i_layout.csum_off != slot_layout[head_tag].csum_off
       || i_layout.corr_off != slot_layout[head_tag].corr_off
       || i_layout.ovr_off != slot_layout[head_tag].ovr_off;
   assign addend_late = head_index > head_corr_word + index_t'(8) || (head_csum && !i_ovr_valid
-      && !slot_ovr_write[head_tag] && head_index > head_csum_word + index_t'(6));
+      && !slot_ovr_write[head_tag] && head_index > head_csum_word + index_t'(6))
+      || (head_trailer && head_ovr && head_index > head_trailer_word + index_t'(TRAILER_ADDEND_LEAD));
   assign apply_late = head_index > head_corr_word + index_t'(10)
-      || (head_csum && head_index > head_csum_word + index_t'(10));
+      || (head_csum && head_index > head_csum_word + index_t'(10))
+      || (head_trailer && head_ovr && head_index > head_trailer_word + index_t'(4));
   assign ovr_late = head_index > head_ovr_word + index_t'(10)
-      || (head_csum && head_index > head_csum_word + index_t'(10));
+      || (head_csum && head_index > head_csum_word + index_t'(10))
+      || (head_trailer && head_index > head_trailer_word + index_t'(4));
 
   // a frame without a set ignores its requests, so their deadlines do not apply
   a_layout_in_time :
@@ -715,7 +927,7 @@ module fz_edit
   a_trailer_in_time :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_layout_valid && i_layout.trailer && head_own && !in_start
-      |-> head_index <= layout_trailer_word + 1'b1);
+      |-> head_index <= layout_trailer_word + index_t'(LAYOUT_LEAD));
   a_addend_in_time :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_corr_valid && head_known |-> !addend_late);
@@ -760,6 +972,7 @@ module fz_edit
   logic                request_any;
   logic                check_open_r;
   logic                check_in_frame;
+  logic                check_shared;
   logic [    3:0]      frame_head_r;
   logic [    3:0]      frame_head;
   logic [   15:0]      frame_requested_r;
@@ -772,9 +985,10 @@ module fz_edit
   int                  unrequested_frames;
   int                  unedited_frames;
 
-  assign request_any = i_layout_valid || i_corr_valid || i_corr_apply || i_ovr_valid || i_spoil;
+  assign request_any = i_layout_valid || i_corr_valid || edit_request;
   assign frame_head = in_start ? frame_head_r + 4'd1 : frame_head_r;
   assign check_in_frame = in_start || check_open_r;
+  assign check_shared = start_at_4(in_word) && !start_at_0(in_word) && check_open_r;
   assign out_requested = frame_requested_r[frame_r[DEPTH]];
   assign out_edited = frame_edited_r[frame_r[DEPTH]];
 
@@ -789,7 +1003,7 @@ module fz_edit
       gap_r             <= '1;
       out_frame_r       <= '0;
     end else begin
-      check_open_r <= check_in_frame && term_lanes(in_word) == '0;
+      check_open_r <= open_after(in_word, check_open_r);
       frame_head_r <= frame_head;
       for (int frame = 0; frame < 16; frame++) begin
         if (4'(frame) == frame_head) begin
@@ -797,7 +1011,7 @@ module fz_edit
           frame_edited_r[frame] <= edit_request || (frame_edited_r[frame] && !in_start);
         end
       end
-      frame_r     <= {frame_r[DEPTH-1:1], frame_head};
+      frame_r     <= {frame_r[DEPTH-1:1], check_shared ? frame_head_r : frame_head};
       gap_r       <= {gap_r[DEPTH-1:1], !check_in_frame};
       out_frame_r <= frame_r[DEPTH];
     end
@@ -812,6 +1026,28 @@ module fz_edit
   assert property (@(posedge i_clk) past_rst_n_r && i_rst_n && !out_requested
       |-> o_word == taken_r[DEPTH])
   else $error("fz_edit: word of a frame with no request changed");
+
+  // words that hold one set, and the head frame if it holds one, are all of one frame
+  logic sets_apart;
+
+  always_comb begin
+    sets_apart = 1'b1;
+    for (int stage = 1; stage <= SELECT_STAGE; stage++) begin
+      if (own[stage] && head_own && tag[stage] == head_tag && frame_r[stage] != frame_head) begin
+        sets_apart = 1'b0;
+      end
+      for (int other = stage + 1; other <= SELECT_STAGE; other++) begin
+        if (own[stage] && own[other] && tag[stage] == tag[other]
+            && frame_r[stage] != frame_r[other]) begin
+          sets_apart = 1'b0;
+        end
+      end
+    end
+  end
+
+  a_sets_apart :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) sets_apart)
+  else $error("fz_edit: one request set held by two frames");
 
   // frames whose every word the two checks above took, counted as the frame's number leaves
   initial begin

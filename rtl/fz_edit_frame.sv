@@ -17,6 +17,7 @@ module fz_edit_frame
     input logic                   i_ovr_valid,
     input logic            [79:0] i_ovr_value,
     input logic                   i_spoil,
+    input logic                   i_spoil_not_ready,
 
     // arriving bytes of this frame
     input logic                i_capture,
@@ -37,7 +38,8 @@ module fz_edit_frame
     output logic                   o_trailer_write,
     output logic            [15:0] o_trailer,
     output logic                   o_no_trailer,
-    output logic                   o_spoil
+    output logic                   o_spoil,
+    output logic                   o_spoil_not_ready
 );
 
   localparam int CORR_BYTES = 8;
@@ -45,6 +47,8 @@ module fz_edit_frame
   localparam int OVR_WORDS = EDIT_OVR_BYTES / 2;
   localparam int FCS_BYTES = 4;
   localparam int OFFSET_W = EDIT_OFF_W + 1;
+  localparam bit LATE_CARRY = LANES == 8;
+  localparam bit CAPTURE_REGISTERED = LANES == 8;
 
   function automatic logic [15:0] swap16(input logic [15:0] value);
     return {value[7:0], value[15:8]};
@@ -65,6 +69,8 @@ module fz_edit_frame
   logic            [79:0] ovr_value_nxt;
   logic                   spoil_r;
   logic                   spoil_nxt;
+  logic                   not_ready_r;
+  logic                   not_ready_nxt;
 
   always_comb begin
     layout_nxt = layout_r;
@@ -77,6 +83,7 @@ module fz_edit_frame
     apply_nxt = i_corr_apply | (apply_r & ~i_clear);
     ovr_nxt = i_ovr_valid | (ovr_r & ~i_clear);
     spoil_nxt = i_spoil | (spoil_r & ~i_clear);
+    not_ready_nxt = i_spoil_not_ready | (not_ready_r & ~i_clear);
     addend_nxt = i_corr_valid ? i_corr_addend : addend_r;
     ovr_value_nxt = i_ovr_valid ? i_ovr_value : ovr_value_r;
   end
@@ -88,12 +95,14 @@ module fz_edit_frame
       apply_r        <= 1'b0;
       ovr_r          <= 1'b0;
       spoil_r        <= 1'b0;
+      not_ready_r    <= 1'b0;
     end else begin
       layout_r       <= layout_nxt;
       layout_valid_r <= layout_valid_nxt;
       apply_r        <= apply_nxt;
       ovr_r          <= ovr_nxt;
       spoil_r        <= spoil_nxt;
+      not_ready_r    <= not_ready_nxt;
     end
   end
 
@@ -108,23 +117,24 @@ module fz_edit_frame
   logic [CSUM_BYTES-1:0][7:0] old_csum_r;
   logic [CSUM_BYTES-1:0][7:0] old_csum_nxt;
 
+  // lane 0 placed against each field once, so that every lane compares with constants alone
+  logic [OFFSET_W-1:0] corr_base;
+  logic [OFFSET_W-1:0] csum_base;
+
+  assign corr_base = i_capture_offset - OFFSET_W'(layout_r.corr_off);
+  assign csum_base = i_capture_offset - OFFSET_W'(layout_r.csum_off);
+
   always_comb begin
     old_corr_nxt = old_corr_r;
     old_csum_nxt = old_csum_r;
     for (int lane = 0; lane < LANES; lane++) begin
-      logic [OFFSET_W-1:0] offset;
-      logic [OFFSET_W-1:0] corr_index;
-      logic [OFFSET_W-1:0] csum_index;
-      offset = i_capture_offset + OFFSET_W'(lane);
-      corr_index = offset - OFFSET_W'(layout_r.corr_off);
-      csum_index = offset - OFFSET_W'(layout_r.csum_off);
       for (int i = 0; i < CORR_BYTES; i++) begin
-        if (i_capture && corr_index == OFFSET_W'(i)) begin
+        if (i_capture && corr_base == OFFSET_W'(i - lane)) begin
           old_corr_nxt[CORR_BYTES-1-i] = i_capture_data[8*lane+:8];
         end
       end
       for (int i = 0; i < CSUM_BYTES; i++) begin
-        if (i_capture && csum_index == OFFSET_W'(i)) begin
+        if (i_capture && csum_base == OFFSET_W'(i - lane)) begin
           old_csum_nxt[CSUM_BYTES-1-i] = i_capture_data[8*lane+:8];
         end
       end
@@ -227,7 +237,10 @@ module fz_edit_frame
     logic [    CSUM_BYTES-1:0][7:0] old_trailer_r;
     logic [              19:0]      ts_sum_r;
     logic [              18:0]      corr_sum_r;
+    logic [              18:0]      corr_sum_less_r;
     logic [              20:0]      delta_sum_r;
+    logic [              20:0]      delta_sum_less_r;
+    logic [              20:0]      delta_pick;
     logic [              16:0]      delta_fold_r;
     logic [              15:0]      delta_r;
     logic [              15:0]      delta_aligned;
@@ -235,25 +248,23 @@ module fz_edit_frame
     logic                           delta_zero_r;
     logic [              16:0]      trailer_sum_r;
     logic                           apply;
+    logic [      OFFSET_W-1:0]      ovr_base;
+    logic [      OFFSET_W-1:0]      trailer_base;
 
     assign apply = apply_r && layout_valid_r && !corr_cut_r;
+    assign ovr_base = i_capture_offset - OFFSET_W'(layout_r.ovr_off);
+    assign trailer_base = i_capture_offset - OFFSET_W'(layout_r.trailer_off);
 
     always_ff @(posedge i_clk) begin
       if (i_capture) begin
         for (int lane = 0; lane < LANES; lane++) begin
-          logic [OFFSET_W-1:0] offset;
-          logic [OFFSET_W-1:0] ovr_index;
-          logic [OFFSET_W-1:0] trailer_index;
-          offset = i_capture_offset + OFFSET_W'(lane);
-          ovr_index = offset - OFFSET_W'(layout_r.ovr_off);
-          trailer_index = offset - OFFSET_W'(layout_r.trailer_off);
           for (int i = 0; i < EDIT_OVR_BYTES; i++) begin
-            if (ovr_index == OFFSET_W'(i)) begin
+            if (ovr_base == OFFSET_W'(i - lane)) begin
               old_ovr_r[EDIT_OVR_BYTES-1-i] <= i_capture_data[8*lane+:8];
             end
           end
           for (int i = 0; i < CSUM_BYTES; i++) begin
-            if (trailer_index == OFFSET_W'(i)) begin
+            if (trailer_base == OFFSET_W'(i - lane)) begin
               old_trailer_r[CSUM_BYTES-1-i] <= i_capture_data[8*lane+:8];
             end
           end
@@ -271,11 +282,18 @@ module fz_edit_frame
       end
       ts_sum_r <= sum;
       corr_sum_r <= apply ? 19'(addend_r[63:48]) + 19'(addend_r[47:32]) + 19'(addend_r[31:16])
-          + 19'(addend_r[15:0]) + (carry_r ? 19'(16'hFFFE) : 19'd0) : 19'd0;
+          + 19'(addend_r[15:0]) + (carry_r && !LATE_CARRY ? 19'(16'hFFFE) : 19'd0) : 19'd0;
+      corr_sum_less_r <= apply ? 19'(addend_r[63:48]) + 19'(addend_r[47:32])
+          + 19'(addend_r[31:16]) + 19'(addend_r[15:0]) + 19'(16'hFFFE) : 19'd0;
       delta_sum_r <= 21'(ts_sum_r) + 21'(corr_sum_r);
-      delta_fold_r <= 17'(delta_sum_r[15:0]) + 17'(delta_sum_r[20:16]);
+      delta_sum_less_r <= 21'(ts_sum_r) + 21'(corr_sum_less_r);
+      delta_fold_r <= 17'(delta_pick[15:0]) + 17'(delta_pick[20:16]);
       delta_r <= delta_fold_r[15:0] + 16'(delta_fold_r[16]);
     end
+
+    // at 8 lanes the carry, two cycles behind the addend, picks one of two sums at the fold, so
+    // that the trailer needs the addend no earlier than the timestamp
+    assign delta_pick = LATE_CARRY && carry_r ? delta_sum_less_r : delta_sum_r;
 
     assign delta_aligned = layout_r.trailer_off[0] ? swap16(delta_r) : delta_r;
     assign delta_inverse = ~delta_aligned;
@@ -298,12 +316,24 @@ module fz_edit_frame
   logic next_apply;
   logic next_ovr_request;
   logic next_ovr;
+  logic corr_cut;
+  logic ovr_cut;
+  logic trailer_cut;
+  logic [CSUM_BYTES-1:0][7:0] csum_arrived;
+
+  // at 8 lanes the select stage takes what the capture stage found from registers, off the path
+  // from the capture stage; the checksum and a field that the frame end cuts are captured at least
+  // five cycles before they reach the select stage
+  assign corr_cut = CAPTURE_REGISTERED ? corr_cut_r : corr_cut_nxt;
+  assign ovr_cut = CAPTURE_REGISTERED ? ovr_cut_r : ovr_cut_nxt;
+  assign trailer_cut = CAPTURE_REGISTERED ? trailer_cut_r : trailer_cut_nxt;
+  assign csum_arrived = CAPTURE_REGISTERED ? old_csum_r : old_csum_nxt;
 
   assign next_ipv4 = layout_nxt.csum == CSUM_IPV4;
   assign next_ipv6 = USE_IPV6 && layout_nxt.csum == CSUM_IPV6;
-  assign next_apply = apply_nxt && layout_valid_nxt && !corr_cut_nxt;
+  assign next_apply = apply_nxt && layout_valid_nxt && !corr_cut;
   assign next_ovr_request = ovr_nxt && layout_valid_nxt;
-  assign next_ovr = next_ovr_request && !ovr_cut_nxt;
+  assign next_ovr = next_ovr_request && !ovr_cut;
 
   assign o_layout_valid = layout_valid_r;
   assign o_layout = layout_r;
@@ -311,13 +341,14 @@ module fz_edit_frame
   assign o_corr = {corr_high_nxt[31:0], corr_low_nxt[31:0]};
   assign o_ovr_write = next_ovr;
   assign o_ovr = ovr_value_nxt;
-  assign o_csum_write = (next_ipv4 && next_ovr_request) || (next_ipv4 && next_apply && old_csum_nxt != '0)
+  assign o_csum_write = (next_ipv4 && next_ovr_request) || (next_ipv4 && next_apply && csum_arrived != '0)
       || (next_ipv6 && next_apply && !next_ovr_request);
   assign o_csum = (next_ipv4 && next_ovr_request) ? 16'h0000 : csum_new_nxt;
-  assign o_trailer_write = next_ipv6 && next_ovr && layout_nxt.trailer && !trailer_cut_nxt;
+  assign o_trailer_write = next_ipv6 && next_ovr && layout_nxt.trailer && !trailer_cut;
   assign o_trailer = trailer_new_nxt;
   assign o_no_trailer = next_ipv6 && next_ovr_request && !layout_nxt.trailer;
-  assign o_spoil = spoil_nxt;
+  assign o_spoil = spoil_nxt || not_ready_nxt;
+  assign o_spoil_not_ready = not_ready_nxt;
 
 `ifndef SYNTHESIS
   a_even_offsets :

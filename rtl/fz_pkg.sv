@@ -29,6 +29,14 @@ package fz_pkg;
 
   localparam fz_xgmii_t XGMII_IDLE_WORD = '{data: 32'h0707_0707, ctrl: 4'hF};
 
+  // wide ports
+  localparam int WIDE_LANES = 8;
+
+  typedef struct packed {
+    logic [63:0] data;
+    logic [7:0]  ctrl;
+  } fz_xgmii_wide_t;
+
   // ptp constants
   localparam logic [15:0] ETHERTYPE_PTP = 16'h88F7;
   localparam logic [15:0] ETHERTYPE_IPV4 = 16'h0800;

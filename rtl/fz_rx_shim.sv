@@ -169,25 +169,28 @@ module fz_rx_shim
   // delay line and edits
   logic edit_no_trailer;
   logic edit_spoiled;
+  logic edit_not_ready;
 
   fz_edit #(
       .USE_IPV6(USE_IPV6)
   ) u_edit (
-      .i_clk         (i_clk),
-      .i_rst_n       (i_rst_n),
-      .i_word        (i_pcs),
-      .o_word        (o_mac),
-      .i_layout_valid(walk_encap_valid && request_ok),
-      .i_layout      (layout),
-      .i_corr_valid  (corr_valid && request_ok),
-      .i_corr_addend (corr_addend),
-      .i_corr_apply  (corr_apply && request_ok),
-      .i_ovr_valid   (1'b0),
-      .i_ovr_value   ('0),
-      .i_spoil       (1'b0),
-      .o_no_trailer  (edit_no_trailer),
-      .o_spoiled     (edit_spoiled),
-      .o_refused     (o_refused)
+      .i_clk              (i_clk),
+      .i_rst_n            (i_rst_n),
+      .i_word             (i_pcs),
+      .o_word             (o_mac),
+      .i_layout_valid     (walk_encap_valid && request_ok),
+      .i_layout           (layout),
+      .i_corr_valid       (corr_valid && request_ok),
+      .i_corr_addend      (corr_addend),
+      .i_corr_apply       (corr_apply && request_ok),
+      .i_ovr_valid        (1'b0),
+      .i_ovr_value        ('0),
+      .i_spoil            (1'b0),
+      .i_spoil_not_ready  (1'b0),
+      .o_no_trailer       (edit_no_trailer),
+      .o_spoiled          (edit_spoiled),
+      .o_spoiled_not_ready(edit_not_ready),
+      .o_refused          (o_refused)
   );
 
   // the walker's length and fcs results feed only the checks below
@@ -206,7 +209,8 @@ module fz_rx_shim
     |-> walk_fcs_ok && (walk_frame_len >= 16'(walk_hdr.ptp_off) + 16'd38));
 
   a_no_overwrite :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !edit_no_trailer && !edit_spoiled);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !edit_no_trailer && !edit_spoiled && !edit_not_ready);
 
   a_walk_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -105,25 +105,29 @@ module fz_tx_shim
   );
 
   // delay line with edits
+  /* verilator lint_off PINCONNECTEMPTY */
   fz_edit #(
       .USE_IPV6(USE_IPV6)
   ) u_edit (
-      .i_clk         (i_clk),
-      .i_rst_n       (i_rst_n),
-      .i_word        (i_mac),
-      .o_word        (o_pcs),
-      .i_layout_valid(layout_valid),
-      .i_layout      (layout),
-      .i_corr_valid  (corr_valid),
-      .i_corr_addend (corr_addend),
-      .i_corr_apply  (corr_apply),
-      .i_ovr_valid   (ovr_valid),
-      .i_ovr_value   (ovr_value),
-      .i_spoil       (spoil),
-      .o_no_trailer  (o_no_trailer),
-      .o_spoiled     (o_drained),
-      .o_refused     (o_refused)
+      .i_clk              (i_clk),
+      .i_rst_n            (i_rst_n),
+      .i_word             (i_mac),
+      .o_word             (o_pcs),
+      .i_layout_valid     (layout_valid),
+      .i_layout           (layout),
+      .i_corr_valid       (corr_valid),
+      .i_corr_addend      (corr_addend),
+      .i_corr_apply       (corr_apply),
+      .i_ovr_valid        (ovr_valid),
+      .i_ovr_value        (ovr_value),
+      .i_spoil            (spoil),
+      .i_spoil_not_ready  (1'b0),
+      .o_no_trailer       (o_no_trailer),
+      .o_spoiled          (o_drained),
+      .o_spoiled_not_ready(),
+      .o_refused          (o_refused)
   );
+  /* verilator lint_on PINCONNECTEMPTY */
 
 `ifndef SYNTHESIS
   a_idle_in_reset :

@@ -61,21 +61,23 @@ module tb_edit;
   fz_edit #(
       .USE_IPV6(IPV6)
   ) u_dut (
-      .i_clk         (clk),
-      .i_rst_n       (rst_n),
-      .i_word        (i_word),
-      .o_word        (o_word),
-      .i_layout_valid(i_layout_valid),
-      .i_layout      (i_layout),
-      .i_corr_valid  (i_corr_valid),
-      .i_corr_addend (i_corr_addend),
-      .i_corr_apply  (i_corr_apply),
-      .i_ovr_valid   (i_ovr_valid),
-      .i_ovr_value   (i_ovr_value),
-      .i_spoil       (i_spoil),
-      .o_no_trailer  (o_no_trailer),
-      .o_spoiled     (o_spoiled),
-      .o_refused     (o_refused)
+      .i_clk              (clk),
+      .i_rst_n            (rst_n),
+      .i_word             (i_word),
+      .o_word             (o_word),
+      .i_layout_valid     (i_layout_valid),
+      .i_layout           (i_layout),
+      .i_corr_valid       (i_corr_valid),
+      .i_corr_addend      (i_corr_addend),
+      .i_corr_apply       (i_corr_apply),
+      .i_ovr_valid        (i_ovr_valid),
+      .i_ovr_value        (i_ovr_value),
+      .i_spoil            (i_spoil),
+      .i_spoil_not_ready  (1'b0),
+      .o_no_trailer       (o_no_trailer),
+      .o_spoiled          (o_spoiled),
+      .o_spoiled_not_ready(),
+      .o_refused          (o_refused)
   );
 
   initial clk = 1'b0;
