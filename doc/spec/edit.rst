@@ -218,7 +218,7 @@ Each request must be made no later than the cycle given below, measured from the
 Request sets
 ~~~~~~~~~~~~
 
-A frame runs from its start character up to and including the first terminate character after it. Its words are the start word, the word of that terminate and every word between, so the start word may also be the last word. When another start character comes first, the frame ends before it: with the word before that start, or with lanes 0 to 3 of the start word when the start is in lane 4. At 8 lanes one word can therefore hold the last bytes of a frame, in lanes 0 to 3, and a lane-4 start of the next frame. Such a word is the last word of the first frame and word 0 of the second. A terminate and a start in one word leave a gap of at most 4 octets, and the receive side of a legal link sees gaps of 5 octets or more, so the engine meets such words only from damaged links. Words between frames are gap words. The edit requests are ``i_corr_apply``, ``i_ovr_valid``, ``i_spoil`` and ``i_spoil_not_ready``. A layout or an addend alone changes nothing and is not an edit request.
+A frame runs from its start character up to and including the first terminate character after it. Its words are the start word, the word of that terminate and every word between, so the start word may also be the last word. When another start character comes first, the frame ends before it: with the word before that start, or with lanes 0 to 3 of the start word when the start is in lane 4. At 8 lanes one word can therefore hold the last bytes of a frame, in lanes 0 to 3, and a lane-4 start of the next frame. Such a word is the last word of the first frame and word 0 of the second. A word with start characters in both lane 0 and lane 4 starts two frames: the one in lane 0 ends with lanes 0 to 3 as a runt that takes no set and never becomes the head frame, and the one in lane 4 is word 0 of the next frame. A start character in any other lane is not a start. A terminate and a start in one word leave a gap of at most 4 octets, and the receive side of a legal link sees gaps of 5 octets or more, so the engine meets such words only from damaged links. Words between frames are gap words. The edit requests are ``i_corr_apply``, ``i_ovr_valid``, ``i_spoil`` and ``i_spoil_not_ready``. A layout or an addend alone changes nothing and is not an edit request.
 
 The engine keeps two request sets at 4 lanes and three at 8 lanes. Each frame takes a set in the cycle in which its start character is at ``i_word``, and the set then holds every request made for the frame. A set stays held by its frame as follows:
 
@@ -233,7 +233,7 @@ At 8 lanes every set held in cycle ``m`` belongs to a frame whose last word was 
 
 Which frames can meet these conditions depends on how early the shim makes its requests, and each shim chapter says so under Request timing.
 
-All requests made for a frame without a set are ignored, and none of its bytes is edited. When such a frame has an edit request while it is the head frame, its FCS bytes are inverted where ``i_spoil`` would invert them, ``o_refused`` pulses once in the cycle in which its first FCS byte is on ``o_word``, and neither ``o_spoiled`` nor ``o_spoiled_not_ready`` pulses. The receiver then drops the frame, so it cannot leave with a wrong time or with another frame's edit. A frame whose terminate character is in the word of destination address byte 0 (word 2 at 4 lanes, word 1 at 8 lanes) still has the bytes before it in that word inverted, but gives no pulse, because the pulse needs an FCS byte in a word without a terminate. A frame whose terminate comes before that word, or with no terminate, has nothing inverted and gives no pulse. The shims count the pulses in the port counters ``RX_EDIT_REFUSED`` and ``TX_EDIT_REFUSED`` (Registers, Counters), so a refused frame without an FCS is not counted. Such a frame was cut short or lost its terminate, and the receiver drops it without the inverted FCS.
+All requests made for a frame without a set are ignored, and none of its bytes is edited. When such a frame has an edit request while it is the head frame, its FCS bytes are inverted where ``i_spoil`` would invert them, ``o_refused`` pulses once in the cycle in which its first FCS byte is on ``o_word``, and neither ``o_spoiled`` nor ``o_spoiled_not_ready`` pulses. The receiver then drops the frame, so it cannot leave with a wrong time or with another frame's edit. A frame whose terminate character is in the word of destination address byte 0 (word 2 at 4 lanes, word 1 at 8 lanes) still has the bytes before it in that word inverted, but gives no pulse, because a pulse is given only for a frame whose terminate comes after that word. At 8 lanes the first FCS byte can be in the terminate's own word, and the pulse then comes in that word. A frame whose terminate comes before that word, or with no terminate, has nothing inverted and gives no pulse. The shims count the pulses in the port counters ``RX_EDIT_REFUSED`` and ``TX_EDIT_REFUSED`` (Registers, Counters), so a refused frame without an FCS is not counted. Such a frame was cut short or lost its terminate, and the receiver drops it without the inverted FCS.
 
 Set count
 ~~~~~~~~~
