@@ -207,7 +207,7 @@ Each request must be made no later than the cycle given below, measured from the
    * - layout
      - ``n + 1`` at 4 lanes and ``n + 2`` at 8 lanes, for the lowest word ``n`` among the fields that the frame's requests touch. A later write may add the trailer, by ``n_t + 1`` at 4 lanes and ``n_t + 2`` at 8 lanes, and must keep the other fields
    * - addend (``i_corr_valid``)
-     - ``n_c + 8``, and ``n_s + 6`` when ``csum`` is not ``CSUM_NONE`` and no overwrite has been requested. An overwrite requested in the same cycle as the addend counts as requested. With an overwrite on a layout with a trailer, also ``n_t + 4``
+     - ``n_c + 8``, and ``n_s + 6`` when ``csum`` is not ``CSUM_NONE`` and no overwrite has been requested. An overwrite requested in the same cycle as the addend counts as requested. With an overwrite on a layout with a trailer, also ``n_t + 2`` at 4 lanes and ``n_t + 4`` at 8 lanes
    * - ``i_corr_apply``
      - ``n_c + 10``, and ``n_s + 10`` when ``csum`` is not ``CSUM_NONE``. With an overwrite on a layout with a trailer, also ``n_t + 4``
    * - ``i_ovr_valid``
