@@ -22,6 +22,8 @@ The environment is split into packages so that other testbenches (the servo targ
    "``fz_xgmii_gen``, ``fz_xgmii_mon``", "``fz_env_pkg``", "XGMII word source (preamble, terminate lane, gaps, error characters in a frame or in place of the terminate, earliest start cycle) and word sink that rebuilds frames with their start and terminate cycles and the gap before them"
    "``fz_pcs``, ``fz_mac_rx``", "``fz_env_pkg``", "fixed-latency PCS delay line and the MAC receive model, which checks and strips the FCS"
    "``fz_link``", "``fz_env_pkg``", "link with delay, exponential delay variation, outliers, loss, duplication and bit errors"
+   "``fz_wide_gen``, ``fz_wide_mon``", "``fz_wide_env_pkg``", "64-bit XGMII word source of a 25 Gb/s port (starts in lane 0 or lane 4, on receive the shortest gap of at least 5 octets, on transmit a deficit idle count with gaps of 9 to 15 octets averaging 12, error characters, runts, frames ended by an error or by nothing, and a start in lane 4 of the word that holds the terminate before it) and word sink that rebuilds frames with their start word, start lane, start time (the time of the word's edge plus 0.32 ns a lane), the gap before them and their error characters"
+   "``fz_wide_clock``, ``fz_wide_env``", "``fz_wide_env_pkg``", "wide clock drawn from the seed, exactly 5/4 of the core clock or with a period 100 ppm longer or shorter, from a starting phase also drawn from the seed, and the wide ports of one block with a source and a monitor on every wide input, a monitor on every wide output, the wide reset, word traces and two pcap files"
    "``fz_stream_src``, ``fz_stream_sink``", "``fz_env_pkg``", "CPU stream in driver (start-of-frame bit, random valid) and CPU stream out collector (random ready, abort beat)"
    "``fz_axil_host``", "``fz_env_pkg``", "AXI4-Lite host with a queue of reads and writes, a response timeout and tagged results"
    "``fz_axil_checker``", "``fz_env_pkg``", "AXI4-Lite protocol checker of the register port, both sides (see Invariants)"
@@ -439,6 +441,8 @@ Test plan
    "``tb_cpu_rules``", "the two-port block, with the bench's own model of the receive unit written from the CPU path chapter. Forty frames enter the trapped-frame stream, one for each rule: 2,048 and 2,049 octets, a middle beat with ``tkeep`` 0x7F, a last beat with ``tkeep`` 0 and 0x2F, ingress ports 3, 5 and 6, IPv4 with IHL 6 (also to UDP port 5000 and with protocol 6), a first and a later IPv4 fragment, IPv6 with a hop-by-hop header and with next header 6, UDP lengths that differ from the IP payload, IP packets that run past the frame, frames cut inside the UDP header and the PTP header, messageLength one below the minimum of six types and at the minimum of three, past an Ethernet frame and inside its padding, a domain held by two table entries and by an invalid one, a Delay_Req and a Sync for a context of role 3, and a Pdelay_Req with peer delay off. Every frame for software must be one record, in order, byte for byte and with the chapter's metadata, CPU_MALFORMED of each port must equal the model's count, and nothing may be generated. A Delay_Req for a master context must go to software while its port is disabled, and to the responder once the port is enabled, where DELAY_REQ_NO_TS counts it. Send requests of 0, 513 and 1,023 octets must be answered OKAY, leave SWTX_SEND bit 31 and SWTX_STATUS clear and send nothing, and a following request of 64 octets must leave as written. Port 0 then receives a Sync, Delay_Req, Pdelay_Req, Pdelay_Resp and Follow_Up under no role, a master and a slave context, peer delay on and software timestamps on, and STORE_OCCUPANCY must follow the insertion table of the Receive shim chapter. A Sync to UDP port 320, a Sync of an unmapped domain and a repeated key must leave no entry, TS_DUPLICATE must gain one, and a disabled port must empty its bank. Ten event messages leave port 1 of an E2E time base with the port's own identity, port 0's and another clockIdentity, under a master and a disabled context and with peer delay off and on. Each must be own, transparent or neither as the Transmit shim chapter classifies it, and leave equal to the transmit model. The requester of port 1 then runs with ``pdelay_interval`` 300 and a template with ``vlans`` 3. Its Pdelay_Reqs must leave exactly 1,024 cycles apart, each equal to the generator's frame with two tags, none may leave while time base 0 is unmapped, its timer must run on meanwhile, and its sequenceIds must count on from 0 across a cleared ``peer_enable``. Pdelay_Resps without an RX timestamp, mapped to time base 1, for port 0's identity, for another sequenceId and for the outstanding request, and then a Pdelay_Resp_Follow_Up, must raise PDELAY_FOREIGN by two and PDELAY_RESP_LATE, PDELAY_RESP_LOST and PDELAY_FU_LATE by one. PDELAY_RESP_LOST must count each request that a launch replaced without a response once, and a Pdelay_Req without an RX timestamp must get no answer. With the switch model on, a slave context of port 0 runs four exchanges with a one-step master while port 1 is the source of its time base for the first two. No measurement may reach the servo until the source moves to port 0, and the last two must equal the model's. A Sync of the domain that time bases 1 and 2 share, received on port 1 with software timestamps on, must reach software with the receive timestamp of time base 1. The context of role 3 then becomes a master with a Sync interval of 256 cycles, and its one-step Syncs must leave exactly 256 cycles apart as the generator builds them. After its role is written to disabled and back to master, their sequenceIds must start again at 0. Next, the generated stream is held until the generator has taken three of those Syncs, a Delay_Req of time base 1 arrives for the master context of port 0, and time base 1 is remapped to another domain once the Delay_Req has been trapped. After the release the Delay_Resp must carry the new domainNumber and equal the generator's frame from the model's RX timestamp. Time base 3 is then set to 10 µs before second 8, and a Sync of its domain arrives at port 1, whose ``rx_latency`` is 0xFFFFFFFF, less than 65,536 ns after that second. Its record must carry a timestamp in second 7 and equal the model's. Last, port 1 sends two own one-step Syncs with ``tx_latency`` 0xFFFFFFFF, one of the domain that time bases 1 and 2 now share, where only time base 1 has a master context on the port, and one of time base 3, set to leave less than 65,536 ns before second 10. Both must be own, equal the transmit model, and the second must carry an originTimestamp in second 10. Last, the stream is held again behind three Syncs taken by the generator, and 14 Delay_Reqs arrive for the master context of port 0. ``o_cpu_in_tready`` must first fall once 11 or 12 of them have been trapped, and after the release each must be answered once, equal to the model's Delay_Resp. The slave context of port 0 then runs two exchanges with a master 50,000 s ahead of it, and both measurements must equal the model's with both one-way terms saturated (master to slave −2 x (2^61 − 1), slave to master 2 x (2^61 − 1)). Four frames of 2,048 octets and one of 60 enter the trapped-frame stream for software while software reads nothing. SW_QUEUE_DROP must gain exactly one, the four must be read back byte for byte, and a frame sent once the queue has been read must be queued", "CPU path chapter (Framing, Parsing, Classification, Stalls, Software receive queue, Message contents, Encapsulation, Software frames), Receive parsing chapter (Domain table), Receive shim chapter (RX timestamp, Timestamp insertion), Timestamp store chapter (Insert, Port disable), Transmit shim chapter (Timestamp point, Classification, Edits), Exchange protocol chapter (Contexts and events, Configuration, Schedule, Measurements, Delay_Resp responder), Peer delay chapter (Launch, Matching, Responder)", "none of its own"
 
 The benches that use the stand-in under ``dv/top/selfcheck`` (an ideal delay line with the block's ports, an abort beat after reset and a simple register responder) check the testbench code itself. They are not part of ``make test``.
+
+``tb_wide_standin`` (``dv/top/selfcheck/wide_standin.f``) checks the wide environment against ``fz_standin_wide_top``, which holds the stand-in and adds the wide ports of the interface chapter, each an ideal delay of 12 wide cycles. Every wide port is driven both ways. On receive it carries frames of lengths 3 modulo 4 at line rate behind 5-octet gaps, back-to-back minimum frames in lane 4 and then in lane 0, mixed frames at the shortest legal gap, and then runts, error characters and starts that share the word of a terminate. On transmit it carries mixed frames and frames of 64 to 67 octets under the deficit idle count, and then the same damaged input. The bench requires every frame to leave 12 wide cycles and 12 wide periods later in the same lane, byte for byte, with its gap and error characters, and every output word to equal the input word 12 cycles earlier. It also holds the source to the chapters' figures with constants of its own: starts only in lanes 0 and 4, no legal receive gap below 5 octets and every back-to-back one the shortest legal, minimum frames 10 words apart, transmit gaps of 9 to 15 octets with a deficit that spans at most 3 over a run, gaps below 5 octets only before a start that shares its word, and start times that follow the drawn clock. The narrow entries of the wide ports must stay idle while frames enter them, and both pcap files (``tb_wide_standin_wide.pcap`` of the outputs and ``tb_wide_standin_wide_in.pcap`` of the inputs) must decode clean, while a copy of one frame with a broken FCS must be rejected. Its file list begins with a time scale of 1 ns with a precision of 1 fs, which every file of the bench then takes, because the wide period and its 100 ppm offsets are whole numbers of femtoseconds only. It has its own cycle watchdog (400,000 wide edges), and it does not assert a wide reset after the first one.
 
 Rules of the registers, time bases, servo and 1PPS chapters
 -----------------------------------------------------------
