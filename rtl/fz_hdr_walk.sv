@@ -2,25 +2,29 @@ module fz_hdr_walk
   import fz_pkg::*;
   import fz_util_pkg::*;
 #(
+    parameter int LANES = 4,
     parameter bit USE_IPV6 = 1'b1
 ) (
-    input  logic               i_clk,
-    input  logic               i_rst_n,
-    input  fz_xgmii_t          i_word,
-    output logic               o_start,
-    output logic               o_encap_valid,
-    output logic               o_type_valid,
-    output logic               o_corr_room,
-    output logic               o_hdr_valid,
-    output fz_ptp_hdr_t        o_hdr,
-    output fz_drop_e           o_early_drop,
-    output logic               o_end,
-    output logic               o_ptp,
-    output logic        [15:0] o_frame_len,
-    output logic               o_fcs_ok,
-    output fz_drop_e           o_drop
+    input  logic                      i_clk,
+    input  logic                      i_rst_n,
+    // xgmii word laid out as {data, ctrl}
+    input  logic        [9*LANES-1:0] i_word,
+    output logic                      o_start,
+    output logic                      o_encap_valid,
+    output logic                      o_type_valid,
+    output logic                      o_corr_room,
+    output logic                      o_hdr_valid,
+    output fz_ptp_hdr_t               o_hdr,
+    output fz_drop_e                  o_early_drop,
+    output logic                      o_end,
+    output logic                      o_ptp,
+    output logic        [       15:0] o_frame_len,
+    output logic                      o_fcs_ok,
+    output fz_drop_e                  o_drop
 );
 
+  localparam int GROUPS = LANES / 4;
+  localparam int LANE_W = $clog2(LANES);
   localparam int WORD_W = 15;
   localparam int SECTION_W = 9;
   localparam int OFFSET_W = 8;
@@ -50,6 +54,43 @@ module fz_hdr_walk
     ST_SKIP
   } walk_state_e;
 
+  typedef struct packed {
+    logic [8*LANES-1:0] data;
+    logic [LANES-1:0]   ctrl;
+  } word_t;
+
+  if (LANES != 4) begin : g_lane_count
+    $error("fz_hdr_walk: LANES must be 4");
+  end
+
+  // crc step as a fixed xor matrix over {data, state}, so that every bit is one balanced xor tree
+  typedef logic [31:0][95:0] crc_matrix_t;
+
+  function automatic crc_matrix_t crc_matrix(input logic [3:0] count);
+    crc_matrix_t matrix;
+    logic [95:0] unit;
+    logic [31:0] column;
+    for (int input_bit = 0; input_bit < 96; input_bit++) begin
+      unit   = 96'(1) << input_bit;
+      column = fz_crc32_step(unit[31:0], unit[95:32], count);
+      for (int output_bit = 0; output_bit < 32; output_bit++) begin
+        matrix[output_bit][input_bit] = column[output_bit];
+      end
+    end
+    return matrix;
+  endfunction
+
+  function automatic logic [31:0] crc_apply(input crc_matrix_t matrix, input logic [31:0] state,
+                                            input logic [63:0] data);
+    logic [31:0] crc;
+    for (int output_bit = 0; output_bit < 32; output_bit++) begin
+      crc[output_bit] = ^(matrix[output_bit] &{data, state});
+    end
+    return crc;
+  endfunction
+
+  localparam crc_matrix_t CRC_WORD = crc_matrix(4'(LANES));
+
   function automatic logic [OFFSET_W-1:0] word_offset(input logic [WORD_W-1:0] word);
     logic [WORD_W+1:0] bytes;
     bytes = {word, 2'b10};
@@ -60,6 +101,7 @@ module fz_hdr_walk
   // registers
   walk_state_e                 state_r;
   walk_state_e                 state_nxt;
+  // four-byte steps of the frame so far, one per word at 4 lanes
   logic        [   WORD_W-1:0] word_r;
   logic        [   WORD_W-1:0] word_nxt;
   logic        [SECTION_W-1:0] section_r;
@@ -129,55 +171,85 @@ module fz_hdr_walk
   fz_drop_e                    end_drop_nxt;
 
   // word decode
+  word_t                       in_word;
   logic                        start_char;
   logic                        in_frame;
-  logic        [          3:0] first_ctrl;
+  logic                        frame_ends;
   logic                        any_ctrl;
-  logic        [          1:0] ctrl_lane;
+  logic        [   LANE_W-1:0] ctrl_lane;
   logic                        term_char;
-  logic        [         31:0] section_word;
+  logic        [         63:0] crc_data;
+  logic        [         31:0] crc_word;
   logic        [         31:0] crc_last;
+  logic        [   LENGTH_W:0] length_sum;
   logic        [ LENGTH_W-1:0] bytes_before;
-  logic                        at_section_last;
+
+  assign in_word = i_word;
+  assign start_char = in_word.ctrl[0] && (in_word.data[7:0] == XGMII_START);
+  assign in_frame = (state_r != ST_IDLE);
+  assign any_ctrl = |in_word.ctrl;
+  assign frame_ends = in_frame && any_ctrl;
+
+  // lowest control lane
+  always_comb begin
+    ctrl_lane = '0;
+    for (int lane = LANES - 1; lane >= 0; lane--) begin
+      if (in_word.ctrl[lane]) ctrl_lane = LANE_W'(lane);
+    end
+  end
+
+  assign term_char = any_ctrl && (in_word.data[8*ctrl_lane+:8] == XGMII_TERM);
+
+  // section words of 4 bytes, the first one completed by lane 1
+  logic [GROUPS-1:0][31:0] group_word;
+
+  always_comb begin
+    group_word[0] = {high_lanes_r, in_word.data[7:0], in_word.data[15:8]};
+    for (int group = 1; group < GROUPS; group++) begin
+      group_word[group] = {
+        in_word.data[8*(4*group-2)+:8],
+        in_word.data[8*(4*group-1)+:8],
+        in_word.data[8*(4*group)+:8],
+        in_word.data[8*(4*group+1)+:8]
+      };
+    end
+  end
+
+  // crc of the whole word and of the lanes below the ending character
+  logic [LANES-1:0][31:0] crc_part;
+
+  assign crc_data = 64'(in_word.data);
+  assign crc_word = crc_apply(CRC_WORD, crc_r, crc_data);
+
+  for (genvar count = 0; count < LANES; count++) begin : g_crc_part
+    localparam crc_matrix_t CRC_PART = crc_matrix(4'(count));
+    assign crc_part[count] = crc_apply(CRC_PART, crc_r, crc_data);
+  end
+
+  assign crc_last = crc_part[ctrl_lane];
+
+  // the word count runs one bit past the length so that the length saturates exactly
+  assign length_sum = {1'b0, word_r[WORD_W-2:0], 2'b00} + (LENGTH_W + 1)'(ctrl_lane);
+  assign bytes_before = (word_r[WORD_W-1] || length_sum[LENGTH_W]) ? '1 : length_sum[LENGTH_W-1:0];
+
+  // one group step, taken once per section word of the input word
+  walk_state_e                 state_now;
+  logic        [SECTION_W-1:0] section_now;
+  logic        [SECTION_W-1:0] section_last_now;
+  fz_encap_e                   encap_now;
+  logic        [          1:0] vlans_now;
+  logic        [         15:0] ip_len_now;
+  logic        [         15:0] udp_len_now;
+  logic                        ipv6_now;
+  logic        [          7:0] next_header_now;
+  logic        [          3:0] ihl_now;
+  logic        [ OFFSET_W-1:0] ip_off_now;
+  logic        [   WORD_W-1:0] group_index;
+  logic        [         31:0] section_word;
   logic        [         15:0] ether_type;
   logic                        tag_follows;
   logic                        extension_follows;
-
-  assign start_char = i_word.ctrl[0] && (i_word.data[7:0] == XGMII_START);
-  assign in_frame = (state_r != ST_IDLE);
-  assign any_ctrl = |i_word.ctrl;
-  assign first_ctrl = i_word.ctrl & (~i_word.ctrl + 4'd1);
-  assign section_word = {high_lanes_r, i_word.data[7:0], i_word.data[15:8]};
-  assign at_section_last = (section_r == section_last_r);
-  assign ether_type = section_word[15:0];
-  assign tag_follows = (hdr_r.vlans == 2'd0 && (ether_type == TPID_CTAG || ether_type == TPID_STAG))
-      || (hdr_r.vlans == 2'd1 && ether_type == TPID_CTAG);
-  assign extension_follows = (next_header_r == IPV6_HOP_BY_HOP) || (next_header_r == IPV6_ROUTING)
-      || (next_header_r == IPV6_FRAGMENT) || (next_header_r == IPV6_DEST_OPTIONS);
-
-  always_comb begin
-    ctrl_lane = 2'd0;
-    unique case (first_ctrl)
-      4'b0010: ctrl_lane = 2'd1;
-      4'b0100: ctrl_lane = 2'd2;
-      4'b1000: ctrl_lane = 2'd3;
-      default: ctrl_lane = 2'd0;
-    endcase
-  end
-
-  assign term_char = any_ctrl && (i_word.data[8*ctrl_lane+:8] == XGMII_TERM);
-
-  always_comb begin
-    unique case (ctrl_lane)
-      2'd1: crc_last = fz_crc32_step(crc_r, {32'd0, i_word.data}, 4'd1);
-      2'd2: crc_last = fz_crc32_step(crc_r, {32'd0, i_word.data}, 4'd2);
-      2'd3: crc_last = fz_crc32_step(crc_r, {32'd0, i_word.data}, 4'd3);
-      default: crc_last = crc_r;
-    endcase
-  end
-
-  // the word count runs one bit past the length so that the length saturates exactly
-  assign bytes_before = word_r[WORD_W-1] ? '1 : {word_r[WORD_W-2:0], 2'b00} + LENGTH_W'(ctrl_lane);
+  logic                        at_section_last;
 
   // walk
   always_comb begin
@@ -209,60 +281,66 @@ module fz_hdr_walk
     close_xgmii_nxt = 1'b0;
     close_fcs_ok_nxt = 1'b0;
     close_len_nxt = close_len_r;
+    state_now = state_r;
+    section_now = section_r;
+    section_last_now = section_last_r;
+    encap_now = hdr_r.encap;
+    vlans_now = hdr_r.vlans;
+    ip_len_now = hdr_r.ip_len;
+    udp_len_now = hdr_r.udp_len;
+    ipv6_now = ipv6_r;
+    next_header_now = next_header_r;
+    ihl_now = ihl_r;
+    ip_off_now = ip_off_r;
+    group_index = word_r;
+    section_word = group_word[0];
+    ether_type = section_word[15:0];
+    tag_follows = 1'b0;
+    extension_follows = 1'b0;
+    at_section_last = 1'b0;
 
-    // any control character ends the frame, and only a terminate ends it cleanly
-    if (in_frame && any_ctrl) begin
-      state_nxt = ST_IDLE;
-      close_nxt = 1'b1;
-      close_xgmii_nxt = !term_char || (state_r == ST_PREAMBLE);
-      close_fcs_ok_nxt = (crc_last == CRC32_RESIDUE);
-      close_len_nxt = (state_r == ST_PREAMBLE) ? '0 : bytes_before;
-    end
+    // group steps, taken as though the word were a data word of the frame
+    for (int group = 0; group < GROUPS; group++) begin
+      state_now = state_nxt;
+      section_now = section_nxt;
+      section_last_now = section_last_nxt;
+      encap_now = hdr_nxt.encap;
+      vlans_now = hdr_nxt.vlans;
+      ip_len_now = hdr_nxt.ip_len;
+      udp_len_now = hdr_nxt.udp_len;
+      ipv6_now = ipv6_nxt;
+      next_header_now = next_header_nxt;
+      ihl_now = ihl_nxt;
+      ip_off_now = ip_off_nxt;
+      group_index = word_r + WORD_W'(group);
+      section_word = group_word[group];
+      ether_type = section_word[15:0];
+      tag_follows = (vlans_now == 2'd0 && (ether_type == TPID_CTAG || ether_type == TPID_STAG))
+          || (vlans_now == 2'd1 && ether_type == TPID_CTAG);
+      extension_follows = (next_header_now == IPV6_HOP_BY_HOP) || (next_header_now == IPV6_ROUTING)
+          || (next_header_now == IPV6_FRAGMENT) || (next_header_now == IPV6_DEST_OPTIONS);
+      at_section_last = (section_now == section_last_now);
+      section_nxt = section_now + SECTION_W'(1);
 
-    // a start character begins a frame, also where it ends the frame before it, so that
-    // a frame behind a cut one is still walked
-    if (start_char) begin
-      state_nxt = ST_PREAMBLE;
-      word_nxt = '0;
-      crc_nxt = CRC32_INIT;
-      ptp_nxt = 1'b0;
-      ipv6_nxt = 1'b0;
-      options_nxt = 1'b0;
-      fragment_nxt = 1'b0;
-      extension_nxt = 1'b0;
-      udp_bad_nxt = 1'b0;
-      version_bad_nxt = 1'b0;
-      type_short_nxt = 1'b0;
-      udp_short_nxt = 1'b0;
-      hdr_done_nxt = 1'b0;
-      hdr_nxt.encap = ENCAP_NONE;
-      hdr_nxt.vlans = 2'd0;
-    end else if (in_frame && !any_ctrl && state_r == ST_PREAMBLE) begin
-      state_nxt = ST_ETH;
-    end else if (in_frame && !any_ctrl) begin
-      crc_nxt = fz_crc32_step(crc_r, {32'd0, i_word.data}, 4'd4);
-      if (word_r != '1) word_nxt = word_r + WORD_W'(1);
-      section_nxt = section_r + SECTION_W'(1);
-
-      unique case (state_r)
+      unique case (state_now)
         ST_ETH: begin
-          if (word_r == WORD_W'(ETH_TYPE_WORD) + WORD_W'(hdr_r.vlans)) begin
+          if (group_index == WORD_W'(ETH_TYPE_WORD) + WORD_W'(vlans_now)) begin
             section_nxt = '0;
             if (tag_follows) begin
-              hdr_nxt.vlans = hdr_r.vlans + 2'd1;
+              hdr_nxt.vlans = vlans_now + 2'd1;
             end else if (ether_type == ETHERTYPE_PTP) begin
               state_nxt = ST_PTP;
               ptp_nxt = 1'b1;
               encap_valid_nxt = 1'b1;
               hdr_nxt.encap = ENCAP_L2;
-              hdr_nxt.ptp_off = word_offset(word_r);
+              hdr_nxt.ptp_off = word_offset(group_index);
             end else if (ether_type == ETHERTYPE_IPV4) begin
               state_nxt  = ST_IPV4;
-              ip_off_nxt = word_offset(word_r);
+              ip_off_nxt = word_offset(group_index);
             end else if (USE_IPV6 && ether_type == ETHERTYPE_IPV6) begin
               state_nxt  = ST_IPV6;
               ipv6_nxt   = 1'b1;
-              ip_off_nxt = word_offset(word_r);
+              ip_off_nxt = word_offset(group_index);
             end else begin
               state_nxt = ST_SKIP;
             end
@@ -270,7 +348,7 @@ module fz_hdr_walk
         end
 
         ST_IPV4: begin
-          if (section_r == 0) begin
+          if (section_now == 0) begin
             if (section_word[31:28] != 4'd4 || section_word[27:24] < IPV4_MIN_IHL) begin
               state_nxt = ST_SKIP;
             end
@@ -278,32 +356,32 @@ module fz_hdr_walk
             section_last_nxt = SECTION_W'(section_word[27:24]) - SECTION_W'(1);
             options_nxt = (section_word[27:24] != IPV4_MIN_IHL);
             hdr_nxt.ip_len = section_word[15:0];
-            ip_end_nxt = {9'd0, ip_off_r} + {1'b0, section_word[15:0]};
-          end else if (section_r == 1) begin
+            ip_end_nxt = {9'd0, ip_off_now} + {1'b0, section_word[15:0]};
+          end else if (section_now == 1) begin
             fragment_nxt = section_word[13];
             if (section_word[12:0] != '0) state_nxt = ST_SKIP;
-          end else if (section_r == 2) begin
+          end else if (section_now == 2) begin
             if (section_word[23:16] != IP_PROTO_UDP) state_nxt = ST_SKIP;
           end
-          if (section_r != 0 && at_section_last && state_nxt == ST_IPV4) begin
+          if (section_now != 0 && at_section_last && state_nxt == ST_IPV4) begin
             state_nxt = ST_UDP;
             section_nxt = '0;
-            hdr_nxt.udp_off = word_offset(word_r);
+            hdr_nxt.udp_off = word_offset(group_index);
           end
         end
 
         ST_IPV6: begin
-          if (section_r == 0) begin
+          if (section_now == 0) begin
             if (section_word[31:28] != 4'd6) state_nxt = ST_SKIP;
-          end else if (section_r == 1) begin
+          end else if (section_now == 1) begin
             hdr_nxt.ip_len = section_word[31:16];
             next_header_nxt = section_word[15:8];
-            ip_end_nxt = {9'd0, ip_off_r} + {1'b0, IPV6_HEADER_LEN} + {1'b0, section_word[31:16]};
-          end else if (section_r == SECTION_W'(IPV6_HEADER_WORDS - 1)) begin
+            ip_end_nxt = {9'd0, ip_off_now} + {1'b0, IPV6_HEADER_LEN} + {1'b0, section_word[31:16]};
+          end else if (section_now == SECTION_W'(IPV6_HEADER_WORDS - 1)) begin
             section_nxt = '0;
-            if (next_header_r == IP_PROTO_UDP) begin
+            if (next_header_now == IP_PROTO_UDP) begin
               state_nxt = ST_UDP;
-              hdr_nxt.udp_off = word_offset(word_r);
+              hdr_nxt.udp_off = word_offset(group_index);
             end else if (extension_follows) begin
               state_nxt = ST_EXT;
               extension_nxt = 1'b1;
@@ -314,14 +392,14 @@ module fz_hdr_walk
         end
 
         ST_EXT: begin
-          if (section_r == 0) begin
+          if (section_now == 0) begin
             next_header_nxt  = section_word[31:24];
             section_last_nxt = {section_word[23:16], 1'b1};
           end else if (at_section_last) begin
             section_nxt = '0;
-            if (next_header_r == IP_PROTO_UDP) begin
+            if (next_header_now == IP_PROTO_UDP) begin
               state_nxt = ST_UDP;
-              hdr_nxt.udp_off = word_offset(word_r);
+              hdr_nxt.udp_off = word_offset(group_index);
             end else if (extension_follows) begin
               state_nxt = ST_EXT;
             end else begin
@@ -331,11 +409,11 @@ module fz_hdr_walk
         end
 
         ST_UDP: begin
-          if (section_r == 0) begin
+          if (section_now == 0) begin
             if (section_word[15:0] inside {UDP_PORT_EVENT, UDP_PORT_GENERAL}) begin
               ptp_nxt = 1'b1;
               encap_valid_nxt = 1'b1;
-              hdr_nxt.encap = ipv6_r ? ENCAP_IPV6 : ENCAP_IPV4;
+              hdr_nxt.encap = ipv6_now ? ENCAP_IPV6 : ENCAP_IPV4;
               hdr_nxt.event_port = (section_word[15:0] == UDP_PORT_EVENT);
             end else begin
               state_nxt = ST_SKIP;
@@ -343,27 +421,27 @@ module fz_hdr_walk
           end else begin
             hdr_nxt.udp_len  = section_word[31:16];
             hdr_nxt.udp_csum = section_word[15:0];
-            if (ipv6_r) begin
-              udp_bad_nxt = (section_word[31:16] != hdr_r.ip_len);
+            if (ipv6_now) begin
+              udp_bad_nxt = (section_word[31:16] != ip_len_now);
             end else begin
-              udp_bad_nxt = (section_word[31:16] != (hdr_r.ip_len - {10'd0, ihl_r, 2'b00}));
+              udp_bad_nxt = (section_word[31:16] != (ip_len_now - {10'd0, ihl_now, 2'b00}));
             end
             state_nxt = ST_PTP;
             section_nxt = '0;
-            hdr_nxt.ptp_off = word_offset(word_r);
+            hdr_nxt.ptp_off = word_offset(group_index);
           end
         end
 
         ST_PTP: begin
-          unique case (section_r)
+          unique case (section_now)
             0: begin
               hdr_nxt.msg_type = section_word[27:24];
               hdr_nxt.version = section_word[19:16];
               hdr_nxt.msg_len = section_word[15:0];
               version_bad_nxt = (section_word[19:16] != PTP_VERSION);
               type_short_nxt = (section_word[15:0] < fz_min_msg_len(section_word[27:24]));
-              udp_short_nxt = (hdr_r.encap != ENCAP_L2)
-                && ({1'b0, section_word[15:0]} + {1'b0, UDP_HEADER_LEN} > {1'b0, hdr_r.udp_len});
+              udp_short_nxt = (encap_now != ENCAP_L2)
+                && ({1'b0, section_word[15:0]} + {1'b0, UDP_HEADER_LEN} > {1'b0, udp_len_now});
             end
             1: begin
               hdr_nxt.domain = section_word[31:24];
@@ -392,10 +470,72 @@ module fz_hdr_walk
         default: ;
       endcase
     end
+
+    // only a data word of a frame past its preamble keeps what the groups found. The choice is
+    // made last, so that the control lanes do not start the chain of groups.
+    if (!(in_frame && !any_ctrl && state_r != ST_PREAMBLE)) begin
+      state_nxt = state_r;
+      section_nxt = section_r;
+      section_last_nxt = section_last_r;
+      hdr_nxt = hdr_r;
+      ptp_nxt = ptp_r;
+      ipv6_nxt = ipv6_r;
+      next_header_nxt = next_header_r;
+      ihl_nxt = ihl_r;
+      ip_off_nxt = ip_off_r;
+      ip_end_nxt = ip_end_r;
+      options_nxt = options_r;
+      fragment_nxt = fragment_r;
+      extension_nxt = extension_r;
+      udp_bad_nxt = udp_bad_r;
+      version_bad_nxt = version_bad_r;
+      type_short_nxt = type_short_r;
+      udp_short_nxt = udp_short_r;
+      hdr_done_nxt = hdr_done_r;
+      encap_valid_nxt = 1'b0;
+      type_valid_nxt = 1'b0;
+      corr_room_nxt = 1'b0;
+      hdr_valid_nxt = 1'b0;
+    end
+
+    // any control character ends the frame, and only a terminate ends it cleanly
+    if (frame_ends) begin
+      state_nxt = ST_IDLE;
+      close_nxt = 1'b1;
+      close_xgmii_nxt = !term_char || (state_r == ST_PREAMBLE);
+      close_fcs_ok_nxt = (crc_last == CRC32_RESIDUE);
+      close_len_nxt = (state_r == ST_PREAMBLE) ? '0 : bytes_before;
+    end
+
+    // a start character begins a frame, also where it ends the frame before it, so that
+    // a frame behind a cut one is still walked
+    if (start_char) begin
+      state_nxt = ST_PREAMBLE;
+      word_nxt = '0;
+      crc_nxt = CRC32_INIT;
+      ptp_nxt = 1'b0;
+      ipv6_nxt = 1'b0;
+      options_nxt = 1'b0;
+      fragment_nxt = 1'b0;
+      extension_nxt = 1'b0;
+      udp_bad_nxt = 1'b0;
+      version_bad_nxt = 1'b0;
+      type_short_nxt = 1'b0;
+      udp_short_nxt = 1'b0;
+      hdr_done_nxt = 1'b0;
+      hdr_nxt.encap = ENCAP_NONE;
+      hdr_nxt.vlans = 2'd0;
+    end else if (in_frame && !any_ctrl && state_r == ST_PREAMBLE) begin
+      state_nxt = ST_ETH;
+    end else if (in_frame && !any_ctrl) begin
+      crc_nxt = crc_word;
+      if (word_r != '1) word_nxt = word_r + WORD_W'(GROUPS);
+    end
   end
 
   // drop reason of a closed frame
   logic [16:0] l2_need;
+
 
   assign l2_need = {9'd0, hdr_r.ptp_off} + {1'b0, hdr_r.msg_len} + {1'b0, FCS_LEN};
 
@@ -490,7 +630,7 @@ module fz_hdr_walk
       type_short_r <= type_short_nxt;
       udp_short_r <= udp_short_nxt;
       hdr_done_r <= hdr_done_nxt;
-      high_lanes_r <= {i_word.data[23:16], i_word.data[31:24]};
+      high_lanes_r <= {in_word.data[8*(LANES-2)+:8], in_word.data[8*(LANES-1)+:8]};
       start_r <= start_char;
       encap_valid_r <= encap_valid_nxt;
       type_valid_r <= type_valid_nxt;
@@ -510,8 +650,7 @@ module fz_hdr_walk
   end
 
   // every output is registered. a header field is valid from the cycle after the input word that
-  // completes its section word, so one cycle after its last byte for lanes 0 and 1 and two cycles
-  // after for lanes 2 and 3. o_end comes two cycles after the word that ends the frame.
+  // completes its section word. o_end comes two cycles after the word that ends the frame.
   assign o_start = start_r;
   assign o_encap_valid = encap_valid_r;
   assign o_type_valid = type_valid_r;
@@ -535,6 +674,11 @@ module fz_hdr_walk
   a_drop_only_ptp :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (o_end && !o_ptp) |-> o_drop == DROP_NONE);
+
+  a_one_pulse :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+      {o_encap_valid, o_type_valid, o_corr_room, o_hdr_valid}
+  ));
 
   if (!USE_IPV6) begin : g_no_ipv6
     a_no_ipv6 :

@@ -1,6 +1,8 @@
 module fz_rx_parse
   import fz_pkg::*;
-(
+#(
+    parameter int LANES = 4
+) (
     input logic    i_clk,
     input logic    i_rst_n,
     // only the domain table and the header fields that classify a message are read
@@ -26,6 +28,10 @@ module fz_rx_parse
     output logic                o_passed,
     output logic [NUM_DROP-1:0] o_drop
 );
+
+  if (LANES != 4) begin : g_lane_count
+    $error("fz_rx_parse: LANES must be 4");
+  end
 
   logic                    mapped;
   fz_tb_t                  tb;
