@@ -59,8 +59,8 @@ module fz_hdr_walk
     logic [LANES-1:0]   ctrl;
   } word_t;
 
-  if (LANES != 4) begin : g_lane_count
-    $error("fz_hdr_walk: LANES must be 4");
+  if (LANES != 4 && LANES != 8) begin : g_lane_count
+    $error("fz_hdr_walk: LANES must be 4 or 8");
   end
 
   // crc step as a fixed xor matrix over {data, state}, so that every bit is one balanced xor tree
@@ -90,6 +90,7 @@ module fz_hdr_walk
   endfunction
 
   localparam crc_matrix_t CRC_WORD = crc_matrix(4'(LANES));
+  localparam crc_matrix_t CRC_HALF = crc_matrix(4'd4);
 
   function automatic logic [OFFSET_W-1:0] word_offset(input logic [WORD_W-1:0] word);
     logic [WORD_W+1:0] bytes;
@@ -141,6 +142,8 @@ module fz_hdr_walk
   logic                        udp_short_nxt;
   logic                        hdr_done_r;
   logic                        hdr_done_nxt;
+  logic                        ptp_placed_r;
+  logic                        ptp_placed_nxt;
   logic                        start_r;
   logic                        encap_valid_r;
   logic                        encap_valid_nxt;
@@ -172,7 +175,11 @@ module fz_hdr_walk
 
   // word decode
   word_t                       in_word;
+  logic                        start_low;
+  logic                        start_high;
   logic                        start_char;
+  logic                        cut_low;
+  logic                        cut_high;
   logic                        in_frame;
   logic                        frame_ends;
   logic                        any_ctrl;
@@ -180,15 +187,24 @@ module fz_hdr_walk
   logic                        term_char;
   logic        [         63:0] crc_data;
   logic        [         31:0] crc_word;
+  logic        [         31:0] crc_upper;
   logic        [         31:0] crc_last;
   logic        [   LENGTH_W:0] length_sum;
   logic        [ LENGTH_W-1:0] bytes_before;
+  logic        [ LENGTH_W-1:0] preamble_bytes;
 
   assign in_word = i_word;
-  assign start_char = in_word.ctrl[0] && (in_word.data[7:0] == XGMII_START);
+  assign start_low = in_word.ctrl[0] && (in_word.data[7:0] == XGMII_START);
+  assign start_high = (LANES == 8) && in_word.ctrl[LANES/2]
+      && (in_word.data[8*(LANES/2)+:8] == XGMII_START);
+  assign start_char = start_low || start_high;
   assign in_frame = (state_r != ST_IDLE);
   assign any_ctrl = |in_word.ctrl;
   assign frame_ends = in_frame && any_ctrl;
+
+  // at 8 lanes a control character behind a start in its own word ends that frame in its preamble
+  assign cut_low = (LANES == 8) && start_low && (in_word.ctrl[LANES-1:1] != '0);
+  assign cut_high = (LANES == 8) && start_high && (in_word.ctrl[LANES-1:LANES/2+1] != '0);
 
   // lowest control lane
   always_comb begin
@@ -215,11 +231,12 @@ module fz_hdr_walk
     end
   end
 
-  // crc of the whole word and of the lanes below the ending character
+  // crc of the whole word, of its upper half and of the lanes below the ending character
   logic [LANES-1:0][31:0] crc_part;
 
-  assign crc_data = 64'(in_word.data);
-  assign crc_word = crc_apply(CRC_WORD, crc_r, crc_data);
+  assign crc_data  = 64'(in_word.data);
+  assign crc_word  = crc_apply(CRC_WORD, crc_r, crc_data);
+  assign crc_upper = crc_apply(CRC_HALF, crc_r, 64'(crc_data[63:32]));
 
   for (genvar count = 0; count < LANES; count++) begin : g_crc_part
     localparam crc_matrix_t CRC_PART = crc_matrix(4'(count));
@@ -231,6 +248,9 @@ module fz_hdr_walk
   // the word count runs one bit past the length so that the length saturates exactly
   assign length_sum = {1'b0, word_r[WORD_W-2:0], 2'b00} + (LENGTH_W + 1)'(ctrl_lane);
   assign bytes_before = (word_r[WORD_W-1] || length_sum[LENGTH_W]) ? '1 : length_sum[LENGTH_W-1:0];
+
+  // a lane-4 start leaves its frame's first bytes in lanes 4 to 7 of the next word
+  assign preamble_bytes = (LANES == 8 && ctrl_lane[LANE_W-1]) ? LENGTH_W'(ctrl_lane[LANE_W-2:0]) : '0;
 
   // one group step, taken once per section word of the input word
   walk_state_e                 state_now;
@@ -273,6 +293,7 @@ module fz_hdr_walk
     type_short_nxt = type_short_r;
     udp_short_nxt = udp_short_r;
     hdr_done_nxt = hdr_done_r;
+    ptp_placed_nxt = ptp_placed_r;
     encap_valid_nxt = 1'b0;
     type_valid_nxt = 1'b0;
     corr_room_nxt = 1'b0;
@@ -334,6 +355,7 @@ module fz_hdr_walk
               encap_valid_nxt = 1'b1;
               hdr_nxt.encap = ENCAP_L2;
               hdr_nxt.ptp_off = word_offset(group_index);
+              ptp_placed_nxt = 1'b1;
             end else if (ether_type == ETHERTYPE_IPV4) begin
               state_nxt  = ST_IPV4;
               ip_off_nxt = word_offset(group_index);
@@ -429,6 +451,7 @@ module fz_hdr_walk
             state_nxt = ST_PTP;
             section_nxt = '0;
             hdr_nxt.ptp_off = word_offset(group_index);
+            ptp_placed_nxt = 1'b1;
           end
         end
 
@@ -492,25 +515,28 @@ module fz_hdr_walk
       type_short_nxt = type_short_r;
       udp_short_nxt = udp_short_r;
       hdr_done_nxt = hdr_done_r;
+      ptp_placed_nxt = ptp_placed_r;
       encap_valid_nxt = 1'b0;
       type_valid_nxt = 1'b0;
       corr_room_nxt = 1'b0;
       hdr_valid_nxt = 1'b0;
     end
 
-    // any control character ends the frame, and only a terminate ends it cleanly
+    // any control character ends the frame, and only a terminate ends it cleanly. A terminate in
+    // the word of a lane-4 start leaves too short a gap, so that frame counts as an xgmii error.
     if (frame_ends) begin
       state_nxt = ST_IDLE;
       close_nxt = 1'b1;
-      close_xgmii_nxt = !term_char || (state_r == ST_PREAMBLE);
+      close_xgmii_nxt = !term_char || (state_r == ST_PREAMBLE) || start_high;
       close_fcs_ok_nxt = (crc_last == CRC32_RESIDUE);
-      close_len_nxt = (state_r == ST_PREAMBLE) ? '0 : bytes_before;
+      close_len_nxt = (state_r == ST_PREAMBLE) ? preamble_bytes : bytes_before;
     end
 
     // a start character begins a frame, also where it ends the frame before it, so that
     // a frame behind a cut one is still walked
     if (start_char) begin
-      state_nxt = ST_PREAMBLE;
+      state_nxt = (LANES == 4 || start_high) ? ST_PREAMBLE : ST_ETH;
+      if (start_high ? cut_high : cut_low) state_nxt = ST_IDLE;
       word_nxt = '0;
       crc_nxt = CRC32_INIT;
       ptp_nxt = 1'b0;
@@ -523,21 +549,48 @@ module fz_hdr_walk
       type_short_nxt = 1'b0;
       udp_short_nxt = 1'b0;
       hdr_done_nxt = 1'b0;
+      ptp_placed_nxt = 1'b0;
       hdr_nxt.encap = ENCAP_NONE;
       hdr_nxt.vlans = 2'd0;
+
+      // only one end is reported a word, so a frame cut in its preamble is reported only when no
+      // frame ended before it
+      if (!frame_ends && (cut_low || cut_high)) begin
+        close_nxt = 1'b1;
+        close_xgmii_nxt = 1'b1;
+        close_len_nxt = '0;
+      end
     end else if (in_frame && !any_ctrl && state_r == ST_PREAMBLE) begin
       state_nxt = ST_ETH;
+      if (LANES == 8) begin
+        crc_nxt  = crc_upper;
+        word_nxt = WORD_W'(1);
+      end
     end else if (in_frame && !any_ctrl) begin
       crc_nxt = crc_word;
-      if (word_r != '1) word_nxt = word_r + WORD_W'(GROUPS);
+      if (LANES == 4 ? word_r != '1 : !word_r[WORD_W-1]) word_nxt = word_r + WORD_W'(GROUPS);
+    end
+
+    // At 8 lanes the end of the IP packet is formed a cycle later from the registered header, which
+    // keeps its add off the chain of two groups. Only the end of the frame reads it.
+    if (LANES == 8) begin
+      ip_end_nxt = {9'd0, ip_off_r} + {1'b0, ipv6_r ? IPV6_HEADER_LEN : 16'd0} + {1'b0, hdr_r.ip_len};
     end
   end
 
   // drop reason of a closed frame
   logic [16:0] l2_need;
-
+  logic [16:0] header_need;
+  logic        header_short;
 
   assign l2_need = {9'd0, hdr_r.ptp_off} + {1'b0, hdr_r.msg_len} + {1'b0, FCS_LEN};
+  assign header_need = {9'd0, hdr_r.ptp_off} + 17'd38;
+
+  // At 4 lanes the last header group is read exactly when the frame reaches PTP offset 38. An
+  // 8-lane word can end the frame up to four bytes later with that group unread, so the length
+  // itself is compared there.
+  assign header_short = !hdr_done_r
+      && (LANES == 4 || !ptp_placed_r || header_need > {1'b0, close_len_r});
 
   always_comb begin
     end_drop_nxt = DROP_NONE;
@@ -547,7 +600,7 @@ module fz_hdr_walk
       else if (options_r) end_drop_nxt = DROP_IPV4_OPT;
       else if (fragment_r) end_drop_nxt = DROP_IPV4_FRAG;
       else if (extension_r) end_drop_nxt = DROP_IPV6_EXT;
-      else if (!hdr_done_r) end_drop_nxt = DROP_LEN_FRAME;
+      else if (header_short) end_drop_nxt = DROP_LEN_FRAME;
       else if (hdr_r.encap != ENCAP_L2
                && (udp_bad_r || (ip_end_r + {1'b0, FCS_LEN} > {1'b0, close_len_r})))
         end_drop_nxt = DROP_UDP_LEN;
@@ -593,6 +646,7 @@ module fz_hdr_walk
       type_short_r <= 1'b0;
       udp_short_r <= 1'b0;
       hdr_done_r <= 1'b0;
+      ptp_placed_r <= 1'b0;
       high_lanes_r <= '0;
       start_r <= 1'b0;
       encap_valid_r <= 1'b0;
@@ -630,6 +684,7 @@ module fz_hdr_walk
       type_short_r <= type_short_nxt;
       udp_short_r <= udp_short_nxt;
       hdr_done_r <= hdr_done_nxt;
+      ptp_placed_r <= ptp_placed_nxt;
       high_lanes_r <= {in_word.data[8*(LANES-2)+:8], in_word.data[8*(LANES-1)+:8]};
       start_r <= start_char;
       encap_valid_r <= encap_valid_nxt;
@@ -640,7 +695,8 @@ module fz_hdr_walk
       close_xgmii_r <= close_xgmii_nxt;
       close_fcs_ok_r <= close_fcs_ok_nxt;
       close_len_r <= close_len_nxt;
-      close_ptp_r <= ptp_r;
+      // a frame cut in the preamble of its start word is not the frame that the flag belongs to
+      close_ptp_r <= ptp_r && (LANES == 4 || frame_ends);
       end_r <= close_r;
       end_ptp_r <= close_r && close_ptp_r;
       end_len_r <= close_len_r;
@@ -683,6 +739,12 @@ module fz_hdr_walk
   if (!USE_IPV6) begin : g_no_ipv6
     a_no_ipv6 :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) o_hdr.encap != ENCAP_IPV6);
+  end
+
+  if (LANES == 8) begin : g_shared_word
+    a_shared_word_error :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      frame_ends && start_high |=> close_r && close_xgmii_r);
   end
 `endif
 

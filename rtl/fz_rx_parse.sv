@@ -29,8 +29,8 @@ module fz_rx_parse
     output logic [NUM_DROP-1:0] o_drop
 );
 
-  if (LANES != 4) begin : g_lane_count
-    $error("fz_rx_parse: LANES must be 4");
+  if (LANES != 4 && LANES != 8) begin : g_lane_count
+    $error("fz_rx_parse: LANES must be 4 or 8");
   end
 
   logic                    mapped;
