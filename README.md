@@ -141,6 +141,8 @@ Each line gives the issue, its reason and the section that holds the details. `d
 - Mutant row 20 is killed only by the unit bench `tb_p2p_store`, because no top-level traffic reaches its conditions (Verification, Mutants).
 - The 64-frame rule for a waiting software request is reached only behind one-step Syncs and Delay_Resps, because `tb_gen_order_wait` offers no Follow_Ups (Verification, Generator order, simultaneous inserts and epoch bits).
 - `tb_malformed` sends error characters only to a time base without transparent edits and no damaged frame through the CPU port, because the model does not predict edits past an error character (Verification, Test plan).
+- At 4 lanes a control character in lanes 1 to 3 of a start word does not end the frame, because the walker looks for a frame's end only from the word after its start, so such a frame is walked, counted and timestamped like any other (Receive parsing, Framing).
+- The header walker and the receive parse checks at 8 lanes are run by no committed bench, because the 8-lane benches are not yet written, and no shim instantiates them at 8 lanes yet (Receive parsing, Header walker).
 - Seven pairs of requests that the specification orders in one cycle are placed by no test, because one of the two events shows at no port (Verification, Requests that meet in one cycle).
 - The servo has no formal proof, because none has been written, and it is held to the NumPy model in simulation only (Verification, Targets and the servo model).
 - A large Verilator build started beside long runs compiles on one core, because the runner gives a build the cores free at its start (Verification, Running).
