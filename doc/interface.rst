@@ -238,6 +238,8 @@ Functions
 
 .. include:: spec/time.rst
 
+.. include:: spec/wide_domain.rst
+
 .. include:: spec/parse.rst
 
 .. include:: spec/rx_shim.rst

@@ -29,6 +29,17 @@ package fz_pkg;
 
   localparam fz_xgmii_t XGMII_IDLE_WORD = '{data: 32'h0707_0707, ctrl: 4'hF};
 
+  // wide ports
+  localparam int WIDE_LANES = 8;
+  localparam int WIDE_SAMPLE_PERIOD = 16;
+
+  typedef struct packed {
+    logic [63:0] data;
+    logic [7:0]  ctrl;
+  } fz_xgmii_wide_t;
+
+  localparam fz_xgmii_wide_t XGMII_IDLE_WIDE_WORD = '{data: 64'h0707_0707_0707_0707, ctrl: 8'hFF};
+
   // ptp constants
   localparam logic [15:0] ETHERTYPE_PTP = 16'h88F7;
   localparam logic [15:0] ETHERTYPE_IPV4 = 16'h0800;
