@@ -113,6 +113,15 @@ package fz_pkg;
     logic [31:0] frac;
   } fz_count_t;
 
+  // a time or count in 32-bit pieces, for the wide domain's copy of the time bus: frac, then ns
+  // (or the count's ns[31:0]), seconds[31:0] (or the count's ns[47:32]), seconds[47:32]
+  typedef struct packed {
+    logic [15:0] p3;
+    logic [31:0] p2;
+    logic [31:0] p1;
+    logic [31:0] p0;
+  } fz_wide_value_t;
+
   typedef struct packed {
     fz_time_t                    free_time;
     fz_count_t                   count;
