@@ -11,7 +11,12 @@ rtl/fz_sync.sv
 rtl/fz_ram_1p.sv
 rtl/fz_ram_1r1w.sv
 rtl/fz_fifo.sv
+rtl/fz_cdc_fifo.sv
+rtl/fz_cdc_hold.sv
 rtl/fz_phc.sv
+rtl/fz_wide_time_acc.sv
+rtl/fz_wide_time_value.sv
+rtl/fz_wide_time.sv
 rtl/fz_rx_shim.sv
 rtl/fz_tx_shim.sv
 rtl/fz_ts_store.sv
