@@ -212,11 +212,13 @@ and since 0 < δ ≤ T_w it lies in [−1.68, 0.88) ns. This range of one wide c
 
 *Step 4, absorbs.* While an absorb runs, the copy lies between its new target and its old course, and it moves toward the target by at least 2 ns a cycle while drift moves it by picoseconds. Its error therefore stays within the range that either of them has.
 
-So, for C and for F, whenever ``o_ready`` is high:
+The core bus restarts at zero in the first cycle of a core reset, and ``o_ready`` falls at most four wide cycles later, so the bound cannot hold in those cycles. It is stated for every instant at which ``o_ready`` is high, except from the first core edge of a core reset to the cycle in which ``o_ready`` falls.
+
+So, for C and for F:
 
   −4.29 ns < e_C(t) < 4.13 ns.
 
-*Step 5, the rate word and a slew.* Each ordinary increment of D_t is u + x, where x = r + s is the rate word plus the slew increment (Time bases). The copy advances D_t exactly as it advances C, so e_D(t) = e_C(t) − Σ x(j), summed over the core cycles j from the sampled cycle k to the cycle before the one the core bus shows at t. At most 39 core cycles lie in that span (36 for the sample period and the path to the wide bus, three for the core side's pipeline). With R the largest magnitude of the rate word and B the largest ``slew_bound`` in force over those cycles, \|Σ x\| ≤ 39 x (R + B) units. The bound holds only while the E_t shown on the two buses are equal, because a step or set-time moves D_t on the core bus at once and on the wide bus only with the next sample. So, whenever ``o_ready`` is high and the epochs are equal:
+*Step 5, the rate word and a slew.* Each ordinary increment of D_t is u + x, where x = r + s is the rate word plus the slew increment (Time bases). The copy advances D_t exactly as it advances C, so e_D(t) = e_C(t) − Σ x(j), summed over the core cycles j from the sampled cycle k to the cycle before the one the core bus shows at t. At most 39 core cycles lie in that span (36 for the sample period and the path to the wide bus, three for the core side's pipeline). With R the largest magnitude of the rate word and B the largest ``slew_bound`` in force over those cycles, \|Σ x\| ≤ 39 x (R + B) units. The bound holds only while the E_t shown on the two buses are equal, because a step or set-time moves D_t on the core bus at once and on the wide bus only with the next sample. So, under the same condition and while the epochs are equal:
 
   −4.29 ns − 39 (R + B) x 2^-32 ns < e_D(t) < 4.13 ns + 39 (R + B) x 2^-32 ns.
 
@@ -392,7 +394,7 @@ Only the following signals pass between the core and the wide domain, each throu
    * - time sample held value (F, C, D0 to D3 with K added, E0 to E3, reload mark, valid)
      - core to wide
      - fz_wide_time's sample
-     - held from three edges before the flag to 14 core cycles after it
+     - complete at the flag's edge and unchanged for 14 core cycles after it
    * - time sample flag
      - core to wide
      - fz_sync, inside fz_wide_time
