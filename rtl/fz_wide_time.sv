@@ -275,7 +275,9 @@ module fz_wide_time
   fz_wide_value_t [NUM_VALUES-1:0] wide_value;
   logic reload_all;
 
-  assign reload_all = reload_mark_r || (|lead_big);
+  // a D_t whose epoch changed is loaded outright anyway, so its jump is no reason to reload
+  assign reload_all = reload_mark_r || lead_big[VALUE_FREE] || lead_big[VALUE_COUNT]
+                      || (|(lead_big[VALUE_DOM+:NUM_DOMAINS] & ~epoch_diff_r));
 
   always_comb begin
     for (int v = 0; v < NUM_VALUES; v++) begin
@@ -412,17 +414,26 @@ module fz_wide_time
                    cycle_r < 4'(LEAD_CYCLES) |-> o_time_bus == '0)
   else $error("fz_wide_time: wide bus not zero in its first 12 cycles");
 
+  // seconds wrap at 2^48 and the count at 2^48 ns
+  function automatic logic time_forward(input fz_time_t later, input fz_time_t earlier);
+    return later > earlier || (earlier.sec == '1 && later.sec == '0);
+  endfunction
+
+  function automatic logic count_forward(input fz_count_t later, input fz_count_t earlier);
+    return later > earlier || (earlier.ns[47:32] == '1 && later.ns[47:32] == '0);
+  endfunction
+
   a_count_forward :
   assert property (@(posedge i_wide_clk) disable iff (!i_wide_rst_n)
-                   cycle_r >= 4'd6 && !o_reload |-> o_lead_bus.count > $past(
-      o_lead_bus.count
+                   cycle_r >= 4'd6 && !o_reload |-> count_forward(
+      o_lead_bus.count, $past(o_lead_bus.count)
   ))
   else $error("fz_wide_time: count moved backward outside a reload");
 
   a_free_forward :
   assert property (@(posedge i_wide_clk) disable iff (!i_wide_rst_n)
-                   cycle_r >= 4'd6 && !o_reload |-> o_lead_bus.free_time > $past(
-      o_lead_bus.free_time
+                   cycle_r >= 4'd6 && !o_reload |-> time_forward(
+      o_lead_bus.free_time, $past(o_lead_bus.free_time)
   ))
   else $error("fz_wide_time: free-running time moved backward outside a reload");
 
@@ -431,8 +442,8 @@ module fz_wide_time
     assert property (@(posedge i_wide_clk) disable iff (!i_wide_rst_n)
                      cycle_r >= 4'd6 && !o_reload && o_lead_bus.epoch[tb] == $past(
         o_lead_bus.epoch[tb]
-    ) |-> o_lead_bus.dom[tb] > $past(
-        o_lead_bus.dom[tb]
+    ) |-> time_forward(
+        o_lead_bus.dom[tb], $past(o_lead_bus.dom[tb])
     ))
     else $error("fz_wide_time: time base %0d moved backward outside a reload or epoch change", tb);
   end
