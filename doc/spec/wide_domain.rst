@@ -285,7 +285,7 @@ fz_cdc_fifo passes entries of ``WIDTH`` bits from a write domain to a read domai
 Normal operation
 ^^^^^^^^^^^^^^^^
 
-Accepted entries leave in order, each exactly once. An entry accepted at write edge e is waiting at the read side from the second read edge strictly after e, and ``o_rd_valid`` is high whenever an entry is waiting. A slot freed at read edge e is known to the write side from the second write edge strictly after e. The write side counts as full when it has accepted ``DEPTH`` entries more than the reads it knows of. ``o_wr_ready`` is low exactly when the write side counts as full or is flushing. The read side counts as empty when no entry is waiting, and ``o_rd_valid`` is low exactly when it counts as empty or is flushing. Both sides see the other's pointer late, so full and empty are each reported early and never late. A full FIFO refuses an entry rather than overwrite one, and the user counts the refusal.
+Accepted entries leave in order, each exactly once. An entry accepted at write edge e is waiting at the read side from the second read edge strictly after e, and ``o_rd_valid`` is high whenever an entry is waiting. A slot freed at read edge e is known to the write side from the second write edge strictly after e. The write side counts as full when it has accepted ``DEPTH`` entries more than the reads it knows of. ``o_wr_ready`` is low exactly when the write side counts as full or is flushing. The read side counts as empty when no entry is waiting, and ``o_rd_valid`` is low exactly when it counts as empty or is flushing. Both sides see the other's pointer late, so full and empty are each reported early and never late. A full FIFO refuses an entry rather than overwrite one, and the user counts the refusal. Entries that a read reset will discard still count toward full until the write side's flush starts, because the write side learns of the read reset only through the flush.
 
 Resets
 ^^^^^^
@@ -359,7 +359,7 @@ fz_cdc_hold passes a value of ``WIDTH`` bits that changes rarely, such as a wide
 
 The source sends continuously. It registers ``i_src_data`` in a held register and toggles a request, and starts the next transfer as soon as it sees the destination's acknowledge of the last one. The destination takes the held register at each change of the synchronized request and returns the request's value as its acknowledge. The held register changes only when a transfer starts, which is after the destination has taken the previous one, so every value taken is one that the source held. ``o_dst_update`` pulses only when a transfer brings a different value or is the first valid one, so a steady source gives no pulses.
 
-A change of ``i_src_data`` at source edge e shows on ``o_dst_data`` at most 6 T_dst + 3 T_src after e: up to one round trip for a transfer that had just started without it, and the transfer that carries it. That is 24.96 ns from the core to the wide domain, so the value shows by the 10th wide edge after e, and 26.88 ns from the wide to the core domain, by the 9th core edge after e. A port that takes its configuration at a frame's start therefore uses a register written in core cycle a from the wide cycle that starts about 25 ns after the write's core edge at the latest.
+After a change of ``i_src_data`` at source edge e, ``o_dst_data`` shows the new value, or a later value of ``i_src_data``, at most 6 T_dst + 3 T_src after e: up to one round trip for a transfer that had just started without it, and the transfer that carries it. A value that is replaced before a transfer starts is never shown. That is 24.96 ns from the core to the wide domain, so the value shows by the 10th wide edge after e, and 26.88 ns from the wide to the core domain, by the 9th core edge after e. A port that takes its configuration at a frame's start therefore uses a register written in core cycle a from the wide cycle that starts about 25 ns after the write's core edge at the latest.
 
 Each transfer carries a live bit. After a source reset the source waits three source cycles, until its synchronized acknowledge is usable, and sends one transfer with the live bit clear before it sends live ones. That transfer is acknowledged like any other, so the destination cannot miss it, and it clears ``o_dst_valid`` without changing ``o_dst_data``. A transfer taken with the live bit set sets ``o_dst_valid``.
 
@@ -372,7 +372,7 @@ After a destination reset ``o_dst_data`` is ``RESET_VALUE`` and ``o_dst_valid`` 
    * - reset
      - effect at the destination
    * - source reset alone
-     - ``o_dst_valid`` falls when the transfer with the live bit clear is taken, and rises with the first live transfer after it. ``o_dst_data`` keeps its value until then. The destination may take the previously held value once more before the cleared transfer, which leaves both outputs unchanged.
+     - ``o_dst_valid`` falls when the transfer with the live bit clear is taken, and rises with the first live transfer after it. ``o_dst_data`` keeps its value until then. The destination may take the previously held value once more before the cleared transfer, which leaves both outputs unchanged. With the source reset ending at the edge that starts source cycle 0, ``o_dst_valid`` falls at most 6 T_dst + 3 T_src after that edge, and the first live value shows at most 9 T_dst + 6 T_src after it (42.24 ns from the core to the wide domain, 44.16 ns from the wide to the core domain). A change of ``i_src_data`` shows by the later of this time and the bound above.
    * - destination reset alone
      - ``o_dst_data`` is ``RESET_VALUE`` and ``o_dst_valid`` low from cycle 0 until the first transfer taken after cycle 2, at most 6 T_dst + 3 T_src after cycle 3 begins.
    * - both
