@@ -87,8 +87,10 @@ module fz_cdc_fifo #(
         wr_drop_r <= 1'b1;
       end
     end else if (wr_drop_r) begin
+      // a read reset during the drop starts the next flush at once, so nothing is taken between
       if (!wr_seen_ack) begin
         wr_drop_r <= 1'b0;
+        wr_req_r  <= wr_seen_notice;
       end
     end else if (wr_seen_notice) begin
       wr_req_r <= 1'b1;
