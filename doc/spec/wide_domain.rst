@@ -313,9 +313,9 @@ While its reset is low a side's ``o_wr_ready`` or ``o_rd_valid`` is low and it t
    * - read reset alone, read port
      - ``o_rd_valid`` low until entries accepted after the flush arrive. The read side's own flush ends in read cycle 7 to 10.
      - as for the other pair, the read side's flush ending in read cycle 8 to 12
-   * - both resets
-     - The flush ends as for the later of the two resets alone.
-     - as for the other pair
+   * - both resets, or a reset while a flush runs
+     - The flush ends no later than after the later reset alone with a length of one cycle, counted from the end of that reset: write cycle 12, or 38.5 ns after a read reset. The shorter figures for long resets do not apply.
+     - as for the other pair: write cycle 10, or 40.4 ns after a read reset
 
 No entry accepted before a reset of either side is read after the flush that the reset starts. An entry accepted after the write side's flush has ended is never lost to that flush. Entries still in the FIFO, or accepted before the write side has seen a read reset, are discarded.
 
