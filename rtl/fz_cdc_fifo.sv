@@ -51,13 +51,18 @@ module fz_cdc_fifo #(
   ptr_t wr_bin_r;
   ptr_t wr_rd_gray;
 
-  fz_sync #(
-      .WIDTH(2)
-  ) u_wr_level_sync (
+  fz_sync u_wr_notice_sync (
       .i_clk  (i_wr_clk),
       .i_rst_n(i_wr_rst_n),
-      .i_async({rd_notice_r, rd_ack_r}),
-      .o_sync ({wr_seen_notice, wr_seen_ack})
+      .i_async(rd_notice_r),
+      .o_sync (wr_seen_notice)
+  );
+
+  fz_sync u_wr_ack_sync (
+      .i_clk  (i_wr_clk),
+      .i_rst_n(i_wr_rst_n),
+      .i_async(rd_ack_r),
+      .o_sync (wr_seen_ack)
   );
 
   // the read pointer is ignored, held at zero, while this side is not running

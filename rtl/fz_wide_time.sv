@@ -161,13 +161,18 @@ module fz_wide_time
   logic wide_first_r;
   logic take;
 
-  fz_sync #(
-      .WIDTH(2)
-  ) u_sample_sync (
+  fz_sync u_flag_sync (
       .i_clk  (i_wide_clk),
       .i_rst_n(i_wide_rst_n),
-      .i_async({flag_r, core_ready_r}),
-      .o_sync ({flag_sync, ready_sync})
+      .i_async(flag_r),
+      .o_sync (flag_sync)
+  );
+
+  fz_sync u_ready_sync (
+      .i_clk  (i_wide_clk),
+      .i_rst_n(i_wide_rst_n),
+      .i_async(core_ready_r),
+      .o_sync (ready_sync)
   );
 
   // nothing is taken in cycles 0 to 2 after a wide reset, while the synchronizer refills, so the
