@@ -514,7 +514,9 @@ module fz_phc_base
   else $error("fz_phc_base: slew borrow without a high word");
 
   a_epoch_advance :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_epoch == $past(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+      i_rst_n
+  ) |-> (o_epoch == $past(
       o_epoch
   )) || (o_epoch == $past(
       o_epoch

@@ -322,9 +322,6 @@ post-reset window (Known issues).
   flush handshake needs requests that each answer names, checked on both sides, and the proof run
   again. Until then the Wide clock domain chapter's FIFO reset rules hold only when a reset of one
   side does not fall within a flush that the other side started.
-- The assertion of `fz_phc_base` that an epoch moves by at most one a cycle fails in the cycle after
-  a core reset of one cycle, because it compares with the epoch from before the reset. The time
-  unit's outputs are correct there.
 - CI misses its time budget after two attempts. The last `make ci` spent 12,693 s of processor time on six cores of the host against about 7,200, and `.ci/run` held to two cores took 96 minutes against 90 on an earlier copy with fewer benches, which is within CI's hard limit of 120 minutes by 24 (Measured results). This copy has 115 benches and has not been timed on two cores, and its processor time divided by two is 106 minutes, near the hard limit. Most of the time goes to Verilator's builds and runs of the whole block, which coverage needs, and to the simulator's full runs, which CI must keep.
 - `make test` runs shortened stimuli in Verilator for the benches in the verification chapter's
   table (Shortened Verilator runs). `make coverage-full`, which lists the points that only the full Verilator runs hit, has not been run, so what the shortened runs lose is known only from the trial of the negative path delay benches on one port (verification chapter, Shortened Verilator runs). The full runs themselves passed in Verilator in `make regress`.
