@@ -32,22 +32,33 @@ module fz_cdc_fifo #(
     return result;
   endfunction
 
+  // the flush id steps 00, 01, 11, 10; the odd steps (01, 10) are requests, the even ones mark done
+  function automatic logic [1:0] next_id(input logic [1:0] id);
+    return {id[0], ~id[1]};
+  endfunction
+
   // crossing registers
-  logic wr_req_r;
+  logic wr_stop_r;
+  logic [1:0] wr_id_r;
   logic rd_notice_r;
-  logic rd_ack_r;
+  logic [1:0] rd_echo_r;
   ptr_t wr_gray_r;
   ptr_t rd_gray_r;
   logic [WIDTH-1:0] mem[DEPTH];
 
   // write side
-  logic wr_drop_r;
+  logic [1:0] wr_settle_r;
+  logic wr_flush_r;
+  logic wr_cleared_r;
+  logic wr_usable;
+  logic wr_answered;
+  logic wr_request;
   logic wr_run;
   logic wr_clear;
   logic wr_push;
   logic wr_full;
   logic wr_seen_notice;
-  logic wr_seen_ack;
+  logic [1:0] wr_seen_echo;
   ptr_t wr_bin_r;
   ptr_t wr_rd_gray;
 
@@ -58,11 +69,13 @@ module fz_cdc_fifo #(
       .o_sync (wr_seen_notice)
   );
 
-  fz_sync u_wr_ack_sync (
+  fz_sync #(
+      .WIDTH(2)
+  ) u_wr_echo_sync (
       .i_clk  (i_wr_clk),
       .i_rst_n(i_wr_rst_n),
-      .i_async(rd_ack_r),
-      .o_sync (wr_seen_ack)
+      .i_async(rd_echo_r),
+      .o_sync (wr_seen_echo)
   );
 
   // the read pointer is ignored, held at zero, while this side is not running
@@ -75,35 +88,49 @@ module fz_cdc_fifo #(
       .o_sync (wr_rd_gray)
   );
 
-  assign wr_run = !wr_req_r && !wr_drop_r;
-  assign wr_clear = i_wr_rst_n && wr_req_r && wr_seen_ack;
+  assign wr_usable = i_wr_rst_n && wr_settle_r[1];
+  assign wr_answered = wr_seen_echo == wr_id_r;
+  assign wr_request = wr_usable && wr_answered && !(^wr_id_r) &&
+      (wr_seen_notice || (wr_flush_r && !wr_cleared_r));
+  assign wr_clear = wr_usable && wr_flush_r && wr_answered && ^wr_id_r;
+  assign wr_run = !wr_flush_r;
   assign wr_full = wr_gray_r == {~wr_rd_gray[PTR_W-1:PTR_W-2], wr_rd_gray[PTR_W-3:0]};
   assign o_wr_ready = i_wr_rst_n && wr_run && !wr_full;
   assign wr_push = i_wr_valid && o_wr_ready;
 
-  // flush handshake, write side leads
+  // flush sequence, write side leads
   always_ff @(posedge i_wr_clk) begin
     if (!i_wr_rst_n) begin
-      wr_req_r  <= 1'b1;
-      wr_drop_r <= 1'b0;
-    end else if (wr_req_r) begin
-      if (wr_seen_ack) begin
-        wr_req_r  <= 1'b0;
-        wr_drop_r <= 1'b1;
+      wr_settle_r  <= '0;
+      wr_flush_r   <= 1'b1;
+      wr_cleared_r <= 1'b0;
+      wr_stop_r    <= 1'b1;
+    end else begin
+      // the synchronizers show the other side from cycle 2
+      wr_settle_r <= {wr_settle_r[0], 1'b1};
+      if (wr_request) begin
+        wr_flush_r   <= 1'b1;
+        wr_cleared_r <= 1'b0;
+        wr_stop_r    <= 1'b0;
+      end else if (wr_clear) begin
+        // a request sent before a write reset clears, but a new one must follow it
+        wr_cleared_r <= !wr_stop_r;
+      end else if (wr_usable && wr_flush_r && wr_answered) begin
+        wr_flush_r <= 1'b0;
       end
-    end else if (wr_drop_r) begin
-      // a read reset during the drop starts the next flush at once, so nothing is taken between
-      if (!wr_seen_ack) begin
-        wr_drop_r <= 1'b0;
-        wr_req_r  <= wr_seen_notice;
-      end
-    end else if (wr_seen_notice) begin
-      wr_req_r <= 1'b1;
+    end
+  end
+
+  // The id is not reset, because a reset that moved it could leave two steps in flight. It steps
+  // only when the read side has echoed it, so from any start value the echo catches up in one step.
+  always_ff @(posedge i_wr_clk) begin
+    if (wr_request || wr_clear) begin
+      wr_id_r <= next_id(wr_id_r);
     end
   end
 
   // a reset must not move the Gray pointer, because the read side may be sampling it. The
-  // pointers are cleared only once the read side acknowledges the flush and ignores them.
+  // pointers are cleared only once the read side answers a request and ignores them.
   always_ff @(posedge i_wr_clk) begin
     if (wr_clear) begin
       wr_bin_r  <= '0;
@@ -121,19 +148,34 @@ module fz_cdc_fifo #(
   end
 
   // read side
+  logic [1:0] rd_settle_r;
+  logic rd_stop_r;
+  logic rd_usable;
+  logic rd_new;
+  logic rd_answer;
   logic rd_run;
   logic rd_clear;
   logic rd_pop;
   logic rd_empty;
-  logic rd_seen_req;
+  logic rd_seen_stop;
+  logic [1:0] rd_seen_id;
   ptr_t rd_bin_r;
   ptr_t rd_wr_gray;
 
-  fz_sync u_rd_level_sync (
+  fz_sync u_rd_stop_sync (
       .i_clk  (i_rd_clk),
       .i_rst_n(i_rd_rst_n),
-      .i_async(wr_req_r),
-      .o_sync (rd_seen_req)
+      .i_async(wr_stop_r),
+      .o_sync (rd_seen_stop)
+  );
+
+  fz_sync #(
+      .WIDTH(2)
+  ) u_rd_id_sync (
+      .i_clk  (i_rd_clk),
+      .i_rst_n(i_rd_rst_n),
+      .i_async(wr_id_r),
+      .o_sync (rd_seen_id)
   );
 
   fz_sync #(
@@ -145,25 +187,42 @@ module fz_cdc_fifo #(
       .o_sync (rd_wr_gray)
   );
 
-  assign rd_run = !rd_notice_r && !rd_ack_r;
-  assign rd_clear = i_rd_rst_n && rd_seen_req && !rd_ack_r;
+  assign rd_usable = i_rd_rst_n && rd_settle_r[1];
+  assign rd_new = rd_usable && rd_seen_id != rd_echo_r;
+  assign rd_answer = rd_new && ^rd_seen_id;
+  assign rd_clear = rd_answer;
+  assign rd_run = !rd_stop_r;
   assign rd_empty = rd_gray_r == rd_wr_gray;
   assign o_rd_valid = i_rd_rst_n && rd_run && !rd_empty;
   assign rd_pop = o_rd_valid && i_rd_ready;
   assign o_rd_data = mem[rd_bin_r[ADDR_W-1:0]];
 
-  // a read reset is announced by the notice and answered by the write side's request
+  // the notice asks for a flush and is held until a request seen after it is answered
   always_ff @(posedge i_rd_clk) begin
     if (!i_rd_rst_n) begin
+      rd_settle_r <= '0;
+      rd_stop_r   <= 1'b1;
       rd_notice_r <= 1'b1;
-      rd_ack_r    <= 1'b0;
-    end else if (rd_ack_r) begin
-      if (!rd_seen_req) begin
-        rd_ack_r <= 1'b0;
+    end else begin
+      rd_settle_r <= {rd_settle_r[0], 1'b1};
+      if (rd_answer) begin
+        rd_stop_r   <= 1'b1;
+        rd_notice_r <= 1'b0;
+      end else if (rd_usable && rd_run) begin
+        if (rd_seen_stop) begin
+          rd_stop_r   <= 1'b1;
+          rd_notice_r <= 1'b1;
+        end
+      end else if (rd_usable && !rd_notice_r && !(^rd_seen_id)) begin
+        rd_stop_r <= 1'b0;
       end
-    end else if (rd_seen_req) begin
-      rd_notice_r <= 1'b0;
-      rd_ack_r    <= 1'b1;
+    end
+  end
+
+  // not reset, for the reason given at the write side's id
+  always_ff @(posedge i_rd_clk) begin
+    if (rd_new) begin
+      rd_echo_r <= rd_seen_id;
     end
   end
 
@@ -191,13 +250,17 @@ module fz_cdc_fifo #(
   assert property (@(posedge i_rd_clk) !i_rd_rst_n |-> !o_rd_valid)
   else $error("fz_cdc_fifo: read valid in reset");
 
-  a_wr_states :
-  assert property (@(posedge i_wr_clk) disable iff (!i_wr_rst_n) !(wr_req_r && wr_drop_r))
-  else $error("fz_cdc_fifo: write flush states overlap");
+  a_wr_run_cleared :
+  assert property (@(posedge i_wr_clk) disable iff (!i_wr_rst_n) wr_run |-> wr_cleared_r && !wr_stop_r)
+  else $error("fz_cdc_fifo: write side runs without a flush of its own");
 
-  a_rd_states :
-  assert property (@(posedge i_rd_clk) disable iff (!i_rd_rst_n) !(rd_notice_r && rd_ack_r))
-  else $error("fz_cdc_fifo: read flush states overlap");
+  a_wr_run_answered :
+  assert property (@(posedge i_wr_clk) disable iff (!i_wr_rst_n) wr_run |-> wr_answered && !(^wr_id_r))
+  else $error("fz_cdc_fifo: write side runs with a flush id unanswered");
+
+  a_rd_run_answered :
+  assert property (@(posedge i_rd_clk) disable iff (!i_rd_rst_n) rd_run |-> !rd_notice_r)
+  else $error("fz_cdc_fifo: read side runs before answering a request");
 
   a_wr_gray_code :
   assert property (@(posedge i_wr_clk) disable iff (!i_wr_rst_n || !wr_run) wr_gray_r == to_gray(
@@ -241,7 +304,7 @@ module fz_cdc_fifo #(
   else $error("fz_cdc_fifo: read side sees more than DEPTH entries");
 
   a_wr_clear_acked :
-  assert property (@(posedge i_wr_clk) disable iff (!i_wr_rst_n) wr_clear |-> wr_req_r)
+  assert property (@(posedge i_wr_clk) disable iff (!i_wr_rst_n) wr_clear |-> wr_flush_r)
   else $error("fz_cdc_fifo: write pointers cleared outside a flush request");
 
   a_rd_output_stable :

@@ -290,9 +290,24 @@ Accepted entries leave in order, each exactly once. An entry accepted at write e
 Resets
 ^^^^^^
 
-A reset of either side alone empties the FIFO on both sides by a flush. During a flush both pointers are cleared to zero, and neither side uses the other's Gray pointer while it may be changing by more than one bit. A reset does not move a side's Gray pointer by itself; the pointer is cleared only when the other side has been seen flushing, so a half-changed Gray value is never used. The flush is a handshake of three levels through fz_sync: a flush request from the write side, a reset notice and an acknowledge from the read side. It ends when both sides have cleared their pointers and seen each other do so.
+A reset of either side alone empties the FIFO on both sides by a flush. During a flush both pointers are cleared to zero, and neither side uses the other's Gray pointer while it may be changing by more than one bit. A reset does not move a side's Gray pointer by itself. Each side clears its pointer only while the other side is known to ignore it, so a half-changed Gray value is never used.
 
-While its reset is low a side's ``o_wr_ready`` or ``o_rd_valid`` is low and it takes nothing. The figures below are for the two pairs of clocks in use, both within ±200 ppm, and count cycles from cycle 0 after the reset ends. In silicon each crossing of the handshake can take one receiving cycle more.
+The flush is driven by the write side through a flush id of two bits, which steps through the Gray sequence 00, 01, 11, 10. The odd steps (01 and 10) are requests, and the even steps mark a request done. The read side copies every id it sees into an echo, and the write side moves the id on only when it sees its own id echoed, so at most one step is ever in flight and each synchronized value is the old or the new id. The id and the echo are not reset, because a reset that moved the id could put two steps in flight. Any start value works: the write side waits until the echo equals the id before it steps, and the read side copies the first id it sees.
+
+A flush runs as follows:
+
+#. The write side sends a request. It stops taking entries and ignores the read pointer.
+#. The read side sees the request, stops, clears its pointer and echoes the request.
+#. The write side sees the echo, clears its pointer and sends done.
+#. The read side sees done, echoes it and runs again.
+#. The write side sees that echo and runs again.
+
+Two levels start a flush:
+
+* A write reset raises a stop level at its first low edge. The read side stops as soon as it sees it. At the end of its cycle 2 the write side sends its request and drops the stop level. If a step sent before the reset is still unanswered, the write side first waits for its echo. A request from before the reset is then cleared and marked done as usual, and a new request follows, so that every flush contains a request sent after the write reset.
+* A read reset raises a reset notice. The write side sends a request as soon as it sees the notice, also when it sees it at the end of a flush, and the notice falls when the read side answers a request that it has seen since its reset. The read side runs again only once it has answered a request since it last stopped, whether it stopped for its own reset or for the stop level.
+
+While its reset is low a side's ``o_wr_ready`` or ``o_rd_valid`` is low and it takes nothing. After its reset a side acts on the handshake from its cycle 2. The figures below are for the two pairs of clocks in use, both within ±200 ppm, and count cycles from cycle 0 after the reset ends. T_wr and T_rd are the write and read periods. In silicon each crossing of the handshake can take one receiving cycle more.
 
 .. list-table::
    :header-rows: 1
@@ -305,8 +320,8 @@ While its reset is low a side's ``o_wr_ready`` or ``o_rd_valid`` is low and it t
      - Entries accepted before the reset may still leave until, at the latest, the third read edge after the reset's first low edge. From then on ``o_rd_valid`` is low until entries accepted after the flush arrive.
      - as for the other pair
    * - write reset alone, write port
-     - ``o_wr_ready`` low until write cycle 8 to 12, and 8 or 9 when the reset lasted at least five write cycles
-     - ``o_wr_ready`` low until write cycle 7 to 10
+     - ``o_wr_ready`` low until write cycle 13 to 15, whatever the length of the reset
+     - ``o_wr_ready`` low until write cycle 11 to 13
    * - read reset alone, write port
      - Entries are still accepted until, at the latest, the third write edge after the read reset's first low edge, and are then discarded. ``o_wr_ready`` is then low until at most 38.5 ns after the read reset ends.
      - as for the other pair, with ``o_wr_ready`` low until at most 40.4 ns after the read reset ends
@@ -314,8 +329,8 @@ While its reset is low a side's ``o_wr_ready`` or ``o_rd_valid`` is low and it t
      - ``o_rd_valid`` low until entries accepted after the flush arrive. The read side's own flush ends in read cycle 7 to 10.
      - as for the other pair, the read side's flush ending in read cycle 8 to 12
    * - both resets, or a reset while a flush runs
-     - The flush ends no later than after the later reset alone with a length of one cycle, counted from the end of that reset: write cycle 12, or 38.5 ns after a read reset. The shorter figures for long resets do not apply.
-     - as for the other pair: write cycle 10, or 40.4 ns after a read reset
+     - The flush ends no later than 18 T_wr + 18 T_rd (103.7 ns) after the later reset ends. This allows six steps of the id, each a round trip of at most 3 T_wr + 3 T_rd.
+     - as for the other pair
 
 No entry accepted before a reset of either side is read after the flush that the reset starts. An entry accepted after the write side's flush has ended is never lost to that flush. Entries still in the FIFO, or accepted before the write side has seen a read reset, are discarded.
 
@@ -411,14 +426,22 @@ Only the following signals pass between the core and the wide domain, each throu
      - read to write
      - fz_sync, inside fz_cdc_fifo
      - one bit changes at a time
-   * - FIFO flush request
+   * - FIFO flush id, Gray
      - write to read
      - fz_sync, inside fz_cdc_fifo
-     - level
-   * - FIFO read reset notice and acknowledge
+     - one bit changes at a time, and only once the read side has echoed the last id
+   * - FIFO stop level
+     - write to read
+     - fz_sync, inside fz_cdc_fifo
+     - level, high from a write reset until the next request
+   * - FIFO flush echo, Gray
      - read to write
      - fz_sync, inside fz_cdc_fifo
-     - levels
+     - one bit changes at a time
+   * - FIFO read reset notice
+     - read to write
+     - fz_sync, inside fz_cdc_fifo
+     - level
    * - FIFO storage
      - write to read
      - fz_cdc_fifo
