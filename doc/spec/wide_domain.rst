@@ -329,7 +329,7 @@ While its reset is low a side's ``o_wr_ready`` or ``o_rd_valid`` is low and it t
      - ``o_rd_valid`` low until entries accepted after the flush arrive. The read side's own flush ends in read cycle 7 to 10.
      - as for the other pair, the read side's flush ending in read cycle 8 to 12
    * - both resets, or a reset while a flush runs
-     - The flush ends no later than 18 T_wr + 18 T_rd (103.7 ns) after the later reset ends. This allows six steps of the id, each a round trip of at most 3 T_wr + 3 T_rd.
+     - The flush ends no later than 12 T_wr + 12 T_rd (69.2 ns) after the later reset ends. This allows four steps of the id, each a round trip of at most 3 T_wr + 3 T_rd: one still open when the reset ends, and at most three after it.
      - as for the other pair
 
 No entry accepted before a reset of either side is read after the flush that the reset starts. An entry accepted after the write side's flush has ended is never lost to that flush. Entries still in the FIFO, or accepted before the write side has seen a read reset, are discarded.

@@ -314,14 +314,17 @@ post-reset window (Known issues).
 
 ## Known issues
 
-- `fz_cdc_fifo` can let stale entries out when a read reset comes while the read side is answering
-  a flush that the write side is just ending. After its reset the read side answers the old
-  request, which its synchronizer still shows, and the write side takes that answer for its next
-  request and clears its pointers while the read side runs, so the read side sees the Gray pointer
-  jump. The FIFO's order proof finds this in 40 steps, and the unit benches do not reach it. The
-  flush handshake needs requests that each answer names, checked on both sides, and the proof run
-  again. Until then the Wide clock domain chapter's FIFO reset rules hold only when a reset of one
-  side does not fall within a flush that the other side started.
+- The FIFO's proofs have not been decided for the flush handshake of `fz_cdc_fifo`, which now
+  names each request by a flush id that the read side echoes (Wide clock domain chapter, FIFO,
+  Resets). The order proofs (resets on both sides, read resets alone, write resets alone) and the
+  ready proof each ran for 900 s, three times the limit of `make formal`, and ended without a proof
+  or a counterexample. The ready proof had passed in 124 s on the earlier handshake. A bounded run
+  of the order proof with resets on both sides found no counterexample in its first 60 steps, where
+  the earlier handshake failed within 40. Until the proofs pass, the FIFO's reset rules are checked
+  only to that depth.
+- The flush id and its echo in `fz_cdc_fifo` are not reset, so a four-state simulation that starts
+  them unknown would keep them unknown and never end the first flush. This follows from the RTL
+  and has not been simulated. The crossing benches start them at random two-state values.
 - CI misses its time budget after two attempts. The last `make ci` spent 12,693 s of processor time on six cores of the host against about 7,200, and `.ci/run` held to two cores took 96 minutes against 90 on an earlier copy with fewer benches, which is within CI's hard limit of 120 minutes by 24 (Measured results). This copy has 115 benches and has not been timed on two cores, and its processor time divided by two is 106 minutes, near the hard limit. Most of the time goes to Verilator's builds and runs of the whole block, which coverage needs, and to the simulator's full runs, which CI must keep.
 - `make test` runs shortened stimuli in Verilator for the benches in the verification chapter's
   table (Shortened Verilator runs). `make coverage-full`, which lists the points that only the full Verilator runs hit, has not been run, so what the shortened runs lose is known only from the trial of the negative path delay benches on one port (verification chapter, Shortened Verilator runs). The full runs themselves passed in Verilator in `make regress`.
