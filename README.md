@@ -320,8 +320,8 @@ post-reset window (Known issues).
   ready proof each ran for 900 s, three times the limit of `make formal`, and ended without a proof
   or a counterexample. The ready proof had passed in 124 s on the earlier handshake. A bounded run
   of the order proof with resets on both sides found no counterexample in its first 60 steps, where
-  the earlier handshake failed within 40. Until the proofs pass, the FIFO's reset rules are checked
-  only to that depth.
+  the earlier handshake failed within 40, and a bounded run of the ready proof found none in 40
+  steps. Until the proofs pass, the FIFO is checked only to those depths.
 - The flush id and its echo in `fz_cdc_fifo` are not reset, so a four-state simulation that starts
   them unknown would keep them unknown and never end the first flush. This follows from the RTL
   and has not been simulated. The crossing benches start them at random two-state values.
