@@ -31,11 +31,14 @@ package fz_pkg;
 
   // wide ports
   localparam int WIDE_LANES = 8;
+  localparam int WIDE_SAMPLE_PERIOD = 16;
 
   typedef struct packed {
     logic [63:0] data;
     logic [7:0]  ctrl;
   } fz_xgmii_wide_t;
+
+  localparam fz_xgmii_wide_t XGMII_IDLE_WIDE_WORD = '{data: 64'h0707_0707_0707_0707, ctrl: 8'hFF};
 
   // ptp constants
   localparam logic [15:0] ETHERTYPE_PTP = 16'h88F7;
@@ -109,6 +112,15 @@ package fz_pkg;
     logic [47:0] ns;
     logic [31:0] frac;
   } fz_count_t;
+
+  // a time or count in 32-bit pieces, for the wide domain's copy of the time bus: frac, then ns
+  // (or the count's ns[31:0]), seconds[31:0] (or the count's ns[47:32]), seconds[47:32]
+  typedef struct packed {
+    logic [15:0] p3;
+    logic [31:0] p2;
+    logic [31:0] p1;
+    logic [31:0] p0;
+  } fz_wide_value_t;
 
   typedef struct packed {
     fz_time_t                    free_time;
