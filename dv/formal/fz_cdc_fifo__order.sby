@@ -1,0 +1,19 @@
+# property: with both clocks free and each side reset at any time, every entry leaves once, with its own data, after the entries accepted before it, and none accepted before a reset of either side leaves after the flush; the synchronizers resolve a changing bit either way, and a Gray pointer changes one bit at a time or is cleared
+[options]
+mode prove
+multiclock on
+
+[engines]
+abc pdr
+
+[script]
+read_verilog -sv -formal fz_formal_cells.v
+read_slang -D SYNTHESIS -D CHECK_ORDER fz_pkg.sv fz_sync_formal.sv fz_cdc_fifo.sv fz_cdc_fifo_formal.sv --top fz_cdc_fifo_formal
+prep -top fz_cdc_fifo_formal
+
+[files]
+rtl/fz_pkg.sv
+rtl/fz_cdc_fifo.sv
+dv/formal/fz_formal_cells.v
+dv/formal/fz_sync_formal.sv
+dv/formal/fz_cdc_fifo_formal.sv

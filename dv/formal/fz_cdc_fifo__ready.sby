@@ -1,0 +1,17 @@
+# property: with both clocks free and no reset after the first, write ready is low exactly while the write side counts DEPTH entries more than the reads seen two write edges later, from the end of the first flush, and read valid is high exactly while an entry accepted two read edges earlier is waiting
+[options]
+mode prove
+multiclock on
+
+[engines]
+abc pdr
+
+[script]
+read_slang -D SYNTHESIS -D CHECK_READY fz_pkg.sv fz_sync.sv fz_cdc_fifo.sv fz_cdc_fifo_formal.sv --top fz_cdc_fifo_formal
+prep -top fz_cdc_fifo_formal
+
+[files]
+rtl/fz_pkg.sv
+rtl/fz_sync.sv
+rtl/fz_cdc_fifo.sv
+dv/formal/fz_cdc_fifo_formal.sv

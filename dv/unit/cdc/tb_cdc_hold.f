@@ -1,0 +1,5 @@
+rtl/fz_pkg.sv
+rtl/fz_sync.sv
+rtl/fz_cdc_hold.sv
+dv/unit/cdc/fz_cdc_tb_pkg.sv
+dv/unit/cdc/tb_cdc_hold.sv
