@@ -7,7 +7,10 @@ mode prove that is a full proof, in mode bmc a bounded one at the depth of its [
 must say what it proves in a '# property:' line, and a bounded proof must give its depth and the
 reason for it in a '# depth: N ...' line that agrees with [options]. Everything else is a failure:
 a counterexample, an undecided or unfinished proof, a time-out, a missing tool or solver, a parse
-error or a malformed file.
+error or a malformed file. A proof whose file has a '# known issue: REASON' line and that ends in a
+counterexample is reported as a known issue with that reason and not counted as failed; any other
+outcome of such a proof counts as usual, so a known issue that no longer fails is a failure until
+its line goes.
 """
 import argparse
 import concurrent.futures
@@ -28,7 +31,7 @@ def sections(path):
     current = None
     for raw in open(path):
         line = raw.rstrip('\n')
-        note = re.match(r'\s*#\s*(property|depth)\s*:\s*(.*)$', line)
+        note = re.match(r'\s*#\s*(property|depth|known issue)\s*:\s*(.*)$', line)
         if note:
             notes[note.group(1)] = note.group(2).strip()
             continue
@@ -170,6 +173,13 @@ def run_one(path, build, limit):
         return name, 'failed', f'time-out after {limit} s', cpu
     status_file = os.path.join(workdir, 'status')
     verdict = open(status_file).read().split()[0] if os.path.exists(status_file) else ''
+    known = sections(path)[1].get('known issue')
+    if known:
+        reason = reason_from_log(workdir)
+        if verdict == 'FAIL' and reason.startswith('counterexample'):
+            return name, 'known issue', f'{known}; {reason}', cpu
+        if verdict == 'PASS':
+            return name, 'failed', 'listed as a known issue but passed', cpu
     if verdict != 'PASS':
         return name, 'failed', f'{verdict or "no verdict"}, {reason_from_log(workdir)}', cpu
     if mode == 'prove':
@@ -216,7 +226,8 @@ def main():
 
     proved = sum(1 for v, _, _ in results.values() if v == 'proved')
     bounded = sum(1 for v, _, _ in results.values() if v.startswith('bounded'))
-    failed = len(results) - proved - bounded
+    known = sum(1 for v, _, _ in results.values() if v == 'known issue')
+    failed = len(results) - proved - bounded - known
     total = sum(cpu for _, _, cpu in results.values())
     with open(os.path.join(args.build, 'summary.tsv'), 'w') as out:
         out.write('# name\tverdict\treason\tcpu_s\n')
@@ -224,7 +235,7 @@ def main():
             verdict, reason, cpu = results[name]
             out.write(f'{name}\t{verdict}\t{reason or ""}\t{cpu:.1f}\n')
     print(f'formal: processor time {total:.0f} s in all')
-    print(f'formal: {proved} proved, {bounded} bounded, {failed} failed')
+    print(f'formal: {proved} proved, {bounded} bounded, {failed} failed' + (f', {known} known issues' if known else ''))
     return 1 if failed else 0
 
 
