@@ -11,7 +11,7 @@ MUTANT_TIMEOUT ?= 300
 MUTANT_TABLE ?= dv/mutants/mutants.tsv
 MUTANT_UNIT ?=
 # units whose mutant rows CI runs: every row killed by a test that passes, or waived
-CI_MUTANT_UNITS ?= fz_phc,fz_fifo,fz_edit,fz_ts_store,fz_msg_gen,fz_msg_rx,fz_tx_shim,fz_regs,fz_pps,fz_xchg,fz_p2p,fz_servo
+CI_MUTANT_UNITS ?= fz_phc,fz_fifo,fz_edit,fz_ts_store,fz_msg_gen,fz_msg_rx,fz_tx_shim,fz_regs,fz_pps,fz_xchg,fz_p2p,fz_servo,fz_cdc_fifo,fz_cdc_hold,fz_wide_time
 # the shared build of the default block ran past 2,700 s of wall time on two jobs on a loaded host
 BUILD_TIMEOUT ?= 10800
 ALL_SIMS ?=

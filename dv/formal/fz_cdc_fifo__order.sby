@@ -1,4 +1,4 @@
-# property: with both clocks free and each side reset at any time, every entry leaves once, with its own data, after the entries accepted before it, and none accepted before a reset of either side leaves after the flush; the synchronizers resolve a changing bit either way, and a Gray pointer changes one bit at a time or is cleared
+# property: with both clocks free within a factor of two and each side reset at any time, every entry leaves once, with its own data, after the entries accepted before it, and none accepted before a reset of either side leaves after the flush; the synchronizers resolve a changing bit either way, and a Gray pointer (three bits at DEPTH 4) changes one bit at a time or is cleared
 [options]
 mode prove
 multiclock on
@@ -8,7 +8,7 @@ abc pdr
 
 [script]
 read_verilog -sv -formal fz_formal_cells.v
-read_slang -D SYNTHESIS -D CHECK_ORDER fz_pkg.sv fz_sync_formal.sv fz_cdc_fifo.sv fz_cdc_fifo_formal.sv --top fz_cdc_fifo_formal
+read_slang -D SYNTHESIS -D CHECK_ORDER -D FZ_FORMAL_GRAY_WIDTH=3 fz_pkg.sv fz_sync_formal.sv fz_cdc_fifo.sv fz_cdc_fifo_formal.sv --top fz_cdc_fifo_formal
 prep -top fz_cdc_fifo_formal
 
 [files]

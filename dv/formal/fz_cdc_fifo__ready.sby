@@ -7,10 +7,12 @@ multiclock on
 abc pdr
 
 [script]
+read_verilog -sv -formal fz_formal_cells.v
 read_slang -D SYNTHESIS -D CHECK_READY fz_pkg.sv fz_sync.sv fz_cdc_fifo.sv fz_cdc_fifo_formal.sv --top fz_cdc_fifo_formal
 prep -top fz_cdc_fifo_formal
 
 [files]
+dv/formal/fz_formal_cells.v
 rtl/fz_pkg.sv
 rtl/fz_sync.sv
 rtl/fz_cdc_fifo.sv

@@ -39,6 +39,62 @@ module fz_cdc_fifo_formal #(
       .o_rd_data
   );
 
+  // each side's inputs change only as its own clock rises, as a register of that domain drives them
+  logic [4:0] wr_inputs;
+  logic [4:0] wr_inputs_past;
+  logic [2:0] rd_inputs;
+  logic [2:0] rd_inputs_past;
+  logic       armed;
+
+  assign wr_inputs = {i_wr_clk, i_wr_rst_n, i_wr_valid, i_payload, i_track};
+  assign rd_inputs = {i_rd_clk, i_rd_rst_n, i_rd_ready};
+
+  for (genvar i = 0; i < 5; i++) begin : g_wr_past
+    fz_formal_past u_past (
+        .i_value(wr_inputs[i]),
+        .o_past (wr_inputs_past[i])
+    );
+  end
+
+  for (genvar i = 0; i < 3; i++) begin : g_rd_past
+    fz_formal_past u_past (
+        .i_value(rd_inputs[i]),
+        .o_past (rd_inputs_past[i])
+    );
+  end
+
+  fz_formal_past u_armed (
+      .i_value(1'b1),
+      .o_past (armed)
+  );
+
+  always_comb begin
+    if (armed && !(i_wr_clk && !wr_inputs_past[4])) assume (wr_inputs[3:0] == wr_inputs_past[3:0]);
+    if (armed && !(i_rd_clk && !rd_inputs_past[2])) assume (rd_inputs[1:0] == rd_inputs_past[1:0]);
+  end
+
+  // neither clock rises more than twice between two rises of the other, which covers the two pairs
+  // of clocks in use (a ratio of 5 to 4) with room to spare
+  logic [1:0] wr_rises_r = '0;
+  logic [1:0] rd_rises_r = '0;
+  logic [1:0] wr_rises_at_rd_r = '0;
+  logic [1:0] rd_rises_at_wr_r = '0;
+
+  always_ff @(posedge i_wr_clk) begin
+    wr_rises_r <= wr_rises_r + 1'b1;
+    rd_rises_at_wr_r <= rd_rises_r;
+  end
+
+  always_ff @(posedge i_rd_clk) begin
+    rd_rises_r <= rd_rises_r + 1'b1;
+    wr_rises_at_rd_r <= wr_rises_r;
+  end
+
+  always_comb begin
+    assume (2'(wr_rises_r - wr_rises_at_rd_r) <= 2'd2);
+    assume (2'(rd_rises_r - rd_rises_at_wr_r) <= 2'd2);
+  end
+
   // both sides in reset for their first three edges
   logic [1:0] wr_edges_r = '0;
   logic [1:0] rd_edges_r = '0;
@@ -83,44 +139,64 @@ module fz_cdc_fifo_formal #(
     rd_low_r <= !i_rd_rst_n;
   end
 
+`ifdef RESETS_APART
+  // a reset starts on one side only once the other has run 31 of its own edges out of reset
+  logic [4:0] wr_quiet_r = '0;
+  logic [4:0] rd_quiet_r = '0;
+
+  always_ff @(posedge i_wr_clk) begin
+    if (!i_wr_rst_n) wr_quiet_r <= '0;
+    else if (wr_quiet_r != 5'd31) wr_quiet_r <= wr_quiet_r + 1'b1;
+  end
+
+  always_ff @(posedge i_rd_clk) begin
+    if (!i_rd_rst_n) rd_quiet_r <= '0;
+    else if (rd_quiet_r != 5'd31) rd_quiet_r <= rd_quiet_r + 1'b1;
+  end
+
+  always_comb begin
+    if (armed && !starting && !i_wr_rst_n && wr_inputs_past[3]) assume (rd_quiet_r == 5'd31);
+    if (armed && !starting && !i_rd_rst_n && rd_inputs_past[1]) assume (wr_quiet_r == 5'd31);
+  end
+`endif
+
 `ifdef CHECK_ORDER
-  // read resets counted at the read side and seen through three write edges
+  // A synchronizer whose first flop resolves late adds a receiving cycle to a crossing, so the
+  // windows of the Resets section each take one edge more here: entries from before a write reset
+  // may leave up to the fourth read edge after it, and an entry taken in the first four write edges
+  // after a read reset's first low edge, or while the read side is in reset, may be discarded or kept.
   logic [2:0] rd_resets_r = '0;
   logic [2:0] rd_resets_w1_r = '0;
   logic [2:0] rd_resets_w2_r = '0;
   logic [2:0] rd_resets_w3_r = '0;
-  logic       doomed_at_push_r = 1'b0;
+  logic [2:0] rd_resets_w4_r = '0;
+  logic       either_r = 1'b0;
   logic       doomed_wr_r = 1'b0;
   logic       doomed_rd_r = 1'b0;
-  logic       doomed_wr_1_r = 1'b0;
-  logic       doomed_wr_2_r = 1'b0;
-  logic       doomed_wr_3_r = 1'b0;
+  logic [3:0] doomed_wr_seen_r = '0;
   logic       gone;
 
   always_ff @(posedge i_rd_clk) begin
     if (!i_rd_rst_n && !rd_low_r) rd_resets_r <= rd_resets_r + 1'b1;
     // a read reset once the entry is in: it must never leave
-    if (!i_rd_rst_n && (pushed_r || take)) doomed_rd_r <= 1'b1;
-    doomed_wr_1_r <= doomed_wr_r;
-    doomed_wr_2_r <= doomed_wr_1_r;
-    doomed_wr_3_r <= doomed_wr_2_r;
+    if (!i_rd_rst_n && pushed_r) doomed_rd_r <= 1'b1;
+    doomed_wr_seen_r <= {doomed_wr_seen_r[2:0], doomed_wr_r};
   end
 
   always_ff @(posedge i_wr_clk) begin
     rd_resets_w1_r <= rd_resets_r;
     rd_resets_w2_r <= rd_resets_w1_r;
     rd_resets_w3_r <= rd_resets_w2_r;
+    rd_resets_w4_r <= rd_resets_w3_r;
     if (take) begin
       pushed_r  <= 1'b1;
       payload_r <= i_payload;
-      // taken up to the third write edge after a read reset: discarded
-      if (rd_resets_r != rd_resets_w3_r) doomed_at_push_r <= 1'b1;
+      if (rd_resets_r != rd_resets_w4_r || !i_rd_rst_n) either_r <= 1'b1;
     end
     if (!i_wr_rst_n && pushed_r) doomed_wr_r <= 1'b1;
   end
 
-  // a write reset lets earlier entries out up to the third read edge after it
-  assign gone = doomed_rd_r || doomed_at_push_r || doomed_wr_3_r;
+  assign gone = doomed_rd_r || doomed_wr_seen_r[3];
 
   always_ff @(posedge i_rd_clk) begin
     if (pop) begin
@@ -136,7 +212,7 @@ module fz_cdc_fifo_formal #(
         assert (!gone);
       end
       if (o_rd_data[2:1] == BEFORE) assert (!popped_r);
-      if (o_rd_data[2:1] == AFTER) assert (popped_r || gone);
+      if (o_rd_data[2:1] == AFTER) assert (popped_r || gone || either_r);
     end
   end
 `endif

@@ -40,8 +40,15 @@ module fz_sync #(
 
   assign o_sync = sync_r;
 
-  // a Gray value changes one bit at a time, or is cleared whole in a flush
-  if (WIDTH > 1) begin : g_gray
+  // a Gray pointer, which the proof names by its width, changes one bit at a time or is cleared
+  // whole in a flush; a bundle of levels may change in several bits at once
+`ifdef FZ_FORMAL_GRAY_WIDTH
+  localparam int GRAY_WIDTH = `FZ_FORMAL_GRAY_WIDTH;
+`else
+  localparam int GRAY_WIDTH = 0;
+`endif
+
+  if (WIDTH == GRAY_WIDTH) begin : g_gray
     logic armed;
     fz_formal_past u_armed (
         .i_value(1'b1),

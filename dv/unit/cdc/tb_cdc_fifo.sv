@@ -6,7 +6,8 @@ module tb_cdc_fifo_case #(
     parameter longint WR_PERIOD  = 64'd2_560_000,
     parameter longint RD_PERIOD  = 64'd3_200_000,
     parameter bit     ALIGNED    = 1'b0,
-    parameter int     CYCLES     = 20_000
+    parameter int     CYCLES     = 20_000,
+    parameter bit     BOTH_READ_FIRST = 1'b0
 ) (
     input  int i_seed,
     output int o_checks,
@@ -27,6 +28,7 @@ module tb_cdc_fifo_case #(
   localparam int WR_RESET_LAST = WIDE_WRITES ? 12 : 10;
   localparam int WR_RESET_LAST_LONG = WIDE_WRITES ? 9 : 10;
   localparam longint RD_RESET_LIMIT = WIDE_WRITES ? 64'd38_500_000 : 64'd40_400_000;
+  localparam int RD_FLUSH_LAST = WIDE_WRITES ? 10 : 12;
 
   typedef struct {
     logic [WIDTH-1:0] data;
@@ -124,6 +126,7 @@ module tb_cdc_fifo_case #(
 
   initial begin
     longint slot_start;
+    longint offset;
     int kind;
     wait (running);
     #(20 * CORE_PERIOD);
@@ -131,14 +134,15 @@ module tb_cdc_fifo_case #(
     while ($time + SLOT_TIME < RUN_TIME) begin
       #(SLOT_TIME / 2 + longint'(draw(reset_state)) % (SLOT_TIME / 4));
       kind = draw_range(reset_state, 0, 2);
-      if (kind != 1) begin
-        wr_reset_length = draw_percent(reset_state, 40) ? draw_range(reset_state, 5, 8) : draw_range(reset_state, 1, 4);
-        wr_reset_request = 1'b1;
-      end
-      if (kind == 2) #(longint'(draw(reset_state)) % (3 * CORE_PERIOD));
-      if (kind != 0) begin
-        rd_reset_length = draw_range(reset_state, 1, 8);
-        rd_reset_request = 1'b1;
+      wr_reset_length = draw_percent(reset_state, 40) ? draw_range(reset_state, 5, 8) : draw_range(reset_state, 1, 4);
+      rd_reset_length = draw_range(reset_state, 1, 8);
+      offset = longint'(draw(reset_state)) % (3 * CORE_PERIOD);
+      if (kind == 0 || (kind == 2 && !BOTH_READ_FIRST)) wr_reset_request = 1'b1;
+      if (kind == 1 || (kind == 2 && BOTH_READ_FIRST)) rd_reset_request = 1'b1;
+      if (kind == 2) begin
+        #(offset);
+        if (BOTH_READ_FIRST) wr_reset_request = 1'b1;
+        else rd_reset_request = 1'b1;
       end
       if (kind == 0) resets_wr++;
       else if (kind == 1) resets_rd++;
@@ -157,6 +161,7 @@ module tb_cdc_fifo_case #(
   longint read_log[$];
   int read_epoch_log[$];
   int restart_epoch = 0;
+  int accepted_in_epoch = 0;
   int serial = 0;
   int accepted = 0;
   int taken = 0;
@@ -185,6 +190,7 @@ module tb_cdc_fifo_case #(
   bit wr_flush_wr = 1'b1;
   bit wr_flush_rd = 1'b0;
   bit wr_flush_timed = 1'b0;
+  bit wr_late_accept = 1'b0;
   longint wr_edge_prev = 0;
   longint wr_edge_prev2 = 0;
 
@@ -220,11 +226,7 @@ module tb_cdc_fifo_case #(
   endfunction
 
   function automatic int accepted_since_restart();
-    int count = 0;
-    foreach (queue[index]) begin
-      if (queue[index].epoch == restart_epoch && queue[index].doom == 0) count++;
-    end
-    return count + known_reads(64'h7FFF_FFFF_FFFF_FFFF);
+    return accepted_in_epoch;
   endfunction
 
   always @(posedge wr_clk) begin
@@ -247,24 +249,29 @@ module tb_cdc_fifo_case #(
         if (wr_low_prev && wr_ready !== 1'b0) fail("write ready high in reset");
       end else if (wr_flushing || rd_seen >= 3) begin
         if (rd_seen >= 3) wr_flush_rd = 1'b1;
-        if (!wr_flushing && wr_ready === 1'b1) begin
+        if (rd_seen == 3 && wr_ready === 1'b1) begin
+          // the flush goes on: what is taken now is discarded with the read reset
           fail("write ready high in the cycle from the third write edge after a read reset");
+          wr_flushing = 1'b1;
+          wr_flush_timed = 1'b0;
+          wr_late_accept = 1'b1;
         end else if (wr_ready === 1'b1) begin
           check_flush_end(sampled_cycle);
           wr_flush_wr = 1'b0;
           wr_flush_rd = 1'b0;
           wr_flush_timed = 1'b1;
           restart_epoch++;
+          accepted_in_epoch = 0;
           read_log.delete();
           read_epoch_log.delete();
           while (rd_event_edges.size() != 0 && rd_event_edges[0] >= 3) begin
             void'(rd_event_time.pop_front());
             void'(rd_event_edges.pop_front());
           end
+          wr_flushing = 1'b0;
         end else begin
           check_flush_overdue(sampled_cycle);
         end
-        wr_flushing = wr_ready !== 1'b1;
       end else if (rd_seen != 2) begin
         expect_ready = (accepted_since_restart() - known_reads(wr_edge_prev2)) < DEPTH;
         if (wr_ready !== expect_ready) begin
@@ -308,49 +315,52 @@ module tb_cdc_fifo_case #(
         entry.epoch = restart_epoch;
         entry.doom = 0;
         accepted++;
+        accepted_in_epoch++;
         // taken before the write side has seen a read reset: discarded
         foreach (rd_event_edges[index]) begin
           if (rd_event_edges[index] <= 3) entry.doom = -1;
         end
-        if (wr_flushing) fail("entry taken while the write side flushes");
+        if (wr_late_accept) entry.doom = -1;
+        else if (wr_flushing) fail("entry taken while the write side flushes");
         queue.push_back(entry);
       end
     end
+    wr_late_accept = 1'b0;
     wr_low_prev = !wr_rst_n;
     wr_edge_prev2 = wr_edge_prev;
     wr_edge_prev = now;
   end
 
-  // first ready cycle after a flush, against the figures for the later of the resets in it
-  function automatic bit read_reset_later();
-    return wr_flush_rd && (!wr_flush_wr || rd_reset_end > wr_reset_end);
+  // first ready cycle after a flush: with both resets in one flush it ends by the later of the
+  // ends that each reset alone would give
+  function automatic longint flush_deadline();
+    longint deadline;
+    deadline = 0;
+    if (wr_flush_wr) begin
+      deadline = wr_reset_end + longint'(wr_reset_edges >= 5 ? WR_RESET_LAST_LONG : WR_RESET_LAST) * WR_PERIOD;
+    end
+    if (wr_flush_rd && rd_reset_end + RD_RESET_LIMIT > deadline) deadline = rd_reset_end + RD_RESET_LIMIT;
+    return deadline;
   endfunction
 
   task automatic check_flush_end(input int sampled_cycle);
     if (!wr_flush_timed) return;
     flush_checks++;
-    if (read_reset_later()) begin
-      if (rd_reset_end != 0 && wr_edge_prev > rd_reset_end + RD_RESET_LIMIT) begin
-        fail($sformatf("write ready back %0d fs after the read reset ended", wr_edge_prev - rd_reset_end));
-      end
-    end else if (wr_flush_wr) begin
-      if (sampled_cycle < WR_RESET_FIRST ||
-          sampled_cycle > (wr_reset_edges >= 5 ? WR_RESET_LAST_LONG : WR_RESET_LAST)) begin
-        fail($sformatf("write ready back in write cycle %0d after a reset of %0d cycles", sampled_cycle,
-                       wr_reset_edges));
-      end
+    if (wr_flush_wr && sampled_cycle < WR_RESET_FIRST) begin
+      fail($sformatf("write ready back in write cycle %0d after a reset of %0d cycles", sampled_cycle,
+                     wr_reset_edges));
+    end
+    if (wr_edge_prev > flush_deadline()) begin
+      fail($sformatf("write ready back %0d fs late, in write cycle %0d after a write reset of %0d cycles%s",
+                     wr_edge_prev - flush_deadline(), sampled_cycle, wr_reset_edges,
+                     wr_flush_rd ? " and a read reset" : ""));
     end
   endtask
 
   task automatic check_flush_overdue(input int sampled_cycle);
-    if (!wr_flush_timed) return;
-    if (read_reset_later()) begin
-      if (rd_reset_end != 0 && !rd_low_prev && wr_edge_prev > rd_reset_end + RD_RESET_LIMIT) begin
-        fail($sformatf("write ready still low %0d fs after the read reset ended", wr_edge_prev - rd_reset_end));
-        wr_flush_timed = 1'b0;
-      end
-    end else if (wr_flush_wr && sampled_cycle > WR_RESET_LAST) begin
-      fail($sformatf("write ready still low in write cycle %0d", sampled_cycle));
+    if (!wr_flush_timed || rd_low_prev || !wr_rst_n) return;
+    if (wr_edge_prev > flush_deadline()) begin
+      fail($sformatf("write ready still low %0d fs after the flush should have ended", wr_edge_prev - flush_deadline()));
       wr_flush_timed = 1'b0;
     end
   endtask
@@ -360,6 +370,7 @@ module tb_cdc_fifo_case #(
   int rd_low_edges = 20;
   int rd_drive_cycles = 0;
   bit rd_low_prev = 1'b0;
+  int rd_cycle_started = 1000;
   longint rd_edge_prev = 0;
   longint rd_edge_prev2 = 0;
 
@@ -419,6 +430,8 @@ module tb_cdc_fifo_case #(
     foreach (wr_event_edges[index]) begin
       if (wr_event_edges[index] == 2) loose = 1'b1;
     end
+    // the read side's own flush after a read reset may hold valid low up to its last cycle
+    if (rd_cycle_started <= RD_FLUSH_LAST) loose = 1'b1;
 
     // gone for good: entries that no window lets out any more
     while (queue.size() != 0 && !visible(queue[0].doom)) begin
@@ -473,6 +486,9 @@ module tb_cdc_fifo_case #(
       end
       if (rd_low_edges > 0) rd_low_edges--;
       rd_reset_end = now;
+      rd_cycle_started = 0;
+    end else begin
+      rd_cycle_started++;
     end
     rd_low_prev = !rd_rst_n;
     rd_edge_prev2 = rd_edge_prev;
@@ -510,6 +526,11 @@ module tb_cdc_fifo;
 
   localparam int NUM_CASES = 10;
   localparam int CYCLES = 24_000;
+`ifdef FZ_CDC_BOTH_READ_FIRST
+  localparam bit BOTH_READ_FIRST = 1'b1;
+`else
+  localparam bit BOTH_READ_FIRST = 1'b0;
+`endif
 
   // write and read periods, the depth, and whether the first edges coincide
   localparam longint CASE_WR_PERIOD[NUM_CASES] = '{
@@ -568,7 +589,8 @@ module tb_cdc_fifo;
         .WR_PERIOD (CASE_WR_PERIOD[index]),
         .RD_PERIOD (CASE_RD_PERIOD[index]),
         .ALIGNED   (CASE_ALIGNED[index]),
-        .CYCLES    (CYCLES)
+        .CYCLES    (CYCLES),
+        .BOTH_READ_FIRST(BOTH_READ_FIRST)
     ) u_case (
         .i_seed  (seed),
         .o_checks(checks[index]),

@@ -143,6 +143,7 @@ module tb_cdc_hold_case #(
   bit src_low_prev = 1'b0;
   longint src_reset_start = 0;
   longint src_reset_end = 0;
+  longint last_reset = 0;
   bit src_sampled_valid = 1'b0;
   logic [WIDTH-1:0] src_sampled = '0;
 
@@ -184,6 +185,7 @@ module tb_cdc_hold_case #(
       end
       if (src_low_edges > 0) src_low_edges--;
       src_reset_end = $time;
+      last_reset = $time;
     end
     src_low_prev = !src_rst_n;
   end
@@ -199,6 +201,8 @@ module tb_cdc_hold_case #(
   bit valid_prev = 1'b0;
   int shown_index = -1;
   bit fall_pending = 1'b0;
+  bit src_live_wait = 1'b1;
+  longint live_since = 0;
   int fall_pending_index = -1;
   bit started = 1'b0;
   int taken_values = 0;
@@ -209,6 +213,7 @@ module tb_cdc_hold_case #(
 
   // a source reset must be seen as a fall of valid before anything newer is shown
   function automatic void source_reset_seen();
+    src_live_wait = 1'b1;
     fall_pending = valid_prev;
     fall_pending_index = shown_index;
   endfunction
@@ -257,10 +262,6 @@ module tb_cdc_hold_case #(
         if (dst_update === 1'b1) updates++;
         if (dst_data !== shown_prev) taken_values++;
         // a source reset: nothing newer until valid has fallen with the data unchanged
-        if (fall_pending && src_rst_n && now > src_reset_end + 3 * SRC_PERIOD + LATENCY) begin
-          fail("valid never fell after a source reset");
-          fall_pending = 1'b0;
-        end
         if (fall_pending) begin
           if (!dst_valid) begin
             if (dst_data !== shown_prev) fail("data changed as valid fell after a source reset");
@@ -270,27 +271,37 @@ module tb_cdc_hold_case #(
             fail($sformatf("value %h sent after a source reset shown before valid fell", dst_data));
           end
         end
+        // after a source reset valid falls and rises again; the chapter gives no figure for it, so
+        // the bench allows twice the latency bound from the source's cycle 3
+        if (src_live_wait && dst_valid === 1'b1 && !valid_prev && !fall_pending) begin
+          src_live_wait = 1'b0;
+          live_since = dst_edge_prev;
+        end
+        if (src_live_wait && src_rst_n && !src_low_prev && now > src_reset_end + 3 * SRC_PERIOD + 2 * LATENCY) begin
+          fail("valid did not fall and rise again after a source reset");
+          src_live_wait = 1'b0;
+        end
         // latency: every source change shows by its deadline
-        if (!dst_low_prev && history_value.size() != 0) begin
+        if (!src_live_wait && !fall_pending && src_rst_n && !src_low_prev) begin
           for (int past = history_value.size() - 1; past >= 0 && past > shown_index_safe(index); past--) begin
             deadline = history_time[past];
-            if (src_reset_end + 3 * SRC_PERIOD > deadline) deadline = src_reset_end + 3 * SRC_PERIOD;
+            if (live_since > deadline) deadline = live_since;
             if (dst_cycle3_start > deadline) deadline = dst_cycle3_start;
             deadline += LATENCY;
-            if (deadline < now && !fall_pending && src_rst_n) begin
+            if (deadline < now) begin
               fail($sformatf("value %h of source edge %0t not shown by %0t", history_value[past],
                              history_time[past], deadline));
               break;
             end
           end
-          if (!dst_valid && src_rst_n && !src_low_prev && history_value.size() != 0) begin
-            deadline = src_reset_end + 3 * SRC_PERIOD;
-            if (dst_cycle3_start > deadline) deadline = dst_cycle3_start;
-            if (deadline + LATENCY < now && !fall_pending) fail("valid still low past the latency bound");
+          if (!dst_valid) begin
+            deadline = live_since > dst_cycle3_start ? live_since : dst_cycle3_start;
+            if (deadline + LATENCY < now) fail("valid still low past the latency bound");
           end
         end
         if (index >= 0 && index != shown_index) begin
-          if (dst_edge_prev - history_time[index] > worst_latency && index == history_value.size() - 1) begin
+          if (dst_edge_prev - history_time[index] > worst_latency && history_time[index] > last_reset + LATENCY &&
+              !src_live_wait) begin
             worst_latency = dst_edge_prev - history_time[index];
           end
           latency_checks++;
@@ -303,6 +314,8 @@ module tb_cdc_hold_case #(
       if (dst_low_edges > 0) dst_low_edges--;
       dst_cycle_started = 0;
       dst_cycle_started_reset = 1'b1;
+      dst_cycle3_start = now + 3 * DST_PERIOD;
+      last_reset = now;
       shown_index = -1;
       fall_pending = 1'b0;
       shown_prev = RESET_VALUE;
@@ -331,7 +344,7 @@ module tb_cdc_hold_case #(
       fail($sformatf("stimulus too thin: %0d/%0d/%0d resets, %0d values taken, %0d falls", resets_src,
                      resets_dst, resets_both, taken_values, valid_falls));
     end
-    $display("tb_cdc_hold: case %0d (periods %0d/%0d fs): %0d source values, %0d taken, %0d updates, resets %0d/%0d/%0d, worst latency of a newest value %0d fs (bound %0d fs)",
+    $display("tb_cdc_hold: case %0d (periods %0d/%0d fs): %0d source values, %0d taken, %0d updates, resets %0d/%0d/%0d, worst latency away from resets %0d fs (bound %0d fs)",
              CASE_INDEX, SRC_PERIOD, DST_PERIOD, history_value.size(), taken_values, updates, resets_src,
              resets_dst, resets_both, worst_latency, LATENCY);
     o_checks = checks;

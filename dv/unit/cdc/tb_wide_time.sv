@@ -5,7 +5,8 @@ module tb_wide_time_case #(
     parameter longint CORE_CLOCK  = 64'd3_200_000,
     parameter longint WIDE_CLOCK  = 64'd2_560_000,
     parameter bit     ALIGNED     = 1'b0,
-    parameter int     CYCLES      = 20_000
+    parameter int     CYCLES      = 20_000,
+    parameter bit     FORWARD_STEPS = 1'b0
 ) (
     input  int i_seed,
     output int o_checks,
@@ -287,14 +288,15 @@ module tb_wide_time_case #(
       // step by a small or a large signed amount
       magnitude = draw_percent(command_state, 60) ? total_t'(draw(command_state) % 5000) * NS + total_t'(draw(command_state))
                                                   : total_t'(draw(command_state) % 3) * SEC + total_t'(draw(command_state) % 1_000_000_000) * NS;
-      if (draw_percent(command_state, 50)) dom_total[tb] = (dom_total[tb] + tick + MOD_TIME - (magnitude % MOD_TIME)) % MOD_TIME;
+      if (!FORWARD_STEPS && draw_percent(command_state, 50)) dom_total[tb] = (dom_total[tb] + tick + MOD_TIME - (magnitude % MOD_TIME)) % MOD_TIME;
       else dom_total[tb] = (dom_total[tb] + tick + magnitude) % MOD_TIME;
       epoch[tb]++;
       steps_done++;
       return 1'b1;
     end else if (kind == 5) begin
-      dom_total[tb] = (total_t'(draw(command_state) % 100_000) * SEC + total_t'(draw(command_state) % 1_000_000_000) * NS +
-                       total_t'(draw(command_state))) % MOD_TIME;
+      magnitude = total_t'(draw(command_state) % 100_000) * SEC + total_t'(draw(command_state) % 1_000_000_000) * NS +
+                  total_t'(draw(command_state));
+      dom_total[tb] = (FORWARD_STEPS ? dom_total[tb] + tick + magnitude : magnitude) % MOD_TIME;
       pending[tb] = 0;
       epoch[tb]++;
       sets_done++;
@@ -322,7 +324,9 @@ module tb_wide_time_case #(
     longint bound_max;
     n = core_cycle;
     if (!core_rst_n) begin
-      if (!core_low_prev) core_reset_first = $time;
+      if (!core_low_prev) begin
+        core_reset_first = $time;
+      end
       if (core_low_edges > 0) core_low_edges--;
       set_ready_level(1'b0);
       core_cycle = 0;
@@ -506,7 +510,7 @@ module tb_wide_time_case #(
     // outputs of cycle t against the model
     if (!done_r && wide_started && wide_rst_n) begin
       expect_lead = model_bus();
-      expect_time = lead_history.size() > LEAD_DELAY ? lead_history[0] : '0;
+      expect_time = lead_history.size() == LEAD_DELAY ? lead_history[0] : '0;
       checks += 8;
       if (lead_bus !== expect_lead) begin
         fail($sformatf("wide cycle %0d: lead bus %h, expected %h", t, lead_bus, expect_lead));
@@ -607,7 +611,7 @@ module tb_wide_time_case #(
 
     // the lead bus in cycle t, kept for the wide bus and the compares
     lead_history.push_back(model_bus());
-    if (lead_history.size() > LEAD_DELAY + 1) void'(lead_history.pop_front());
+    if (lead_history.size() > LEAD_DELAY) void'(lead_history.pop_front());
 
     // cycle t + 1 by the rule without a sample, absorbs included
     for (int value = 0; value < NUM_VALUES; value++) begin
@@ -832,6 +836,11 @@ module tb_wide_time;
 
   localparam int NUM_CASES = 5;
   localparam int CYCLES = 30_000;
+`ifdef FZ_WIDE_FORWARD_STEPS
+  localparam bit FORWARD_STEPS = 1'b1;
+`else
+  localparam bit FORWARD_STEPS = 1'b0;
+`endif
 
   localparam longint CASE_WIDE_PERIOD[NUM_CASES] = '{
       WIDE_PERIOD, WIDE_PERIOD, WIDE_PERIOD, WIDE_PERIOD_FAST, WIDE_PERIOD_SLOW
@@ -857,7 +866,8 @@ module tb_wide_time;
         .CORE_CLOCK(CORE_PERIOD),
         .WIDE_CLOCK(CASE_WIDE_PERIOD[index]),
         .ALIGNED   (CASE_ALIGNED[index]),
-        .CYCLES    (CYCLES)
+        .CYCLES    (CYCLES),
+        .FORWARD_STEPS(FORWARD_STEPS)
     ) u_case (
         .i_seed  (seed),
         .o_checks(checks[index]),
