@@ -1906,6 +1906,104 @@ Three further tests (``dv/top/tb_lean.sv``, case from ``LEAN_CASE``) check what 
    * - ``tb_lean_p2p``
      - PORT_CTRL bits 2 and 3 must read zero after writes of one, PORT_PDELAY_INTERVAL and the peer template registers must keep their values, and BUILD must read the port count with bits 8 to 10 clear. Pdelay_Req, Pdelay_Resp and Pdelay_Resp_Follow_Up into a port must reach software with the looked-up timestamp and produce no generated frame. An own Pdelay_Req sent through the software transmit buffer must leave untouched with a software transmit timestamp equal to the model, and counters 19 to 25 must read zero.
 
+Crossing units
+==============
+
+The three units that cross between the core and the wide domain have unit benches in ``dv/unit/cdc`` and two-clock proofs in ``dv/formal``. The benches read the units at their ports only, and their models follow the Wide clock domain chapter and the Time bases chapter. Each bench holds several cases side by side, each with its own unit, its own pair of free-running clocks and its own stimulus, all drawn from the seed by a generator of the bench's own (``fz_cdc_tb_pkg``), so that both simulators draw the same stimulus. Clock periods are exact in femtoseconds: 3.2 ns for the core clock and 2.56 ns for the wide clock, the wide clock also at +100 ppm (2.559744 ns) and −100 ppm (2.560256 ns). At 5 to 4 one case starts both clocks on the same instant, so their edges coincide every 12.8 ns, and the other cases start each clock at a seed-chosen phase. At ±100 ppm the phase slips by 7.7 ns over a run, which passes every value of the 0.64 ns pattern of the two clocks. Each side is driven from its own clock and takes its resets at its own falling edge, and the units start from random state under a reset of both sides. Each bench stops with ``$fatal`` after 20 mismatches in a case or when its cycle watchdog on a separate 3.2 ns clock runs out, fails when its stimulus falls short of its targets, and prints one line per case with what it did.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - bench
+     - what it checks
+   * - ``tb_cdc_fifo``
+     - ten cases: core writes with wide reads at 5 to 4 (aligned and two phases), at ±100 ppm and at DEPTH 4, and wide writes with core reads at 5 to 4 (aligned and a phase), at ±100 ppm and at DEPTH 16. Random valid and ready, in stretches that fill the FIFO, drain it or run at random rates. A reset of the write side alone, the read side alone or both every 1.6 µs, the second of a pair up to three core cycles after the first (write side first), with an offer and a read held up from the first cycle after each reset. The model keeps every accepted entry with its accept time and checks, at every edge: the head entry and its data, ``o_rd_valid`` high exactly when an entry accepted before the read edge two edges earlier is waiting, ``o_wr_ready`` low exactly when the write side has DEPTH entries more than the reads from before the write edge two edges earlier, ready and valid low in reset, entries from before a write reset leaving only up to the third read edge after its first low edge, entries in the FIFO or taken up to the third write edge after a read reset never leaving, and nothing left at the end. The first ready cycle after a write reset must lie in write cycles 7 to 10 for core writes and 8 to 12 for wide writes (8 or 9 after a reset of five cycles or more), and after a read reset no later than 40.4 ns or 38.5 ns after it ends. With both resets in one flush it must end by the later of these two ends. In the cycle from the second write edge after a read reset, the second read edge after a write reset and the read cycles of the read side's own flush after a read reset (0 to 10 for core reads, 0 to 12 for wide reads) the model allows either level where an entry is waiting.
+   * - ``tb_cdc_fifo_read_first``
+     - ``tb_cdc_fifo`` with the read side first in each pair of resets
+   * - ``tb_cdc_hold``
+     - eight cases, core to wide and wide to core at 5 to 4 (aligned and a phase) and at ±100 ppm, WIDTH 32. The source value changes in stretches of every cycle (faster than the handshake), at random rates and not at all, each change a new value. A reset of the source alone, the destination alone or both every 2.4 µs. Every value shown is one that the source input held at a source edge, never one older than the value shown before it, and shows by 6 T_dst + 3 T_src after the source edge that first took it. After a destination reset the reset value and a low ``o_dst_valid`` hold through cycle 2, and the first value shows by 6 T_dst + 3 T_src after cycle 3 begins. After a source reset ``o_dst_valid`` falls with the value unchanged before anything newer shows and then rises again, and the latency bound applies again from that rise. ``o_dst_update`` is high exactly in a cycle whose value differs from the cycle before or in which ``o_dst_valid`` rises, and low in reset.
+   * - ``tb_wide_time``
+     - five cases at 5 to 4 (aligned and two phases) and at ±100 ppm. A model of the core time bus after the Time bases chapter (F and C with the five-cycle residue, four time bases with rate words up to 2^27 units, steps of up to 5,000 ns or 3 s either way, set-times, slews of up to 4,000 ns at bounds of 2^28 to 2^31 − 1 units, epochs) drives ``i_time_bus``. A model of the copy after the Wide clock domain chapter predicts ``o_lead_bus``, ``o_time_bus``, ``o_ready`` and the four pulses bit for bit in every wide cycle: the samples of core cycles 15 + 16 m with K added, take cycles from the synchronizer rule, compare and apply cycles, the residue of 25 cycles, the reload, epoch and absorb rules, the wide bus 12 cycles behind and readiness. A sample held before a core reset that the chapter lets be taken or not is settled by the unit's ``o_sample`` in its apply cycle. Beside the model, at every edge of either clock while ``o_ready`` is high, the wide bus must lie within −4.29 ns to 4.13 ns of the core bus for F and C, and for each D_t with equal epochs within that range widened by 39 (R + B) units over the last 40 core cycles, outside the cycles from a core reset to the fall of ``o_ready``. On the unit's own buses, ``o_time_bus`` must equal ``o_lead_bus`` of 12 cycles before (zero in cycles 0 to 11), C and F may move backward only at a reload and D_t only at a reload or an epoch change, every step outside a sample lies between the nominal increment less 2 ns and the nominal increment, and 25 cycles without a sample or absorb make exactly 64 ns. A reset of the core alone, the wide side alone or both every 3 µs, each wide reset released at a chosen phase of the core's 16-cycle sample period, and the bench fails unless the wide resets of its cases ended at all 16 phases.
+   * - ``tb_wide_time_forward``
+     - ``tb_wide_time`` with steps and set-times that only move a time base forward
+
+To show that the checks can fail, wrong expectations were planted one at a time in scratch copies of the benches, none of which is part of the project, and each copy was run once in Verilator with seed 1. PLANTED_RESULTS
+
+Results of the crossing benches
+-------------------------------
+
+Every bench was run with seed 1 in both simulators (``make test TESTS="tb_cdc_fifo tb_cdc_fifo_read_first tb_cdc_hold tb_wide_time tb_wide_time_forward" TEST_JOBS=2 VERILATOR_JOBS=2``). Processor seconds are those of the runner's ``times.tsv`` on a loaded host.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 24 25 25
+
+   * - bench
+     - result
+     - Verilator
+     - simulator
+   * - ``tb_cdc_fifo``
+     - fails (known issue)
+     - 7 mismatches
+     - 7 mismatches
+   * - ``tb_cdc_fifo_read_first``
+     - passes
+     - 538,181 checks, RUN_FIFO_V s
+     - 538,181 checks, RUN_FIFO_S s
+   * - ``tb_cdc_hold``
+     - passes
+     - 211,216 checks, RUN_HOLD_V s
+     - 211,216 checks, RUN_HOLD_S s
+   * - ``tb_wide_time``
+     - fails (known issue)
+     - mismatches in every case
+     - mismatches in every case
+   * - ``tb_wide_time_forward``
+     - passes
+     - 2,546,939 checks, RUN_WIDE_V s
+     - 2,547,030 checks, RUN_WIDE_S s
+
+The two simulators count a few more or fewer bound checks in the case whose clocks start aligned, where a rising edge of each clock falls on the same instant. In ``tb_cdc_hold`` the latest value was shown at most 19.2 ns after its source edge (bound 26.88 ns) from wide to core and 17.3 ns (bound 24.96 ns) from core to wide, away from resets. In ``tb_wide_time_forward`` each case applied about 1,800 samples, about 1,500 of them with an absorb, 32 reloads and 340 to 380 epoch loads, and 1 or 2 samples held before a core reset were dropped by the unit in two cases.
+
+``tb_cdc_fifo`` fails 7 checks with seed 1 in both simulators, all on pairs of resets in which the write reset comes first and the read reset starts about 8 to 13 ns later. The write side ends the flush of the write reset and shows ``o_wr_ready`` high in the cycle that starts at the third write edge after the read reset's first low edge, takes an entry at the fourth edge, then flushes again, and the entry is discarded. The FIFO chapter (Resets) takes entries until the third write edge at the latest and ends a double flush as for the later reset. The proof ``fz_cdc_fifo__order`` finds the same order of resets leading to an entry read twice (below). With the read side first, the same resets pass.
+
+``tb_wide_time`` fails in every case on samples in which one time base was stepped or set by more than 20 ns since the previous sample. The unit makes such a sample a reload of every value, with ``o_reload`` high, where The copy section counts a lead of 20 ns only in a D_t whose epoch is unchanged and loads that D_t alone outright. The values differ from the model by the absorb that the other values then lose, one unit in most cases. A scratch copy of the bench that also counted the stepped time base in the reload test matched the unit in every other check of all five cases. The unit's own assertion ``a_dom_forward`` also fires when a time base wraps from 2^48 − 1 s to zero, which the Time bases chapter counts as forward motion. With forward steps only, neither arises.
+
+Proofs of the crossing units
+----------------------------
+
+The proofs run with ``multiclock on``, and each clock is a free input. A harness register counts the rising edges of each clock, and the harness assumes that neither clock rises more than twice between two rises of the other, which the two pairs of clocks in use (5 to 4 within ±200 ppm) meet with room to spare. The inputs of each side change only in a step in which its own clock rises, as a register of that side drives them. Both sides are held in reset for their first three edges, and each reset is a free input after that unless a proof says otherwise. Two cells that ``read_slang`` cannot express, a register on the proof's global clock and a free value, are read from ``dv/formal/fz_formal_cells.v`` with ``read_verilog -formal``. The order and hold proofs replace ``fz_sync`` with ``dv/formal/fz_sync_formal.sv``, in which a bit that changed in the step before a receiving edge may be taken at its old or its new value, as a metastable first flop resolves, so a crossing may take one receiving cycle more than the chapter's figures. That model also asserts that a synchronizer of the pointer width (three bits at DEPTH 4) changes one bit at a time or is cleared whole, which is how the proofs check that no half-changed Gray value can be taken. The harnesses see the units at their ports only.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 46 14 16
+
+   * - proof
+     - property
+     - size
+     - result
+   * - ``fz_cdc_fifo__ready``
+     - with no reset after the first, ``o_wr_ready`` is low exactly while the write side has DEPTH entries more than the reads seen two write edges later, from the end of the first flush, and ``o_rd_valid`` is high exactly while an entry accepted two read edges earlier is waiting (plain ``fz_sync``)
+     - WIDTH 3, DEPTH 4
+     - proved, abc pdr, 24 s
+   * - ``fz_cdc_fifo__order``
+     - one tracked entry among others accepted before and after it: it leaves once, with its own data, after those before it and before those after it, and it never leaves after a read reset once it is in, nor after the fourth read edge after a write reset; an entry taken in the first four write edges after a read reset may be kept or discarded
+     - WIDTH 3, DEPTH 4
+     - known issue: counterexample
+   * - ``fz_cdc_fifo__order_apart``
+     - the same, with a reset starting on one side only once the other side has run 31 of its own edges out of reset
+     - WIDTH 3, DEPTH 4
+     - APART_RESULT
+   * - ``fz_cdc_hold__whole``
+     - a symbolic value is shown at the destination only if the source input held it at a source edge, or as the reset value while ``o_dst_valid`` is low
+     - WIDTH 3
+     - proved, abc pdr, 1 s
+
+``fz_cdc_fifo__order`` fails, and its file lists it as a known issue, which ``make formal`` reports without counting it as failed (``scripts/formal.py``). Its counterexample with the late-resolving synchronizers has the FIFO present and hand over an entry in a slot that no write filled since the start. With the plain ``fz_sync`` (a scratch copy of the proof) it has the tracked entry read twice: a one-cycle read reset starts at the first write edge after the write reset ends, the write side shows ready in the cycle from the third write edge after the read reset's first low edge and takes an entry at the fourth, then takes the tracked entry, and the read side, which skips the entry from the fourth edge, hands the tracked entry out twice. Both need a read reset that starts while the write side is flushing, which ``fz_cdc_fifo__order_apart`` excludes.
+
+To show that the proofs can fail, the ready proof with the reads seen one write edge later in place of two and the hold proof with a held register synchronized bit by bit (written for the purpose, not the unit) were run in scratch copies, and both found counterexamples. The order proof found counterexamples on the unit itself, above.
+
 Formal proofs
 =============
 

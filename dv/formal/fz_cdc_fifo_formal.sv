@@ -13,7 +13,7 @@ module fz_cdc_fifo_formal #(
     input logic i_rd_ready
 );
 
-  localparam int WIDTH = 3;
+  localparam int WIDTH = 4;
   localparam logic [1:0] BEFORE = 2'd0;
   localparam logic [1:0] TRACKED = 2'd1;
   localparam logic [1:0] AFTER = 2'd2;
@@ -129,7 +129,11 @@ module fz_cdc_fifo_formal #(
   assign push = i_wr_rst_n && i_wr_valid && o_wr_ready;
   assign pop = i_rd_rst_n && o_rd_valid && i_rd_ready;
   assign take = push && i_track && !pushed_r;
-  assign wr_data = {take ? TRACKED : (pushed_r ? AFTER : BEFORE), i_payload};
+  // each entry carries its tag, a mark set on entries taken after a write reset that followed the
+  // tracked entry, and a free payload bit
+  logic marked;
+
+  assign wr_data = {take ? TRACKED : (pushed_r ? AFTER : BEFORE), marked, i_payload};
 
   always_ff @(posedge i_wr_clk) begin
     wr_low_r <= !i_wr_rst_n;
@@ -139,26 +143,15 @@ module fz_cdc_fifo_formal #(
     rd_low_r <= !i_rd_rst_n;
   end
 
-`ifdef RESETS_APART
-  // a reset starts on one side only once the other has run 31 of its own edges out of reset
-  logic [4:0] wr_quiet_r = '0;
-  logic [4:0] rd_quiet_r = '0;
-
-  always_ff @(posedge i_wr_clk) begin
-    if (!i_wr_rst_n) wr_quiet_r <= '0;
-    else if (wr_quiet_r != 5'd31) wr_quiet_r <= wr_quiet_r + 1'b1;
-  end
-
-  always_ff @(posedge i_rd_clk) begin
-    if (!i_rd_rst_n) rd_quiet_r <= '0;
-    else if (rd_quiet_r != 5'd31) rd_quiet_r <= rd_quiet_r + 1'b1;
-  end
-
+  // one side's reset stays high after the first, so the other side's resets are alone
   always_comb begin
-    if (armed && !starting && !i_wr_rst_n && wr_inputs_past[3]) assume (rd_quiet_r == 5'd31);
-    if (armed && !starting && !i_rd_rst_n && rd_inputs_past[1]) assume (wr_quiet_r == 5'd31);
-  end
+`ifdef WRITE_RESETS_ONLY
+    if (!starting) assume (i_rd_rst_n);
 `endif
+`ifdef READ_RESETS_ONLY
+    if (!starting) assume (i_wr_rst_n);
+`endif
+  end
 
 `ifdef CHECK_ORDER
   // A synchronizer whose first flop resolves late adds a receiving cycle to a crossing, so the
@@ -197,27 +190,30 @@ module fz_cdc_fifo_formal #(
   end
 
   assign gone = doomed_rd_r || doomed_wr_seen_r[3];
+  assign marked = doomed_wr_r;
 
   always_ff @(posedge i_rd_clk) begin
     if (pop) begin
-      if (o_rd_data[2:1] == TRACKED) popped_r <= 1'b1;
+      if (o_rd_data[3:2] == TRACKED) popped_r <= 1'b1;
     end
   end
 
   always_ff @(posedge i_rd_clk) begin
     if (!starting && pop) begin
-      assert (o_rd_data[2:1] != 2'd3);
-      if (o_rd_data[2:1] == TRACKED) begin
-        assert (pushed_r && !popped_r && o_rd_data[0] == payload_r);
+      assert (o_rd_data[3:2] != 2'd3);
+      if (o_rd_data[3:2] == TRACKED) begin
+        assert (pushed_r && !popped_r && o_rd_data[1:0] == {1'b0, payload_r});
         assert (!gone);
       end
-      if (o_rd_data[2:1] == BEFORE) assert (!popped_r);
-      if (o_rd_data[2:1] == AFTER) assert (popped_r || gone || either_r);
+      if (o_rd_data[3:2] == BEFORE) assert (!popped_r);
+      // an entry from after a write reset may pass a tracked entry that the flush discards
+      if (o_rd_data[3:2] == AFTER) assert (popped_r || gone || either_r || o_rd_data[1]);
     end
   end
 `endif
 
 `ifdef CHECK_READY
+  assign marked = 1'b0;
   // each side's transfers, seen by the other side two of its edges later
   logic [COUNT_W-1:0] pushes_r = '0;
   logic [COUNT_W-1:0] pops_r = '0;
