@@ -1,5 +1,5 @@
 # property: with both clocks free within a factor of two and each side reset at any time, every entry leaves once, with its own data, after the entries accepted before it, and none accepted before a reset of either side leaves after the flush; the synchronizers resolve a changing bit either way, and a Gray pointer (three bits at DEPTH 4) changes one bit at a time or is cleared
-# known issue: a read reset that starts while the write side is flushing after a write reset lets the write side take an entry at the fourth write edge after it, after which the read side hands out an entry twice or one never written (verification chapter, Proofs of the crossing units)
+# known issue: a reset that starts while the flush of an earlier reset is still running on either side lets the read side hand out an entry twice or one that no write filled (verification chapter, Proofs of the crossing units)
 [options]
 mode prove
 multiclock on

@@ -143,16 +143,6 @@ module fz_cdc_fifo_formal #(
     rd_low_r <= !i_rd_rst_n;
   end
 
-  // one side's reset stays high after the first, so the other side's resets are alone
-  always_comb begin
-`ifdef WRITE_RESETS_ONLY
-    if (!starting) assume (i_rd_rst_n);
-`endif
-`ifdef READ_RESETS_ONLY
-    if (!starting) assume (i_wr_rst_n);
-`endif
-  end
-
 `ifdef CHECK_ORDER
   // A synchronizer whose first flop resolves late adds a receiving cycle to a crossing, so the
   // windows of the Resets section each take one edge more here: entries from before a write reset

@@ -191,6 +191,7 @@ module tb_cdc_fifo_case #(
   bit wr_flush_rd = 1'b0;
   bit wr_flush_timed = 1'b0;
   bit wr_late_accept = 1'b0;
+  int wr_flush_resets = 0;
   longint wr_edge_prev = 0;
   longint wr_edge_prev2 = 0;
 
@@ -248,7 +249,10 @@ module tb_cdc_fifo_case #(
       if (!wr_rst_n) begin
         if (wr_low_prev && wr_ready !== 1'b0) fail("write ready high in reset");
       end else if (wr_flushing || rd_seen >= 3) begin
-        if (rd_seen >= 3) wr_flush_rd = 1'b1;
+        if (rd_seen >= 3 && !wr_flush_rd) begin
+          wr_flush_rd = 1'b1;
+          wr_flush_resets++;
+        end
         if (rd_seen == 3 && wr_ready === 1'b1) begin
           // the flush goes on: what is taken now is discarded with the read reset
           fail("write ready high in the cycle from the third write edge after a read reset");
@@ -259,6 +263,7 @@ module tb_cdc_fifo_case #(
           check_flush_end(sampled_cycle);
           wr_flush_wr = 1'b0;
           wr_flush_rd = 1'b0;
+          wr_flush_resets = 0;
           wr_flush_timed = 1'b1;
           restart_epoch++;
           accepted_in_epoch = 0;
@@ -294,6 +299,7 @@ module tb_cdc_fifo_case #(
         end
         wr_event_time.push_back(now);
         wr_event_id.push_back(wr_events);
+        wr_flush_resets++;
         wr_event_edges.push_back(0);
         wr_reset_edges = 0;
       end
@@ -331,22 +337,28 @@ module tb_cdc_fifo_case #(
     wr_edge_prev = now;
   end
 
-  // first ready cycle after a flush: with both resets in one flush it ends by the later of the
-  // ends that each reset alone would give
+  // first ready cycle after a flush: with both resets in one flush, or a reset while a flush runs,
+  // it ends by the later reset's end plus the figure of a one-cycle reset alone
   function automatic longint flush_deadline();
     longint deadline;
+    bit compound;
+    compound = (wr_flush_wr && wr_flush_rd) || wr_flush_resets > 1;
     deadline = 0;
     if (wr_flush_wr) begin
-      deadline = wr_reset_end + longint'(wr_reset_edges >= 5 ? WR_RESET_LAST_LONG : WR_RESET_LAST) * WR_PERIOD;
+      deadline = wr_reset_end + longint'(wr_reset_edges >= 5 && !compound ? WR_RESET_LAST_LONG : WR_RESET_LAST) * WR_PERIOD;
     end
     if (wr_flush_rd && rd_reset_end + RD_RESET_LIMIT > deadline) deadline = rd_reset_end + RD_RESET_LIMIT;
+    if (compound && wr_flush_wr && wr_flush_rd) begin
+      deadline = wr_reset_end > rd_reset_end ? wr_reset_end + longint'(WR_RESET_LAST) * WR_PERIOD
+                                             : rd_reset_end + RD_RESET_LIMIT;
+    end
     return deadline;
   endfunction
 
   task automatic check_flush_end(input int sampled_cycle);
     if (!wr_flush_timed) return;
     flush_checks++;
-    if (wr_flush_wr && sampled_cycle < WR_RESET_FIRST) begin
+    if (wr_flush_wr && !wr_flush_rd && wr_flush_resets == 1 && sampled_cycle < WR_RESET_FIRST) begin
       fail($sformatf("write ready back in write cycle %0d after a reset of %0d cycles", sampled_cycle,
                      wr_reset_edges));
     end

@@ -20,6 +20,8 @@ module tb_cdc_hold_case #(
   localparam longint RUN_TIME = longint'(CYCLES) * CORE_PERIOD;
   localparam longint SLOT_TIME = 64'd2_400_000_000;
   localparam longint LATENCY = 6 * DST_PERIOD + 3 * SRC_PERIOD;
+  localparam longint FALL_LATENCY = 6 * DST_PERIOD + 3 * SRC_PERIOD;
+  localparam longint LIVE_LATENCY = 9 * DST_PERIOD + 6 * SRC_PERIOD;
   localparam int ERROR_LIMIT = 20;
 
   logic src_clk = 1'b0;
@@ -202,7 +204,6 @@ module tb_cdc_hold_case #(
   int shown_index = -1;
   bit fall_pending = 1'b0;
   bit src_live_wait = 1'b1;
-  longint live_since = 0;
   int fall_pending_index = -1;
   bit started = 1'b0;
   int taken_values = 0;
@@ -271,23 +272,24 @@ module tb_cdc_hold_case #(
             fail($sformatf("value %h sent after a source reset shown before valid fell", dst_data));
           end
         end
-        // after a source reset valid falls and rises again; the chapter gives no figure for it, so
-        // the bench allows twice the latency bound from the source's cycle 3
-        if (src_live_wait && dst_valid === 1'b1 && !valid_prev && !fall_pending) begin
-          src_live_wait = 1'b0;
-          live_since = dst_edge_prev;
+        // after a source reset valid falls by 6 T_dst + 3 T_src and the first live value shows by
+        // 9 T_dst + 6 T_src, both from the source's cycle 0
+        if (src_live_wait && dst_valid === 1'b1 && !valid_prev && !fall_pending) src_live_wait = 1'b0;
+        if (fall_pending && src_rst_n && !src_low_prev && now > src_reset_end + FALL_LATENCY) begin
+          fail("valid still high past its bound after a source reset");
+          fall_pending = 1'b0;
         end
-        if (src_live_wait && src_rst_n && !src_low_prev && now > src_reset_end + 3 * SRC_PERIOD + 2 * LATENCY) begin
-          fail("valid did not fall and rise again after a source reset");
+        if (src_live_wait && src_rst_n && !src_low_prev && now > src_reset_end + LIVE_LATENCY &&
+            now > dst_cycle3_start + LATENCY) begin
+          fail("no live value past its bound after a source reset");
           src_live_wait = 1'b0;
         end
         // latency: every source change shows by its deadline
-        if (!src_live_wait && !fall_pending && src_rst_n && !src_low_prev) begin
+        if (!fall_pending && src_rst_n && !src_low_prev) begin
           for (int past = history_value.size() - 1; past >= 0 && past > shown_index_safe(index); past--) begin
-            deadline = history_time[past];
-            if (live_since > deadline) deadline = live_since;
-            if (dst_cycle3_start > deadline) deadline = dst_cycle3_start;
-            deadline += LATENCY;
+            deadline = history_time[past] + LATENCY;
+            if (src_reset_end + LIVE_LATENCY > deadline) deadline = src_reset_end + LIVE_LATENCY;
+            if (dst_cycle3_start + LATENCY > deadline) deadline = dst_cycle3_start + LATENCY;
             if (deadline < now) begin
               fail($sformatf("value %h of source edge %0t not shown by %0t", history_value[past],
                              history_time[past], deadline));
@@ -295,8 +297,9 @@ module tb_cdc_hold_case #(
             end
           end
           if (!dst_valid) begin
-            deadline = live_since > dst_cycle3_start ? live_since : dst_cycle3_start;
-            if (deadline + LATENCY < now) fail("valid still low past the latency bound");
+            deadline = dst_cycle3_start + LATENCY;
+            if (src_reset_end + LIVE_LATENCY > deadline) deadline = src_reset_end + LIVE_LATENCY;
+            if (deadline < now) fail("valid still low past the latency bound");
           end
         end
         if (index >= 0 && index != shown_index) begin

@@ -5,8 +5,7 @@ module tb_wide_time_case #(
     parameter longint CORE_CLOCK  = 64'd3_200_000,
     parameter longint WIDE_CLOCK  = 64'd2_560_000,
     parameter bit     ALIGNED     = 1'b0,
-    parameter int     CYCLES      = 20_000,
-    parameter bit     FORWARD_STEPS = 1'b0
+    parameter int     CYCLES      = 20_000
 ) (
     input  int i_seed,
     output int o_checks,
@@ -288,7 +287,7 @@ module tb_wide_time_case #(
       // step by a small or a large signed amount
       magnitude = draw_percent(command_state, 60) ? total_t'(draw(command_state) % 5000) * NS + total_t'(draw(command_state))
                                                   : total_t'(draw(command_state) % 3) * SEC + total_t'(draw(command_state) % 1_000_000_000) * NS;
-      if (!FORWARD_STEPS && draw_percent(command_state, 50)) dom_total[tb] = (dom_total[tb] + tick + MOD_TIME - (magnitude % MOD_TIME)) % MOD_TIME;
+      if (draw_percent(command_state, 50)) dom_total[tb] = (dom_total[tb] + tick + MOD_TIME - (magnitude % MOD_TIME)) % MOD_TIME;
       else dom_total[tb] = (dom_total[tb] + tick + magnitude) % MOD_TIME;
       epoch[tb]++;
       steps_done++;
@@ -296,7 +295,7 @@ module tb_wide_time_case #(
     end else if (kind == 5) begin
       magnitude = total_t'(draw(command_state) % 100_000) * SEC + total_t'(draw(command_state) % 1_000_000_000) * NS +
                   total_t'(draw(command_state));
-      dom_total[tb] = (FORWARD_STEPS ? dom_total[tb] + tick + magnitude : magnitude) % MOD_TIME;
+      dom_total[tb] = magnitude % MOD_TIME;
       pending[tb] = 0;
       epoch[tb]++;
       sets_done++;
@@ -836,11 +835,6 @@ module tb_wide_time;
 
   localparam int NUM_CASES = 5;
   localparam int CYCLES = 30_000;
-`ifdef FZ_WIDE_FORWARD_STEPS
-  localparam bit FORWARD_STEPS = 1'b1;
-`else
-  localparam bit FORWARD_STEPS = 1'b0;
-`endif
 
   localparam longint CASE_WIDE_PERIOD[NUM_CASES] = '{
       WIDE_PERIOD, WIDE_PERIOD, WIDE_PERIOD, WIDE_PERIOD_FAST, WIDE_PERIOD_SLOW
@@ -866,8 +860,7 @@ module tb_wide_time;
         .CORE_CLOCK(CORE_PERIOD),
         .WIDE_CLOCK(CASE_WIDE_PERIOD[index]),
         .ALIGNED   (CASE_ALIGNED[index]),
-        .CYCLES    (CYCLES),
-        .FORWARD_STEPS(FORWARD_STEPS)
+        .CYCLES    (CYCLES)
     ) u_case (
         .i_seed  (seed),
         .o_checks(checks[index]),

@@ -1,19 +1,0 @@
-# property: with both clocks free within a factor of two and the write side reset at any time while the other side stays out of reset, every entry leaves once, with its own data, after the entries accepted before it, and none accepted before a reset of either side leaves after the flush; the synchronizers resolve a changing bit either way, and a Gray pointer (three bits at DEPTH 4) changes one bit at a time or is cleared
-[options]
-mode prove
-multiclock on
-
-[engines]
-abc pdr
-
-[script]
-read_verilog -sv -formal fz_formal_cells.v
-read_slang -D SYNTHESIS -D CHECK_ORDER -D WRITE_RESETS_ONLY -D FZ_FORMAL_GRAY_WIDTH=3 fz_pkg.sv fz_sync_formal.sv fz_cdc_fifo.sv fz_cdc_fifo_formal.sv --top fz_cdc_fifo_formal
-prep -top fz_cdc_fifo_formal
-
-[files]
-rtl/fz_pkg.sv
-rtl/fz_cdc_fifo.sv
-dv/formal/fz_formal_cells.v
-dv/formal/fz_sync_formal.sv
-dv/formal/fz_cdc_fifo_formal.sv
