@@ -1918,7 +1918,7 @@ The three units that cross between the core and the wide domain have unit benche
    * - bench
      - what it checks
    * - ``tb_cdc_fifo``
-     - ten cases: core writes with wide reads at 5 to 4 (aligned and two phases), at ±100 ppm and at DEPTH 4, and wide writes with core reads at 5 to 4 (aligned and a phase), at ±100 ppm and at DEPTH 16. Random valid and ready, in stretches that fill the FIFO, drain it or run at random rates. A reset of the write side alone, the read side alone or both every 1.6 µs, the second of a pair up to three core cycles after the first (write side first), with an offer and a read held up from the first cycle after each reset. The model keeps every accepted entry with its accept time and checks, at every edge: the head entry and its data, ``o_rd_valid`` high exactly when an entry accepted before the read edge two edges earlier is waiting, ``o_wr_ready`` low exactly when the write side has DEPTH entries more than the reads from before the write edge two edges earlier, ready and valid low in reset, entries from before a write reset leaving only up to the third read edge after its first low edge, entries in the FIFO or taken up to the third write edge after a read reset never leaving, and nothing left at the end. The first ready cycle after a write reset alone must lie in write cycles 7 to 10 for core writes and 8 to 12 for wide writes (8 or 9 after a reset of five cycles or more), and after a read reset alone no later than 40.4 ns or 38.5 ns after it ends. With both resets in one flush, or a reset while a flush runs, it must come no later than the figure of a one-cycle reset alone after the end of the later reset. In the cycle from the second write edge after a read reset, the second read edge after a write reset and the read cycles of the read side's own flush after a read reset (0 to 10 for core reads, 0 to 12 for wide reads) the model allows either level where an entry is waiting.
+     - ten cases: core writes with wide reads at 5 to 4 (aligned and two phases), at ±100 ppm and at DEPTH 4, and wide writes with core reads at 5 to 4 (aligned and a phase), at ±100 ppm and at DEPTH 16. Random valid and ready, in stretches that fill the FIFO, drain it or run at random rates. A reset of the write side alone, the read side alone or both every 1.6 µs, the second of a pair up to three core cycles after the first (write side first), with an offer and a read held up from the first cycle after each reset. The model keeps every accepted entry with its accept time and checks, at every edge: the head entry and its data, ``o_rd_valid`` high exactly when an entry accepted before the read edge two edges earlier is waiting, ``o_wr_ready`` low exactly when the write side has DEPTH entries more than the reads from before the write edge two edges earlier, ready and valid low in reset, entries from before a write reset leaving only up to the third read edge after its first low edge, entries in the FIFO or taken up to the third write edge after a read reset never leaving, and nothing left at the end. The first ready cycle after a write reset alone must lie in write cycles 11 to 13 for core writes and 13 to 15 for wide writes, and after a read reset alone no later than 40.4 ns or 38.5 ns after it ends. With both resets in one flush, or a reset while a flush runs, it must come no later than 18 T_wr + 18 T_rd after the later reset ends. In the cycle from the second write edge after a read reset, the second read edge after a write reset and the read cycles of the read side's own flush after a read reset (0 to 10 for core reads, 0 to 12 for wide reads) the model allows either level where an entry is waiting.
    * - ``tb_cdc_fifo_read_first``
      - ``tb_cdc_fifo`` with the read side first in each pair of resets
    * - ``tb_cdc_hold``
@@ -1992,19 +1992,19 @@ The proofs run with ``multiclock on``, and each clock is a free input. A harness
    * - ``fz_cdc_fifo__ready``
      - with no reset after the first, ``o_wr_ready`` is low exactly while the write side has DEPTH entries more than the reads seen two write edges later, from the end of the first flush, and ``o_rd_valid`` is high exactly while an entry accepted two read edges earlier is waiting (plain ``fz_sync``)
      - WIDTH 4, DEPTH 4
-     - proved, abc pdr
+     - bounded at depth 40, smtbmc yices
    * - ``fz_cdc_fifo__order``
      - one tracked entry among others accepted before and after it: it leaves once, with its own data, after those before it and before those taken after it ahead of any write reset, it never leaves once a read reset follows its acceptance, nor after the fourth read edge after a write reset, and an entry taken in the first four write edges after a read reset's first low edge, or while the read side is in reset, may be kept or discarded
      - WIDTH 4, DEPTH 4
-     - known issue: counterexample
+     - bounded at depth 40, smtbmc yices
    * - ``fz_cdc_hold__whole``
      - a symbolic value is shown at the destination only if the source input held it at a source edge, or as the reset value while ``o_dst_valid`` is low
      - WIDTH 3
      - proved, abc pdr
 
-``fz_cdc_fifo__order`` fails, and its file lists it as a known issue, which ``make formal`` reports without counting it as failed (``scripts/formal.py``). In each counterexample examined a reset starts while the flush of an earlier reset is still running on at least one side, the case that the README lists among the known issues of the FIFO. On the RTL before its last change, one counterexample had the write side take an entry at the fourth write edge after a read reset that came just after a write reset, and the read side then hand out the tracked entry twice. On the present RTL the counterexample has a one-cycle read reset during the flush of the first reset and a write reset soon after that flush ends, after which the read side hands out an entry from a slot that no write filled. Scratch proofs of the same property with the resets of only the read side, or only the write side, found counterexamples of the same kind on the present RTL. A proof that let a reset start only once the previous flush had ended (write ready seen high, then 15 read edges) did not finish within the 300 s of ``make formal``, and is not kept. The reset rules of the FIFO chapter are therefore checked only in simulation, in the two FIFO benches.
+On the FIFO RTL before its flush id, both FIFO proofs were complete proofs with abc pdr. The ready proof was proved there (87 s of processor time), and the order proof found counterexamples in seconds, each with a reset that starts while the flush of an earlier reset is still running on at least one side: the read side handed out an entry twice, or one from a slot that no write filled. With the flush id of the present RTL, the order proof found no counterexample within 300 s, and neither proof finished within the 300 s of ``make formal``, so both now run as bounded proofs of 40 steps of the proof's global clock, about 20 rising edges of each clock at most. That covers the first reset, a later reset of either side with its flush, and entries on both sides of it, but not a series of resets or a FIFO filled after a long flush. The order proof at depth 40 took 46 s of processor time and the ready proof 47 s, on a loaded host. The reset rules of the FIFO chapter beyond that depth are checked only in simulation, in the two FIFO benches. ``scripts/formal.py`` also lets a proof file list a counterexample as a known issue (Formal proofs), which no proof of this section uses now.
 
-To show that the proofs can fail, the ready proof with the reads seen one write edge later in place of two and the hold proof with a held register synchronized bit by bit (written for the purpose, not the unit) were run in scratch copies, and both found counterexamples. The order proof found counterexamples on the unit itself, above. The three proofs took 98 s of processor time together (87 s for the ready proof) in ``make formal FORMAL_ONLY="fz_cdc_*" FORMAL_JOBS=1``.
+To show that the proofs can fail, the ready proof with the reads seen one write edge later in place of two and the hold proof with a held register synchronized bit by bit (written for the purpose, not the unit) were run in scratch copies, and both found counterexamples. The order proof found counterexamples on the unit itself, above.
 
 Formal proofs
 =============

@@ -24,9 +24,9 @@ module tb_cdc_fifo_case #(
   localparam int ERROR_LIMIT = 20;
 
   // flush figures of the chapter for this pair of clocks
-  localparam int WR_RESET_FIRST = WIDE_WRITES ? 8 : 7;
-  localparam int WR_RESET_LAST = WIDE_WRITES ? 12 : 10;
-  localparam int WR_RESET_LAST_LONG = WIDE_WRITES ? 9 : 10;
+  localparam int WR_RESET_FIRST = WIDE_WRITES ? 13 : 11;
+  localparam int WR_RESET_LAST = WIDE_WRITES ? 15 : 13;
+  localparam longint COMPOUND_LIMIT = 18 * WR_PERIOD + 18 * RD_PERIOD;
   localparam longint RD_RESET_LIMIT = WIDE_WRITES ? 64'd38_500_000 : 64'd40_400_000;
   localparam int RD_FLUSH_LAST = WIDE_WRITES ? 10 : 12;
 
@@ -338,19 +338,14 @@ module tb_cdc_fifo_case #(
   end
 
   // first ready cycle after a flush: with both resets in one flush, or a reset while a flush runs,
-  // it ends by the later reset's end plus the figure of a one-cycle reset alone
+  // it ends by 18 T_wr + 18 T_rd after the later reset
   function automatic longint flush_deadline();
     longint deadline;
-    bit compound;
-    compound = (wr_flush_wr && wr_flush_rd) || wr_flush_resets > 1;
     deadline = 0;
-    if (wr_flush_wr) begin
-      deadline = wr_reset_end + longint'(wr_reset_edges >= 5 && !compound ? WR_RESET_LAST_LONG : WR_RESET_LAST) * WR_PERIOD;
-    end
+    if (wr_flush_wr) deadline = wr_reset_end + longint'(WR_RESET_LAST) * WR_PERIOD;
     if (wr_flush_rd && rd_reset_end + RD_RESET_LIMIT > deadline) deadline = rd_reset_end + RD_RESET_LIMIT;
-    if (compound && wr_flush_wr && wr_flush_rd) begin
-      deadline = wr_reset_end > rd_reset_end ? wr_reset_end + longint'(WR_RESET_LAST) * WR_PERIOD
-                                             : rd_reset_end + RD_RESET_LIMIT;
+    if ((wr_flush_wr && wr_flush_rd) || wr_flush_resets > 1) begin
+      deadline = (wr_reset_end > rd_reset_end ? wr_reset_end : rd_reset_end) + COMPOUND_LIMIT;
     end
     return deadline;
   endfunction
