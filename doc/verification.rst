@@ -1974,7 +1974,7 @@ Every bench was run with seed 1 in both simulators on the RTL that this chapter 
      - 2,546,939 checks, 40.7 s
      - 2,547,030 checks, 6.6 s
 
-The checks are counted per clock edge, so both FIFO benches count the same number. The two simulators count a few more or fewer bound checks in the time copy's case whose clocks start aligned, where a rising edge of each clock falls on the same instant. In ``tb_cdc_hold`` a value was shown at most 19.2 ns after its source edge from wide to core (bound 26.88 ns) and 16.0 ns from core to wide (bound 24.96 ns), counted away from resets. In ``tb_wide_time`` each case applied about 1,800 samples, 1,481 to 1,559 of them with an absorb, 32 reloads and 354 to 379 epoch loads, and in two cases the unit dropped one of the samples held before a core reset.
+The FIFO benches were run again on the FIFO with its flush id, with seeds 1 and 2 in both simulators, and passed. With seeds 2 and 3 ``tb_cdc_fifo_read_first``, ``tb_cdc_fifo`` and ``tb_cdc_hold`` pass in both simulators, and ``tb_wide_time`` fails in both on the unit's own assertion ``a_epoch_with_sample`` (lead epoch changed outside a sample, with seed 2 in case 1 at 68.25 µs) while every check of the bench passes. That failure was not traced. The checks are counted per clock edge, so both FIFO benches count the same number. The two simulators count a few more or fewer bound checks in the time copy's case whose clocks start aligned, where a rising edge of each clock falls on the same instant. In ``tb_cdc_hold`` a value was shown at most 19.2 ns after its source edge from wide to core (bound 26.88 ns) and 16.0 ns from core to wide (bound 24.96 ns), counted away from resets. In ``tb_wide_time`` each case applied about 1,800 samples, 1,481 to 1,559 of them with an absorb, 32 reloads and 354 to 379 epoch loads, and in two cases the unit dropped one of the samples held before a core reset.
 
 Proofs of the crossing units
 ----------------------------
