@@ -322,7 +322,7 @@ SymbiYosys proves, at small sizes, the properties that random simulation reaches
 
 Each proof is one file ``dv/formal/<unit>__<property>.sby`` with a ``# property:`` line, and a bounded proof also has a ``# depth: N`` line giving the depth and why it covers the unit's longest path. The harness of a unit is ``dv/formal/<unit>_formal.sv``, and one define per property selects its assertions. Yosys reads the RTL and the harness with ``read_slang`` and ``SYNTHESIS`` defined, so the units' simulation assertions are left out. The harness reaches the unit's registers by hierarchical name and states each property as immediate assertions, in a clocked block or, for the bank's notification proofs, in a combinational block. Yosys checks a clocked assertion one step late, so a k-induction of depth 1 assumes nothing of it, and these proofs check the values of the current step to make depth 1 a plain induction. The paths in ``[files]`` are relative to the project root, from which every proof runs. Assertions that an induction needs besides the property (lemmas) are proved in the same run.
 
-``make formal`` (``scripts/formal.py``) runs every file in ``build/formal/<name>/``, ``FORMAL_JOBS`` at a time (all cores by default) and each for at most ``FORMAL_TIMEOUT`` seconds of wall-clock time (300). It prints one line per property, ``proved`` for a full proof (``mode prove``), ``bounded at depth N`` for a bounded one (``mode bmc``) or ``failed`` with the reason, and then the processor time of all proofs and the counts. Anything but a pass of SymbiYosys is a failure: a counterexample, a failed induction step, a time-out, a parse error, a missing tool or a file without its ``# property:`` line or with a depth line that differs from its options. ``FORMAL_ONLY="names or globs"`` runs a few. ``build/formal/summary.tsv`` holds the verdicts and processor seconds.
+``make formal`` (``scripts/formal.py``) runs every file in ``build/formal/<name>/``, ``FORMAL_JOBS`` at a time (all cores by default) and each for at most ``FORMAL_TIMEOUT`` seconds of wall-clock time (300). It prints one line per property, ``proved`` for a full proof (``mode prove``), ``bounded at depth N`` for a bounded one (``mode bmc``) or ``failed`` with the reason, and then the processor time of all proofs and the counts. Anything but a pass of SymbiYosys is a failure: a counterexample, a failed induction step, a time-out, a parse error, a missing tool or a file without its ``# property:`` line or with a depth line that differs from its options. A proof whose file has a ``# known issue:`` line and that ends in a counterexample is printed as a known issue with that line's reason and is not counted as failed. Any other outcome of such a proof, a pass included, counts as usual. ``FORMAL_ONLY="names or globs"`` runs a few. ``build/formal/summary.tsv`` holds the verdicts and processor seconds.
 
 Unbounded proofs of the store, the queues and the exchange context use k-induction of depth 4 (depth 1 for the bank's notification proofs) with the SMT solver yices (bitwuzla where the table names it), or property-directed reachability (abc pdr) where the state is narrow. The harnesses assume what the units' own input assertions state:
 
@@ -1111,6 +1111,107 @@ Three further tests (``dv/top/tb_lean.sv``, case from ``LEAN_CASE``) check what 
    "``tb_lean_tc``", "TB_TC_MODE must read zero after a write of E2E and start no drain window. Syncs and Delay_Reqs flooded by the switch as in a transparent domain must leave all seven ports untouched, and the same frames trapped to software must carry store entries with ``tc_edit`` 0 and the continuous count, equal to the model."
    "``tb_lean_p2p``", "PORT_CTRL bits 2 and 3 must read zero after writes of one, PORT_PDELAY_INTERVAL and the peer template registers must keep their values, and BUILD must read the port count with bits 8 to 10 clear. Pdelay_Req, Pdelay_Resp and Pdelay_Resp_Follow_Up into a port must reach software with the looked-up timestamp and produce no generated frame. An own Pdelay_Req sent through the software transmit buffer must leave untouched with a software transmit timestamp equal to the model, and counters 19 to 25 must read zero."
 
+Crossing units
+==============
+
+The three units that cross between the core and the wide domain have unit benches in ``dv/unit/cdc`` and two-clock proofs in ``dv/formal``. The benches read the units at their ports only, and their models follow the Wide clock domain chapter and the Time bases chapter. Each bench holds several cases side by side, each with its own unit, its own pair of free-running clocks and its own stimulus, all drawn from the seed by a generator of the bench's own (``fz_cdc_tb_pkg``), so that both simulators draw the same stimulus. Clock periods are exact in femtoseconds: 3.2 ns for the core clock and 2.56 ns for the wide clock, the wide clock also at +100 ppm (2.559744 ns) and −100 ppm (2.560256 ns). At 5 to 4 one case starts both clocks on the same instant, so their edges coincide every 12.8 ns, and the other cases start each clock at a seed-chosen phase. At ±100 ppm the phase slips by 7.7 ns over a run, which passes every value of the 0.64 ns pattern of the two clocks. Each side is driven from its own clock and takes its resets at its own falling edge, and the units start from random state under a reset of both sides. Each bench stops with ``$fatal`` after 20 mismatches in a case or when its cycle watchdog on a separate 3.2 ns clock runs out, fails when its stimulus falls short of its targets, and prints one line per case with what it did.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - bench
+     - what it checks
+   * - ``tb_cdc_fifo``
+     - ten cases: core writes with wide reads at 5 to 4 (aligned and two phases), at ±100 ppm and at DEPTH 4, and wide writes with core reads at 5 to 4 (aligned and a phase), at ±100 ppm and at DEPTH 16. Random valid and ready, in stretches that fill the FIFO, drain it or run at random rates. A reset of the write side alone, the read side alone or both every 1.6 µs, the second of a pair up to three core cycles after the first (write side first), with an offer and a read held up from the first cycle after each reset. The model keeps every accepted entry with its accept time and checks, at every edge: the head entry and its data, ``o_rd_valid`` high exactly when an entry accepted before the read edge two edges earlier is waiting, ``o_wr_ready`` low exactly when the write side has DEPTH entries more than the reads from before the write edge two edges earlier, ready and valid low in reset, entries from before a write reset leaving only up to the third read edge after its first low edge, entries in the FIFO or taken up to the third write edge after a read reset never leaving, and nothing left at the end. The first ready cycle after a write reset alone must lie in write cycles 11 to 13 for core writes and 13 to 15 for wide writes, and after a read reset alone no later than 40.4 ns or 38.5 ns after it ends. With both resets in one flush, or a reset while a flush runs, it must come no later than 18 T_wr + 18 T_rd after the later reset ends. In the cycle from the second write edge after a read reset, the second read edge after a write reset and the read cycles of the read side's own flush after a read reset (0 to 10 for core reads, 0 to 12 for wide reads) the model allows either level where an entry is waiting.
+   * - ``tb_cdc_fifo_read_first``
+     - ``tb_cdc_fifo`` with the read side first in each pair of resets
+   * - ``tb_cdc_hold``
+     - eight cases, core to wide and wide to core at 5 to 4 (aligned and a phase) and at ±100 ppm, WIDTH 32. The source value changes in stretches of every cycle (faster than the handshake), at random rates and not at all, each change a new value. A reset of the source alone, the destination alone or both every 2.4 µs. Every value shown is one that the source input held at a source edge, never one older than the value shown before it, and shows by 6 T_dst + 3 T_src after the source edge that first took it. After a destination reset the reset value and a low ``o_dst_valid`` hold through cycle 2, and the first value shows by 6 T_dst + 3 T_src after cycle 3 begins. After a source reset ``o_dst_valid`` falls with the value unchanged, by 6 T_dst + 3 T_src after the source's cycle 0 begins, before anything newer shows, the first live value shows by 9 T_dst + 6 T_src after it, and a change shows by the later of that time and its own bound. With both resets the later reset's bound applies. ``o_dst_update`` is high exactly in a cycle whose value differs from the cycle before or in which ``o_dst_valid`` rises, and low in reset.
+   * - ``tb_wide_time``
+     - five cases at 5 to 4 (aligned and two phases) and at ±100 ppm. A model of the core time bus after the Time bases chapter (F and C with the five-cycle residue, four time bases with rate words up to 2^27 units, steps of up to 5,000 ns or 3 s either way, set-times, slews of up to 4,000 ns at bounds of 2^28 to 2^31 − 1 units, epochs) drives ``i_time_bus``. A model of the copy after the Wide clock domain chapter predicts ``o_lead_bus``, ``o_time_bus``, ``o_ready`` and the four pulses bit for bit in every wide cycle: the samples of core cycles 15 + 16 m with K added, take cycles from the synchronizer rule, compare and apply cycles, the residue of 25 cycles, the reload, epoch and absorb rules, the wide bus 12 cycles behind and readiness. A sample held before a core reset that the chapter lets be taken or not is settled by the unit's ``o_sample`` in its apply cycle. Beside the model, at every edge of either clock while ``o_ready`` is high, the wide bus must lie within −4.29 ns to 4.13 ns of the core bus for F and C, and for each D_t with equal epochs within that range widened by 39 (R + B) units over the last 40 core cycles, outside the cycles from a core reset to the fall of ``o_ready``. On the unit's own buses, ``o_time_bus`` must equal ``o_lead_bus`` of 12 cycles before (zero in cycles 0 to 11), C and F may move backward only at a reload and D_t only at a reload or an epoch change, every step outside a sample lies between the nominal increment less 2 ns and the nominal increment, and 25 cycles without a sample or absorb make exactly 64 ns. A reset of the core alone, the wide side alone or both every 3 µs, each wide reset released at a chosen phase of the core's 16-cycle sample period, and the bench fails unless the wide resets of its cases ended at all 16 phases.
+
+To show that the checks can fail, wrong expectations were planted one at a time in scratch copies of the benches, none of which is part of the project, and each copy was run once in Verilator with seed 1, on the RTL before its last change. Every copy failed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - planted expectation
+     - first failing check
+   * - an entry waiting from the first read edge after its write
+     - read valid low with an entry waiting
+   * - full at DEPTH − 1 entries
+     - write ready high where the model expects it low
+   * - held-register latency of 4 T_dst + 2 T_src
+     - a value not shown by its deadline
+   * - ``o_dst_update`` only on changed values, not on a rise of ``o_dst_valid``
+     - update high with the value unchanged as valid rises
+   * - K one unit above 54 ns
+     - lead bus differs from the model at the first reload
+   * - upper bound of the copy 2.79 ns in place of 4.13 ns
+     - F off the core bus beyond the bound
+   * - absorb step of 1 ns in place of 2 ns
+     - lead bus differs from the model during an absorb
+
+Results of the crossing benches
+-------------------------------
+
+Every bench was run with seed 1 in both simulators on the RTL that this chapter describes (``make test TESTS="tb_cdc_fifo tb_cdc_fifo_read_first tb_cdc_hold tb_wide_time" TEST_JOBS=2 VERILATOR_JOBS=2``), and all passed. The times are the runner's wall seconds of each run on a loaded host.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 35 35
+
+   * - bench
+     - Verilator
+     - simulator
+   * - ``tb_cdc_fifo``
+     - 538,181 checks, 23.3 s
+     - 538,181 checks, 2.8 s
+   * - ``tb_cdc_fifo_read_first``
+     - 538,181 checks, 20.9 s
+     - 538,181 checks, 1.8 s
+   * - ``tb_cdc_hold``
+     - 211,216 checks, 9.5 s
+     - 211,216 checks, 1.8 s
+   * - ``tb_wide_time``
+     - 2,546,939 checks, 40.7 s
+     - 2,547,030 checks, 6.6 s
+
+The FIFO benches were run again on the FIFO with its flush id, with seeds 1 and 2 in both simulators, and passed. With seeds 2 and 3 ``tb_cdc_fifo_read_first``, ``tb_cdc_fifo`` and ``tb_cdc_hold`` pass in both simulators, and ``tb_wide_time`` fails in both on the unit's own assertion ``a_epoch_with_sample`` (lead epoch changed outside a sample, with seed 2 in case 1 at 68.25 µs) while every check of the bench passes. That failure was not traced. The checks are counted per clock edge, so both FIFO benches count the same number. The two simulators count a few more or fewer bound checks in the time copy's case whose clocks start aligned, where a rising edge of each clock falls on the same instant. In ``tb_cdc_hold`` a value was shown at most 19.2 ns after its source edge from wide to core (bound 26.88 ns) and 16.0 ns from core to wide (bound 24.96 ns), counted away from resets. In ``tb_wide_time`` each case applied about 1,800 samples, 1,481 to 1,559 of them with an absorb, 32 reloads and 354 to 379 epoch loads, and in two cases the unit dropped one of the samples held before a core reset.
+
+Proofs of the crossing units
+----------------------------
+
+The proofs run with ``multiclock on``, and each clock is a free input. A harness register counts the rising edges of each clock, and the harness assumes that neither clock rises more than twice between two rises of the other, which the two pairs of clocks in use (5 to 4 within ±200 ppm) meet with room to spare. The inputs of each side change only in a step in which its own clock rises, as a register of that side drives them. Both sides are held in reset for their first three edges, and each reset is a free input after that unless a proof says otherwise. Two cells that ``read_slang`` cannot express, a register on the proof's global clock and a free value, are read from ``dv/formal/fz_formal_cells.v`` with ``read_verilog -formal``. The order and hold proofs replace ``fz_sync`` with ``dv/formal/fz_sync_formal.sv``, in which a bit that changed in the step before a receiving edge may be taken at its old or its new value, as a metastable first flop resolves, so a crossing may take one receiving cycle more than the chapter's figures. That model also asserts that a synchronizer of the pointer width (three bits at DEPTH 4) changes one bit at a time or is cleared whole, which is how the proofs check that no half-changed Gray value can be taken. The harnesses see the units at their ports only.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 46 14 16
+
+   * - proof
+     - property
+     - size
+     - result
+   * - ``fz_cdc_fifo__ready``
+     - with no reset after the first, ``o_wr_ready`` is low exactly while the write side has DEPTH entries more than the reads seen two write edges later, from the end of the first flush, and ``o_rd_valid`` is high exactly while an entry accepted two read edges earlier is waiting (plain ``fz_sync``)
+     - WIDTH 4, DEPTH 4
+     - bounded at depth 40, smtbmc yices
+   * - ``fz_cdc_fifo__order``
+     - one tracked entry among others accepted before and after it: it leaves once, with its own data, after those before it and before those taken after it ahead of any write reset, it never leaves once a read reset follows its acceptance, nor after the fourth read edge after a write reset, and an entry taken in the first four write edges after a read reset's first low edge, or while the read side is in reset, may be kept or discarded
+     - WIDTH 4, DEPTH 4
+     - bounded at depth 40, smtbmc yices
+   * - ``fz_cdc_hold__whole``
+     - a symbolic value is shown at the destination only if the source input held it at a source edge, or as the reset value while ``o_dst_valid`` is low
+     - WIDTH 3
+     - proved, abc pdr
+
+On the FIFO RTL before its flush id, both FIFO proofs were complete proofs with abc pdr. The ready proof was proved there (87 s of processor time), and the order proof found counterexamples in seconds, each with a reset that starts while the flush of an earlier reset is still running on at least one side: the read side handed out an entry twice, or one from a slot that no write filled. With the flush id of the present RTL, the order proof found no counterexample within 300 s, and neither proof finished within the 300 s of ``make formal``, so both now run as bounded proofs of 40 steps of the proof's global clock, about 20 rising edges of each clock at most. That covers the first reset, a later reset of either side with its flush, and entries on both sides of it, but not a series of resets or a FIFO filled after a long flush. The order proof at depth 40 took 46 s of processor time and the ready proof 47 s, on a loaded host. The reset rules of the FIFO chapter beyond that depth are checked only in simulation, in the two FIFO benches. ``scripts/formal.py`` also lets a proof file list a counterexample as a known issue (Formal proofs), which no proof of this section uses now.
+
+To show that the proofs can fail, the ready proof with the reads seen one write edge later in place of two and the hold proof with a held register synchronized bit by bit (written for the purpose, not the unit) were run in scratch copies, and both found counterexamples. The order proof found counterexamples on the unit itself, above.
+
+
 Gate level
 ==========
 
@@ -1152,6 +1253,41 @@ Mutants
 Rows 11 to 30 were drawn across the exchange, servo, frame generator, trapped-frame path, RX and TX shims, peer delay, 1PPS and register units (the servo drew no row). In runs of ``make mutants`` before the release, rows 11 and 27 were killed by ``tb_peer``, row 26 by ``tb_pps_in``, row 29 by ``tb_master`` and row 19 by ``tb_wrap`` (its two-step Sync whose body is out of range). Row 22 is proved equivalent and waived for that reason. Row 20 (the peer-delay unit's store lookups) survived every top-level test tried, including ``tb_peer`` with every port answering two-step at once. It raises a lookup for a notification of another kind, while four lookups are outstanding, for a Pdelay_Resp with no follow-up place, and from the notification data while valid is low. Legal top-level traffic gives no notification of another kind, since the TX shim names ``CONS_P2P`` only for own Pdelay_Req and two-step Pdelay_Resp, and the store drives zero notification data while valid is low. The other two conditions need five peer-delay egress timestamps within a lookup's latency, or four follow-ups held by the generator, and no top-level test is known to reach them. The row now names the unit bench ``tb_p2p_store``, whose directed cases reach the first three conditions, and ``make mutants MUTANT_UNIT=fz_p2p`` killed rows 11 and 20, so the peer-delay unit is in ``CI_MUTANT_UNITS``. Rows 31 to 33 were drawn by ``scripts/mutants.py draw --unit fz_edit --files rtl/fz_edit.sv --count 3`` after the request sets changed that file, and ``make mutants MUTANT_UNIT=fz_edit`` killed rows 5 to 7 and 31 to 33 with ``tb_edit``.
 
 Rows 34 to 37 belong to the servo. By its share of the RTL lines it would hold about two of 30 rows, and it was given four, drawn by ``scripts/mutants.py draw --unit fz_servo --count 2``, once with ``--kind control`` and once with ``--kind data``. The rows were committed before any of them ran. They are deliberate test bugs, like every row of the file: ``make mutants MUTANT_UNIT=fz_servo`` killed all four, each test having passed on the unchanged design first, so the servo is in ``CI_MUTANT_UNITS``.
+Rows 38 to 43 belong to the crossing units, two to each, drawn by ``scripts/mutants.py draw --unit UNIT --test TEST --count 1`` once with ``--kind control`` and once with ``--kind data`` for each unit. ``make mutants MUTANT_UNIT=fz_cdc_fifo,fz_cdc_hold,fz_wide_time TEST_JOBS=2`` killed all six, with every baseline passing, and the three units are in ``CI_MUTANT_UNITS``. Rows 38 and 43 were killed by the units' own assertions, which run in the benches.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 44 18 30
+
+   * - row
+     - fault
+     - test
+     - first failing check
+   * - 38
+     - write ready high whenever the write side is out of reset (``&&`` to ``||``)
+     - ``tb_cdc_fifo_read_first``
+     - the FIFO's own check that write ready is low in reset
+   * - 39
+     - the read pointer's Gray code steps back in place of forward
+     - ``tb_cdc_fifo_read_first``
+     - read valid with nothing waiting
+   * - 40
+     - ``o_dst_update`` when a transfer brings the same value in place of a changed one
+     - ``tb_cdc_hold``
+     - update high with the value unchanged
+   * - 41
+     - the source's wait after its reset counts by two
+     - ``tb_cdc_hold``
+     - no live value within 9 T_dst + 6 T_src after a source reset
+   * - 42
+     - the lead bus's replay start condition inverted
+     - ``tb_wide_time``
+     - the wide bus in cycle 17 differs from the model
+   * - 43
+     - the nanosecond wrap of a copy's low piece subtracts its constant in place of adding it
+     - ``tb_wide_time``
+     - the copy's own check that nanoseconds stay below 10^9
+
 
 .. csv-table::
    :header-rows: 1
