@@ -546,7 +546,7 @@ Each normative rule of the Receive shim, Transmit shim, Edit engine, Receive par
    "Transmit shim (Edits), Edit engine (UDP checksum)", "IPv4 checksum of a one-step Sync zeroed, a zero checksum kept, 0xFFFF for a computed zero, the IPv6 compensation octets and TX_NO_TRAILER", "``tb_cov_roles``, ``tb_tc``, ``tb_edit``"
    "Transmit shim (Timestamp insertion)", "the consumer of each insert", "``tb_master`` and ``tb_e2e`` (exchange), ``tb_peer`` and ``tb_p2p_1`` (peer delay), ``tb_swq`` and ``tb_epoch_bits`` (software)"
    "Transmit shim (Drain)", "FCS spoiled in a window, TX_DRAINED", "``tb_drain``, ``tb_tc``, ``tb_cov_tags``"
-   "Edit engine (every section)", "field edits, checksum, trailer, FCS, deadlines and request sets", "``tb_edit``, ``tb_edit_no_ipv6``"
+   "Edit engine (every section)", "field edits, checksum, trailer, FCS, deadlines and request sets", "``tb_edit``, ``tb_edit_no_ipv6``, ``tb_edit_wide``"
    "Receive parsing (Framing, Recognition, Checks and drop reasons)", "PTP recognition and the first failed check", "``tb_drops``, ``tb_malformed``, ``tb_cov_tags``, ``tb_runts``"
    "Receive parsing (Domain table), CPU path (Classification)", "the lowest valid entry that holds the domain, in the receive unit, in the key of the receive shim's insert and in the transmit shim's classification", "``tb_cpu_rules``"
    "Timestamp store (Insert)", "duplicate and full-bank refusals, their counters and interrupt, RX ahead of TX in one cycle", "``tb_cov_store``, ``tb_corner_overflow``, ``tb_overflow_same_cycle``, ``tb_swq``, ``tb_cpu_rules``"
