@@ -43,6 +43,10 @@ export CCACHE_DIR := $(CURDIR)/$(BUILD)/ccache
 VERILATOR_CFLAGS ?= -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1 OBJCACHE=$(OBJCACHE)"
 VERILATOR_BENCH_CFLAGS ?= -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O1 OBJCACHE=$(OBJCACHE)"
 
+# Verilator groups a model's C++ by the jobs of its build, and a bench built alone on six jobs took
+# about twice the processor time of one built on one or two, so such a build keeps two groups
+VERILATOR_BENCH_GROUPS ?= 2
+
 # simulation: random initial state, assertions on
 # the block's sequential logic is split into many functions, which the C++ compiler takes in parallel
 # and far faster than one function of several megabytes
@@ -51,7 +55,8 @@ VERILATOR_BUILD = $(VERILATOR) --binary --timing --assert -Wno-fatal -Wno-lint -
   -f {flist} --top-module {top} -Mdir {dir}/obj
 VERILATOR_RUN_ARGS = +seed={seed} +verilator+seed+{seed} +verilator+rand+reset+2 \
   +verilator+coverage+file+{out}/coverage_{seed}.dat
-VERILATOR_SIM = verilator@@$(call VERILATOR_BUILD,$(VERILATOR_BENCH_CFLAGS)) -j {jobs}@@{dir}/obj/V{top} \
+VERILATOR_SIM = verilator@@$(call VERILATOR_BUILD,$(VERILATOR_BENCH_CFLAGS)) -j {jobs} \
+  --output-groups $(VERILATOR_BENCH_GROUPS)@@{dir}/obj/V{top} \
   $(VERILATOR_RUN_ARGS)@@
 
 # the top-level tests share one build per block file list and parameter set
@@ -140,14 +145,35 @@ lint-unit:
 
 test:
 	@$(PYTHON) scripts/run_tests.py --build $(BUILD)/test --seeds "$(SEEDS)" --tests "$(TESTS)" \
-	  --sims "$(SIMS)" --jobs $(TEST_JOBS) --build-jobs $(VERILATOR_JOBS) $(if $(VERILATOR_BUILDS),--builds $(VERILATOR_BUILDS)) \
+	  --sims "$(SIMS)" --ci-sims verilator --jobs $(TEST_JOBS) --build-jobs $(VERILATOR_JOBS) $(if $(VERILATOR_BUILDS),--builds $(VERILATOR_BUILDS)) \
 	  $(if $(VERILATOR_KEEP_OBJECTS),--keep-objects) --timeout $(TEST_TIMEOUT) --known $(KNOWN_ISSUES) \
 	  --build-timeout $(BUILD_TIMEOUT) $(if $(ALL_SIMS),--all-sims) $(if $(LONG),--long) $(if $(FULL),--full) \
-	  $(if $(SHORTENED),--shortened) --sim '$(VERILATOR_SIM)' --sim '$(SIMULATOR_RUN)' --shared '$(VERILATOR_SHARED)'
+	  $(if $(SHORTENED),--shortened) $(if $(PLAN),--plan) --sim '$(VERILATOR_SIM)' --sim '$(SIMULATOR_RUN)' --shared '$(VERILATOR_SHARED)'
 
-# every bench with its whole stimulus on its own block in both simulators, the long ones too
+# every bench with its whole stimulus on its own block in both simulators, the long ones too, where
+# make test runs a bench in the simulator only when its file list has a line '// ci sims:' that names it.
+# Every run has passed within 1,200 s or has a limit of its own of at least three times its time,
+# so the least limit of 3,600 s keeps three times the time of every run.
+REGRESS_TIMEOUT := 3600
+
+# tb_pps_loop runs 625 million cycles in Verilator, which a build with coverage at -O0 would take
+# more than ten hours over. It is built as make pps-servo builds it, in a folder of its own, and
+# runs on one of the TEST_JOBS cores beside the other benches.
+REGRESS_OPTIMISED := tb_pps_loop
+REGRESS_BENCHES = $(filter-out $(REGRESS_OPTIMISED),$(basename $(notdir $(wildcard dv/unit/*/tb_*.f dv/top/*.f))))
+
 regress:
-	@$(MAKE) --no-print-directory test BUILD=$(BUILD)/regress FULL=1 LONG=1 ALL_SIMS=1 TESTS= SIMS=
+	@mkdir -p $(BUILD)/regress; \
+	$(MAKE) --no-print-directory test BUILD=$(BUILD)/regress/optimised FULL=1 LONG=1 ALL_SIMS=1 SIMS= \
+	  TESTS="$(REGRESS_OPTIMISED)" TEST_JOBS=1 TEST_TIMEOUT=$(REGRESS_TIMEOUT) $(VERILATOR_OPTIMISED) \
+	  > $(BUILD)/regress/optimised.log 2>&1 & optimised=$$!; \
+	status=0; \
+	$(MAKE) --no-print-directory test BUILD=$(BUILD)/regress FULL=1 LONG=1 ALL_SIMS=1 SIMS= \
+	  TESTS="$(REGRESS_BENCHES)" TEST_JOBS=$$(( $(TEST_JOBS) > 1 ? $(TEST_JOBS) - 1 : 1 )) \
+	  TEST_TIMEOUT=$(REGRESS_TIMEOUT) || status=1; \
+	wait $$optimised || status=1; \
+	cat $(BUILD)/regress/optimised.log; \
+	exit $$status
 
 # judges the coverage files of the Verilator runs that make test left, and runs nothing itself
 COVERAGE_LINE_TARGET := 90

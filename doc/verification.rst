@@ -22,6 +22,8 @@ The environment is split into packages so that other testbenches (the servo targ
    "``fz_xgmii_gen``, ``fz_xgmii_mon``", "``fz_env_pkg``", "XGMII word source (preamble, terminate lane, gaps, error characters in a frame or in place of the terminate, earliest start cycle) and word sink that rebuilds frames with their start and terminate cycles and the gap before them"
    "``fz_pcs``, ``fz_mac_rx``", "``fz_env_pkg``", "fixed-latency PCS delay line and the MAC receive model, which checks and strips the FCS"
    "``fz_link``", "``fz_env_pkg``", "link with delay, exponential delay variation, outliers, loss, duplication and bit errors"
+   "``fz_wide_gen``, ``fz_wide_mon``", "``fz_wide_env_pkg``", "64-bit XGMII word source of a 25 Gb/s port (starts in lane 0 or lane 4, on receive the shortest gap of at least 5 octets, on transmit a deficit idle count with gaps of 9 to 15 octets averaging 12, error characters, runts, frames ended by an error or by nothing, and a start in lane 4 of the word that holds the terminate before it) and word sink that rebuilds frames with their start word, start lane, start time (the time of the word's edge plus 0.32 ns a lane), the gap before them and their error characters"
+   "``fz_wide_clock``, ``fz_wide_env``", "``fz_wide_env_pkg``", "wide clock drawn from the seed, exactly 5/4 of the core clock or with a period 100 ppm longer or shorter, from a starting phase also drawn from the seed, and the wide ports of one block with a source and a monitor on every wide input, a monitor on every wide output, the wide reset, word traces and two pcap files"
    "``fz_stream_src``, ``fz_stream_sink``", "``fz_env_pkg``", "CPU stream in driver (start-of-frame bit, random valid) and CPU stream out collector (random ready, abort beat)"
    "``fz_axil_host``", "``fz_env_pkg``", "AXI4-Lite host with a queue of reads and writes, a response timeout and tagged results"
    "``fz_axil_checker``", "``fz_env_pkg``", "AXI4-Lite protocol checker of the register port, both sides (see Invariants)"
@@ -107,12 +109,12 @@ Lines at the head of a file list steer the runner.
    "``// timeout NAME: SECONDS``", "wall-clock limit in simulator NAME"
    "``// timeout NAME full: SECONDS``", "wall-clock limit in simulator NAME with ``FULL=1``"
 
-``FULL=1`` leaves out the ``args`` and ``block`` lines, so every bench runs its whole stimulus on its own block. ``make regress`` runs ``make test`` with ``FULL=1`` and ``LONG=1`` into ``build/regress``, which is every bench in full in both simulators, ``tb_pps_loop`` included. It is not part of CI.
+``FULL=1`` leaves out the ``args`` and ``block`` lines, so every bench runs its whole stimulus on its own block. ``make regress`` runs ``make test`` with ``FULL=1`` and ``LONG=1`` into ``build/regress``, which is every bench in full in both simulators, ``tb_pps_loop`` included. It is not part of CI. ``tb_pps_loop`` runs 625,008,283 cycles in Verilator, so ``make regress`` builds it there as ``make pps-servo`` does, at ``-O3`` and without coverage (``VERILATOR_OPTIMISED`` in ``dv/tests.mk``), in a runner of its own into ``build/regress/optimised``. That runner takes one of the ``TEST_JOBS`` cores beside the runner of the other benches, and its summary is printed after theirs. In that build the bench passed in Verilator with seed 1 (30 checks, 3 simulated seconds in 1,152 s of wall time and 1,142 s of processor time, 542,626 cycles a second, against about 16,000 with coverage at ``-O0``), run by hand with the command of that runner limited to Verilator.
 
 Wall-clock limits
 -----------------
 
-The cycle watchdog of each testbench is the guard against a hang, and it fails the test at a fixed cycle whatever the host's load. The wall-clock limit only stops a run that hangs outside simulated time, so it is set well above the run's time. A bench without a ``timeout`` line takes ``TEST_TIMEOUT`` (600 s), and a line below ``TEST_TIMEOUT`` is raised to it, so ``TEST_TIMEOUT`` on the command line raises every limit. A limit is three times the larger of the wall and processor seconds that the bench took in the simulator in a CI run, rounded up to a whole minute, and a bench carries a line only where that exceeds ``TEST_TIMEOUT``. Five simulator runs carry one (``tb_corner_negative_tb1`` to ``tb_corner_negative_tb3``, ``tb_cov_roles`` and ``tb_cov_servo_tb1``, 780 to 2,460 s). The servo benches keep a limit of 1,200 s and ``tb_servo_target`` one of 3,600 s, and their shortened Verilator runs on the one-port block take at most 103 s of processor time.
+The cycle watchdog of each testbench is the guard against a hang, and it fails the test at a fixed cycle whatever the host's load. The wall-clock limit only stops a run that hangs outside simulated time, so it is set well above the run's time. A bench without a ``timeout`` line takes ``TEST_TIMEOUT`` (600 s), and a line below ``TEST_TIMEOUT`` is raised to it, so ``TEST_TIMEOUT`` on the command line raises every limit. A limit is three times the larger of the wall and processor seconds that the bench took in the run described under CI, rounded up to a whole minute, and a bench carries a line only where that exceeds ``TEST_TIMEOUT``. Five runs in the simulator needed one (``tb_corner_negative_tb1`` to ``tb_corner_negative_tb3``, ``tb_cov_roles`` and ``tb_cov_servo_tb1``, 780 to 2,460 s). The Verilator runs of that measurement had not ended when the limits were set. The servo benches keep their earlier limit of 1,200 s and ``tb_servo_target`` its 3,600 s, and their Verilator runs on the one-port block took at most 103 s (see Shortened Verilator runs). The Verilator runs of the other top-level tests have not been measured since the drain window became short, so ``TEST_TIMEOUT`` is not yet checked against them. In ``make regress`` every limit is at least 3,600 s (``REGRESS_TIMEOUT``). Every run without a longer limit of its own has passed within 1,200 s in its simulator, so this is at least three times its time. Three benches carry limits for full runs (``timeout NAME full``): ``tb_servo_target`` 10,800 s and ``tb_p2p_6`` 5,400 s in both simulators, three times the limits within which they passed (``tb_servo_target`` took 2,737 s of wall time on eight ports in Verilator and ``tb_p2p_6`` 485 s of processor time), and ``tb_pps_loop`` 6,000 s in the simulator, three times the 1,981 s of wall time of its last run there, and 11,760 s in Verilator, three times the 3,906 s that its 625,008,283 cycles take at the slowest pace seen for the optimised build (160,000 cycles a second, Speed). After its summary the runner lists every run and build that took more than a third of its limit (``margin under three``), which marks a limit to raise. A build is stopped after ``BUILD_TIMEOUT`` (10,800 s), because the shared build of the default block ran past 2,700 s of wall time with two jobs on the loaded host.
 
 The limits were set from simulator runs. The Verilator runs of the top-level tests with the short drain window have not been checked against ``TEST_TIMEOUT``, and no limit was checked against the full Verilator runs on eight ports of ``make regress``, four of which took more than a third of their limit in processor time (Results, make regress). After its summary the runner lists every run and build that took more than a third of its limit (``margin under three``), which marks a limit to raise. A build is stopped after ``BUILD_TIMEOUT`` (10,800 s), because a shared build of the default block has run past 2,700 s of wall time on two jobs of a loaded host.
 
@@ -212,6 +214,92 @@ The table gives the processor seconds of ``tb_corner_epoch4``, which is mostly t
    "Verilator", "not measured", "not measured"
 
 The Verilator figures were not measured, because Verilator builds of the whole block for them did not finish on that host. At the 4,350 cycles per processor second of ``tb_servo_target``, a window of 2^19 cycles would cost Verilator about 120 processor seconds per test that waits it out, which is an estimate and not a measurement.
+
+Runs in CI and in make regress
+==============================
+
+``make test``, which CI runs, runs every bench once in Verilator, whose runs give the coverage that ``make coverage`` judges. A bench also runs in the simulator only where its file list holds the line ``// ci sims: verilator,simulator``. The runner stops before the first build if such a line leaves out Verilator or names a simulator that the Makefile does not define. ``make regress`` runs every bench with its whole stimulus on its own block in both simulators, ``tb_pps_loop`` included, and is run before each release. ``SIMS=`` and ``ALL_SIMS=1`` name the simulators in place of these lines, so ``make test TESTS=tb_drain SIMS=simulator`` runs that bench in the simulator. ``make test PLAN=1`` prints every run that the same command would make, with its build and what shortens it, and runs nothing.
+
+A simulator run stays in CI for one of three reasons:
+
+* The bench starts from unknown state or judges unknown values. The simulator is four-state and starts only the block from random state, so only there can an unknown value reach the block's ports, which the reset benches, the units' ``$isunknown`` assertions and the register port checker's rules on unknown valids and payloads judge (Invariants).
+* The bench carries the concurrent assertion of a formal property (Formal proofs). Each such assertion runs in the simulator in at least one bench of CI that drives its unit.
+* The bench measures a target under Measured results in the README, and Verilator runs it shortened. The simulator's run is then the full measurement.
+
+A unit bench's line ``// params NAME: -GNAME=VALUE`` sets parameters of its top module in simulator NAME, and ``FULL=1`` leaves it out, as it does the ``args`` and ``block`` lines (Running). Benches whose file lists come to the same files, defines and parameters around the same top module share one build. ``tb_ts_store`` therefore runs in Verilator on four ports from the build of ``tb_ts_store_ports4``, which is then the same simulation as that of ``tb_ts_store_ports4``. Its eight-port store is still simulated in CI, by the simulator's run of ``tb_ts_store`` and by the top-level tests of the default block. ``make coverage`` gave the same 1,030 of 1,043 line points, 1,292 of 1,314 branch points and 321 of 321 cover points with the four-port run as with the eight-port one.
+
+Every build holds ``VERILATOR_JOBS`` cores, at most ``TEST_JOBS``. It starts on all of them as soon as one core is free, and no other build or run starts until the cores it took are free again, so a build never compiles on fewer cores than it was given. A bench built alone keeps its C++ in two groups (``VERILATOR_BENCH_GROUPS``), because Verilator splits a model into one group per job and a unit bench built on six jobs took about twice the processor time of the same bench built on one or two.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 20 18 38
+
+   * - bench
+     - Verilator in CI
+     - simulator in CI
+     - why the simulator runs it in CI
+   * - ``tb_servo_target``
+     - one port, 128 of 1,512 exchanges
+     - eight ports, full
+     - The servo target, which the shortened run does not judge. The full run also carries ``a_meas_queue_room`` of ``fz_xchg`` with measurements taken by the servo.
+   * - ``tb_reset``, ``tb_env_reset``, ``tb_lean_reset``
+     - full
+     - full
+     - Reset benches, from unknown testbench state, on the default and lean blocks.
+   * - ``tb_collide_buffer``, ``tb_collide_guard``
+     - full, one port
+     - full, one port
+     - They force AXI4-Lite requests of their own onto the pins, which the register port checker holds to known valids only in the simulator.
+   * - ``tb_fifo``
+     - full
+     - full
+     - ``a_order`` and ``a_ready_full`` of ``fz_fifo``.
+   * - ``tb_edit``
+     - full
+     - full
+     - ``a_framing_kept``, ``a_no_edit_delay`` and ``a_unrequested_kept`` of ``fz_edit``.
+   * - ``tb_edit_wide``
+     - full
+     - full
+     - The same assertions of ``fz_edit`` at 8 lanes, which no other bench of CI builds.
+   * - ``tb_phc``
+     - full
+     - full
+     - ``a_time_ns_range`` and ``a_forward`` of ``fz_phc_base``.
+   * - ``tb_regs``
+     - full
+     - full
+     - ``a_one_response``, ``a_bvalid_stable``, ``a_rvalid_stable`` and ``a_no_unrequested`` of ``fz_regs``.
+   * - ``tb_xchg_ctx``
+     - full
+     - full
+     - ``a_one_in_flight``, ``a_interlock``, ``a_applied_once`` and ``a_pending_bound`` of ``fz_xchg_ctx``.
+   * - ``tb_ts_store``
+     - four ports, the build of ``tb_ts_store_ports4``
+     - eight ports, full
+     - The assertions of ``fz_ts_bank`` (``a_key_unique``, ``a_hit_key``, ``a_hit_data``, ``a_owner``, ``a_consume_once``, ``a_held``, ``a_note_after_entry``, ``a_order_room``, ``a_occupancy``, ``a_read_taken``), ``fz_ts_store`` (``a_note_order``, ``a_note_place``, ``a_note_queued``, ``a_no_note_overflow``, ``a_compare_wait_bound``, ``a_result_one_client``) and ``fz_ts_merge`` (``a_order``, ``a_one_grant``, ``a_serve``) at the product's eight ports.
+   * - ``tb_follow_up``
+     - full
+     - full
+     - ``a_fifo_room`` and ``a_owed_matches`` of ``fz_xchg_credit``, with 32 two-step master contexts owing Follow_Ups.
+   * - ``tb_gen_order_wait``
+     - full
+     - full
+     - ``a_stream_stable``, ``a_frame_ends`` and ``a_sw_served`` of ``fz_msg_gen``, with a software request waiting behind 64 frames.
+   * - ``tb_swq``
+     - full
+     - full
+     - ``a_bucket_bound`` of ``fz_msg_rx``, with a port's token bucket on.
+   * - ``tb_servo_modes_1`` to ``tb_servo_modes_7``, ``tb_cov_servo_tb1`` to ``tb_cov_servo_tb3``, ``tb_servo_step``, ``tb_servo_sw_slew``, ``tb_malformed``, ``tb_collide``
+     - one port, whole stimulus
+     - not run
+     - Moved to ``make regress``, which runs them on eight ports in both simulators. CI runs none of them on eight ports.
+   * - every other bench
+     - full, on its own block
+     - not run
+     - Moved to ``make regress``. The targets of ``tb_line_rate``, ``tb_burst``, ``tb_follow_up_peer`` and ``tb_slaves`` are measured in CI by their full Verilator runs.
+
+Every top-level bench of the table includes the harness around the whole block, so every assertion of the block's units also runs in the simulator in each of them. The mutant runs of ``make mutants-ci`` stay in the simulator, and every row stays in CI. Where a row's test has no simulator run in ``make test`` (``tb_peer``, ``tb_master``, ``tb_tc``, ``tb_e2e``, ``tb_wrap``, ``tb_p2p_store``, ``tb_servo_step``, ``tb_pps_in``, ``tb_servo_modes_7`` and ``tb_servo_modes_1``), the mutant runner runs its baseline in the simulator itself. No test, cover point or mutant row leaves CI, and the coverage gate judges the same Verilator runs as before, one per bench.
 
 Coverage
 ========
@@ -426,7 +514,7 @@ Test plan
    "``tb_cov_roles``", "every port a master of one time base (one-step on even ports and two-step on odd ones, changed over halfway), a slave of a second, and a transit port of an end-to-end and a peer-to-peer transparent time base, with port templates in every encapsulation and tag depth. Every one-step Sync must carry its egress time and every Follow_Up the egress time of its Sync, every port must send at least three one-step Syncs, Follow_Ups and Delay_Reqs, and each transit frame must leave the seven other ports with the transparent-clock invariant. Own one-step Syncs from the switch side over UDP/IPv4 (non-zero checksum) and over UDP/IPv6 without compensation octets must be counted by TX_NO_TRAILER as the model gives", "Transmit shim chapter (Edits), CPU path chapter (Message contents), Follow_Up and transparent-clock invariants", "every time base role on every port, every checksum case of the transmit shim"
    "``tb_cov_store``", "one bank filled with 70 Delay_Req timestamps that no consumer takes: STORE_OCCUPANCY must read 64, TS_OVERFLOW 6 and TS_DUPLICATE 0, and the TS_OVERFLOW interrupt must be raised and cleared by a write of one. Disabling the port must empty the bank without an aging count. On another port a slave's own Delay_Req leaves one cycle after a partner's Delay_Req arrives, with the offset swept by one cycle either way, so that the RX and the TX insert of one bank fall in the same cycle (checked on the monitors' terminate cycles), and the bank must keep every partner entry with no insert refused", "Timestamp store chapter (Insert, Port disable, Occupancy), Registers chapter (Interrupts)", "full bank, overflow, flush, RX and TX insert in one cycle"
    "``tb_cov_exchange``", "a slave context gets a Delay_Resp from its parent for another requester, then two exchanges, the first with a software step between the Sync and the Delay_Req. IDENTITY_DISCARD and EPOCH_DISCARD must each gain exactly one. A master context answers a requester whose sequenceId wraps from 0xFFFF to 0, and both Delay_Resps must carry the request's sequenceId and requestingPortIdentity. Six software frames of 512 octets are then sent 10 to 60 cycles after a Delay_Req each, and every one must appear on the generated stream as written, beside the six Delay_Resps. Last, the generated stream is held while a master context launches a Sync and a Delay_Req arrives, and on release the Delay_Resp must leave in the cycle after the Sync's last beat", "Exchange protocol chapter (Delay_Resp, Exchange), Time bases chapter (Step epoch), CPU path chapter (Arbitration and output)", "response for another requester, epoch mismatch, wrap of the requester's sequenceId, a response right behind a software frame and behind an event message"
-   "``tb_cov_irq``", "a software transmit timestamp record and an input record of each event input. SW_TS and INPUT_TS must stay set after a write of one while the record is held, and clear on a write of one once its last word has been read, and each record must carry its sequenceId, port or source. A reset is then asserted while an AXI4-Lite access is outstanding, and ID must read 0x465A0100 after it", "Registers chapter (Interrupts, Timestamp records), Pulse per second chapter (Reports), Clock and reset section of the interface", "level interrupts cleared, both event inputs, reset with an access outstanding"
+   "``tb_cov_irq``", "a software transmit timestamp record and an input record of each event input. SW_TS and INPUT_TS must stay set after a write of one while the record is held and every word below the last has been read, and clear on a write of one once its last word has been read, and each record must carry its sequenceId, port or source. A reset is then asserted while an AXI4-Lite access is outstanding, and ID must read 0x465A0100 after it", "Registers chapter (Interrupts, Timestamp records), Pulse per second chapter (Reports), Clock and reset section of the interface", "level interrupts cleared, both event inputs, reset with an access outstanding"
    "``tb_cov_servo_tb1`` to ``tb_cov_servo_tb3``", "``tb_servo_modes_1`` (holdover and its end) on time bases 1, 2 and 3, with all of its checks", "as ``tb_servo_modes_1``", "every servo decision on time bases 1 to 3"
    "``tb_collide``", "requests that meet on one register or resource, each placed by cycle with accesses driven straight onto the AXI4-Lite pins. A read of DROP_NONE and a write of CONTROL bit 0 executed two cycles before to two after the counter's pulse (four cycles after a good frame's terminate), a read and a write of CLOCK_ID_LO offered up to two cycles apart, and a write of one to DRAIN_DONE executed three cycles before to two after its condition in cycle ``RESET_DRAIN_CYCLES``. After further resets ``o_irq`` must first be high in cycle ``RESET_DRAIN_CYCLES`` + 2, DRAIN_STATUS bit 0 must read one in cycle ``RESET_DRAIN_CYCLES`` − 1 and zero in the next, and DRAIN_DONE zero in cycle ``RESET_DRAIN_CYCLES`` and one in the next. A CTX_ROLE write restarts a drain window two cycles before to two after its last cycle with DRAIN_STATUS read in the last cycle of the new window and the one after. One TB_COMMAND write carries a snapshot, a set-time and a step of time base 0 and a step of time base 1, and TB_EPOCH_LO is read two cycles before to two after a step reaches the bus. SWQ_DATA is read back to back at three phases while records arrive. Every outcome is the Registers or Time bases chapter's, and the set-time, step and snapshot values come from the time unit's arithmetic and the time bus. Every software frame and record must arrive whole and in order.
 
@@ -439,6 +527,8 @@ Test plan
    "``tb_cpu_rules``", "the two-port block, with the bench's own model of the receive unit written from the CPU path chapter. Forty frames enter the trapped-frame stream, one for each rule: 2,048 and 2,049 octets, a middle beat with ``tkeep`` 0x7F, a last beat with ``tkeep`` 0 and 0x2F, ingress ports 3, 5 and 6, IPv4 with IHL 6 (also to UDP port 5000 and with protocol 6), a first and a later IPv4 fragment, IPv6 with a hop-by-hop header and with next header 6, UDP lengths that differ from the IP payload, IP packets that run past the frame, frames cut inside the UDP header and the PTP header, messageLength one below the minimum of six types and at the minimum of three, past an Ethernet frame and inside its padding, a domain held by two table entries and by an invalid one, a Delay_Req and a Sync for a context of role 3, and a Pdelay_Req with peer delay off. Every frame for software must be one record, in order, byte for byte and with the chapter's metadata, CPU_MALFORMED of each port must equal the model's count, and nothing may be generated. A Delay_Req for a master context must go to software while its port is disabled, and to the responder once the port is enabled, where DELAY_REQ_NO_TS counts it. Send requests of 0, 513 and 1,023 octets must be answered OKAY, leave SWTX_SEND bit 31 and SWTX_STATUS clear and send nothing, and a following request of 64 octets must leave as written. Port 0 then receives a Sync, Delay_Req, Pdelay_Req, Pdelay_Resp and Follow_Up under no role, a master and a slave context, peer delay on and software timestamps on, and STORE_OCCUPANCY must follow the insertion table of the Receive shim chapter. A Sync to UDP port 320, a Sync of an unmapped domain and a repeated key must leave no entry, TS_DUPLICATE must gain one, and a disabled port must empty its bank. Ten event messages leave port 1 of an E2E time base with the port's own identity, port 0's and another clockIdentity, under a master and a disabled context and with peer delay off and on. Each must be own, transparent or neither as the Transmit shim chapter classifies it, and leave equal to the transmit model. The requester of port 1 then runs with ``pdelay_interval`` 300 and a template with ``vlans`` 3. Its Pdelay_Reqs must leave exactly 1,024 cycles apart, each equal to the generator's frame with two tags, none may leave while time base 0 is unmapped, its timer must run on meanwhile, and its sequenceIds must count on from 0 across a cleared ``peer_enable``. Pdelay_Resps without an RX timestamp, mapped to time base 1, for port 0's identity, for another sequenceId and for the outstanding request, and then a Pdelay_Resp_Follow_Up, must raise PDELAY_FOREIGN by two and PDELAY_RESP_LATE, PDELAY_RESP_LOST and PDELAY_FU_LATE by one. PDELAY_RESP_LOST must count each request that a launch replaced without a response once, and a Pdelay_Req without an RX timestamp must get no answer. With the switch model on, a slave context of port 0 runs four exchanges with a one-step master while port 1 is the source of its time base for the first two. No measurement may reach the servo until the source moves to port 0, and the last two must equal the model's. A Sync of the domain that time bases 1 and 2 share, received on port 1 with software timestamps on, must reach software with the receive timestamp of time base 1. The context of role 3 then becomes a master with a Sync interval of 256 cycles, and its one-step Syncs must leave exactly 256 cycles apart as the generator builds them. After its role is written to disabled and back to master, their sequenceIds must start again at 0. Next, the generated stream is held until the generator has taken three of those Syncs, a Delay_Req of time base 1 arrives for the master context of port 0, and time base 1 is remapped to another domain once the Delay_Req has been trapped. After the release the Delay_Resp must carry the new domainNumber and equal the generator's frame from the model's RX timestamp. Time base 3 is then set to 10 µs before second 8, and a Sync of its domain arrives at port 1, whose ``rx_latency`` is 0xFFFFFFFF, less than 65,536 ns after that second. Its record must carry a timestamp in second 7 and equal the model's. Last, port 1 sends two own one-step Syncs with ``tx_latency`` 0xFFFFFFFF, one of the domain that time bases 1 and 2 now share, where only time base 1 has a master context on the port, and one of time base 3, set to leave less than 65,536 ns before second 10. Both must be own, equal the transmit model, and the second must carry an originTimestamp in second 10. Last, the stream is held again behind three Syncs taken by the generator, and 14 Delay_Reqs arrive for the master context of port 0. ``o_cpu_in_tready`` must first fall once 11 or 12 of them have been trapped, and after the release each must be answered once, equal to the model's Delay_Resp. The slave context of port 0 then runs two exchanges with a master 50,000 s ahead of it, and both measurements must equal the model's with both one-way terms saturated (master to slave −2 x (2^61 − 1), slave to master 2 x (2^61 − 1)). Four frames of 2,048 octets and one of 60 enter the trapped-frame stream for software while software reads nothing. SW_QUEUE_DROP must gain exactly one, the four must be read back byte for byte, and a frame sent once the queue has been read must be queued", "CPU path chapter (Framing, Parsing, Classification, Stalls, Software receive queue, Message contents, Encapsulation, Software frames), Receive parsing chapter (Domain table), Receive shim chapter (RX timestamp, Timestamp insertion), Timestamp store chapter (Insert, Port disable), Transmit shim chapter (Timestamp point, Classification, Edits), Exchange protocol chapter (Contexts and events, Configuration, Schedule, Measurements, Delay_Resp responder), Peer delay chapter (Launch, Matching, Responder)", "none of its own"
 
 The benches that use the stand-in under ``dv/top/selfcheck`` (an ideal delay line with the block's ports, an abort beat after reset and a simple register responder) check the testbench code itself. They are not part of ``make test``.
+
+``tb_wide_standin`` (``dv/top/selfcheck/wide_standin.f``) checks the wide environment against ``fz_standin_wide_top``, which holds the stand-in and adds the wide ports of the interface chapter, each an ideal delay of 12 wide cycles. Every wide port is driven both ways. On receive it carries frames of lengths 3 modulo 4 at line rate behind 5-octet gaps, back-to-back minimum frames in lane 4 and then in lane 0, mixed frames at the shortest legal gap, and then runts, error characters and starts that share the word of a terminate. On transmit it carries mixed frames and frames of 64 to 67 octets under the deficit idle count, and then the same damaged input. The bench requires every frame to leave 12 wide cycles and 12 wide periods later in the same lane, byte for byte, with its gap and error characters, and every output word to equal the input word 12 cycles earlier. It also holds the source to the chapters' figures with constants of its own: starts only in lanes 0 and 4, no legal receive gap below 5 octets and every back-to-back one the shortest legal, minimum frames 10 words apart, transmit gaps of 9 to 15 octets with a deficit that spans at most 3 over a run, gaps below 5 octets only before a start that shares its word, and start times that follow the drawn clock. The narrow entries of the wide ports must stay idle while frames enter them, and both pcap files (``tb_wide_standin_wide.pcap`` of the outputs and ``tb_wide_standin_wide_in.pcap`` of the inputs) must decode clean, while a copy of one frame with a broken FCS must be rejected. Its file list begins with a time scale of 1 ns with a precision of 1 fs, which every file of the bench then takes, because the wide period and its 100 ppm offsets are whole numbers of femtoseconds only. It has its own cycle watchdog (400,000 wide edges), and it does not assert a wide reset after the first one.
 
 Rules of the registers, time bases, servo and 1PPS chapters
 -----------------------------------------------------------
@@ -468,7 +558,7 @@ The normative rules of the Registers, Time bases, Servo and Pulse per second cha
    "STORE_OCCUPANCY in the cycle of the read", "Registers (Store status)", "``tb_collide``, ``tb_master``, ``tb_cov_store``"
    "an interrupt bit set in the cycle after its condition, ``o_irq`` in the cycle after, a clear meeting a set, IRQ_PENDING", "Registers (Interrupts, Concurrent requests)", "``tb_collide`` (DRAIN_DONE), ``tb_swq``, ``tb_regs``"
    "each interrupt bit raised, masked and cleared, level bits held while their level holds", "Registers (Interrupts)", "the benches of ``cg_irq`` (Cover points), ``tb_cov_irq``, ``tb_swq``. NOTE_OVERFLOW is never raised (below)"
-   "software receive queue window, timestamp record buffers, record epoch words", "Registers (Software receive queue, Timestamp records, Step epochs)", "``tb_swq``, ``tb_cov_irq``, ``tb_collide``, ``tb_epoch_bits``, ``tb_pps_edges_2`` and ``tb_pps_edges_3``, ``tb_regs``"
+   "software receive queue window, timestamp record buffers, record epoch words", "Registers (Software receive queue, Timestamp records, Step epochs)", "``tb_swq``, ``tb_cov_irq``, ``tb_collide``, ``tb_epoch_bits``, ``tb_record_order``, ``tb_pps_edges_2`` and ``tb_pps_edges_3``, ``tb_regs``"
    "TB_EPOCH_LO as the bus shows it, TB_EPOCH_HI held by the last read of TB_EPOCH_LO and zero before the first", "Registers (Step epochs)", "``tb_collide`` (reads around a step), ``tb_regs``, ``tb_spec_rules`` (zero after reset)"
    "transmit buffer writes, a request held until taken, bit 31, SLVERR while held, reads of the window zero", "Registers (Software transmit buffer)", "``tb_swtx``, ``tb_collide``, ``tb_collide_buffer``, ``tb_regs``, ``tb_spec_rules`` (read after a write)"
    "free-running time and count by the formula, nanoseconds below 10^9, domain times equal to F until the first command and growing in every cycle that is not a step cycle", "Time bases (Free-running counter and count, Domain time bases)", "``fz_time_checker`` in every top-level bench, ``tb_phc``"
@@ -487,7 +577,7 @@ The normative rules of the Registers, Time bases, Servo and Pulse per second cha
    "``stepped`` on the servo's own step, ``locked`` and ``holdover`` in TB_STATUS and the interrupts", "Servo (Commands and status), Registers (Interrupts)", "``tb_servo_modes_1``, ``tb_pps_servo``, ``tb_pps_edges_4``, ``tb_corner_negative`` and its variants"
    "1PPS source and the bound at the edges", "Servo (1PPS source)", "``tb_pps_servo`` (first decision), ``tb_pps_loop`` (``make pps-servo``, outside CI), ``make pps-servo-model``"
    "crossing rule, compensation and its clamp, one pulse per forward move, none for a backward one, width of at least one cycle, a crossing during a pulse restarting it", "Pulse per second (1PPS outputs)", "``tb_pps``, ``tb_pps_edges_1``, ``tb_spec_rules``"
-   "an output low while ``pps_enable`` is clear, a pulse in progress ending at once", "Pulse per second (1PPS outputs)", "``tb_pps`` (output disabled throughout), ``tb_spec_rules`` (disabled during a pulse), which fails (below)"
+   "an output low while ``pps_enable`` is clear, a pulse in progress ending at once", "Pulse per second (1PPS outputs)", "``tb_pps`` (output disabled throughout), ``tb_spec_rules`` (disabled during a pulse)"
    "inputs ignored while disabled, a filter of zero taken as one", "Pulse per second (Inputs)", "``tb_spec_rules`` (pulses of all three inputs while disabled, one event pulse of one cycle)"
    "synchronizer, glitch filter, timestamp less 314,573 and ``pps_in_delay``, expected-second window, reports and their drops, measurements for the time bases with ``source_pps``", "Pulse per second (Inputs, Timestamps, Expected-second window, Reports, Counters)", "``tb_pps_in``, ``tb_pps_edges_2``, ``tb_pps_edges_3``, ``tb_pps_edges_4``, ``tb_pps_servo``, ``tb_corner_pps``"
    "defaults of the 1PPS, servo and time-base fields", "Pulse per second (Configuration), Servo (Configuration)", "``tb_regs``, ``tb_spec_rules`` (read through the block)"
@@ -517,7 +607,7 @@ No check covers the following rules.
    "one measurement register per time base that a newer edge overwrites, waiting measurements offered in order of time base", "Pulse per second (Reports)", "no bench holds the servo's 1PPS input back"
    "the first flip-flop of the synchronizer resolving late", "Pulse per second (Inputs)", "metastability is not modelled in simulation"
 
-``tb_spec_rules`` fails one check and is listed in ``dv/known_issues.txt``. The pulse of time base 2 at the second boundary starts in cycle 17,613, and PPS_CTRL of the time base is written with zero in its 493rd cycle. The write executes in cycle 18,105, so ``pps_enable`` is clear from cycle 18,106, in which the Pulse per second chapter (1PPS outputs) requires ``o_pps[2]`` low. The block drives it high in cycle 18,106 and low from cycle 18,107 on, so a pulse cut short by software is one cycle (3.2 ns) longer than the chapter allows. Every other of the 19,191 cycles compared follows the chapter, and the output stays low for the 800 cycles after the enable returns. Either the block should end the pulse in the first cycle of the clear field, or the chapter should give the cycle in which the output samples ``pps_enable``, as it does for ``pps_width``.
+``tb_spec_rules`` passes in both simulators. The pulse of time base 2 at the second boundary starts in cycle 17,613, and PPS_CTRL of the time base is written with zero so that the write executes in cycle 18,105. ``pps_enable`` is clear from cycle 18,106, and ``o_pps[2]`` is low from that cycle on, as the Pulse per second chapter (1PPS outputs) requires, because the 1PPS unit takes the enable as it will stand after the write. The bench fails on the release 1.0 RTL, which drove the output high for one cycle more.
 
 Each check of the bench has been made to fail once in the simulator, with seed 1, on a copy with a wrong expected value or with the event removed, never committed, and each copy failed on the check it was meant for.
 
@@ -734,7 +824,7 @@ Eleven top-level tests check corner cases of the requirements. Six share one tes
    "``tb_corner_negative_tlv``", "The same test (macro ``NEGATIVE_TLV``, bucket off on the port) with a 10-octet organization extension TLV after the body of every Sync, Follow_Up and Delay_Resp of the master. The measurements and servo commands must still equal the models, so the slave context used every message, and after the run every message of the master must be read from the software queue byte for byte as a copy: record word 0 bit 19 set, and for a Sync the entry that the model's receive timestamp gives (60 copies with seed 1).", "CPU path (Classification, Software receive queue), Exchange protocol (Measurements)"
    "``tb_corner_negative_tb1`` to ``tb_corner_negative_tb3``", "The same test on time base 1, 2 or 3 (macro ``SERVO_TB``, module name from ``NEGATIVE_TOP``), so the LOCKED, LOCK_LOST and HOLDOVER interrupts are raised, masked and cleared for every time base.", "Registers (Interrupts), Servo (Gate, PI filter)"
    "``tb_corner_overflow``", "Aging off, every port's bank filled with 64 ingress timestamps that no consumer takes, then two-step master contexts on all eight ports started together. The first Sync of each port must be refused and counted once in TS_OVERFLOW, must get no Follow_Up, and its credit must return by timeout (FOLLOW_UP_TIMEOUT reads 8), and the TS_OVERFLOW interrupt must be raised, masked and cleared. The fill is then aged out (TS_AGED reads 64 on each port), and the next two rounds of Syncs must each have their Follow_Up equal to the frame built from the model's egress time. No Follow_Up may appear that does not match its Sync.", "Timestamp store (Insert), Exchange protocol (Follow_Up path)"
-   "``tb_corner_pps``", "The 1PPS input with a filter of 4 cycles and a window that accepts edges 100 µs to about 2 s apart, one time base set to another time. A clean edge, an edge after a 3-cycle glitch that ends 3 cycles before it, an edge that drops out for two cycles after two high ones, a 10-cycle glitch 16 µs after that edge, a 3-cycle glitch later, and a clean edge. Each accepted edge must give one record equal to the four time bases in the bus cycle in which the synchronized level first showed (two cycles after the pin, after the dropout for the third edge), less the input delay. The glitches must give no record, and the long one must be counted once in PPS_REJECTED. The INPUT_TS and PPS_REJECTED interrupts are raised, masked and cleared.", "Pulse per second (Inputs, Expected-second window), Registers (Timestamp records)"
+   "``tb_corner_pps``", "The 1PPS input with a filter of 4 cycles and a window that accepts edges 100 µs to about 2 s apart, one time base set to another time. A clean edge, an edge after a 3-cycle glitch that ends 3 cycles before it, an edge that drops out for two cycles after two high ones, a 10-cycle glitch 16 µs after that edge, a 3-cycle glitch later, and a clean edge. Each accepted edge must give one record equal to the four time bases in the bus cycle in which the synchronized level first showed (two cycles after the pin, after the dropout for the third edge), less the input delay, with epoch 1 for the time base that was set and 0 for the others. The whole record is read in address order. The glitches must give no record, and the long one must be counted once in PPS_REJECTED. The INPUT_TS and PPS_REJECTED interrupts are raised, masked and cleared.", "Pulse per second (Inputs, Expected-second window), Registers (Timestamp records)"
    "``tb_corner_epoch4``, ``tb_corner_epoch5``", "A slave context runs four exchanges with a two-step master and four with a one-step master, the Sync of each exchange ahead of its Delay_Req. Between the second Sync's t2 and the second Delay_Req's t3 software steps the time base four times (or five) by +20 µs. No measurement at the servo input may pair timestamps across the steps (path delay more than 5 µs from the 1 µs link), and the measurements and EPOCH_DISCARD must equal the model, which tells the two sides of a burst apart whatever the number of steps. The expected epoch of each measurement is the number of steps before it.", "Time bases (Step epoch), Exchange protocol (Measurements)"
 
 The sequenceId wrap is covered in part by ``tb_wrap``: a two-step master from 65532 with a held Follow_Up released after the next Sync (before the wrap), a held Follow_Up released after a Follow_Up from another clock at sequenceId 0, a one-step Sync and its duplicate after the wrap, and the pending-age clear. ``tb_corner_wrap`` adds a Follow_Up lost at the wrap with the previous Follow_Up arriving after Sync 0, and a one-step master across the wrap with a lost Sync and late copies of the previous Sync. ``tb_e2e`` already includes exchanges with a negative path delay, without the servo.
@@ -831,6 +921,7 @@ Four top-level tests share ``dv/top/tb_proto.sv``, which takes its case from ``P
    "``tb_gen_order_wait``", "A software request behind a generator that never stands idle. Every context of every port is a one-step master with a Sync interval of 256 cycles, and a partner's Delay_Reqs arrive on every port (30 each, 40 cycles apart), so the second and third classes are always offered. With the stream held and nothing else offered, a first software request is taken at once, and a second one then waits behind it. The load starts while the stream is still held, and the stream is released 2,000 cycles later. The model replays the frames that left in their order, each offered just before its take, with the second request waiting from the start. The second software frame must leave where the model places it, after exactly 64 frames of other classes, and the stream must run back to back from the release to the frame before it, so that the generator always held a frame taken and unsent and only the 64-frame rule can have sent the request.", "CPU path (Arbitration and output)"
    "``tb_overflow_same_cycle``", "The exchange chapter (Schedule) keeps launches of different contexts at least 8 cycles apart, and the generator sends one frame at a time, so eight Syncs never leave the block in one cycle. The switch can still send them into their ports in one cycle, and this test does so. Eight two-step masters of time base 0 with one phase launch a Sync each in four rounds 30,000 cycles apart, and the switch holds the eight Syncs of a round until the last has left the stream and sends them all in one cycle, at most 385 cycles after the first left (checked on every port's transmit input). Before round 0 every bank is filled with 64 ingress timestamps of another time base, before round 2 the banks of the even ports, and each fill is aged out after its round. Each refused insert must count once in its port's TS_OVERFLOW, FOLLOW_UP_TIMEOUT must gain one per refused Sync, the TS_OVERFLOW interrupt is raised, masked and cleared, TS_AGED must count every fill, and every Sync into a free bank must have a Follow_Up equal to the frame built from the model's egress time, with none for a refused Sync. Eight Syncs in every round show that the credits came back.", "Timestamp store (Insert), Exchange protocol (Schedule, Follow_Up path)"
    "``tb_epoch_bits``", "Ten stages on time base 0. In each one a Sync enters port 2 (software timestamps on, no slave context) and reaches software with its receive timestamp, and a Delay_Req from the switch leaves port 3 (software timestamps on) and gives a software transmit timestamp record. Then software writes one command: a step of zero with either sign, a slew, a rate word, or a step whose nanoseconds are 10^9, in an order that makes eight phase changes. TB_STATUS must show the low two bits of the model's epoch after every stage, and each record must equal the model, with the entry's epoch equal to the number of phase changes before it. Software then takes a record's age as TB_STATUS bits less record bits modulo 4. That must be right for every record fewer than four phase changes old, and exactly the records four or eight phase changes old must look current.", "Time bases (Step epoch), Registers (TB_STATUS, Timestamp records), CPU path (Software receive queue)"
+   "``tb_record_order``", "Two records wait in each record buffer. Before each record every time base takes t + 1 phase changes (t + 2 for the second record), so the two records differ in every epoch and none is zero. Each record is a Delay_Req leaving port 3 (software timestamps on), of time base 0 and then 1, and an edge of the 1PPS input and then of event 0. With the first records held, 0x00C0 to 0x00F0 must answer SLVERR, read zero and leave the records held. Software then reads each buffer in address order in one run of reads: the first record, word 0, the second record, word 0, and every word once more. Each record must equal the transmit model or the 1PPS model (the time bus two cycles after the pin) with its own epochs, word 0 after the last word must show the second record and then zero, and every word must read zero once both have left. SW_TS_OVERFLOW, PPS_REJECTED and EVENT_REJECTED must read zero.", "Registers (Timestamp records, Step epochs, Bus interface)"
 
 ``fz_gen_order_model`` applies every arbitration rule of the CPU path chapter, the 64-frame rule for a waiting software request included. In the simulator (``make test TESTS="tb_gen_order tb_gen_order_wait" SIMS=simulator``) ``tb_gen_order`` passes with 49 checks and ``tb_gen_order_wait`` with 16. There the second software frame leaves 65th after the hold, behind the first one and 64 frames of the second and third classes, with its first beat 585 cycles after the release.
 
@@ -939,8 +1030,8 @@ Pulse per second
 
    "test", "stimulus and checks"
    "``tb_pps_edges_1``", "All four outputs enabled, with compensations of 0, 1,000 ns, 999,999,999 ns and the 30-bit maximum (taken as 999,999,999), and widths of 1,000, 1, 0 (taken as 1) and 50,000 cycles. Set-time places every time base 30 µs before its threshold, then 20 µs before it followed by a step of 40 µs across it, then just past it followed by a step of 2 µs back across it (within one second for time base 1, into the previous second for the others), and finally with fast rate words 10 µs before it. Every cycle of every output must equal the waveform that the chapter's crossing rule gives from the time bus values, each crossing starting W cycles of high level in the next cycle (a forward jump of two seconds or more a cycle later) and a crossing during a pulse restarting it. The step back must start no pulse on any time base."
-   "``tb_pps_edges_2``", "The 1PPS input every 20,000 cycles with jitter, a missing pulse, a 3-cycle and a 2-cycle glitch ahead of the edge (inside the filter's 4 cycles), an 8-cycle glitch 30 cycles ahead that is taken as the edge so the true edge falls outside the window, a 2-cycle low glitch inside a pulse, and a second pulse half a period after an edge. The window is 999,950,000 ns wide, so edges closer than 50 µs to the last accepted one are rejected. Event 0 and event 1 pulse between, event 1 with a 2-cycle glitch ahead and a pulse of exactly the filter's width, and once all three inputs rise in the same cycle. Software reads every record from INPUT_TS, and each must come from the source and carry the four timestamps that the model gives from the time bus two cycles after the pin changed, less 4.8 ns and the input delay, in order and lowest source first for the common edge. PPS_REJECTED must read the model's count of window rejects and EVENT_REJECTED zero. Time base 2 takes its time from the input with its servo enabled (window 4), and every 1PPS measurement the servo takes (``i_pps_meas`` of ``u_servo``) must equal the model's."
-   "``tb_pps_edges_3``", "Event inputs only, and software reads no record while they pulse: event 0 six times 1,000 cycles apart, event 1 three times between them, and both once in the same cycle. The register buffer takes the first report and each input's report register holds the next of its own, so the model rejects the later edges, and the edges of one cycle count one rejection (7 in all). The EVENT_REJECTED interrupt (bit 10) must be set, leave ``o_irq`` low while masked, drive it once enabled and clear on a write of one. Software then reads the three records, which must come from the model's sources in order (the buffer first, then the report registers, lowest source first) with the model's four timestamps. EVENT_REJECTED must read the model's count and PPS_REJECTED zero."
+   "``tb_pps_edges_2``", "The 1PPS input every 20,000 cycles with jitter, a missing pulse, a 3-cycle and a 2-cycle glitch ahead of the edge (inside the filter's 4 cycles), an 8-cycle glitch 30 cycles ahead that is taken as the edge so the true edge falls outside the window, a 2-cycle low glitch inside a pulse, and a second pulse half a period after an edge. The window is 999,950,000 ns wide, so edges closer than 50 µs to the last accepted one are rejected. Event 0 and event 1 pulse between, event 1 with a 2-cycle glitch ahead and a pulse of exactly the filter's width, and once all three inputs rise in the same cycle. Software reads every record from INPUT_TS in address order, and each must come from the source and carry the four timestamps that the model gives from the time bus two cycles after the pin changed, less 4.8 ns and the input delay, with the epochs that the bus showed in that cycle, in order and lowest source first for the common edge. PPS_REJECTED must read the model's count of window rejects and EVENT_REJECTED zero. Time base 2 takes its time from the input with its servo enabled (window 4), and every 1PPS measurement the servo takes (``i_pps_meas`` of ``u_servo``) must equal the model's."
+   "``tb_pps_edges_3``", "Event inputs only, and software reads no record while they pulse: event 0 six times 1,000 cycles apart, event 1 three times between them, and both once in the same cycle. The register buffer takes the first report and each input's report register holds the next of its own, so the model rejects the later edges, and the edges of one cycle count one rejection (7 in all). The EVENT_REJECTED interrupt (bit 10) must be set, leave ``o_irq`` low while masked, drive it once enabled and clear on a write of one. Software then reads the three records, which must come from the model's sources in order (the buffer first, then the report registers, lowest source first) with the model's four timestamps and the bus's epochs. EVENT_REJECTED must read the model's count and PPS_REJECTED zero."
    "``tb_pps_edges_4``", "Time base 2 follows the 1PPS input (16 edges 20,000 cycles apart, window 0) with its servo enabled, while software writes rate commands for time base 2 back to back in the first half of every period. The servo's commands are seen at the time unit's boundary (``i_servo_cmd``, ``o_servo_cmd_done`` and ``o_servo_cmd_dropped`` of ``u_phc``). A TB_COMMAND write executes in the cycle before its write response rises, and a servo command presented in that cycle must be answered by a drop in the next cycle, every other one by a done. At least one must meet a software command. SERVO_CMD_DROPPED must read the model's count, and the interrupts SERVO_CMD_DROPPED (bit 6) and STEPPED of time base 2 (bit 26, from a servo step that was taken) are raised, masked and cleared as in ``tb_pps_edges_3``."
 
 Not done for the 1PPS unit: the servo's commands in ``tb_pps_edges_2`` are not compared with the double model. The expected-flag clearing after 10^9 + w ns is not reached in these runs.

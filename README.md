@@ -67,7 +67,7 @@ make ci
 | target | what it does |
 |---|---|
 | `make lint`, `make lint-unit UNIT=fz_name` | Verilator `-Wall`, slang and the format check on every build, or on one module and the modules it instantiates |
-| `make test` | unit and top-level benches in Verilator and the simulator from random initial state, the long ones shortened in Verilator as the verification chapter gives (Shortened Verilator runs); `TESTS=`, `SIMS=` and `SEEDS=` select |
+| `make test` | unit and top-level benches from random initial state, each once in Verilator and in the simulator only where its file list has a line `// ci sims: verilator,simulator` (the servo target's full run, the reset benches, the benches that force their own register requests and those that carry the formal properties' assertions), the long ones shortened in Verilator (Verification, Runs in CI and in make regress); `TESTS=`, `SIMS=` and `SEEDS=` select, and `PLAN=1` lists the runs |
 | `make regress` | every bench with its whole stimulus on its own block in both simulators, the long ones included (not in CI) |
 | `make coverage`, `make coverage-full` | merges the Verilator coverage that `make test` left and fails below 90 % of the line or branch points of `rtl/` or on an unhit cover point not listed as a known issue, or runs in full what `make test` shortens and lists the points that only one of the two sets hits (not in CI) |
 | `make servo-target`, `make pps-servo`, `make pps-servo-model` | the servo target test alone in the simulator (6.7 million cycles), the time unit, 1PPS unit and servo steered from an ideal 1PPS source (four simulated seconds in the simulator, three in Verilator, not in `make test`), and the 1PPS loop in the NumPy model over a sweep of oscillator errors |
@@ -119,8 +119,7 @@ Each line gives the issue, its reason and the section that holds the details. `d
 - `tb_runts` checks refused and drain-spoiled frames only in the simulator, because Verilator builds it with the short drain window (Verification, Post-reset drain window).
 - A one-step Sync or Pdelay_Resp 9 cycles behind a drain-spoiled runt is refused a request set and lost on the link, because both sets are held (Edit engine, Request sets).
 - RX_EDIT_REFUSED never counts in a top-level test, because no receive frame can be refused, so its path is covered only by `tb_edit` (Receive shim, Request timing).
-- The epoch words of a transmit timestamp record must be read before its last word, because that read empties the buffer (Registers, Step epochs).
-- `tb_spec_rules` fails one check in both simulators, because `o_pps` ends a pulse cut short by software one cycle late (Verification, Rules of the registers, time bases, servo and 1PPS chapters).
+- ID still reads version 1.0 although the timestamp records have moved, because the version changes with the release that brings the 25 Gb/s ports, so software cannot yet tell the two layouts apart (Registers, Layout changes).
 - Several cover points are proxies, because no port shows the event itself (Verification, Bins that no port shows directly).
 - The block's own sequenceId wrap is not covered, because it needs 65,536 launches of one context, 16.8 million cycles (Verification, Bins that no port shows directly).
 - Covergroup bins are merged over ports, because Verilator names bins by covergroup and not by instance (Verification, Coverage).
@@ -142,13 +141,12 @@ Each line gives the issue, its reason and the section that holds the details. `d
 - Mutant row 20 is killed only by the unit bench `tb_p2p_store`, because no top-level traffic reaches its conditions (Verification, Mutants).
 - The 64-frame rule for a waiting software request is reached only behind one-step Syncs and Delay_Resps, because `tb_gen_order_wait` offers no Follow_Ups (Verification, Generator order, simultaneous inserts and epoch bits).
 - `tb_malformed` sends error characters only to a time base without transparent edits and no damaged frame through the CPU port, because the model does not predict edits past an error character (Verification, Test plan).
+- At 4 lanes a control character in lanes 1 to 3 of a start word does not end the frame, because the walker looks for a frame's end only from the word after its start, so such a frame is walked, counted and timestamped like any other (Receive parsing, Framing).
+- The header walker and the receive parse checks at 8 lanes are run by no committed bench, because the 8-lane benches are not yet written, and no shim instantiates them at 8 lanes yet (Receive parsing, Header walker).
 - Seven pairs of requests that the specification orders in one cycle are placed by no test, because one of the two events shows at no port (Verification, Requests that meet in one cycle).
 - The servo has no formal proof, because none has been written, and it is held to the NumPy model in simulation only (Verification, Targets and the servo model).
-- A large Verilator build started beside long runs compiles on one core, because the runner gives a build the cores free at its start (Verification, Running).
 - `make coverage-full` counts the coverage of failed runs and does not check that `rtl/` is unchanged since the runs it compares, so its list can mix failed or stale runs (Verification, Shortened Verilator runs).
 - `make regress` has not ended in Verilator, and its simulator half ran on the RTL before the release, because the Verilator half was stopped unfinished (Verification, Results).
-- `tb_pps_loop` cannot end within its wall-clock limit in the Verilator half of `make regress`, because that build carries coverage (Verification, Results).
-- The wall-clock limits of four servo benches were never checked against full Verilator runs on eight ports, which used more than a third of them (Verification, Wall-clock limits).
 - `NUM_PORTS` must be 1, 2, 4 or 8, because port-indexed arrays are read with indexes of full width (interface chapter, Parameters).
 - Only the eight-port block has been laid out from the release RTL, because the four-port and two-port layouts predate it (Implementation, Layout).
 - Output hold at BC and input hold at WC are pessimistic by about 330 ps, because the flow times both corners in one mode (Implementation, Layout).
