@@ -290,6 +290,14 @@ Every build holds ``VERILATOR_JOBS`` cores, at most ``TEST_JOBS``. It starts on 
      - full
      - full
      - ``a_bucket_bound`` of ``fz_msg_rx``, with a port's token bucket on.
+   * - ``tb_cdc_fifo``
+     - full
+     - full
+     - The assertions of ``fz_cdc_fifo`` behind the two-clock proofs of its order and readiness, from random state under both resets.
+   * - ``tb_cdc_hold``
+     - full
+     - full
+     - The assertions of ``fz_cdc_hold`` behind the proof that a value is taken whole.
    * - ``tb_servo_modes_1`` to ``tb_servo_modes_7``, ``tb_cov_servo_tb1`` to ``tb_cov_servo_tb3``, ``tb_servo_step``, ``tb_servo_sw_slew``, ``tb_malformed``, ``tb_collide``
      - one port, whole stimulus
      - not run

@@ -1,3 +1,4 @@
+// ci sims: verilator,simulator
 rtl/fz_pkg.sv
 rtl/fz_sync.sv
 rtl/fz_cdc_hold.sv
