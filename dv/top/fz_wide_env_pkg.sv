@@ -2,9 +2,9 @@ package fz_wide_env_pkg;
 
   import fz_frame_pkg::*;
   import fz_tb_util_pkg::*;
-  import fz_wide_defs_pkg::WIDE_LANES;
-  import fz_wide_defs_pkg::fz_xgmii_wide_t;
-  import fz_wide_defs_pkg::XGMII_IDLE_WIDE_WORD;
+  import fz_pkg::WIDE_LANES;
+  import fz_pkg::fz_xgmii_wide_t;
+  import fz_pkg::XGMII_IDLE_WIDE_WORD;
 
   localparam int WIDE_MAX_SLOTS = 8;
   localparam int WIDE_PREAMBLE_LEN = 8;

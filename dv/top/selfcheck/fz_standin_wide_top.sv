@@ -1,9 +1,9 @@
 // ideal stand-in with the ports of the block with wide ports, for checking the testbench alone
 module fz_standin_wide_top
   import fz_pkg::*;
-  import fz_wide_defs_pkg::WIDE_LANES;
-  import fz_wide_defs_pkg::fz_xgmii_wide_t;
-  import fz_wide_defs_pkg::XGMII_IDLE_WIDE_WORD;
+  import fz_pkg::WIDE_LANES;
+  import fz_pkg::fz_xgmii_wide_t;
+  import fz_pkg::XGMII_IDLE_WIDE_WORD;
 #(
     parameter  int NUM_PORTS  = 8,
     parameter  int NUM_WIDE   = 4,

@@ -9,8 +9,8 @@ module tb_wide_standin;
   import fz_frame_pkg::*;
   import fz_tb_util_pkg::*;
   import fz_env_pkg::*;
-  import fz_wide_defs_pkg::fz_xgmii_wide_t;
-  import fz_wide_defs_pkg::XGMII_IDLE_WIDE_WORD;
+  import fz_pkg::fz_xgmii_wide_t;
+  import fz_pkg::XGMII_IDLE_WIDE_WORD;
   import fz_wide_env_pkg::*;
 
 `ifndef FZ_NUM_WIDE

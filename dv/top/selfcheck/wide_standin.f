@@ -2,7 +2,6 @@
 // dut: fz_standin_wide_top
 dv/top/selfcheck/wide_timescale.sv
 rtl/fz_pkg.sv
-dv/top/selfcheck/fz_wide_defs_pkg.sv
 dv/top/selfcheck/fz_standin_top.sv
 dv/top/selfcheck/fz_standin_wide_top.sv
 +incdir+dv/top
