@@ -190,49 +190,59 @@ The flow times both corners in one mode, so the virtual clock has one latency fo
 Results
 -------
 
-The eight-port block was laid out from the release RTL by ``make pnr-synth`` and ``make pnr-layout`` with ``PNR_BUILD=fz`` and ``PNR_CORES=4``. The four-port layout was made from RTL before the generator's transmit-buffer change, and the two-port layout from RTL before the servo's split gain products and the store's own synthesis. Those two show the block's size and timing at their port counts. Slack is in ps.
+The eight-port block was laid out from the RTL of the two mends since release 1.0 (Registers, Timestamp records, and Pulse per second, 1PPS outputs) by one call of ``make pnr PNR_BUILD=fz PNR_CORES=4 PNR_EQUIV_WHOLE_WALL=600 PNR_EQUIV_MEMORY=9``, which ran synthesis, layout, equivalence and the gate-level runs and passed, and earlier from the release RTL by ``make pnr-synth`` and ``make pnr-layout`` with the same settings. The four-port layout was made from RTL before the generator's transmit-buffer change, and the two-port layout from RTL before the servo's split gain products and the store's own synthesis. Those two show the block's size and timing at their port counts. Slack is in ps.
 
-.. list-table:: ``make pnr-layout``
+.. list-table:: ``make pnr`` and ``make pnr-layout``
    :header-rows: 1
-   :widths: 34 22 22 22
+   :widths: 28 18 18 18 18
 
    * - figure
+     - 8 ports, two mends
      - 8 ports, release RTL
      - 4 ports, earlier RTL
      - 2 ports, earlier RTL
    * - cells
+     - 1,163,734
      - 1,166,591
      - 705,516
      - 488,240
    * - macros
      - 57
+     - 57
      - 53
      - 51
    * - cell area (µm²)
+     - 182,625.2
      - 182,770.7
      - 114,139.2
      - 80,896.2
    * - die (µm)
+     - 587.5 x 587.5
      - 587.4 x 587.4
      - 467.1 x 467.1
      - 394.3 x 394.3
    * - utilization
      - 53.7 %
+     - 53.7 %
      - 53.3 %
      - 53.2 %
    * - setup WC, worst / total negative
+     - +365.1 / 0.0
      - +369.0 / 0.0
      - +492.9 / 0.0
      - +616.6 / 0.0
    * - hold WC, worst / total negative
+     - +11.0 / 0.0
      - +23.6 / 0.0
      - +21.3 / 0.0
      - +19.6 / 0.0
    * - setup BC, worst / total negative
+     - +947.4 / 0.0
      - +1,015.8 / 0.0
      - +1,028.5 / 0.0
      - +1,136.5 / 0.0
    * - hold BC, worst / total negative
+     - +8.2 / 0.0
      - +8.2 / 0.0
      - +5.2 / 0.0
      - +5.8 / 0.0
@@ -240,19 +250,24 @@ The eight-port block was laid out from the release RTL by ``make pnr-synth`` and
      - 0
      - 0
      - 0
+     - 0
    * - unrouted nets
      - 0
      - 0
      - 0
+     - 0
    * - hold buffers (clock tree, global route, routed repair)
+     - 25,007, 15,660, 7,202
      - 20,757, 19,470, 8,488
      - 11,789, 10,919, 3,814
      - 10,056, 6,313, 3,351
    * - clock tree: sinks, insertion delay, skew
+     - 252,137, 742.0 to 770.5 ps, 28.5 ps
      - 252,137, 671.9 to 702.6 ps, 30.7 ps
      - 161,256, 564.2 to 593.4 ps, 29.2 ps
      - 115,927, 568.8 to 593.9 ps, 25.1 ps
    * - layout wall time, processor time, peak memory
+     - 2,745 s, 3,932 s, 16.0 GB
      - 2,778 s, 7,157 s, 16.1 GB
      - 2,522 s of the stages that passed, peak 10.0 GB
      - 4,799 s, 3,074 s of user time, 7.1 GB
@@ -289,7 +304,7 @@ Detailed routing of the eight-port block took 689 s and ended with no violation 
      - ``u_xchg/u_arith.tb_r[4]``
      - ``u_xchg/u_arith.tb_r[6]``
 
-The release figures come from ``make pnr-synth``, ``make pnr-layout``, ``make pnr-equiv`` and ``make pnr-gates`` run one after another, not from one call of ``make pnr``. The four-port and two-port blocks have not been laid out from the release RTL.
+The figures of the two mends come from one call of ``make pnr``, and those of the release RTL from its four targets run one after another. The worst paths of the later layout are setup +365.1 ps at WC and +947.4 ps at BC, both from ``i_rst_n`` to ``o_cpu_out_tlast``, hold +11.0 ps at WC from ``i_rst_n`` into the store's software overflow counter, and hold +8.2 ps at BC between two registers of the 1PPS unit. The RTL after the mends differs only by the lane parameter of the edit engine and header walker, which the equivalence checker proved unchanged at 4 lanes (Verification, Edit engine and header walker at 8 lanes), and by units that the block does not yet instantiate, so it has not been laid out again. The four-port and two-port blocks have not been laid out from the release RTL.
 
 Equivalence
 ===========

@@ -1123,6 +1123,15 @@ Three further tests (``dv/top/tb_lean.sv``, case from ``LEAN_CASE``) check what 
    "``tb_lean_tc``", "TB_TC_MODE must read zero after a write of E2E and start no drain window. Syncs and Delay_Reqs flooded by the switch as in a transparent domain must leave all seven ports untouched, and the same frames trapped to software must carry store entries with ``tc_edit`` 0 and the continuous count, equal to the model."
    "``tb_lean_p2p``", "PORT_CTRL bits 2 and 3 must read zero after writes of one, PORT_PDELAY_INTERVAL and the peer template registers must keep their values, and BUILD must read the port count with bits 8 to 10 clear. Pdelay_Req, Pdelay_Resp and Pdelay_Resp_Follow_Up into a port must reach software with the looked-up timestamp and produce no generated frame. An own Pdelay_Req sent through the software transmit buffer must leave untouched with a software transmit timestamp equal to the model, and counters 19 to 25 must read zero."
 
+Edit engine and header walker at 8 lanes
+========================================
+
+The edit engine (``fz_edit``, ``fz_edit_frame``), the header walker (``fz_hdr_walk``) and the receive parse checks (``fz_rx_parse``) take the lane count, 4 or 8, as the parameter ``LANES``. The shims still instantiate them at 4 lanes. At 4 lanes each module was proved equal to the release 1.0 module by the equivalence checker, each release module synthesized at 3.2 ns and checked against the new RTL as ``tools/equiv.py`` drives the checker, every check with exit 0. The engine's check holds its new input ``i_spoil_not_ready`` low and leaves out its new output ``o_spoiled_not_ready``, which the 4-lane shims tie off. The walker was checked with ``USE_IPV6`` 1 and 0. These checks were run by hand in a build folder and are not a make target.
+
+``tb_edit_wide`` runs the engine at 8 lanes, clocked at 2.56 ns, against a model of its own written from the Edit engine chapter. It covers every edit kind with lane-0 and lane-4 starts over every encapsulation and tag count, back-to-back minimum frames at the 5-octet gap with every frame edited, words with a terminate and a start, runt bursts, the refusal pattern and resets in mid-frame, and it compares every output word and event pulse. It fails in both simulators and is listed in ``dv/known_issues.txt`` for two disagreements with the chapter. The engine's assertion ``a_layout_in_time`` takes correctionField's word as the layout's deadline for every frame, where Request deadlines counts only the fields that the frame's requests touch, so it flags frames with an overwrite and no correction that the chapter allows (15 to 37 per seed over seeds 1 to 12, every one edited correctly). And a frame with a lane-4 start whose last word is its start word, behind a frame that ends in lanes 0 to 3 of that word, holds no set after its edit request, so a frame that starts within ten cycles while the other two sets are held is edited where Request sets refuses it (seeds 8 and 10 in the simulator). Verilator stops at the first failed assertion, near cycle 267, so in CI only the simulator compares the whole run.
+
+The header walker and the receive parse checks at 8 lanes are run by no committed bench. The three engine proofs also run at ``LANES`` 8, each bounded (Formal proofs).
+
 Crossing units
 ==============
 
