@@ -315,6 +315,8 @@ The timestamp store is checked in the synthesis link with the stages of its own 
 
 The router removes logic whose outputs nothing in the block reads, even though the units keep their module ports, and the ports of the units that drove it are left undriven. At two ports 41 bits of the time unit's time bus and 131 bits of the exchange's measurement output were left undriven, and the routed top had 6,363 undriven unit inputs. The checker refuses those units and the top as units, so their proof goes through the synthesized netlist. The silicon is unaffected, since no logic reads those bits.
 
+The one call of ``make pnr`` on the RTL of the two mends proved the routed netlist equal to its source through the synthesized netlist, every link with exit 0: the routed netlist against the synthesized netlist, whole (64 s, 4.0 GB), the synthesized top with its units as boxes against the source (4 s), and every synthesized unit against its source (the timestamp store with its own stages, 134 s and 6.0 GB, the registers 114 s, the others 8 to 63 s). The flat check ran out of its 600 s at 8.2 GB without a verdict. Twenty routed unit modules were proved equal to their source directly (the 16 shims, the generator, peer delay, the registers and the servo, 8 to 199 s each), and the checker refused the top and the routed trapped-frame path, time unit, 1PPS unit, store and exchange for the undriven output bits described above, so the chain decides for those.
+
 The eight-port routed netlist of the release RTL was proved equal to its source through the synthesized netlist, every link with exit 0:
 
 .. list-table:: ``make pnr-equiv PNR_BUILD=fz PNR_CORES=4 PNR_EQUIV_WHOLE_WALL=600 PNR_EQUIV_MEMORY=9``, release RTL
@@ -386,6 +388,8 @@ Gate level
 ==========
 
 ``make pnr-gates`` synthesizes the one-port block (``rtl/fz_ports1.f``) with the testbench's short post-reset drain window and runs ``tb_gate_reset`` and the whole of ``tb_e2e`` on it in the simulator, with the ASAP7 cell models and no delays, from unknown state. The default block is too large for a gate-level run in reasonable time. The RAM wrappers run as their behavioural model, because the macros have no simulation model, and the time unit and the servo are kept whole for the testbench's probes (Verification, Gate level).
+
+On the RTL of the two mends, within the same call of ``make pnr``, ``tb_gate_reset`` passed with 21 control outputs known in each of the 2,000 cycles after reset (8 s of processor time), and ``tb_e2e`` passed in full with 172 checks, its pcap checks of 126 link frames and 36 generated frames clean (199 s of processor time, 0.8 GB). The release RTL gave the figures below.
 
 .. list-table:: ``make pnr-gates`` on the release RTL
    :header-rows: 1
