@@ -126,6 +126,8 @@ Each line gives the issue, its reason and the section that holds the details. `d
 - The crossing FIFO's reset rules are proved only to depth 40, because the complete proofs of its flush handshake did not end within 900 s (Verification, Crossing units).
 - The flush id of `fz_cdc_fifo` and its echo are not reset, so a four-state simulation that starts them unknown never ends the first flush, and a gate-level run of a block with wide ports from unknown state would need them reset (Wide clock domain, FIFO).
 - The crossing units, the wide time copy and the 8-lane shim parts are not yet instantiated in `fz_top`, so the 25 Gb/s ports are specified but not yet built into the block (interface chapter, Wide ports).
+- `tb_edit_wide` fails in both simulators, because the 8-lane engine's layout-deadline assertion is stricter than Request deadlines and a one-word lane-4 frame behind a shared word holds no set (Verification, Edit engine and header walker at 8 lanes).
+- `tb_wide_time` fails with seeds 2 and 3 in both simulators on the unit's own assertion `a_epoch_with_sample`, while every check of the bench passes, and the cause has not been traced (Verification, Crossing units).
 - Several cover points are proxies, because no port shows the event itself (Verification, Bins that no port shows directly).
 - The block's own sequenceId wrap is not covered, because it needs 65,536 launches of one context, 16.8 million cycles (Verification, Bins that no port shows directly).
 - Covergroup bins are merged over ports, because Verilator names bins by covergroup and not by instance (Verification, Coverage).
