@@ -106,7 +106,7 @@ Each figure was measured with seed 1, from random initial state, by the make tar
 | formal proofs | each property proved, or bounded with its depth stated | 32 proved, 8 bounded (depths 24 and 28 for the edit engine at 4 and at 8 lanes, 30 for a time base, 40 for the crossing FIFO), none failed, 653 s of processor time | `make formal` |
 | mutants | 30 or more drawn rows killed, at most two waived | 42 of 43 killed, row 22 waived as proved equivalent, 543 s of processor time | `make mutants-ci` |
 | CI processor time | `make ci` at most about 5,000 processor seconds | missed: 5,777 s on six cores of the host, 1,499 s of wall time (lint 81, test 4,495, elab 2, coverage 2, formal 653, mutants 543), against 12,693 s before the simulator's CI runs were cut (Verification, Runs in CI and in make regress) | `taskset -c 2-7 make ci` |
-| CI on two cores | `.ci/run` within 60 minutes on two cores | missed: 96 minutes on an earlier copy with 108 benches and 33 mutant rows, this copy not run on two cores | `taskset -c 0,1 .ci/run` |
+| CI on two cores | `.ci/run` within 60 minutes on two cores | met: 53 min 40 s of wall time for `.ci/run` on a clean clone of the final RTL with an empty home folder, `make ci` 3,216 s of wall time and 6,023 s of processor time, every step passed | `taskset -c 0,1 .ci/run` |
 | every bench in full in both simulators | passes | not met: the simulator passed all 107 benches on the RTL before the release, and the Verilator half was stopped with 83 passed, `tb_pps_loop` at its limit and 30 not run (Verification, Results) | `make regress` |
 | layout of the whole block | every net routed, no DRC violation, no negative slack at WC and BC | met at eight ports: setup +365.1 ps (WC) and +947.4 ps (BC), hold +11.0 ps (WC) and +8.2 ps (BC), 1,163,734 cells, 0 DRC violations, 0 unrouted nets (Implementation, Layout) | `make pnr PNR_BUILD=fz` |
 | equivalence of the routed netlist | proved equal to the source | met through the synthesized netlist, every link with exit 0; the flat check has no verdict within its 600 s (Implementation, Equivalence) | `make pnr PNR_BUILD=fz` |
