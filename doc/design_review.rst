@@ -215,7 +215,7 @@ The rows below were found after the design was built, by directed tests, formal 
 25 Gb/s ports
 =============
 
-The plan for 25 Gb/s ports on a 64-bit datapath was reviewed before design work by a reader who had no part in it, with concrete cases worked through ordinary operation, limits, resets and budgets. Each fix below is in the specification. None of the tests that the last column names has been written yet. Each row names the planned test or run, and until it exists and passes the row is open.
+The plan for 25 Gb/s ports on a 64-bit datapath was reviewed before design work by a reader who had no part in it, with concrete cases worked through ordinary operation, limits, resets and budgets. Each fix below is in the specification. The crossing units have unit benches and proofs, and the block does not yet instantiate them, so no top-level test of these rows exists yet. Each row names what has run and the planned top-level test, and until that test exists and passes the row is open.
 
 .. list-table::
    :header-rows: 1
@@ -240,24 +240,24 @@ The plan for 25 Gb/s ports on a 64-bit datapath was reviewed before design work 
      - A core reset alone clears the crossing FIFO's read pointer while the write pointer keeps 13, so the core replays 13 old entries (false counts, duplicates, a Follow_Up for a Sync from before the reset). A wide reset moves the Gray write pointer by three bits at once, and the core can sample a value that pops stale rows.
      - high (data corruption)
      - A reset of either domain empties the FIFO on both sides, its pointers never restart on one side alone, no half-changed Gray value is read, and no entry written before a reset is read after it (Wide clock domain, FIFO). The reset table of the interface chapter gives what each port sees meanwhile (Clock and reset, Reset of one domain).
-     - Planned, not yet written: the formal proof of ``fz_cdc_fifo`` with each reset alone, and ``tb_wide_reset_counts``, in which every insertion and counter of the top-level reset tests is counted against the model.
+     - Unit level: ``tb_cdc_fifo`` and ``tb_cdc_fifo_read_first`` reset each side alone and both in mid-traffic with a transfer in the first cycle after each reset, and check that no entry from before a reset is read after it (pass in both simulators, seed 1). The proofs ``fz_cdc_fifo__order`` and ``fz_cdc_fifo__ready`` are bounded at depth 40, and on the FIFO before its flush id the order proof found the replay of this row. Planned, not yet written: ``tb_wide_reset_counts``, in which every insertion and counter of the top-level reset tests is counted against the model.
    * - W4
      - The core toggles the sample flag, a wide reset ends 8 core cycles later, and the wide edge detector, reset to 0, takes the standing 1 as a new sample: the copy runs 25.6 ns (up to 48 ns) behind, and a one-step Sync or a slave's t2 carries that error.
      - high (wrong time)
      - After a wide reset the edge detector starts from the synchronized flag, so only a real edge takes a sample, and the first sample after the reset is loaded outright (Wide clock domain, Taking a sample and Reloads).
-     - Planned, not yet written: ``tb_wide_reset_phase``, a wide reset ending at every phase of the 16-cycle sample period, with the copy within its bound from the first timestamp.
+     - Unit level: ``tb_wide_time`` releases the wide reset at each of the 16 phases of the sample period and checks the copy against its model and the bound (passes in both simulators, seed 1). Planned, not yet written: ``tb_wide_reset_phase``, a wide reset ending at every phase of the 16-cycle sample period, with the copy within its bound from the first timestamp.
    * - W5
      - A core reset alone restarts every time base at zero with its epoch unchanged. The wide copy is 2 s ahead and may neither jump back nor absorb, so transparent frames between the domains gain or lose 2 s, or the "never backward" checker fails a correct design.
      - high (wrong time)
      - The first sample after each core reset is marked as a reload and loaded outright, and until it is taken the wide ports are not ready (Wide clock domain, Reloads, and Clock and reset, Reset of one domain). The checker allows a backward move only at a reload.
-     - Planned, not yet written: ``tb_wide_core_reset``, a core reset alone under wide traffic, then transparent frames both ways between narrow and wide ports and a wide slave's first measurements against the model.
+     - Unit level: ``tb_wide_time`` checks the reload after a core reset alone and after a wide reset alone, and that C moves backward only at a reload (passes in both simulators, seed 1). Planned, not yet written: ``tb_wide_core_reset``, a core reset alone under wide traffic, then transparent frames both ways between narrow and wide ports and a wide slave's first measurements against the model.
    * - W6
      - The time-copy bound of about ±1.3 ns ignores the core bus's own 3.2 ns steps and a slew, so a checker at that bound fails a correct copy.
      - medium
      - The Wide clock domain chapter derives the bound from the crossing, the core bus's steps, the rate word, a slew and the drift of both clocks, for C and for D_t separately, and the checker uses it.
-     - Planned, not yet written: the copy checker of the top-level environment at the derived bound, with the wide clock at exactly 5/4 of ``i_clk`` and at ±100 ppm.
+     - Unit level: ``tb_wide_time`` holds both buses to the derived bound at every edge of either clock, at 5/4 and at ±100 ppm (passes in both simulators, seed 1). Planned, not yet written: the copy checker of the top-level environment at the derived bound, with the wide clock at exactly 5/4 of ``i_clk`` and at ±100 ppm.
    * - W7
      - A terminate and a start in one 64-bit word is a gap of at most 4 octets, below the 5 that the receive side can see, so it is not legal traffic, and the shims must still keep every request within its frame. The review took legal minimum frames as 9.625 words apart and a set as held for about 21 cycles, so two request sets would refuse every third frame with an edit request.
      - medium
      - Such words are damaged input. The frame that the terminate ends is ended as an XGMII error, counted in ``DROP_XGMII`` on receive and not inserted on either side, and the next frame takes its own request set (Receive parsing, Framing, and Edit engine, Request sets). The 8-lane engine keeps three sets. Counted exactly, starts fall only in lanes 0 and 4, so legal frames start at least 10 words apart, and a minimum frame holds its set for 20 cycles. Two sets would carry that with no cycle to spare, and the review's hold of one cycle more would refuse every third frame, which the third set rules out with a frame of margin (Edit engine, Set count).
-     - Planned, not yet written: ``tb_wide_line_rate``, back-to-back minimum frames at the 5-octet gap with lane-4 starts on every wide port both ways, every one edited and none refused, ``tb_wide_runts``, runt bursts with a terminate and a start in one word, and ``tb_edit_wide`` for the engine at 8 lanes.
+     - Unit level: ``tb_edit_wide`` runs back-to-back minimum frames at the 5-octet gap with lane-4 starts, every one edited and none refused, and words with a terminate and a start, and it fails as a listed known issue on two other disagreements with the Edit engine chapter (Verification, Edit engine and header walker at 8 lanes). Planned, not yet written: ``tb_wide_line_rate``, back-to-back minimum frames at the 5-octet gap with lane-4 starts on every wide port both ways, every one edited and none refused, and ``tb_wide_runts``, runt bursts with a terminate and a start in one word.
