@@ -123,7 +123,7 @@ Each line gives the issue, its reason and the section that holds the details. `d
 - A one-step Sync or Pdelay_Resp 9 cycles behind a drain-spoiled runt is refused a request set and lost on the link, because both sets are held (Edit engine, Request sets).
 - RX_EDIT_REFUSED never counts in a top-level test, because no receive frame can be refused, so its path is covered only by `tb_edit` (Receive shim, Request timing).
 - ID still reads version 1.0 although the timestamp records have moved, because the version changes with the release that brings the 25 Gb/s ports, so software cannot yet tell the two layouts apart (Registers, Layout changes).
-- The crossing FIFO's reset rules are proved only to depth 40, because the complete proofs of its flush handshake did not end within 900 s (Verification, Crossing units).
+- The crossing FIFO's reset rules are proved only to depth 40, because the complete proofs of its flush handshake did not end within 900 s, so a series of resets is checked only in simulation (Verification, Crossing units).
 - The flush id of `fz_cdc_fifo` and its echo are not reset, so a four-state simulation that starts them unknown never ends the first flush, and a gate-level run of a block with wide ports from unknown state would need them reset (Wide clock domain, FIFO).
 - The crossing units, the wide time copy and the 8-lane shim parts are not yet instantiated in `fz_top`, so the 25 Gb/s ports are specified but not yet built into the block (interface chapter, Wide ports).
 - `tb_edit_wide` fails in both simulators, because the 8-lane engine's layout-deadline assertion is stricter than Request deadlines and a one-word lane-4 frame behind a shared word holds no set (Verification, Edit engine and header walker at 8 lanes).
@@ -132,7 +132,7 @@ Each line gives the issue, its reason and the section that holds the details. `d
 - The block's own sequenceId wrap is not covered, because it needs 65,536 launches of one context, 16.8 million cycles (Verification, Bins that no port shows directly).
 - Covergroup bins are merged over ports, because Verilator names bins by covergroup and not by instance (Verification, Coverage).
 - Two properties have no proof, because the edit engine's bytes outside the requested fields need a model of frame offsets and the software queue keeps its records in memories (Verification, Limits of the proofs).
-- Three proofs are bounded (depths 24, 28 and 30), because complete proofs did not finish within minutes (Verification, Formal proofs).
+- Eight proofs are bounded (depths 24 and 28 for the edit engine at 4 and at 8 lanes, 30 for a time base, 40 for the crossing FIFO), because complete proofs did not finish within minutes (Verification, Formal proofs).
 - Two proofs cut part of their unit, so they say nothing about the cut logic (Verification, Cut points and lemmas).
 - Proofs can fail on a heavily shared host, because `make formal` limits each by wall-clock time, 300 s (Verification, Results of the proofs).
 - `fz_fifo` is proved in its flop form only and queues with 8-bit items, because the RAM form maps to macros with no model in the proofs (Verification, Limits of the proofs).
