@@ -1541,7 +1541,7 @@ One whole ``make test`` of an earlier copy, held to two cores (``taskset -c 4,5`
 make regress
 ------------
 
-``make regress`` ran to its end on the final RTL, on a clean clone with an empty home folder and six cores of the host (``taskset -c 2-7 make regress TEST_JOBS=6 VERILATOR_JOBS=6``), in 2,381 s of wall time and 11,997 s of processor time. Every bench ran with its whole stimulus on its own block in both simulators. 240 runs passed and none failed beyond the two runs of ``tb_edit_wide``, which failed as listed in ``dv/known_issues.txt`` (Edit engine and header walker at 8 lanes). ``tb_pps_loop``, built for Verilator as ``make pps-servo`` builds it, passed in both (30 checks in 1,123 s in Verilator, 38 checks in 364 s in the simulator), and ``tb_servo_target`` passed on eight ports in Verilator in 1,598 s of processor time. The runs took 7,837 s of processor time and the builds 2,636 s.
+``make regress`` ran to its end on the final RTL, on a clean clone with an empty home folder and six cores of the host (``taskset -c 2-7 make regress TEST_JOBS=6 VERILATOR_JOBS=6``), in 2,381 s of wall time and 12,002 s of processor time. Every bench ran with its whole stimulus on its own block in both simulators. 240 runs passed and none failed beyond the two runs of ``tb_edit_wide``, which failed as listed in ``dv/known_issues.txt`` (Edit engine and header walker at 8 lanes). ``tb_pps_loop``, built for Verilator as ``make pps-servo`` builds it, passed in both (30 checks in 1,123 s in Verilator, 38 checks in 364 s in the simulator), and ``tb_servo_target`` passed on eight ports in Verilator in 1,598 s of processor time. The runs took 7,837 s of processor time and the builds 2,636 s.
 
 Earlier runs, before that one: no run had ended in both simulators on one RTL. Its simulator half was last run on the RTL before the release, with ``nice -n 15 make regress TEST_JOBS=3 VERILATOR_BUILDS=1 VERILATOR_JOBS=3`` on the shared eight-core host, and ended with ``137 passed, 77 failed`` after 6,422 s of wall time and 11,220 s of processor time (``build/regress/test/times.tsv``).
 
