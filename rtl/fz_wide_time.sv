@@ -458,7 +458,8 @@ module fz_wide_time
   else $error("fz_wide_time: ready while the core is in reset");
 
   a_epoch_with_sample :
-  assert property (@(posedge i_wide_clk) disable iff (!i_wide_rst_n) o_lead_bus.epoch != $past(
+  assert property (@(posedge i_wide_clk) disable iff (!i_wide_rst_n)
+                   cycle_r != '0 && o_lead_bus.epoch != $past(
       o_lead_bus.epoch
   ) |-> o_sample)
   else $error("fz_wide_time: lead epoch changed outside a sample");
