@@ -8,6 +8,7 @@ import sys
 CORNERS = ("WC", "BC")
 CHECKS = ("setup", "hold")
 VERDICTS = ("equivalent", "not-equivalent", "undecided")
+ASYNC_INPUTS = ("i_pps", "i_event[0]", "i_event[1]")
 ROUTES = {
     "flat": "routed against source, whole",
     "unit": "routed against source, by unit",
@@ -23,7 +24,7 @@ class ReportError(Exception):
 def read_layout(path):
     if not path.is_file():
         raise ReportError(f"no report {path}")
-    figures = {"paths": []}
+    figures = {"paths": [], "inputs": {}}
     for number, line in enumerate(path.read_text().splitlines(), 1):
         words = line.split()
         if not words:
@@ -39,6 +40,8 @@ def read_layout(path):
                 figures[(words[1], words[2])] = (float(words[3]), float(words[4]))
             elif words[0] == "path" and len(words) == 6 and words[1] in CORNERS and words[2] in CHECKS:
                 figures["paths"].append((words[1], words[2], float(words[3]), words[4], words[5]))
+            elif words[0] == "input" and len(words) == 9 and words[1] in CORNERS and words[2] in ASYNC_INPUTS:
+                figures["inputs"][(words[1], words[2])] = tuple(float(word) for word in words[3:8]) + (words[8],)
             else:
                 raise ValueError
         except ValueError:
@@ -46,6 +49,8 @@ def read_layout(path):
     wanted = ["cells", "macros", "area", "die", "utilization", "unrouted"]
     wanted += [(corner, check) for corner in CORNERS for check in CHECKS]
     missing = [str(key) for key in wanted if key not in figures]
+    missing += [f"input {corner} {port}" for corner in CORNERS for port in ASYNC_INPUTS
+                if (corner, port) not in figures["inputs"]]
     if missing:
         raise ReportError(f"{path}: no {', '.join(missing)}")
     return figures
@@ -132,6 +137,14 @@ def main():
         print(f"| DRC violations | {drc} |")
         print(f"| unrouted nets | {figures['unrouted']} |")
         failed |= drc != 0 or figures["unrouted"] != 0
+        print()
+        print("| input | corner | delay to first flop (ps) | required (ps) | slack (ps) | clock at flop, earliest / latest (ps) | first flop |")
+        print("|---|---|---:|---:|---:|---:|---|")
+        for port in ASYNC_INPUTS:
+            for corner in CORNERS:
+                delay, required, slack, early, late, flop = figures["inputs"][(corner, port)]
+                print(f"| `{port}` | {corner} | {delay:.1f} | {required:.1f} | {slack:+.1f} | {early:.1f} / {late:.1f} | `{flop}` |")
+                failed |= slack < 0
         print()
         print("| corner | check | slack (ps) | start | end |")
         print("|---|---|---:|---|---|")

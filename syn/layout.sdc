@@ -15,7 +15,18 @@ create_clock -name clk_ports -period $clock_period
 set_clock_uncertainty -setup 50 [get_clocks {clk clk_ports}]
 set_clock_uncertainty -hold 20 [get_clocks {clk clk_ports}]
 
-set data_inputs [all_inputs -no_clocks]
+# The 1PPS and event inputs are asynchronous, so no clock launches them and they get no input delay.
+set async_inputs [get_ports {i_pps i_event[*]}]
+set async_names [list]
+foreach port $async_inputs {
+  lappend async_names [get_full_name $port]
+}
+set data_inputs [list]
+foreach port [all_inputs -no_clocks] {
+  if {[get_full_name $port] ni $async_names} {
+    lappend data_inputs $port
+  }
+}
 
 set_input_delay -max $port_delay_max -clock clk_ports $data_inputs
 set_input_delay -min $port_delay_min -clock clk_ports $data_inputs
@@ -28,6 +39,10 @@ set_load 2 [all_outputs]
 # data path. reset_timing.tcl takes this exception back before the clock tree is built.
 set_false_path -from [get_ports i_rst_n]
 
-# The 1PPS and event inputs are asynchronous and enter through a two-flop synchronizer, so their
-# first flop has no timed path.
-set_false_path -from [get_ports {i_pps i_event[*]}]
+# The delay from a 1PPS or event pin to the first flop of its synchronizer adds to the timestamp of
+# every edge, so it is bounded as a data path alone, without the clock's latency, and the Pulse per
+# second chapter states the laid-out figure that pps_in_delay must include. Hold is not checked,
+# because the edge has no clock to hold against.
+set async_input_delay_max 100
+set_max_delay $async_input_delay_max -ignore_clock_latency -from $async_inputs
+set_false_path -hold -from $async_inputs

@@ -44,6 +44,24 @@ foreach corner $::env(CORNERS) {
   }
 }
 
+# 1PPS and event pins to the first flop of their synchronizer at each corner: the data path's delay,
+# its required time and slack under the SDC's maximum delay, and the earliest and latest clock
+# arrival at that flop over both corners
+foreach port [get_ports {i_pps i_event[*]}] {
+  foreach corner $::env(CORNERS) {
+    set path [lindex [find_timing_paths -from $port -path_delay max -scenes $corner] 0]
+    if {$path eq ""} {
+      puts $handle [format "input %s %s none" $corner [get_full_name $port]]
+      continue
+    }
+    set clock_pin [get_property $path endpoint_clock_pin]
+    puts $handle [format "input %s %s %.2f %.2f %.2f %.2f %.2f %s" $corner [get_full_name $port] \
+      [get_property $path arrival] [get_property $path required] [get_property $path slack] \
+      [get_property $clock_pin arrival_min_rise] [get_property $clock_pin arrival_max_rise] \
+      [get_full_name [get_property $path endpoint]]]
+  }
+}
+
 # signal nets with two or more pins and no wire
 set unrouted 0
 foreach net [$block getNets] {
