@@ -683,7 +683,7 @@ The rules below have no top-level check. Where a unit bench covers one, it is na
    :widths: 26 44 30
 
    "chapter (section)", "rule", "why no check"
-   "Receive shim (Timestamp insertion)", "``rx_latency`` and ``asymmetry`` read in cycle n + 1, the link delay in n + 2, the domain table and ``tc_mode`` two cycles after domainNumber, the insertion rules in the cycle before the insertion", "no bench writes these registers while a frame is in the shim"
+   "Receive shim (Timestamp insertion)", "``rx_latency`` and ``asymmetry`` read in cycle n + 1, the link delay in n + 2, the domain table and ``tc_mode`` with ``o_type_valid``, the insertion rules in the cycle before the insertion", "no bench writes these registers while a frame is in the shim"
    "Transmit shim (Timestamp point, Classification, Timestamp insertion)", "``tx_latency`` and ``asymmetry`` latched with the capture, the table and roles read with ``o_type_valid``, ``clock_id`` with ``o_hdr_valid``, ``enable`` and ``sw_timestamps`` in the cycle before the insertion, and the insertion three cycles after the terminate", "as above, and the TX insertion is seen only through the store"
    "Timestamp store (Lookup)", "a result four to six cycles after the lookup is accepted, and the waits at the compare", "the lookup shows at no port (``tb_ts_store`` only)"
    "Timestamp store (Requests that meet)", "an insert write and a lookup compare of one key, a lookup compare and a port disable, two lookups of one key, a tick and the release of a pending entry", "see Requests that meet in one cycle (``tb_ts_store`` only)"

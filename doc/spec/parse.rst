@@ -132,7 +132,7 @@ A frame that passes every check pulses code 0 (``DROP_NONE``), so the counter at
 Domain table
 ~~~~~~~~~~~~
 
-The four time bases share one table, common to all ports. Entry i holds ``cfg.tb[i].map_valid`` and ``cfg.tb[i].domain``. A domainNumber maps to the lowest i whose entry is valid and holds that number. The table is read two cycles after the word holding domainNumber is on ``i_pcs_rx``, so a write to it applies to every frame whose domainNumber is read after the write.
+The four time bases share one table, common to all ports. Entry i holds ``cfg.tb[i].map_valid`` and ``cfg.tb[i].domain``. A domainNumber maps to the lowest i whose entry is valid and holds that number. The table is read in the cycle of ``o_type_valid``, two cycles after the word that completes the group of domainNumber (PTP offsets 4 to 7) is on ``i_pcs_rx``, so a write to it applies to every frame for which it is read after the write.
 
 Header walker
 ~~~~~~~~~~~~~

@@ -285,7 +285,7 @@ The insertion is one cycle of ``o_ins_valid``, four cycles after the word holdin
    * - ``consumer``
      - ``CONS_STORE``
 
-With n the cycle of the start character on ``i_pcs``, ``rx_latency`` and ``asymmetry`` are read in cycle n + 1 and ``i_link_delay`` in cycle n + 2. The domain table and ``tc_mode`` are read two cycles after the word holding domainNumber is on ``i_pcs``, and the insertion rules (``enable``, ``sw_timestamps``, ``peer_enable`` and the roles) in the cycle before the insertion.
+With n the cycle of the start character on ``i_pcs``, ``rx_latency`` and ``asymmetry`` are read in cycle n + 1 and ``i_link_delay`` in cycle n + 2. The domain table and ``tc_mode`` are read in the cycle of ``o_type_valid``, two cycles after the word that completes the group of domainNumber (PTP offsets 4 to 7) is on ``i_pcs``, and the insertion rules (``enable``, ``sw_timestamps``, ``peer_enable`` and the roles) in the cycle before the insertion.
 
 At 8 lanes the insertion is written into the port's receive crossing FIFO, and the store takes it from the FIFO's core side on the same insert path as a 4-lane insertion (Wide clock domain, FIFO). The interface chapter gives the cycle by which it is in the store.
 
