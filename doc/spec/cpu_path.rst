@@ -145,7 +145,7 @@ Frames for software, copies included, pass a token bucket per ingress port and t
 
 Each port has a period counter that is zero after reset and gains one every cycle. In a cycle in which ``rate_period`` is not zero and the counter plus one is at least ``rate_period``, the bucket gains one token unless it is full, and the counter restarts at zero. So with ``rate_period`` P unchanged since reset, the tokens come in cycles P − 1, 2P − 1 and so on after reset ends, and a token that finds the bucket full is lost, also when a frame takes a token in the same cycle. The bucket is full after reset. Lowering ``rate_burst`` takes effect on the next frame, and raising it adds no tokens.
 
-The queue holds 8 KiB of frame data in 1,024 words of 64 bits, and up to 64 records. A frame of L octets uses ceil(L / 8) data words and one record. Room is checked as the frame is written: a frame is dropped for room when its data would overwrite data that software has not yet read, or when 64 records are held or in flight.
+The queue holds 8 KiB of frame data in 1,024 words of 64 bits, and up to 64 records. A frame of L octets uses ceil(L / 8) data words and one record. Room is checked as the frame is written: a frame is dropped for room when its data would overwrite a record that has not been released (see Resource conflicts), or when 64 records are held or in flight.
 
 Software reads the queue through ``o_swq_valid``, ``i_swq_ready`` and ``o_swq_data``. Every cycle in which both valid and ready are high pops one 32-bit word. A record is eight metadata words followed by ceil(L / 4) frame words. Frame word k holds octets 4k to 4k+3, octet 4k in bits 7:0. Octets past the end of the frame in the last word are zero.
 
@@ -385,5 +385,5 @@ Resource conflicts
 ^^^^^^^^^^^^^^^^^^
 
 * Configuration written while a frame is in flight: the template, ``clock_id`` and domain table are read once when a descriptor is taken, so a frame is built from one consistent set of values. The receive unit reads the domain table, roles and port bits in the cycle it decides a frame.
-* Software queue: a pop and the arrival of a record never conflict (see above). A record's data words and its place among the 64 records are released when its last frame word enters the four-word buffer in front of the window, which can be up to four pops before software reads that word.
+* Software queue: a pop and the arrival of a record never conflict (see above). A record's data words and its place among the 64 records are released when its last frame word enters the four-word output buffer that holds the word SWQ_DATA offers. Frame words enter it in pairs, only while it holds at most two words, so with software not reading, a record is released once at most four of its words are unread, or three when ceil(L / 4) is odd.
 * Transmit buffer: a write and a read of one buffer in the same cycle give the frame either value. Software avoids this through ``o_swtx_busy``.
