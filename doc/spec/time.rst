@@ -125,7 +125,7 @@ Software writes the values into its time base's shadow registers and then writes
 
 The servo presents ``i_servo_cmd`` with ``valid`` set for one cycle, naming one time base and any of step, rate and slew. The unit answers in the next cycle with a one-cycle pulse on ``o_servo_cmd_done`` if it took the command, or on ``o_servo_cmd_dropped`` if it dropped it. A servo command is dropped exactly when, in the same cycle, ``i_sw_cmd`` has any of set_time, step, rate or slew set for the same time base. The software command is then applied and the servo command has no effect at all. Commands for different time bases in the same cycle are all applied. The value fields of a command (``step_value``, ``rate_word``, ``slew_value``) whose action bit is clear are ignored and may hold any value.
 
-Within one command, set_time takes precedence over step, and step is then ignored. A command with a step or set-time uses its step cycle for that, and its rate word and slew amount apply from the following cycle on. Otherwise its rate word and slew amount apply from the step cycle on.
+Within one command, set_time takes precedence over step, and step is then ignored, also when the set-time is ignored for its ``ns`` field. A command that applies a step or set-time uses its step cycle for that, and its rate word and slew amount apply from the following cycle on. Otherwise its rate word and slew amount apply from the step cycle on. A step or set-time that is ignored for its ``ns`` field counts as absent here.
 
 ``o_phase_change[i]`` is asserted for one cycle, the cycle after the command is presented, when a step, set-time or slew command for time base i is taken (from either source, and for step and set-time only when the ``ns`` field is valid). The servo uses it to clear the time base's window.
 
@@ -147,9 +147,9 @@ A command presented in cycle a has its step cycle k = a + 10. So the first bus v
    * - step S
      - D_i(a + 11) = D_i(a + 10) + u(a + 10) + S, E_i(a + 11) = E_i(a + 10) + 1
    * - rate R
-     - x_i(n) uses R for ordinary n ≥ a + 10 (n ≥ a + 11 with a step or set-time in the same command)
+     - x_i(n) uses R for ordinary n ≥ a + 10 (n ≥ a + 11 with a step or set-time that the command applies)
    * - slew P
-     - P_i = P before the increment of cycle a + 10 (of cycle a + 11 with a step or set-time in the same command), E_i(a + 11) = E_i(a + 10) + 1, once for the whole command
+     - P_i = P before the increment of cycle a + 10 (of cycle a + 11 with a step or set-time that the command applies), E_i(a + 11) = E_i(a + 10) + 1, once for the whole command
    * - snapshot
      - ``o_snapshot`` holds F(a), C(a) and D_0(a) to D_3(a) from cycle a + 1 until the next snapshot
 
