@@ -387,7 +387,7 @@ After a destination reset ``o_dst_data`` is ``RESET_VALUE`` and ``o_dst_valid`` 
    * - reset
      - effect at the destination
    * - source reset alone
-     - ``o_dst_valid`` falls when the transfer with the live bit clear is taken, and rises with the first live transfer after it. ``o_dst_data`` keeps its value until then. The destination may take the previously held value once more before the cleared transfer, which leaves both outputs unchanged. With the source reset ending at the edge that starts source cycle 0, ``o_dst_valid`` falls at most 6 T_dst + 3 T_src after that edge, and the first live value shows at most 9 T_dst + 6 T_src after it (42.24 ns from the core to the wide domain, 44.16 ns from the wide to the core domain). A change of ``i_src_data`` shows by the later of this time and the bound above.
+     - ``o_dst_valid`` falls when the transfer with the live bit clear is taken, and rises with the first live transfer after it. ``o_dst_data`` keeps its value until then, except that a transfer that the source started before its reset may still be taken and shown. The destination may also take the last value it took once more before the cleared transfer, which leaves both outputs unchanged. With the source reset ending at the edge that starts source cycle 0, ``o_dst_valid`` falls at most 6 T_dst + 3 T_src after that edge, and the first live value shows at most 9 T_dst + 6 T_src after it (42.24 ns from the core to the wide domain, 44.16 ns from the wide to the core domain). A change of ``i_src_data`` shows by the later of this time and the bound above.
    * - destination reset alone
      - ``o_dst_data`` is ``RESET_VALUE`` and ``o_dst_valid`` low from cycle 0 until the first transfer taken after cycle 2, at most 6 T_dst + 3 T_src after cycle 3 begins.
    * - both
