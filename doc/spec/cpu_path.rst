@@ -53,7 +53,7 @@ Each frame is walked with the rules of the receive parser, except for two simpli
    * - 0x88F7
      - Ethernet encapsulation. The PTP message starts right after the EtherType.
    * - 0x0800
-     - IPv4. A header whose version is not 4 or whose IHL is below 5, a protocol other than 17 (UDP), or a non-zero fragment offset makes the frame not PTP. An IHL above 5 makes it malformed. Otherwise the UDP header follows the 20-octet IPv4 header, and the frame is PTP when its destination port is 319 (event) or 320 (general).
+     - IPv4. A header whose version is not 4 or whose IHL is below 5, a protocol other than 17 (UDP), or a non-zero fragment offset makes the frame not PTP. Otherwise an IHL above 5 makes it malformed. Otherwise the UDP header follows the 20-octet IPv4 header, and the frame is PTP when its destination port is 319 (event) or 320 (general).
    * - 0x86DD
      - IPv6, only when ``USE_IPV6`` is 1. A version other than 6 makes the frame not PTP. A next header of 17 is followed by the UDP header at 40 octets, and the frame is PTP when its destination port is 319 or 320. A next header of 0, 43, 44 or 60 (extension headers) makes the frame malformed. Any other value makes the frame not PTP.
    * - other
@@ -69,7 +69,7 @@ A frame that ends before its EtherType, before the end of its IP header or befor
 * UDP: messageLength plus 8 exceeds the UDP length. Ethernet: the PTP offset plus messageLength exceeds the frame length;
 * the frame ends before the end of its UDP header or of the 34-octet PTP header.
 
-A frame that is neither PTP nor malformed goes to software as it is, with no timestamp. The receive unit reads every field at a fixed offset for the encapsulation and tag count, so it differs from the receive parser in two cases. An IPv4 frame with protocol 17 and an IHL other than 5 is malformed whatever its UDP ports. An IPv6 frame whose first next header is an extension header is malformed whatever follows. The switch traps neither kind of frame in normal operation.
+A frame that is neither PTP nor malformed goes to software as it is, with no timestamp. The receive unit reads every field at a fixed offset for the encapsulation and tag count, so it differs from the receive parser in two cases. An IPv4 frame with version 4, protocol 17, a zero fragment offset and an IHL above 5 is malformed whatever its UDP ports. An IPv6 frame whose first next header is an extension header is malformed whatever follows. The switch traps neither kind of frame in normal operation.
 
 A malformed frame pulses ``o_malformed[port]`` once, for the ingress port read from its first beat, and has no other effect: no lookup, no message and no queue entry. A frame with an ingress port of ``NUM_PORTS`` or more is malformed and counted nowhere.
 
