@@ -154,7 +154,7 @@ Holdover
 
 Each time base keeps a holdover count of cycles. The count is zero in cycle t + 6 when a measurement handed over in cycle t is accepted, and zero in every cycle up to and including the one in which the first rate command since reset for the time base is presented. It is also zero in every cycle that follows one in which ``servo_enable`` is clear, the time base is in holdover or its slew guard is not zero. In every other cycle it goes up by one. So with T = ``holdover_timeout`` not zero, the time base requests holdover in cycle t + 6 + T, where t is the cycle in which its last accepted measurement was handed over, or in cycle c + T if that is later, where c is the cycle of its first rate command. A value of zero turns holdover off.
 
-The request is served in the first cycle from then on in which the datapath is idle, the lowest-numbered time base first, and no measurement is taken in that cycle. Its rate command is presented three cycles later. So every measurement handed over in or after the cycle of the request finds the time base in holdover. A measurement handed over before it and accepted restarts the count, which withdraws the request, and one that is rejected or discarded does not. On entry the window is cleared, the lock is lost, ``holdover`` is set, and a rate command sets the rate word to floor(−I / 2^32) limited to the signed 32-bit range, the integrator alone. The time base then runs at its last frequency estimate.
+The request is served in the first cycle from then on in which the datapath is idle, the lowest-numbered time base first, and no measurement is taken in that cycle. Its rate command is presented three cycles later. The datapath is idle again 17 cycles after the cycle in which it served the request. So every measurement handed over in or after the cycle of the request finds the time base in holdover. A measurement handed over before it and accepted restarts the count, which withdraws the request, and one that is rejected or discarded does not. On entry the window is cleared, the lock is lost, ``holdover`` is set, and a rate command sets the rate word to floor(−I / 2^32) limited to the signed 32-bit range, the integrator alone. The time base then runs at its last frequency estimate.
 
 Holdover ends with the window update (cycle t + 5) of the next accepted measurement, which is then processed as usual. ``holdover`` is shown in TB_STATUS, and its rise sets the time base's HOLDOVER interrupt bit (see Registers).
 
