@@ -79,7 +79,7 @@ A 32-bit cycle counter runs from reset. The scheduler visits the contexts in tur
      - launch a Sync; a two-step Sync is held while eight Follow_Ups are owed, with its due time left unchanged, so a later visit launches it
    * - slave
      - pending age, first due ``sync_interval`` cycles after the event that cleared the row, then every ``sync_interval``
-     - the pending age gains one; at ``pending_limit`` (when it is not zero) the Sync half, the early Follow_Up and the last Sync sequenceId are cleared
+     - the pending age gains one; at ``pending_limit`` (when it is not zero) the Sync half, the early Follow_Up and the last Sync sequenceId are cleared and the pending age restarts at zero
    * - slave, peer delay off on the port
      - Delay_Req, first due ``sync_phase`` cycles after the event that cleared the row, then every ``delay_req_interval``
      - launch a Delay_Req with the next sequenceId and replace the Delay_Req half
