@@ -34,6 +34,7 @@ module tb_wide_time_case #(
   localparam longint RUN_TIME = longint'(CYCLES) * CORE_PERIOD;
   localparam longint SLOT_TIME = 64'd3_000_000_000;
   localparam int ERROR_LIMIT = 20;
+  localparam int DIRECTED_RUNS = 8;
 
   // error bound of the copy against the core bus, in 2^-32 ns
   localparam longint BOUND_LOW = -64'sd18_425_409_700;
@@ -182,13 +183,21 @@ module tb_wide_time_case #(
       if (kind == 3) kind = 1;
       if (kind != 1) begin
         core_reset_length = draw_range(reset_state, 1, 6);
+        // one edge for the first reset of each side alone
+        if (kind == 0 && resets_core == 0) core_reset_length = 1;
         core_reset_request = 1'b1;
       end
       if (kind == 2) #(longint'(draw(reset_state)) % (8 * CORE_PERIOD));
       if (kind != 0) begin
         wide_reset_length = draw_range(reset_state, 1, 6);
-        wide_release_phase = (wide_count + CASE_INDEX * 5) % WIDE_SAMPLE_PERIOD;
-        wide_count++;
+        // released at once, since a wait for its phase would lengthen it
+        if (kind == 1 && resets_wide == 0) begin
+          wide_reset_length = 1;
+          wide_release_phase = -1;
+        end else begin
+          wide_release_phase = (wide_count + CASE_INDEX * 5) % WIDE_SAMPLE_PERIOD;
+          wide_count++;
+        end
         wide_reset_request = 1'b1;
       end
       if (kind == 0) resets_core++;
@@ -196,6 +205,12 @@ module tb_wide_time_case #(
       else resets_both++;
       slot_start += SLOT_TIME;
       if (slot_start > $time) #(slot_start - $time);
+    end
+
+    // directed resets after a sample that carries a step, with the random commands stopped
+    draining = 1'b1;
+    for (int run = 0; run < DIRECTED_RUNS; run++) begin
+      directed_run(run < 6, run < 6 ? run / 2 + 1 : 1, run % 2 == 1);
     end
     #(300 * CORE_PERIOD);
     done_r = 1'b1;
@@ -218,6 +233,8 @@ module tb_wide_time_case #(
   int sets_done = 0;
   int slews_done = 0;
   int rates_done = 0;
+  bit [NUM_DOMAINS-1:0] directed_steps = '0;
+  total_t directed_amount = '0;
 
   // the core side's samples: held values, epochs, reload mark and the edge of the flag
   typedef struct {
@@ -371,6 +388,12 @@ module tb_wide_time_case #(
         tick = core_tick(n);
         free_total = (free_total + tick) % MOD_TIME;
         for (int tb = 0; tb < NUM_DOMAINS; tb++) begin
+          if (directed_steps[tb]) begin
+            directed_steps[tb] = 1'b0;
+            dom_total[tb] = (dom_total[tb] + tick + directed_amount) % MOD_TIME;
+            epoch[tb]++;
+            continue;
+          end
           if (n >= next_command[tb] && !draining) begin
             next_command[tb] = n + draw_range(command_state, 40, 400);
             if (core_command(tb, tick)) continue;
@@ -808,19 +831,169 @@ module tb_wide_time_case #(
     check_bound();
   end
 
+  // directed runs: with the copy settled, a step of time base 1 or of all four, and after the sample
+  // that carries it a reset of one domain for the given number of its own edges
+  int directed_done = 0;
+  int directed_checks = 0;
+  int core_reset_edges = 0;
+  int wide_reset_edges = 0;
+
+  always @(posedge core_clk) if (!core_rst_n) core_reset_edges++;
+  always @(posedge wide_clk) if (!wide_rst_n) wide_reset_edges++;
+
+  task automatic directed_check(input bit ok, input string what);
+    checks++;
+    directed_checks++;
+    if (!ok) fail($sformatf("directed run %0d: %s", directed_done, what));
+  endtask
+
+  task automatic directed_run(input bit wide, input int edges, input bit several);
+    fz_epoch_t [NUM_DOMAINS-1:0] stepped;
+    int quiet;
+    int cycles;
+    int edges_before;
+    int sample_cycle;
+    int ready_cycle;
+    int after;
+    int stale_after;
+    int reload_after;
+    int bound_start;
+    longint reset_edge;
+
+    // settled copy
+    quiet = 0;
+    cycles = 0;
+    while (quiet < 40 && cycles < 400) begin
+      @(negedge wide_clk);
+      #1;
+      quiet = ready === 1'b1 ? quiet + 1 : 0;
+      cycles++;
+    end
+    directed_check(quiet == 40, "copy not ready before the step");
+
+    // step, and the sample that carries it
+    directed_amount = total_t'(draw(reset_state) % 5000) * NS + total_t'(draw(reset_state));
+    @(posedge core_clk);
+    #1;
+    directed_steps = several ? '1 : NUM_DOMAINS'(2);
+    wait (directed_steps == '0);
+    for (int tb = 0; tb < NUM_DOMAINS; tb++) stepped[tb] = epoch[tb];
+    directed_check(stepped[1] != '0, "no epoch on time base 1");
+    cycles = 0;
+    do begin
+      @(negedge wide_clk);
+      #1;
+      cycles++;
+    end while (lead_bus.epoch !== stepped && cycles < 100);
+    directed_check(lead_bus.epoch === stepped && sample_pulse === 1'b1, "step not carried onto the lead bus by a sample");
+    repeat (draw(reset_state) % 8) @(negedge wide_clk);
+    #1;
+
+    if (wide) begin
+      // wide reset: both buses restart, and the first sample is a reload that readies the copy
+      edges_before = wide_reset_edges;
+      wide_reset_length = edges;
+      wide_release_phase = -1;
+      wide_reset_request = 1'b1;
+      @(negedge wide_clk);
+      #1;
+      while (wide_rst_n === 1'b0) begin
+        @(negedge wide_clk);
+        #1;
+      end
+      directed_check(wide_reset_edges - edges_before == edges,
+                     $sformatf("wide reset low at %0d edges, meant %0d", wide_reset_edges - edges_before, edges));
+      sample_cycle = -1;
+      ready_cycle = -1;
+      for (int cycle = 0; cycle <= 60 && ready_cycle < 0; cycle++) begin
+        if (cycle > 0) begin
+          @(negedge wide_clk);
+          #1;
+        end
+        if (sample_cycle < 0 && sample_pulse === 1'b1) begin
+          sample_cycle = cycle;
+          directed_check(reload_pulse === 1'b1, "first sample after a wide reset is no reload");
+          directed_check(cycle >= 14, $sformatf("first sample applied in wide cycle %0d", cycle));
+          directed_check(lead_bus.epoch === stepped, "first sample after a wide reset without the epochs");
+        end
+        if (sample_cycle < 0) begin
+          directed_check(lead_bus.epoch === '0 && (cycle > 4 || lead_bus === '0),
+                         $sformatf("lead bus in wide cycle %0d before the first sample", cycle));
+        end
+        if (cycle < 12) directed_check(time_bus === '0, $sformatf("time bus in wide cycle %0d", cycle));
+        if (ready === 1'b1) ready_cycle = cycle;
+      end
+      directed_check(sample_cycle >= 0 && ready_cycle == sample_cycle + 12 && ready_cycle <= 46,
+                     $sformatf("ready rose in wide cycle %0d, reload in %0d", ready_cycle, sample_cycle));
+      directed_check(time_bus.epoch === stepped, "wide bus without the epochs as ready rises");
+    end else begin
+      // core reset: the copy runs on, goes stale, and is readied by the reload after the reset
+      edges_before = core_reset_edges;
+      @(posedge core_clk);
+      #1;
+      core_reset_length = 1;
+      core_reset_request = 1'b1;
+      @(posedge core_clk);
+      reset_edge = $time;
+      #1;
+      after = 0;
+      stale_after = -1;
+      reload_after = -1;
+      ready_cycle = -1;
+      for (int cycle = 0; cycle < 80 && ready_cycle < 0; cycle++) begin
+        @(negedge wide_clk);
+        #1;
+        if (wide_edge_prev > reset_edge) after++;
+        if (after == 0) continue;
+        if (stale_after < 0 && stale_pulse === 1'b1) begin
+          stale_after = after;
+          directed_check(after <= 3, $sformatf("stale in the cycle of wide edge %0d after the core reset", after));
+        end
+        if (stale_after >= 0 && after == stale_after + 1) directed_check(ready === 1'b0, "ready high after stale");
+        if (reload_after < 0 && sample_pulse === 1'b1 && lead_bus.epoch === '0) begin
+          reload_after = after;
+          directed_check(reload_pulse === 1'b1, "first sample after a core reset is no reload");
+        end
+        if (reload_after < 0) begin
+          directed_check(lead_bus.epoch === stepped && lead_bus.count != '0, "copy did not run on through a core reset");
+        end
+        if (stale_after >= 0 && after > stale_after + 1 && ready === 1'b1) begin
+          ready_cycle = after;
+          directed_check(reload_after >= 0 && after == reload_after + 12 && time_bus.epoch === '0,
+                         $sformatf("ready rose at wide edge %0d, reload at %0d", after, reload_after));
+          directed_check(wide_edge_prev - reset_edge <= 18 * CORE_CLOCK + 25 * WIDE_CLOCK,
+                         $sformatf("ready rose %0d fs after the core reset", wide_edge_prev - reset_edge));
+        end
+      end
+      directed_check(core_reset_edges - edges_before == 1 && core_rst_n === 1'b1,
+                     $sformatf("core reset low at %0d edges", core_reset_edges - edges_before));
+      directed_check(stale_after > 0 && ready_cycle > 0, "core reset not seen or copy not readied");
+    end
+
+    // the copy within its bound from the first sample after the reset
+    bound_start = bound_checks;
+    repeat (48) @(negedge wide_clk);
+    #1;
+    directed_check(ready === 1'b1 && bound_checks > bound_start, "copy not held to its bound after the reset");
+    directed_done++;
+  endtask
+
   initial begin
     o_checks = 0;
     o_errors = 0;
     wait (done_r);
     if (resets_core == 0 || resets_wide == 0 || resets_both == 0 || absorbs == 0 || epoch_loads == 0 ||
         reloads < resets_core + resets_wide + resets_both || stales < resets_core || residue_checks == 0 ||
-        bound_checks == 0 || steps_done == 0 || sets_done == 0 || slews_done == 0) begin
+        bound_checks == 0 || steps_done == 0 || sets_done == 0 || slews_done == 0 ||
+        directed_done != DIRECTED_RUNS) begin
       fail("stimulus too thin");
     end
     $display("tb_wide_time: case %0d (periods %0d/%0d fs): %0d samples, %0d reloads, %0d absorbs, %0d epoch loads, %0d stale, uncertain %0d taken %0d dropped, %0d bound checks, %0d residue checks, resets %0d/%0d/%0d, commands %0d/%0d/%0d/%0d",
              CASE_INDEX, CORE_CLOCK, WIDE_CLOCK, samples_applied, reloads, absorbs, epoch_loads, stales,
              uncertain_taken, uncertain_dropped, bound_checks, residue_checks, resets_core, resets_wide,
              resets_both, rates_done, steps_done, sets_done, slews_done);
+    $display("tb_wide_time: case %0d: %0d directed resets after a stepped sample, %0d checks", CASE_INDEX,
+             directed_done, directed_checks);
     o_checks = checks;
     o_errors = errors;
     o_phases = phases_hit;
@@ -835,6 +1008,7 @@ module tb_wide_time;
 
   localparam int NUM_CASES = 5;
   localparam int CYCLES = 30_000;
+  localparam int DIRECTED_CYCLES = 3_000;
 
   localparam longint CASE_WIDE_PERIOD[NUM_CASES] = '{
       WIDE_PERIOD, WIDE_PERIOD, WIDE_PERIOD, WIDE_PERIOD_FAST, WIDE_PERIOD_SLOW
@@ -876,7 +1050,7 @@ module tb_wide_time;
   always #(CORE_PERIOD / 2) watch_clk = ~watch_clk;
   always @(posedge watch_clk) begin
     watch_cycles <= watch_cycles + 1;
-    if (watch_cycles > CYCLES + 2_000) $fatal(1, "tb_wide_time: watchdog expired");
+    if (watch_cycles > CYCLES + DIRECTED_CYCLES + 2_000) $fatal(1, "tb_wide_time: watchdog expired");
   end
 
   initial begin
