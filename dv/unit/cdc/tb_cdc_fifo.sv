@@ -123,6 +123,8 @@ module tb_cdc_fifo_case #(
   int resets_wr = 0;
   int resets_rd = 0;
   int resets_both = 0;
+  int one_edge_wr = 0;
+  int one_edge_rd = 0;
 
   initial begin
     longint slot_start;
@@ -136,6 +138,11 @@ module tb_cdc_fifo_case #(
       kind = draw_range(reset_state, 0, 2);
       wr_reset_length = draw_percent(reset_state, 40) ? draw_range(reset_state, 5, 8) : draw_range(reset_state, 1, 4);
       rd_reset_length = draw_range(reset_state, 1, 8);
+      // a reset of one edge of each side alone with entries in flight, in every case
+      if (kind == 0 && one_edge_wr == 0 && in_flight()) wr_reset_length = 1;
+      if (kind == 1 && one_edge_rd == 0 && in_flight()) rd_reset_length = 1;
+      if (kind == 0 && wr_reset_length == 1 && in_flight()) one_edge_wr++;
+      if (kind == 1 && rd_reset_length == 1 && in_flight()) one_edge_rd++;
       offset = longint'(draw(reset_state)) % (3 * CORE_PERIOD);
       if (kind == 0 || (kind == 2 && !BOTH_READ_FIRST)) wr_reset_request = 1'b1;
       if (kind == 1 || (kind == 2 && BOTH_READ_FIRST)) rd_reset_request = 1'b1;
@@ -168,6 +175,10 @@ module tb_cdc_fifo_case #(
   int discarded = 0;
   int wr_events = 0;
   int flush_checks = 0;
+
+  function automatic bit in_flight();
+    return queue.size() != 0;
+  endfunction
 
   // resets as the other side counts its edges after their first low edge
   longint wr_event_time[$];
@@ -513,13 +524,16 @@ module tb_cdc_fifo_case #(
         break;
       end
     end
-    if (resets_wr == 0 || resets_rd == 0 || resets_both == 0 || taken < 2000 || flush_checks < 10) begin
-      fail($sformatf("stimulus too thin: %0d/%0d/%0d resets, %0d entries out, %0d flushes", resets_wr, resets_rd,
-                     resets_both, taken, flush_checks));
+    if (resets_wr == 0 || resets_rd == 0 || resets_both == 0 || taken < 2000 || flush_checks < 10 ||
+        one_edge_wr == 0 || one_edge_rd == 0) begin
+      fail($sformatf("stimulus too thin: %0d/%0d/%0d resets, %0d entries out, %0d flushes, %0d/%0d of one edge",
+                     resets_wr, resets_rd, resets_both, taken, flush_checks, one_edge_wr, one_edge_rd));
     end
     $display("tb_cdc_fifo: case %0d (%s writes, depth %0d, periods %0d/%0d fs): %0d accepted, %0d out, %0d discarded, resets %0d/%0d/%0d, %0d flushes timed",
              CASE_INDEX, WIDE_WRITES ? "wide" : "core", DEPTH, WR_PERIOD, RD_PERIOD, accepted, taken, discarded,
              resets_wr, resets_rd, resets_both, flush_checks);
+    $display("tb_cdc_fifo: case %0d: %0d write and %0d read resets alone of one edge with entries in flight",
+             CASE_INDEX, one_edge_wr, one_edge_rd);
     o_checks = checks;
     o_errors = errors;
   end

@@ -105,6 +105,8 @@ module tb_cdc_hold_case #(
   int resets_src = 0;
   int resets_dst = 0;
   int resets_both = 0;
+  int one_edge_src = 0;
+  int one_edge_dst = 0;
 
   initial begin
     longint slot_start;
@@ -117,11 +119,16 @@ module tb_cdc_hold_case #(
       kind = draw_range(reset_state, 0, 2);
       if (kind != 1) begin
         src_reset_length = draw_range(reset_state, 1, 6);
+        // a reset of one source edge alone while the source changes, in every case
+        if (kind == 0 && one_edge_src == 0 && source_changing()) src_reset_length = 1;
+        if (kind == 0 && src_reset_length == 1 && source_changing()) one_edge_src++;
         src_reset_request = 1'b1;
       end
       if (kind == 2) #(longint'(draw(reset_state)) % (4 * CORE_PERIOD));
       if (kind != 0) begin
         dst_reset_length = draw_range(reset_state, 1, 6);
+        if (kind == 1 && one_edge_dst == 0 && source_changing()) dst_reset_length = 1;
+        if (kind == 1 && dst_reset_length == 1 && source_changing()) one_edge_dst++;
         dst_reset_request = 1'b1;
       end
       if (kind == 0) resets_src++;
@@ -148,6 +155,10 @@ module tb_cdc_hold_case #(
   longint last_reset = 0;
   bit src_sampled_valid = 1'b0;
   logic [WIDTH-1:0] src_sampled = '0;
+
+  function automatic bit source_changing();
+    return change_percent != 0;
+  endfunction
 
   always @(negedge src_clk) begin
     src_cycles++;
@@ -343,13 +354,16 @@ module tb_cdc_hold_case #(
     o_checks = 0;
     o_errors = 0;
     wait (done_r);
-    if (resets_src == 0 || resets_dst == 0 || resets_both == 0 || taken_values < 200 || valid_falls == 0) begin
-      fail($sformatf("stimulus too thin: %0d/%0d/%0d resets, %0d values taken, %0d falls", resets_src,
-                     resets_dst, resets_both, taken_values, valid_falls));
+    if (resets_src == 0 || resets_dst == 0 || resets_both == 0 || taken_values < 200 || valid_falls == 0 ||
+        one_edge_src == 0 || one_edge_dst == 0) begin
+      fail($sformatf("stimulus too thin: %0d/%0d/%0d resets, %0d values taken, %0d falls, %0d/%0d of one edge",
+                     resets_src, resets_dst, resets_both, taken_values, valid_falls, one_edge_src, one_edge_dst));
     end
     $display("tb_cdc_hold: case %0d (periods %0d/%0d fs): %0d source values, %0d taken, %0d updates, resets %0d/%0d/%0d, worst latency away from resets %0d fs (bound %0d fs)",
              CASE_INDEX, SRC_PERIOD, DST_PERIOD, history_value.size(), taken_values, updates, resets_src,
              resets_dst, resets_both, worst_latency, LATENCY);
+    $display("tb_cdc_hold: case %0d: %0d source and %0d destination resets alone of one edge while the source changes",
+             CASE_INDEX, one_edge_src, one_edge_dst);
     o_checks = checks;
     o_errors = errors;
   end
