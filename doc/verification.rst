@@ -1144,13 +1144,13 @@ The three units that cross between the core and the wide domain have unit benche
    * - bench
      - what it checks
    * - ``tb_cdc_fifo``
-     - ten cases: core writes with wide reads at 5 to 4 (aligned and two phases), at ±100 ppm and at DEPTH 4, and wide writes with core reads at 5 to 4 (aligned and a phase), at ±100 ppm and at DEPTH 16. Random valid and ready, in stretches that fill the FIFO, drain it or run at random rates. A reset of the write side alone, the read side alone or both every 1.6 µs, the second of a pair up to three core cycles after the first (write side first), with an offer and a read held up from the first cycle after each reset. The model keeps every accepted entry with its accept time and checks, at every edge: the head entry and its data, ``o_rd_valid`` high exactly when an entry accepted before the read edge two edges earlier is waiting, ``o_wr_ready`` low exactly when the write side has DEPTH entries more than the reads from before the write edge two edges earlier, ready and valid low in reset, entries from before a write reset leaving only up to the third read edge after its first low edge, entries in the FIFO or taken up to the third write edge after a read reset never leaving, and nothing left at the end. The first ready cycle after a write reset alone must lie in write cycles 11 to 13 for core writes and 13 to 15 for wide writes, and after a read reset alone no later than 40.4 ns or 38.5 ns after it ends. With both resets in one flush, or a reset while a flush runs, it must come no later than 18 T_wr + 18 T_rd after the later reset ends. In the cycle from the second write edge after a read reset, the second read edge after a write reset and the read cycles of the read side's own flush after a read reset (0 to 10 for core reads, 0 to 12 for wide reads) the model allows either level where an entry is waiting.
+     - ten cases: core writes with wide reads at 5 to 4 (aligned and two phases), at ±100 ppm and at DEPTH 4, and wide writes with core reads at 5 to 4 (aligned and a phase), at ±100 ppm and at DEPTH 16. Random valid and ready, in stretches that fill the FIFO, drain it or run at random rates. A reset of the write side alone, the read side alone or both every 1.6 µs, the second of a pair up to three core cycles after the first (write side first), with an offer and a read held up from the first cycle after each reset. The model keeps every accepted entry with its accept time and checks, at every edge: the head entry and its data, ``o_rd_valid`` high exactly when an entry accepted before the read edge two edges earlier is waiting, ``o_wr_ready`` low exactly when the write side has DEPTH entries more than the reads from before the write edge two edges earlier, ready and valid low in reset, entries from before a write reset leaving only up to the third read edge after its first low edge, entries in the FIFO or taken up to the third write edge after a read reset never leaving, and nothing left at the end. The first ready cycle after a write reset alone must lie in write cycles 11 to 13 for core writes and 13 to 15 for wide writes, and after a read reset alone no later than 40.4 ns or 38.5 ns after it ends. With both resets in one flush, or a reset while a flush runs, it must come no later than 18 T_wr + 18 T_rd after the later reset ends. In the cycle from the second write edge after a read reset, the second read edge after a write reset and the read cycles of the read side's own flush after a read reset (0 to 10 for core reads, 0 to 12 for wide reads) the model allows either level where an entry is waiting. In every case the first reset of the write side alone and the first of the read side alone that come with entries in flight are exactly one edge of their own clock long, and the bench fails unless each case had at least one such reset of each side.
    * - ``tb_cdc_fifo_read_first``
      - ``tb_cdc_fifo`` with the read side first in each pair of resets
    * - ``tb_cdc_hold``
-     - eight cases, core to wide and wide to core at 5 to 4 (aligned and a phase) and at ±100 ppm, WIDTH 32. The source value changes in stretches of every cycle (faster than the handshake), at random rates and not at all, each change a new value. A reset of the source alone, the destination alone or both every 2.4 µs. Every value shown is one that the source input held at a source edge, never one older than the value shown before it, and shows by 6 T_dst + 3 T_src after the source edge that first took it. After a destination reset the reset value and a low ``o_dst_valid`` hold through cycle 2, and the first value shows by 6 T_dst + 3 T_src after cycle 3 begins. After a source reset ``o_dst_valid`` falls with the value unchanged, by 6 T_dst + 3 T_src after the source's cycle 0 begins, before anything newer shows, the first live value shows by 9 T_dst + 6 T_src after it, and a change shows by the later of that time and its own bound. With both resets the later reset's bound applies. ``o_dst_update`` is high exactly in a cycle whose value differs from the cycle before or in which ``o_dst_valid`` rises, and low in reset.
+     - eight cases, core to wide and wide to core at 5 to 4 (aligned and a phase) and at ±100 ppm, WIDTH 32. The source value changes in stretches of every cycle (faster than the handshake), at random rates and not at all, each change a new value. A reset of the source alone, the destination alone or both every 2.4 µs. Every value shown is one that the source input held at a source edge, never one older than the value shown before it, and shows by 6 T_dst + 3 T_src after the source edge that first took it. After a destination reset the reset value and a low ``o_dst_valid`` hold through cycle 2, and the first value shows by 6 T_dst + 3 T_src after cycle 3 begins. After a source reset ``o_dst_valid`` falls with the value unchanged, by 6 T_dst + 3 T_src after the source's cycle 0 begins, before anything newer shows, the first live value shows by 9 T_dst + 6 T_src after it, and a change shows by the later of that time and its own bound. With both resets the later reset's bound applies. ``o_dst_update`` is high exactly in a cycle whose value differs from the cycle before or in which ``o_dst_valid`` rises, and low in reset. In every case the first reset of the source alone and the first of the destination alone that come while the source value changes are exactly one edge of their own clock long, and the bench fails unless each case had at least one such reset of each side.
    * - ``tb_wide_time``
-     - five cases at 5 to 4 (aligned and two phases) and at ±100 ppm. A model of the core time bus after the Time bases chapter (F and C with the five-cycle residue, four time bases with rate words up to 2^27 units, steps of up to 5,000 ns or 3 s either way, set-times, slews of up to 4,000 ns at bounds of 2^28 to 2^31 − 1 units, epochs) drives ``i_time_bus``. A model of the copy after the Wide clock domain chapter predicts ``o_lead_bus``, ``o_time_bus``, ``o_ready`` and the four pulses bit for bit in every wide cycle: the samples of core cycles 15 + 16 m with K added, take cycles from the synchronizer rule, compare and apply cycles, the residue of 25 cycles, the reload, epoch and absorb rules, the wide bus 12 cycles behind and readiness. A sample held before a core reset that the chapter lets be taken or not is settled by the unit's ``o_sample`` in its apply cycle. Beside the model, at every edge of either clock while ``o_ready`` is high, the wide bus must lie within −4.29 ns to 4.13 ns of the core bus for F and C, and for each D_t with equal epochs within that range widened by 39 (R + B) units over the last 40 core cycles, outside the cycles from a core reset to the fall of ``o_ready``. On the unit's own buses, ``o_time_bus`` must equal ``o_lead_bus`` of 12 cycles before (zero in cycles 0 to 11), C and F may move backward only at a reload and D_t only at a reload or an epoch change, every step outside a sample lies between the nominal increment less 2 ns and the nominal increment, and 25 cycles without a sample or absorb make exactly 64 ns. A reset of the core alone, the wide side alone or both every 3 µs, each wide reset released at a chosen phase of the core's 16-cycle sample period, and the bench fails unless the wide resets of its cases ended at all 16 phases.
+     - five cases at 5 to 4 (aligned and two phases) and at ±100 ppm. A model of the core time bus after the Time bases chapter (F and C with the five-cycle residue, four time bases with rate words up to 2^27 units, steps of up to 5,000 ns or 3 s either way, set-times, slews of up to 4,000 ns at bounds of 2^28 to 2^31 − 1 units, epochs) drives ``i_time_bus``. A model of the copy after the Wide clock domain chapter predicts ``o_lead_bus``, ``o_time_bus``, ``o_ready`` and the four pulses bit for bit in every wide cycle: the samples of core cycles 15 + 16 m with K added, take cycles from the synchronizer rule, compare and apply cycles, the residue of 25 cycles, the reload, epoch and absorb rules, the wide bus 12 cycles behind and readiness. A sample held before a core reset that the chapter lets be taken or not is settled by the unit's ``o_sample`` in its apply cycle. Beside the model, at every edge of either clock while ``o_ready`` is high, the wide bus must lie within −4.29 ns to 4.13 ns of the core bus for F and C, and for each D_t with equal epochs within that range widened by 39 (R + B) units over the last 40 core cycles, outside the cycles from a core reset to the fall of ``o_ready``. On the unit's own buses, ``o_time_bus`` must equal ``o_lead_bus`` of 12 cycles before (zero in cycles 0 to 11), C and F may move backward only at a reload and D_t only at a reload or an epoch change, every step outside a sample lies between the nominal increment less 2 ns and the nominal increment, and 25 cycles without a sample or absorb make exactly 64 ns. A reset of the core alone, the wide side alone or both every 3 µs, each wide reset released at a chosen phase of the core's 16-cycle sample period, and the bench fails unless the wide resets of its cases ended at all 16 phases. The first reset of the core alone in each case is one core edge long, and the first of the wide side alone one wide edge, released at no chosen phase. After the random resets each case makes eight directed runs with the commands stopped. Once ``o_ready`` has been high for 40 wide cycles, time base 1, or all four time bases, is stepped, and in the cycle in which ``o_sample`` brings the new epochs onto ``o_lead_bus``, or up to seven wide cycles later, the wide side is reset for one, two or three wide edges or the core for one core edge. Beside the model, each run checks that the reset lasted the edges meant. After a wide reset the lead bus must be zero through cycle 4 and carry zero epochs until the first sample, that sample must be a reload in cycle 14 or later with the stepped epochs, ``o_time_bus`` must be zero through cycle 11, and ``o_ready`` must rise exactly 12 cycles after the reload and by cycle 46. After a core reset the copy must run on with the stepped epochs, ``o_stale`` must pulse in a cycle that starts within three wide edges of the reset's edge with ``o_ready`` low in the next cycle, the first sample with the cleared epochs must be a reload, and ``o_ready`` must rise 12 cycles after it and no later than 18 T_c + 25 T_w (121.6 ns) after the reset's edge. After either reset ``o_ready`` must still be high 48 wide cycles later, with the copy held to its bound in that time, and the bench fails unless every case completed all eight runs.
 
 To show that the checks can fail, wrong expectations were planted one at a time in scratch copies of the benches, none of which is part of the project, and each copy was run once in Verilator with seed 1, on the RTL before its last change. Every copy failed.
 
@@ -1175,10 +1175,12 @@ To show that the checks can fail, wrong expectations were planted one at a time 
    * - absorb step of 1 ns in place of 2 ns
      - lead bus differs from the model during an absorb
 
+The one-edge resets of ``tb_wide_time`` were also run, from a scratch file list, against the time copy as it was before ``a_epoch_with_sample`` skipped the first cycle after a wide reset, with seed 1. Both simulators failed on that assertion. Verilator stopped at the first wide reset alone of one edge (case 3, at 2.05 µs), and the simulator reported 16 failures. In a scratch copy of the bench without the one-edge random resets, the assertion failed in exactly the ten directed runs with a wide reset of one edge and in none of the others, in both simulators. Every check of the bench itself passed in these runs, since the fault was in the assertion and not in the buses.
+
 Results of the crossing benches
 -------------------------------
 
-Every bench was run with seed 1 in both simulators on the RTL that this chapter describes (``make test TESTS="tb_cdc_fifo tb_cdc_fifo_read_first tb_cdc_hold tb_wide_time" TEST_JOBS=2 VERILATOR_JOBS=2``), and all passed. The times are the runner's wall seconds of each run on a loaded host.
+Every bench was run with seeds 1, 2 and 3 in both simulators on the RTL that this chapter describes, and all passed. ``make test TESTS="tb_cdc_fifo tb_cdc_fifo_read_first tb_cdc_hold" SEEDS="1 2 3" TEST_JOBS=2 VERILATOR_JOBS=2`` and the same call with ``TESTS=tb_wide_time`` ran them in the simulators in which CI runs them, and the calls with ``SIMS=simulator`` added ``tb_cdc_fifo_read_first`` and ``tb_wide_time`` in the simulator. The table gives seed 1, with the runner's wall seconds of each run on a loaded host.
 
 .. list-table::
    :header-rows: 1
@@ -1188,19 +1190,19 @@ Every bench was run with seed 1 in both simulators on the RTL that this chapter 
      - Verilator
      - simulator
    * - ``tb_cdc_fifo``
-     - 538,181 checks, 23.3 s
-     - 538,181 checks, 2.8 s
+     - 538,181 checks, 13.4 s
+     - 538,181 checks, 1.2 s
    * - ``tb_cdc_fifo_read_first``
-     - 538,181 checks, 20.9 s
-     - 538,181 checks, 1.8 s
+     - 538,181 checks, 14.0 s
+     - 538,181 checks, 1.4 s
    * - ``tb_cdc_hold``
-     - 211,216 checks, 9.5 s
-     - 211,216 checks, 1.8 s
+     - 211,216 checks, 7.8 s
+     - 211,216 checks, 1.0 s
    * - ``tb_wide_time``
-     - 2,546,939 checks, 40.7 s
-     - 2,547,030 checks, 6.6 s
+     - 2,633,961 checks, 43.9 s
+     - 2,633,792 checks, 4.4 s
 
-The FIFO benches were run again on the FIFO with its flush id, with seeds 1 and 2 in both simulators, and passed. With seeds 2 and 3 ``tb_cdc_fifo_read_first``, ``tb_cdc_fifo`` and ``tb_cdc_hold`` pass in both simulators, and ``tb_wide_time`` fails in both on the unit's own assertion ``a_epoch_with_sample`` (lead epoch changed outside a sample, with seed 2 in case 1 at 68.25 µs) while every check of the bench passes. That failure was not traced. The checks are counted per clock edge, so both FIFO benches count the same number. The two simulators count a few more or fewer bound checks in the time copy's case whose clocks start aligned, where a rising edge of each clock falls on the same instant. In ``tb_cdc_hold`` a value was shown at most 19.2 ns after its source edge from wide to core (bound 26.88 ns) and 16.0 ns from core to wide (bound 24.96 ns), counted away from resets. In ``tb_wide_time`` each case applied about 1,800 samples, 1,481 to 1,559 of them with an absorb, 32 reloads and 354 to 379 epoch loads, and in two cases the unit dropped one of the samples held before a core reset.
+Before the mend of ``a_epoch_with_sample``, ``tb_wide_time`` failed with seeds 2 and 3 in both simulators on that assertion while every check of the bench passed. The assertion compared the lead epoch of the first cycle after a wide reset with that of the cycle before it, which after a reset of exactly one wide edge is still the epoch from before the reset. With two or more reset edges the earlier cycle is itself in reset, so the assertion held. The assertion now skips the first cycle after a wide reset. The checks are counted per clock edge, so both FIFO benches count the same number. The two simulators count differently in the time copy's case whose clocks start aligned, where a rising edge of each clock falls on the same instant. With seed 1 the unit took one more of the samples held before a core reset in the simulator than in Verilator, which led to 5 fewer absorbs and 10 fewer residue checks there. In ``tb_cdc_hold`` a value was shown at most 19.2 ns after its source edge from wide to core (bound 26.88 ns) and 16.0 ns from core to wide (bound 24.96 ns), counted away from resets. In ``tb_wide_time`` with seed 1 each case applied 1,851 to 1,857 samples, 1,484 to 1,549 of them with an absorb, 40 reloads and 367 to 396 epoch loads, and in three cases the unit dropped one or two of the samples held before a core reset.
 
 Proofs of the crossing units
 ----------------------------
