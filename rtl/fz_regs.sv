@@ -595,8 +595,12 @@ module fz_regs
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_sw_cmd != '0) |=> (o_sw_cmd == '0))
   else $error("fz_regs: command held for more than one cycle");
 
+  // the reset is sampled too, since disable iff reads it unsampled at the edge that ends a reset,
+  // where a reset of one cycle clears the word between the two samples of $stable
   a_epoch_hi_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !epoch_lo_read |=> $stable(epoch_hi_r))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_rst_n && !epoch_lo_read) |=> $stable(
+      epoch_hi_r
+  ))
   else $error("fz_regs: high epoch word changed without a read of the low word");
 
   a_sw_ts_epoch_bits :
