@@ -631,9 +631,12 @@ module fz_regs
     end
   end
 
+  // disable iff no longer covers the edge that ends a reset, where after a power-up reset of one
+  // cycle the counts still hold their power-up values, so the sampled reset is checked too
   a_one_response :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    aw_open_r <= 2'd2 && w_open_r <= 2'd2 && ar_open_r <= 2'd1 && write_wait_r <= 3'd2 && read_wait_r <= 3'd1)
+    !i_rst_n || (aw_open_r <= 2'd2 && w_open_r <= 2'd2 && ar_open_r <= 2'd1
+                 && write_wait_r <= 3'd2 && read_wait_r <= 3'd1))
   else $error("fz_regs: request lost, answered twice or left waiting");
 
   a_no_unrequested :
