@@ -468,9 +468,12 @@ module fz_regs_config
   ))
   else $error("fz_regs_config: write with unknown address or strobes");
 
+  // disable iff no longer covers the edge that ends a reset, where after a power-up reset of one
+  // cycle the enables still hold their power-up values, so the sampled reset is checked too
   for (genvar tb = 0; tb < NUM_DOMAINS; tb++) begin : g_check
     a_pps_enable_next :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) cfg_r.tb[tb].pps_enable == $past(
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !i_rst_n || cfg_r.tb[tb].pps_enable == $past(
         o_pps_enable_nxt[tb]
     ))
     else $error("fz_regs_config: 1pps enable differs from its next value of the cycle before");
