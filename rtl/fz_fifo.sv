@@ -148,21 +148,25 @@ module fz_fifo #(
     assign o_data  = out_data_r[0];
 
 `ifndef SYNTHESIS
+    // the reset is sampled too, since disable iff no longer covers the edge that ends a reset,
+    // where after a power-up reset of one cycle the counts still hold their power-up values
     a_out_bound :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (int'(out_count_r) + int'(read_pending_r)) <= OUT_DEPTH)
+      !i_rst_n || (int'(out_count_r) + int'(read_pending_r)) <= OUT_DEPTH)
     else $error("fz_fifo: output buffer overrun");
 
     a_split_count :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      count_r == ram_count_r + COUNT_W'(out_count_r) + COUNT_W'(read_pending_r))
+      !i_rst_n || count_r == ram_count_r + COUNT_W'(out_count_r) + COUNT_W'(read_pending_r))
     else $error("fz_fifo: occupancy out of step");
 `endif
   end
 
 `ifndef SYNTHESIS
+  // disable iff no longer covers the edge that ends a reset, where after a power-up reset of one
+  // cycle the counts still hold their power-up values, so the sampled reset is checked too
   a_count_bound :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) count_r <= COUNT_W'(DEPTH))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_rst_n || count_r <= COUNT_W'(DEPTH))
   else $error("fz_fifo: count %0d past depth %0d", count_r, DEPTH);
 
   a_no_push_full :
