@@ -595,8 +595,12 @@ module fz_regs
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_sw_cmd != '0) |=> (o_sw_cmd == '0))
   else $error("fz_regs: command held for more than one cycle");
 
+  // the reset is sampled too, since disable iff reads it unsampled at the edge that ends a reset,
+  // where a reset of one cycle clears the word between the two samples of $stable
   a_epoch_hi_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !epoch_lo_read |=> $stable(epoch_hi_r))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_rst_n && !epoch_lo_read) |=> $stable(
+      epoch_hi_r
+  ))
   else $error("fz_regs: high epoch word changed without a read of the low word");
 
   a_sw_ts_epoch_bits :
@@ -627,9 +631,12 @@ module fz_regs
     end
   end
 
+  // disable iff no longer covers the edge that ends a reset, where after a power-up reset of one
+  // cycle the counts still hold their power-up values, so the sampled reset is checked too
   a_one_response :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    aw_open_r <= 2'd2 && w_open_r <= 2'd2 && ar_open_r <= 2'd1 && write_wait_r <= 3'd2 && read_wait_r <= 3'd1)
+    !i_rst_n || (aw_open_r <= 2'd2 && w_open_r <= 2'd2 && ar_open_r <= 2'd1
+                 && write_wait_r <= 3'd2 && read_wait_r <= 3'd1))
   else $error("fz_regs: request lost, answered twice or left waiting");
 
   a_no_unrequested :
