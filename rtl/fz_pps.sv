@@ -448,21 +448,21 @@ module fz_pps
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_pps_meas_valid && !i_pps_meas_ready |=> o_pps_meas_valid)
   else $error("fz_pps: measurement withdrawn before it was taken");
 
-  // the adjust stages are not reset, so after a reset of one or two cycles they hold power-up
-  // contents until the bus has passed through them, and the check waits for that
-  logic [1:0] adjust_filled_r;
+  // the adjust stages are not reset, and the bus taken in a reset cycle can still hold the time
+  // unit's power-up contents, so the check waits for a bus from after the reset to pass all three
+  logic [2:0] adjust_filled_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       adjust_filled_r <= '0;
     end else begin
-      adjust_filled_r <= {adjust_filled_r[0], 1'b1};
+      adjust_filled_r <= {adjust_filled_r[1:0], 1'b1};
     end
   end
 
   a_adjusted_ns :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   adjust_filled_r[1] |-> 32'(adjusted_r[0].ns) < NS_WRAP)
+                   adjust_filled_r[2] |-> 32'(adjusted_r[0].ns) < NS_WRAP)
   else $error("fz_pps: adjusted nanoseconds out of range");
 
   for (genvar tb = 0; tb < NUM_DOMAINS; tb++) begin : g_check
