@@ -237,6 +237,13 @@ module fz_cdc_fifo #(
   end
 
 `ifndef SYNTHESIS
+  // a reset released at a clock edge is already high when the checks of that edge are judged,
+  // so they also stand down while its sampled value is low
+  // verilog_format: off
+  let in_wr_reset = !i_wr_rst_n || !$sampled(i_wr_rst_n);
+  let in_rd_reset = !i_rd_rst_n || !$sampled(i_rd_rst_n);
+  // verilog_format: on
+
   initial begin
     assert (DEPTH >= 4 && (DEPTH & (DEPTH - 1)) == 0)
     else $error("fz_cdc_fifo: DEPTH %0d is not a power of two of at least 4", DEPTH);
@@ -251,31 +258,31 @@ module fz_cdc_fifo #(
   else $error("fz_cdc_fifo: read valid in reset");
 
   a_wr_run_cleared :
-  assert property (@(posedge i_wr_clk) disable iff (!i_wr_rst_n) wr_run |-> wr_cleared_r && !wr_stop_r)
+  assert property (@(posedge i_wr_clk) disable iff (in_wr_reset) wr_run |-> wr_cleared_r && !wr_stop_r)
   else $error("fz_cdc_fifo: write side runs without a flush of its own");
 
   a_wr_run_answered :
-  assert property (@(posedge i_wr_clk) disable iff (!i_wr_rst_n) wr_run |-> wr_answered && !(^wr_id_r))
+  assert property (@(posedge i_wr_clk) disable iff (in_wr_reset) wr_run |-> wr_answered && !(^wr_id_r))
   else $error("fz_cdc_fifo: write side runs with a flush id unanswered");
 
   a_rd_run_answered :
-  assert property (@(posedge i_rd_clk) disable iff (!i_rd_rst_n) rd_run |-> !rd_notice_r)
+  assert property (@(posedge i_rd_clk) disable iff (in_rd_reset) rd_run |-> !rd_notice_r)
   else $error("fz_cdc_fifo: read side runs before answering a request");
 
   a_wr_gray_code :
-  assert property (@(posedge i_wr_clk) disable iff (!i_wr_rst_n || !wr_run) wr_gray_r == to_gray(
+  assert property (@(posedge i_wr_clk) disable iff (in_wr_reset || !wr_run) wr_gray_r == to_gray(
       wr_bin_r
   ))
   else $error("fz_cdc_fifo: write pointer and its Gray code differ");
 
   a_rd_gray_code :
-  assert property (@(posedge i_rd_clk) disable iff (!i_rd_rst_n || !rd_run) rd_gray_r == to_gray(
+  assert property (@(posedge i_rd_clk) disable iff (in_rd_reset || !rd_run) rd_gray_r == to_gray(
       rd_bin_r
   ))
   else $error("fz_cdc_fifo: read pointer and its Gray code differ");
 
   a_wr_gray_step :
-  assert property (@(posedge i_wr_clk) disable iff (!i_wr_rst_n) !$past(
+  assert property (@(posedge i_wr_clk) disable iff (in_wr_reset) !$past(
       wr_clear
   ) |-> $countones(
       wr_gray_r ^ $past(wr_gray_r)
@@ -283,7 +290,7 @@ module fz_cdc_fifo #(
   else $error("fz_cdc_fifo: write Gray pointer moved by more than one bit");
 
   a_rd_gray_step :
-  assert property (@(posedge i_rd_clk) disable iff (!i_rd_rst_n) !$past(
+  assert property (@(posedge i_rd_clk) disable iff (in_rd_reset) !$past(
       rd_clear
   ) |-> $countones(
       rd_gray_r ^ $past(rd_gray_r)
@@ -291,31 +298,31 @@ module fz_cdc_fifo #(
   else $error("fz_cdc_fifo: read Gray pointer moved by more than one bit");
 
   a_wr_occupancy :
-  assert property (@(posedge i_wr_clk) disable iff (!i_wr_rst_n || !wr_run)
+  assert property (@(posedge i_wr_clk) disable iff (in_wr_reset || !wr_run)
     PTR_W'(wr_bin_r - from_gray(
       wr_rd_gray
   )) <= PTR_W'(DEPTH))
   else $error("fz_cdc_fifo: write side holds more than DEPTH entries");
 
   a_rd_occupancy :
-  assert property (@(posedge i_rd_clk) disable iff (!i_rd_rst_n || !rd_run) PTR_W'(from_gray(
+  assert property (@(posedge i_rd_clk) disable iff (in_rd_reset || !rd_run) PTR_W'(from_gray(
       rd_wr_gray
   ) - rd_bin_r) <= PTR_W'(DEPTH))
   else $error("fz_cdc_fifo: read side sees more than DEPTH entries");
 
   a_wr_clear_acked :
-  assert property (@(posedge i_wr_clk) disable iff (!i_wr_rst_n) wr_clear |-> wr_flush_r)
+  assert property (@(posedge i_wr_clk) disable iff (in_wr_reset) wr_clear |-> wr_flush_r)
   else $error("fz_cdc_fifo: write pointers cleared outside a flush request");
 
   a_rd_output_stable :
-  assert property (@(posedge i_rd_clk) disable iff (!i_rd_rst_n)
+  assert property (@(posedge i_rd_clk) disable iff (in_rd_reset)
     (o_rd_valid && !i_rd_ready) |=> (!o_rd_valid || $stable(
       o_rd_data
   )))
   else $error("fz_cdc_fifo: head entry changed while waiting for ready");
 
   a_controls_known :
-  assert property (@(posedge i_wr_clk) disable iff (!i_wr_rst_n) !$isunknown(i_wr_valid))
+  assert property (@(posedge i_wr_clk) disable iff (in_wr_reset) !$isunknown(i_wr_valid))
   else $error("fz_cdc_fifo: unknown write valid");
 `endif
 

@@ -112,15 +112,22 @@ module fz_cdc_hold #(
   assign o_dst_update = dst_update_r;
 
 `ifndef SYNTHESIS
+  // a reset released at a clock edge is already high when the checks of that edge are judged,
+  // so they also stand down while its sampled value is low
+  // verilog_format: off
+  let in_src_reset = !i_src_rst_n || !$sampled(i_src_rst_n);
+  let in_dst_reset = !i_dst_rst_n || !$sampled(i_dst_rst_n);
+  // verilog_format: on
+
   a_src_hold_stable :
-  assert property (@(posedge i_src_clk) disable iff (!i_src_rst_n)
+  assert property (@(posedge i_src_clk) disable iff (in_src_reset)
     (src_ack != src_req_r) |=> $stable(
       {src_hold_r, src_hold_live_r}
   ))
   else $error("fz_cdc_hold: held word changed during a transfer");
 
   a_src_first_dead :
-  assert property (@(posedge i_src_clk) disable iff (!i_src_rst_n)
+  assert property (@(posedge i_src_clk) disable iff (in_src_reset)
     (src_launch && !src_dead_sent_r) |=> !src_hold_live_r)
   else $error("fz_cdc_hold: first transfer after a reset marked live");
 
@@ -130,15 +137,15 @@ module fz_cdc_hold #(
   else $error("fz_cdc_hold: destination not at reset value after reset");
 
   a_dst_settle :
-  assert property (@(posedge i_dst_clk) disable iff (!i_dst_rst_n) dst_take |-> dst_settle_r == SETTLED)
+  assert property (@(posedge i_dst_clk) disable iff (in_dst_reset) dst_take |-> dst_settle_r == SETTLED)
   else $error("fz_cdc_hold: value taken before the request settled");
 
   a_dst_update_valid :
-  assert property (@(posedge i_dst_clk) disable iff (!i_dst_rst_n) o_dst_update |-> o_dst_valid)
+  assert property (@(posedge i_dst_clk) disable iff (in_dst_reset) o_dst_update |-> o_dst_valid)
   else $error("fz_cdc_hold: update without a valid value");
 
   a_dst_update_change :
-  assert property (@(posedge i_dst_clk) disable iff (!i_dst_rst_n) $past(
+  assert property (@(posedge i_dst_clk) disable iff (in_dst_reset) $past(
       i_dst_rst_n
   ) && o_dst_update |-> ($past(
       o_dst_data
@@ -148,7 +155,7 @@ module fz_cdc_hold #(
   else $error("fz_cdc_hold: update pulse without a new value");
 
   a_dst_quiet :
-  assert property (@(posedge i_dst_clk) disable iff (!i_dst_rst_n) $past(
+  assert property (@(posedge i_dst_clk) disable iff (in_dst_reset) $past(
       i_dst_rst_n
   ) && !$past(
       dst_take

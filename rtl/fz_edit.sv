@@ -836,15 +836,21 @@ module fz_edit
   assign o_refused = refused_r;
 
 `ifndef SYNTHESIS
+  // a reset released at a clock edge is already high when the checks of that edge are judged,
+  // so they also stand down while its sampled value is low
+  // verilog_format: off
+  let in_reset = !i_rst_n || !$sampled(i_rst_n);
+  // verilog_format: on
+
   for (genvar lane = 0; lane < LANES; lane++) begin : g_lane_check
     a_control_lane_kept :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    assert property (@(posedge i_clk) disable iff (in_reset)
       edit_word.ctrl[lane] |-> edited.data[8*lane+:8] == edit_word.data[8*lane+:8]);
     a_edit_in_data :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    assert property (@(posedge i_clk) disable iff (in_reset)
       changed_r[lane] |-> edit_data_lanes_r[lane]);
     a_fields_apart :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(field_hit[lane]));
+    assert property (@(posedge i_clk) disable iff (in_reset) $onehot0(field_hit[lane]));
   end
 
   // deadlines of the head frame's requests, in words from its start
@@ -919,23 +925,23 @@ module fz_edit
 
   // a frame without a set ignores its requests, so their deadlines do not apply
   a_layout_in_time :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (in_reset)
     i_layout_valid && head_own && !head_known |-> !layout_late);
   a_layout_kept :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (in_reset)
     i_layout_valid && head_known |-> !layout_changed);
   a_trailer_in_time :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (in_reset)
     i_layout_valid && i_layout.trailer && head_own && !in_start
       |-> head_index <= layout_trailer_word + index_t'(LAYOUT_LEAD));
   a_addend_in_time :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (in_reset)
     i_corr_valid && head_known |-> !addend_late);
   a_apply_in_time :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (in_reset)
     i_corr_apply && head_known |-> !apply_late);
   a_ovr_in_time :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_ovr_valid && head_known |-> !ovr_late);
+  assert property (@(posedge i_clk) disable iff (in_reset) i_ovr_valid && head_known |-> !ovr_late);
 
   function automatic logic [8*LANES-1:0] control_bits(input logic [LANES-1:0] ctrl);
     logic [8*LANES-1:0] bits;
@@ -1046,7 +1052,7 @@ module fz_edit
   end
 
   a_sets_apart :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) sets_apart)
+  assert property (@(posedge i_clk) disable iff (in_reset) sets_apart)
   else $error("fz_edit: one request set held by two frames");
 
   // frames whose every word the two checks above took, counted as the frame's number leaves

@@ -351,11 +351,17 @@ module fz_edit_frame
   assign o_spoil_not_ready = not_ready_nxt;
 
 `ifndef SYNTHESIS
+  // a reset released at a clock edge is already high when the checks of that edge are judged,
+  // so they also stand down while its sampled value is low
+  // verilog_format: off
+  let in_reset = !i_rst_n || !$sampled(i_rst_n);
+  // verilog_format: on
+
   a_even_offsets :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (in_reset)
     i_layout_valid |-> !i_layout.corr_off[0] && !i_layout.ovr_off[0] && !i_layout.csum_off[0]);
   a_no_ipv6_layout :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (in_reset)
     i_layout_valid && !USE_IPV6 |-> i_layout.csum != CSUM_IPV6);
 `endif
 

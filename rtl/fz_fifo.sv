@@ -37,6 +37,14 @@ module fz_fifo #(
     end
   end
 
+`ifndef SYNTHESIS
+  // a reset released at a clock edge is already high when the checks of that edge are judged,
+  // so they also stand down while its sampled value is low
+  // verilog_format: off
+  let in_reset = !i_rst_n || !$sampled(i_rst_n);
+  // verilog_format: on
+`endif
+
   if (WIDTH * DEPTH <= FLOP_BITS_MAX) begin : g_flops
     logic [WIDTH-1:0] mem[DEPTH];
     logic [PTR_W-1:0] wr_ptr_r;
@@ -148,37 +156,33 @@ module fz_fifo #(
     assign o_data  = out_data_r[0];
 
 `ifndef SYNTHESIS
-    // the reset is sampled too, since disable iff no longer covers the edge that ends a reset,
-    // where after a power-up reset of one cycle the counts still hold their power-up values
     a_out_bound :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      !i_rst_n || (int'(out_count_r) + int'(read_pending_r)) <= OUT_DEPTH)
+    assert property (@(posedge i_clk) disable iff (in_reset)
+      (int'(out_count_r) + int'(read_pending_r)) <= OUT_DEPTH)
     else $error("fz_fifo: output buffer overrun");
 
     a_split_count :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      !i_rst_n || count_r == ram_count_r + COUNT_W'(out_count_r) + COUNT_W'(read_pending_r))
+    assert property (@(posedge i_clk) disable iff (in_reset)
+      count_r == ram_count_r + COUNT_W'(out_count_r) + COUNT_W'(read_pending_r))
     else $error("fz_fifo: occupancy out of step");
 `endif
   end
 
 `ifndef SYNTHESIS
-  // disable iff no longer covers the edge that ends a reset, where after a power-up reset of one
-  // cycle the counts still hold their power-up values, so the sampled reset is checked too
   a_count_bound :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_rst_n || count_r <= COUNT_W'(DEPTH))
+  assert property (@(posedge i_clk) disable iff (in_reset) count_r <= COUNT_W'(DEPTH))
   else $error("fz_fifo: count %0d past depth %0d", count_r, DEPTH);
 
   a_no_push_full :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (count_r == COUNT_W'(DEPTH)) |-> !push)
+  assert property (@(posedge i_clk) disable iff (in_reset) (count_r == COUNT_W'(DEPTH)) |-> !push)
   else $error("fz_fifo: push while full");
 
   a_no_pop_empty :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (count_r == '0) |-> !pop)
+  assert property (@(posedge i_clk) disable iff (in_reset) (count_r == '0) |-> !pop)
   else $error("fz_fifo: pop while empty");
 
   a_output_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (in_reset)
     (o_valid && !i_ready) |=> (o_valid && $stable(
       o_data
   )))
@@ -193,7 +197,7 @@ module fz_fifo #(
   else $error("fz_fifo: not empty after reset");
 
   a_controls_known :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown({i_valid, i_ready}))
+  assert property (@(posedge i_clk) disable iff (in_reset) !$isunknown({i_valid, i_ready}))
   else $error("fz_fifo: unknown valid or ready");
 
   // reference queue, also proved in the formal harness with one tracked item
@@ -220,12 +224,12 @@ module fz_fifo #(
   end
 
   a_order :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !pop || (o_data === model_data[model_head_r]))
+  assert property (@(posedge i_clk) disable iff (in_reset) !pop || (o_data === model_data[model_head_r]))
   else $error("fz_fifo: item out of order, lost or repeated");
 
   a_ready_full :
   // the reset is sampled too, since disable iff reads it unsampled in the cycle it is released
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (in_reset)
     !i_rst_n || (o_ready == (model_count_r != COUNT_W'(DEPTH))))
   else $error("fz_fifo: ready differs from the occupancy");
 `endif

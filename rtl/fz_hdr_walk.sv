@@ -720,30 +720,36 @@ module fz_hdr_walk
   assign o_drop = end_drop_r;
 
 `ifndef SYNTHESIS
+  // a reset released at a clock edge is already high when the checks of that edge are judged,
+  // so they also stand down while its sampled value is low
+  // verilog_format: off
+  let in_reset = !i_rst_n || !$sampled(i_rst_n);
+  // verilog_format: on
+
   a_start_ends_with_error :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_start && close_r |-> close_xgmii_r);
+  assert property (@(posedge i_clk) disable iff (in_reset) o_start && close_r |-> close_xgmii_r);
 
   a_type_before_hdr :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (in_reset)
     o_hdr_valid |-> o_hdr.encap != ENCAP_NONE);
 
   a_drop_only_ptp :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (in_reset)
     (o_end && !o_ptp) |-> o_drop == DROP_NONE);
 
   a_one_pulse :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+  assert property (@(posedge i_clk) disable iff (in_reset) $onehot0(
       {o_encap_valid, o_type_valid, o_corr_room, o_hdr_valid}
   ));
 
   if (!USE_IPV6) begin : g_no_ipv6
     a_no_ipv6 :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) o_hdr.encap != ENCAP_IPV6);
+    assert property (@(posedge i_clk) disable iff (in_reset) o_hdr.encap != ENCAP_IPV6);
   end
 
   if (LANES == 8) begin : g_shared_word
     a_shared_word_error :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    assert property (@(posedge i_clk) disable iff (in_reset)
       frame_ends && start_high |=> close_r && close_xgmii_r);
   end
 `endif

@@ -677,8 +677,14 @@ module fz_msg_gen
   end
 
 `ifndef SYNTHESIS
+  // a reset released at a clock edge is already high when the checks of that edge are judged,
+  // so they also stand down while its sampled value is low
+  // verilog_format: off
+  let in_reset = !i_rst_n || !$sampled(i_rst_n);
+  // verilog_format: on
+
   a_one_ready :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+  assert property (@(posedge i_clk) disable iff (in_reset) $onehot0(
       {
         o_follow_up_ready,
         o_pdelay_resp_fu_ready,
@@ -693,7 +699,7 @@ module fz_msg_gen
   else $error("fz_msg_gen: two sources taken at once");
 
   a_kind_matches :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) take_hw |-> (desc.kind == (
+  assert property (@(posedge i_clk) disable iff (in_reset) take_hw |-> (desc.kind == (
       (pick == SRC_FOLLOW_UP) ? GEN_FOLLOW_UP :
       (pick == SRC_PDELAY_RESP_FU) ? GEN_PDELAY_RESP_FU :
       (pick == SRC_DELAY_RESP) ? GEN_DELAY_RESP :
@@ -703,30 +709,30 @@ module fz_msg_gen
   else $error("fz_msg_gen: descriptor kind %0d on the wrong input", desc.kind);
 
   a_port_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) take_hw |-> (int'(desc.port) < NUM_PORTS))
+  assert property (@(posedge i_clk) disable iff (in_reset) take_hw |-> (int'(desc.port) < NUM_PORTS))
   else $error("fz_msg_gen: egress port %0d out of range", desc.port);
 
   a_stream_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (in_reset)
     (o_cpu_out_tvalid && !i_cpu_out_tready) |=> (o_cpu_out_tvalid && $stable(
       {o_cpu_out_tdata, o_cpu_out_tkeep, o_cpu_out_tlast, o_cpu_out_tuser}
   )))
   else $error("fz_msg_gen: stream changed while waiting for ready");
 
   a_stage_fits :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) stage_valid_r |-> out_in_ready || abort_pending_r)
+  assert property (@(posedge i_clk) disable iff (in_reset) stage_valid_r |-> out_in_ready || abort_pending_r)
   else $error("fz_msg_gen: output queue overrun");
 
   a_take_into_free :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) take |-> !slot_busy_r[alloc_r])
+  assert property (@(posedge i_clk) disable iff (in_reset) take |-> !slot_busy_r[alloc_r])
   else $error("fz_msg_gen: slot taken twice");
 
   a_ready_slot_busy :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) csum_valid |-> slot_busy_r[csum_slot])
+  assert property (@(posedge i_clk) disable iff (in_reset) csum_valid |-> slot_busy_r[csum_slot])
   else $error("fz_msg_gen: checksum for a free slot");
 
   a_tkeep_contiguous :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (in_reset)
     o_cpu_out_tvalid |-> ((o_cpu_out_tkeep & (o_cpu_out_tkeep + 8'd1)) == 8'd0))
   else $error("fz_msg_gen: tkeep not contiguous");
 
@@ -746,7 +752,7 @@ module fz_msg_gen
   end
 
   a_frame_ends :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (in_reset)
     o_cpu_out_tvalid |-> frame_beats_r < 7'd64 && (o_cpu_out_tlast || frame_beats_r < 7'd63))
   else $error("fz_msg_gen: frame of more than 64 beats");
 
@@ -768,7 +774,7 @@ module fz_msg_gen
   end
 
   a_sw_served :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (in_reset)
     (request_valid && other_frames_r >= 7'd64) |->
       !take_second_third && (request_pop || i_follow_up_valid || !slots_idle))
   else $error("fz_msg_gen: software request passed over after 64 frames of other classes");

@@ -181,12 +181,18 @@ module fz_msg_gen_csum
   end
 
 `ifndef SYNTHESIS
+  // a reset released at a clock edge is already high when the checks of that edge are judged,
+  // so they also stand down while its sampled value is low
+  // verilog_format: off
+  let in_reset = !i_rst_n || !$sampled(i_rst_n);
+  // verilog_format: on
+
   a_valid_known :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown({i_valid, o_valid}))
+  assert property (@(posedge i_clk) disable iff (in_reset) !$isunknown({i_valid, o_valid}))
   else $error("fz_msg_gen_csum: unknown valid");
 
   a_latency :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> ##6 (o_valid && o_slot == $past(
+  assert property (@(posedge i_clk) disable iff (in_reset) i_valid |-> ##6 (o_valid && o_slot == $past(
       i_slot, 6
   )))
   else $error("fz_msg_gen_csum: result out of step");

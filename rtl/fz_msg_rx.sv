@@ -560,42 +560,48 @@ module fz_msg_rx
   end
 
 `ifndef SYNTHESIS
+  // a reset released at a clock edge is already high when the checks of that edge are judged,
+  // so they also stand down while its sampled value is low
+  // verilog_format: off
+  let in_reset = !i_rst_n || !$sampled(i_rst_n);
+  // verilog_format: on
+
   a_decided_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) decided_push |-> decided_ready)
+  assert property (@(posedge i_clk) disable iff (in_reset) decided_push |-> decided_ready)
   else $error("fz_msg_rx: decided queue overrun");
 
   a_result_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_result_valid |-> result_ready)
+  assert property (@(posedge i_clk) disable iff (in_reset) i_result_valid |-> result_ready)
   else $error("fz_msg_rx: lookup result with no frame waiting for it");
 
   a_decision_on_last :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (in_reset)
     (parsed_valid && !parsed.malformed) |-> (delay_valid_r[WRITE_DELAY-1] && delay_last_r[WRITE_DELAY-1]))
   else $error("fz_msg_rx: decision out of step with the queue write");
 
   a_lookup_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (in_reset)
     (o_lookup_valid && !i_lookup_ready) |=> (o_lookup_valid && $stable(
       o_lookup
   )))
   else $error("fz_msg_rx: lookup changed before it was taken");
 
   a_slave_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (in_reset)
     (o_slave_msg_valid && !i_slave_msg_ready) |=> (o_slave_msg_valid && $stable(
       o_slave_msg
   )))
   else $error("fz_msg_rx: slave message changed before it was taken");
 
   a_delay_req_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (in_reset)
     (o_delay_req_msg_valid && !i_delay_req_msg_ready) |=> (o_delay_req_msg_valid && $stable(
       o_delay_req_msg
   )))
   else $error("fz_msg_rx: delay request changed before it was taken");
 
   a_peer_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (in_reset)
     (o_peer_msg_valid && !i_peer_msg_ready) |=> (o_peer_msg_valid && $stable(
       o_peer_msg
   )))
@@ -606,23 +612,23 @@ module fz_msg_rx
   else $error("fz_msg_rx: stream ready in reset");
 
   a_one_outcome :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+  assert property (@(posedge i_clk) disable iff (in_reset) $onehot0(
       {malformed, rate_drop, queue_drop, commit}
   ))
   else $error("fz_msg_rx: frame with two outcomes");
 
   a_drop_not_pushed :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (in_reset)
     (rate_drop || queue_drop) && decided_push |-> (dest != DEST_SW))
   else $error("fz_msg_rx: software frame both dropped and queued");
 
   a_meta_epoch :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (in_reset)
     meta_valid |-> (meta.words[0][27:26] == meta.words[7][1:0]) && (send_hit_r || meta.words[7:6] == '0))
   else $error("fz_msg_rx: record epoch words disagree with the entry");
 
   a_copy_has_tlvs :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (in_reset)
     (send_valid_r && send_copy_r) |-> ((send_dest_r != DEST_SW) && send_frame_r.tlvs))
   else $error("fz_msg_rx: software copy of a message without tlvs");
 
@@ -655,7 +661,7 @@ module fz_msg_rx
     end
 
     a_bucket_bound :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    assert property (@(posedge i_clk) disable iff (in_reset)
       check_pass |-> (check_excess < i_cfg.port[port].rate_burst))
     else $error("fz_msg_rx: port %0d passed more frames than its rate and burst allow", port);
   end

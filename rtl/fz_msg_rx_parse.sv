@@ -312,16 +312,22 @@ module fz_msg_rx_parse
   end
 
 `ifndef SYNTHESIS
+  // a reset released at a clock edge is already high when the checks of that edge are judged,
+  // so they also stand down while its sampled value is low
+  // verilog_format: off
+  let in_reset = !i_rst_n || !$sampled(i_rst_n);
+  // verilog_format: on
+
   a_valid_known :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown({i_beat_valid, i_end_valid}))
+  assert property (@(posedge i_clk) disable iff (in_reset) !$isunknown({i_beat_valid, i_end_valid}))
   else $error("fz_msg_rx_parse: unknown valid");
 
   a_latency :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_end_valid |-> ##3 o_valid)
+  assert property (@(posedge i_clk) disable iff (in_reset) i_end_valid |-> ##3 o_valid)
   else $error("fz_msg_rx_parse: decision out of step");
 
   a_ptp_not_malformed :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid |-> !(o_frame.ptp && o_frame.malformed))
+  assert property (@(posedge i_clk) disable iff (in_reset) o_valid |-> !(o_frame.ptp && o_frame.malformed))
   else $error("fz_msg_rx_parse: frame both good ptp and malformed");
 `endif
 

@@ -258,34 +258,40 @@ module fz_msg_rx_swq
   end
 
 `ifndef SYNTHESIS
+  // a reset released at a clock edge is already high when the checks of that edge are judged,
+  // so they also stand down while its sampled value is low
+  // verilog_format: off
+  let in_reset = !i_rst_n || !$sampled(i_rst_n);
+  // verilog_format: on
+
   a_commit_fits :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (in_reset)
     i_commit |-> (i_beat_valid && o_frame_fits && o_record_room))
   else $error("fz_msg_rx_swq: commit of a frame that does not fit");
 
   a_meta_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_meta_valid |-> meta_ready)
+  assert property (@(posedge i_clk) disable iff (in_reset) i_meta_valid |-> meta_ready)
   else $error("fz_msg_rx_swq: metadata queue overrun");
 
   a_used_bound :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) used <= PTR_W'(SWQ_WORDS))
+  assert property (@(posedge i_clk) disable iff (in_reset) used <= PTR_W'(SWQ_WORDS))
   else $error("fz_msg_rx_swq: data past its room");
 
   a_records_bound :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) records_r <= RECORD_W'(SWQ_RECORDS))
+  assert property (@(posedge i_clk) disable iff (in_reset) records_r <= RECORD_W'(SWQ_RECORDS))
   else $error("fz_msg_rx_swq: record count past its bound");
 
   a_push_fits :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) out_push |-> out_ready)
+  assert property (@(posedge i_clk) disable iff (in_reset) out_push |-> out_ready)
   else $error("fz_msg_rx_swq: output queue overrun");
 
   a_read_committed :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (in_reset)
     ram_re |-> ((commit_ptr_r - read_ptr_r) != '0 && (commit_ptr_r - read_ptr_r) <= PTR_W'(SWQ_WORDS)))
   else $error("fz_msg_rx_swq: read past committed data");
 
   a_window_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (in_reset)
     (o_swq_valid && !i_swq_ready) |=> (o_swq_valid && $stable(
       o_swq_data
   )))

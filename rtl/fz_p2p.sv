@@ -173,42 +173,48 @@ module fz_p2p
   end
 
 `ifndef SYNTHESIS
+  // a reset released at a clock edge is already high when the checks of that edge are judged,
+  // so they also stand down while its sampled value is low
+  // verilog_format: off
+  let in_reset = !i_rst_n || !$sampled(i_rst_n);
+  // verilog_format: on
+
   a_lookup_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (in_reset)
     (o_lookup_valid && !i_lookup_ready) |=> (o_lookup_valid && $stable(
       o_lookup
   )))
   else $error("fz_p2p: lookup withdrawn");
 
   a_result_expected :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_result_valid |-> tag_valid)
+  assert property (@(posedge i_clk) disable iff (in_reset) i_result_valid |-> tag_valid)
   else $error("fz_p2p: lookup result with no lookup in flight");
 
   a_tag_bound :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) tag_count <= TAG_COUNT_W'(LOOKUP_DEPTH))
+  assert property (@(posedge i_clk) disable iff (in_reset) tag_count <= TAG_COUNT_W'(LOOKUP_DEPTH))
   else $error("fz_p2p: lookups in flight past the limit");
 
   a_note_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (in_reset)
     (i_note_valid && !o_note_ready) |=> i_note_valid)
   else $error("fz_p2p: notification withdrawn");
 
   a_msg_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (in_reset)
     (i_peer_msg_valid && !o_peer_msg_ready) |=> (i_peer_msg_valid && $stable(
       i_peer_msg
   )))
   else $error("fz_p2p: peer message withdrawn");
 
   a_resp_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (in_reset)
     (o_pdelay_resp_valid && !i_pdelay_resp_ready) |=> (o_pdelay_resp_valid && $stable(
       o_pdelay_resp
   )))
   else $error("fz_p2p: pdelay_resp descriptor withdrawn");
 
   a_follow_up_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (in_reset)
     (o_pdelay_resp_fu_valid && !i_pdelay_resp_fu_ready)
     |=> (o_pdelay_resp_fu_valid && $stable(
       o_pdelay_resp_fu

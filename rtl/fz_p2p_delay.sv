@@ -288,32 +288,38 @@ module fz_p2p_delay
   assign o_body_discard = body_discard_r;
 
 `ifndef SYNTHESIS
+  // a reset released at a clock edge is already high when the checks of that edge are judged,
+  // so they also stand down while its sampled value is low
+  // verilog_format: off
+  let in_reset = !i_rst_n || !$sampled(i_rst_n);
+  // verilog_format: on
+
   a_valid_known :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(
+  assert property (@(posedge i_clk) disable iff (in_reset) !$isunknown(
       {i_exchange_valid, s0_valid_r, s1_valid_r, s2_valid_r, s3_valid_r, s4_valid_r, s5_valid_r}
   ))
   else $error("fz_p2p_delay: unknown stage valid");
 
   a_within_limit :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (in_reset)
     s5_valid_r |-> ((clamped <= LINK_DELAY_LIMIT) && (clamped >= -LINK_DELAY_LIMIT)))
   else $error("fz_p2p_delay: link delay past its limit");
 
   for (genvar port = 0; port < NUM_PORTS; port++) begin : g_check
     a_saturated_is_valid :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    assert property (@(posedge i_clk) disable iff (in_reset)
       o_link_delay_saturated[port] |-> (o_link_delay_valid[port]
         && ((o_link_delay[port] == LINK_DELAY_LIMIT) || (o_link_delay[port] == -LINK_DELAY_LIMIT))))
     else $error("fz_p2p_delay: saturated flag without a limited link delay");
 
     a_discard_keeps_delay :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) o_body_discard[port] |-> $stable(
+    assert property (@(posedge i_clk) disable iff (in_reset) o_body_discard[port] |-> $stable(
         o_link_delay[port]
     ))
     else $error("fz_p2p_delay: discarded exchange changed the link delay");
 
     a_valid_has_enable :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) o_link_delay_valid[port] |-> $past(
+    assert property (@(posedge i_clk) disable iff (in_reset) o_link_delay_valid[port] |-> $past(
         i_cfg.port[port].peer_enable
     ))
     else $error("fz_p2p_delay: link delay valid on a disabled port");

@@ -282,26 +282,32 @@ module fz_p2p_req
   assign o_events = events_r;
 
 `ifndef SYNTHESIS
+  // a reset released at a clock edge is already high when the checks of that edge are judged,
+  // so they also stand down while its sampled value is low
+  // verilog_format: off
+  let in_reset = !i_rst_n || !$sampled(i_rst_n);
+  // verilog_format: on
+
   a_desc_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (in_reset)
     (o_desc_valid && !i_desc_ready) |=> (o_desc_valid && $stable(
       o_desc
   )))
   else $error("fz_p2p_req: descriptor withdrawn");
 
   a_desc_kind :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (in_reset)
     o_desc_valid |-> (o_desc.kind == GEN_PDELAY_REQ))
   else $error("fz_p2p_req: wrong descriptor kind");
 
   for (genvar port = 0; port < NUM_PORTS; port++) begin : g_check
     a_follow_up_after_resp :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    assert property (@(posedge i_clk) disable iff (in_reset)
       request_r[port].have_follow_up |-> (request_r[port].have_resp && request_r[port].two_step))
     else $error("fz_p2p_req: follow-up held without a two-step response");
 
     a_computed_was_complete :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) (request_r[port].computed && !$past(
+    assert property (@(posedge i_clk) disable iff (in_reset) (request_r[port].computed && !$past(
         request_r[port].computed
     )) |-> $past(
         complete[port]
@@ -309,11 +315,11 @@ module fz_p2p_req
     else $error("fz_p2p_req: request marked computed without being complete");
 
     a_no_launch_over_complete :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) !(launch[port] && complete[port]))
+    assert property (@(posedge i_clk) disable iff (in_reset) !(launch[port] && complete[port]))
     else $error("fz_p2p_req: launch replaced a complete request");
 
     a_idle_when_disabled :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    assert property (@(posedge i_clk) disable iff (in_reset)
       !enable[port] |=> !request_r[port].active)
     else $error("fz_p2p_req: request kept on a disabled port");
   end

@@ -290,29 +290,35 @@ module fz_p2p_resp
   end
 
 `ifndef SYNTHESIS
+  // a reset released at a clock edge is already high when the checks of that edge are judged,
+  // so they also stand down while its sampled value is low
+  // verilog_format: off
+  let in_reset = !i_rst_n || !$sampled(i_rst_n);
+  // verilog_format: on
+
   a_reserve_bound :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (in_reset)
     reserved_r <= RESERVE_W'(FOLLOW_UP_DEPTH))
   else $error("fz_p2p_resp: follow-up reservations past the queue depth");
 
   a_reserve_covers_queue :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) follow_up_count <= reserved_r)
+  assert property (@(posedge i_clk) disable iff (in_reset) follow_up_count <= reserved_r)
   else $error("fz_p2p_resp: queued follow-up without a reservation");
 
   a_follow_up_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) stage3_valid_r |-> follow_up_queue_ready)
+  assert property (@(posedge i_clk) disable iff (in_reset) stage3_valid_r |-> follow_up_queue_ready)
   else $error("fz_p2p_resp: follow-up queue full on push");
 
   a_reserve_first :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_reserve && !o_room))
+  assert property (@(posedge i_clk) disable iff (in_reset) !(i_reserve && !o_room))
   else $error("fz_p2p_resp: reservation without room");
 
   a_resp_count :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) resp_count <= RESP_COUNT_W'(RESP_DEPTH))
+  assert property (@(posedge i_clk) disable iff (in_reset) resp_count <= RESP_COUNT_W'(RESP_DEPTH))
   else $error("fz_p2p_resp: response queue past its depth");
 
   a_msg_taken_with_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_msg_valid |-> o_msg_ready)
+  assert property (@(posedge i_clk) disable iff (in_reset) i_msg_valid |-> o_msg_ready)
   else $error("fz_p2p_resp: request taken while the queue was full");
 `endif
 

@@ -237,22 +237,28 @@ module fz_phc
   end
 
 `ifndef SYNTHESIS
+  // a reset released at a clock edge is already high when the checks of that edge are judged,
+  // so they also stand down while its sampled value is low
+  // verilog_format: off
+  let in_reset = !i_rst_n || !$sampled(i_rst_n);
+  // verilog_format: on
+
   a_done_or_dropped :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(o_servo_cmd_done && o_servo_cmd_dropped))
+  assert property (@(posedge i_clk) disable iff (in_reset) !(o_servo_cmd_done && o_servo_cmd_dropped))
   else $error("fz_phc: servo command both done and dropped");
 
   a_servo_answered :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (in_reset)
                    i_servo_cmd.valid |=> (o_servo_cmd_done || o_servo_cmd_dropped))
   else $error("fz_phc: servo command not answered");
 
   a_free_ns_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(o_time_bus.free_time.ns) < NS_WRAP)
+  assert property (@(posedge i_clk) disable iff (in_reset) 32'(o_time_bus.free_time.ns) < NS_WRAP)
   else $error("fz_phc: free-running nanoseconds reached 10^9");
 
   for (genvar tb = 0; tb < NUM_DOMAINS; tb++) begin : g_check
     a_dom_ns_range :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(o_time_bus.dom[tb].ns) < NS_WRAP)
+    assert property (@(posedge i_clk) disable iff (in_reset) 32'(o_time_bus.dom[tb].ns) < NS_WRAP)
     else $error("fz_phc: domain nanoseconds reached 10^9");
   end
 `endif

@@ -501,20 +501,26 @@ module fz_phc_base
   assign o_epoch = {epoch_hi_skew_r[1], epoch_lo_skew_r[2]};
 
 `ifndef SYNTHESIS
+  // a reset released at a clock edge is already high when the checks of that edge are judged,
+  // so they also stand down while its sampled value is low
+  // verilog_format: off
+  let in_reset = !i_rst_n || !$sampled(i_rst_n);
+  // verilog_format: on
+
   a_ns_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) time_ns_r < NS_WRAP[29:0])
+  assert property (@(posedge i_clk) disable iff (in_reset) time_ns_r < NS_WRAP[29:0])
   else $error("fz_phc_base: nanoseconds reached 10^9");
 
   a_delta_ns_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) delta_ns_r < NS_WRAP[29:0])
+  assert property (@(posedge i_clk) disable iff (in_reset) delta_ns_r < NS_WRAP[29:0])
   else $error("fz_phc_base: increment nanoseconds reached 10^9");
 
   a_borrow_has_high :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) pending_borrow_r |-> pending_hi_r != 32'd0)
+  assert property (@(posedge i_clk) disable iff (in_reset) pending_borrow_r |-> pending_hi_r != 32'd0)
   else $error("fz_phc_base: slew borrow without a high word");
 
   a_epoch_advance :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+  assert property (@(posedge i_clk) disable iff (in_reset) $past(
       i_rst_n
   ) |-> (o_epoch == $past(
       o_epoch
@@ -524,11 +530,11 @@ module fz_phc_base
   else $error("fz_phc_base: epoch moved by more than one");
 
   a_step_not_set :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_set && i_step))
+  assert property (@(posedge i_clk) disable iff (in_reset) !(i_set && i_step))
   else $error("fz_phc_base: set-time and step in one command");
 
   a_time_ns_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_time.ns < NS_WRAP[29:0])
+  assert property (@(posedge i_clk) disable iff (in_reset) o_time.ns < NS_WRAP[29:0])
   else $error("fz_phc_base: output nanoseconds reached 10^9");
 
   // cycles since the last set-time or step, saturated
@@ -544,7 +550,7 @@ module fz_phc_base
 
   // a set-time or step reaches o_time within 11 cycles; the seconds wrap modulo 2^48
   a_forward :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) quiet_r >= 5'd12 |-> (o_time > $past(
+  assert property (@(posedge i_clk) disable iff (in_reset) quiet_r >= 5'd12 |-> (o_time > $past(
       o_time
   ) || ($past(
       o_time.sec

@@ -440,12 +440,18 @@ module fz_pps
       };
 
 `ifndef SYNTHESIS
+  // a reset released at a clock edge is already high when the checks of that edge are judged,
+  // so they also stand down while its sampled value is low
+  // verilog_format: off
+  let in_reset = !i_rst_n || !$sampled(i_rst_n);
+  // verilog_format: on
+
   a_report_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_input_ts_valid && !i_input_ts_ready |=> o_input_ts_valid)
+  assert property (@(posedge i_clk) disable iff (in_reset) o_input_ts_valid && !i_input_ts_ready |=> o_input_ts_valid)
   else $error("fz_pps: report withdrawn before it was taken");
 
   a_meas_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_pps_meas_valid && !i_pps_meas_ready |=> o_pps_meas_valid)
+  assert property (@(posedge i_clk) disable iff (in_reset) o_pps_meas_valid && !i_pps_meas_ready |=> o_pps_meas_valid)
   else $error("fz_pps: measurement withdrawn before it was taken");
 
   // the adjust stages are not reset, and the bus taken in a reset cycle can still hold the time
@@ -461,13 +467,13 @@ module fz_pps
   end
 
   a_adjusted_ns :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (in_reset)
                    adjust_filled_r[2] |-> 32'(adjusted_r[0].ns) < NS_WRAP)
   else $error("fz_pps: adjusted nanoseconds out of range");
 
   for (genvar tb = 0; tb < NUM_DOMAINS; tb++) begin : g_check
     a_crossing_forward :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    assert property (@(posedge i_clk) disable iff (in_reset)
                      crossing[tb] |-> i_time_bus.dom[tb].sec == next_sec_r[tb]
                                       || i_time_bus.dom[tb].sec > previous_sec_r[tb]
                                       || (i_time_bus.dom[tb].sec == previous_sec_r[tb]
@@ -475,12 +481,12 @@ module fz_pps
     else $error("fz_pps: pulse started by a time base that moved back");
 
     a_report_epoch_past :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    assert property (@(posedge i_clk) disable iff (in_reset)
                      o_input_ts_valid |-> o_input_ts.epoch[tb] <= i_time_bus.epoch[tb])
     else $error("fz_pps: report carries an epoch the time base has not reached");
 
     a_enable_low :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_cfg.tb[tb].pps_enable |-> !o_pps[tb])
+    assert property (@(posedge i_clk) disable iff (in_reset) !i_cfg.tb[tb].pps_enable |-> !o_pps[tb])
     else $error("fz_pps: output high while disabled");
   end
 

@@ -553,32 +553,38 @@ module fz_regs
   assign o_swtx_send_port   = send_port_r;
 
 `ifndef SYNTHESIS
+  // a reset released at a clock edge is already high when the checks of that edge are judged,
+  // so they also stand down while its sampled value is low
+  // verilog_format: off
+  let in_reset = !i_rst_n || !$sampled(i_rst_n);
+  // verilog_format: on
+
   a_one_access :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(read_exec && write_exec))
+  assert property (@(posedge i_clk) disable iff (in_reset) !(read_exec && write_exec))
   else $error("fz_regs: read and write executed together");
 
   a_one_source :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+  assert property (@(posedge i_clk) disable iff (in_reset) $onehot0(
       {local_hit, config_hit, counter_hit}
   ))
   else $error("fz_regs: address mapped twice");
 
   a_bvalid_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (in_reset)
     (o_axil_bvalid && !i_axil_bready) |=> (o_axil_bvalid && $stable(
       o_axil_bresp
   )))
   else $error("fz_regs: write response dropped before ready");
 
   a_rvalid_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (in_reset)
     (o_axil_rvalid && !i_axil_rready) |=> (o_axil_rvalid && $stable(
       {o_axil_rdata, o_axil_rresp}
   )))
   else $error("fz_regs: read data changed before ready");
 
   a_send_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (in_reset)
     (o_swtx_send_valid && !i_swtx_send_ready) |=>
       (o_swtx_send_valid && $stable(
       {o_swtx_send_buffer, o_swtx_send_length, o_swtx_send_port}
@@ -592,19 +598,15 @@ module fz_regs
   else $error("fz_regs: handshake open in reset");
 
   a_command_one_cycle :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_sw_cmd != '0) |=> (o_sw_cmd == '0))
+  assert property (@(posedge i_clk) disable iff (in_reset) (o_sw_cmd != '0) |=> (o_sw_cmd == '0))
   else $error("fz_regs: command held for more than one cycle");
 
-  // the reset is sampled too, since disable iff reads it unsampled at the edge that ends a reset,
-  // where a reset of one cycle clears the word between the two samples of $stable
   a_epoch_hi_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_rst_n && !epoch_lo_read) |=> $stable(
-      epoch_hi_r
-  ))
+  assert property (@(posedge i_clk) disable iff (in_reset) !epoch_lo_read |=> $stable(epoch_hi_r))
   else $error("fz_regs: high epoch word changed without a read of the low word");
 
   a_sw_ts_epoch_bits :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (in_reset)
     sw_ts_full_r |-> sw_ts_words[0][22:21] == sw_ts_words[8][1:0])
   else $error("fz_regs: two-bit epoch of the transmit record differs from its full epoch");
 
@@ -631,16 +633,13 @@ module fz_regs
     end
   end
 
-  // disable iff no longer covers the edge that ends a reset, where after a power-up reset of one
-  // cycle the counts still hold their power-up values, so the sampled reset is checked too
   a_one_response :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    !i_rst_n || (aw_open_r <= 2'd2 && w_open_r <= 2'd2 && ar_open_r <= 2'd1
-                 && write_wait_r <= 3'd2 && read_wait_r <= 3'd1))
+  assert property (@(posedge i_clk) disable iff (in_reset)
+    aw_open_r <= 2'd2 && w_open_r <= 2'd2 && ar_open_r <= 2'd1 && write_wait_r <= 3'd2 && read_wait_r <= 3'd1)
   else $error("fz_regs: request lost, answered twice or left waiting");
 
   a_no_unrequested :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (in_reset)
     (!o_axil_bvalid || (aw_open_r != '0 && w_open_r != '0)) && (!o_axil_rvalid || ar_open_r != '0))
   else $error("fz_regs: response without a request");
 `endif

@@ -456,24 +456,27 @@ module fz_regs_config
   assign o_shadow = shadow_r;
 
 `ifndef SYNTHESIS
+  // a reset released at a clock edge is already high when the checks of that edge are judged,
+  // so they also stand down while its sampled value is low
+  // verilog_format: off
+  let in_reset = !i_rst_n || !$sampled(i_rst_n);
+  // verilog_format: on
+
   a_one_block :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+  assert property (@(posedge i_clk) disable iff (in_reset) $onehot0(
       {global_sel, tb_sel, port_sel, ctx_sel}
   ))
   else $error("fz_regs_config: address decodes to two blocks");
 
   a_write_known :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_write |-> !$isunknown(
+  assert property (@(posedge i_clk) disable iff (in_reset) i_write |-> !$isunknown(
       {i_addr, i_wstrb}
   ))
   else $error("fz_regs_config: write with unknown address or strobes");
 
-  // disable iff no longer covers the edge that ends a reset, where after a power-up reset of one
-  // cycle the enables still hold their power-up values, so the sampled reset is checked too
   for (genvar tb = 0; tb < NUM_DOMAINS; tb++) begin : g_check
     a_pps_enable_next :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      !i_rst_n || cfg_r.tb[tb].pps_enable == $past(
+    assert property (@(posedge i_clk) disable iff (in_reset) cfg_r.tb[tb].pps_enable == $past(
         o_pps_enable_nxt[tb]
     ))
     else $error("fz_regs_config: 1pps enable differs from its next value of the cycle before");

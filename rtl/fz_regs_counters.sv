@@ -115,8 +115,14 @@ module fz_regs_counters
       (global_sel ? global_words[global_counter] : '0);
 
 `ifndef SYNTHESIS
+  // a reset released at a clock edge is already high when the checks of that edge are judged,
+  // so they also stand down while its sampled value is low
+  // verilog_format: off
+  let in_reset = !i_rst_n || !$sampled(i_rst_n);
+  // verilog_format: on
+
   a_pulses_known :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown({port_pulse, global_pulse}))
+  assert property (@(posedge i_clk) disable iff (in_reset) !$isunknown({port_pulse, global_pulse}))
   else $error("fz_regs_counters: unknown event pulse");
 `endif
 

@@ -78,11 +78,17 @@ module fz_rx_parse
   assign o_drop = drop_r;
 
 `ifndef SYNTHESIS
+  // a reset released at a clock edge is already high when the checks of that edge are judged,
+  // so they also stand down while its sampled value is low
+  // verilog_format: off
+  let in_reset = !i_rst_n || !$sampled(i_rst_n);
+  // verilog_format: on
+
   a_drop_one_hot :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(o_drop));
+  assert property (@(posedge i_clk) disable iff (in_reset) $onehot0(o_drop));
 
   a_drop_ptp_only :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_end && !i_ptp) |=> o_drop == '0);
+  assert property (@(posedge i_clk) disable iff (in_reset) (i_end && !i_ptp) |=> o_drop == '0);
 `endif
 
 endmodule

@@ -195,32 +195,38 @@ module fz_rx_shim
 
   // the walker's length and fcs results feed only the checks below
 `ifndef SYNTHESIS
+  // a reset released at a clock edge is already high when the checks of that edge are judged,
+  // so they also stand down while its sampled value is low
+  // verilog_format: off
+  let in_reset = !i_rst_n || !$sampled(i_rst_n);
+  // verilog_format: on
+
   a_start_captured :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) walk_start |-> $past(start_char, 2));
+  assert property (@(posedge i_clk) disable iff (in_reset) walk_start |-> $past(start_char, 2));
 
   a_header_timing :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) walk_hdr_valid |-> $past(
+  assert property (@(posedge i_clk) disable iff (in_reset) walk_hdr_valid |-> $past(
       walk_type_valid, 7
   ));
 
   a_passed_frame_whole :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (in_reset)
     (walk_end && walk_ptp && walk_drop == DROP_NONE)
     |-> walk_fcs_ok && (walk_frame_len >= 16'(walk_hdr.ptp_off) + 16'd38));
 
   a_no_overwrite :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (in_reset)
     !edit_no_trailer && !edit_spoiled && !edit_not_ready);
 
   a_walk_order :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (in_reset)
     walk_type_valid |-> walk_hdr.encap != ENCAP_NONE);
 
   a_insert_needs_pass :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_ins_valid |-> $past(frame_passed));
+  assert property (@(posedge i_clk) disable iff (in_reset) o_ins_valid |-> $past(frame_passed));
 
   a_insert_with_drop_none :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_ins_valid |-> o_drop[DROP_NONE]);
+  assert property (@(posedge i_clk) disable iff (in_reset) o_ins_valid |-> o_drop[DROP_NONE]);
 `endif
 
 endmodule

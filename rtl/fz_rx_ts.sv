@@ -358,17 +358,23 @@ module fz_rx_ts
   assign o_ins = ins_r;
 
 `ifndef SYNTHESIS
+  // a reset released at a clock edge is already high when the checks of that edge are judged,
+  // so they also stand down while its sampled value is low
+  // verilog_format: off
+  let in_reset = !i_rst_n || !$sampled(i_rst_n);
+  // verilog_format: on
+
   if (!USE_TC) begin : g_no_tc
     a_no_edit_without_tc :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) !o_corr_valid && !o_corr_apply);
+    assert property (@(posedge i_clk) disable iff (in_reset) !o_corr_valid && !o_corr_apply);
   end
 
   a_ts_normalized :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (in_reset)
     o_ins_valid |-> o_ins.entry.ts.ns < 30'(NS_PER_SEC));
 
   a_ins_pipeline_settled :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (in_reset)
     (i_passed && event_r) |-> (ts_stage_r == '0 && !count_low_stage_r));
 `endif
 

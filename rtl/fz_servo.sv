@@ -762,38 +762,44 @@ module fz_servo
   end
 
 `ifndef SYNTHESIS
+  // a reset released at a clock edge is already high when the checks of that edge are judged,
+  // so they also stand down while its sampled value is low
+  // verilog_format: off
+  let in_reset = !i_rst_n || !$sampled(i_rst_n);
+  // verilog_format: on
+
   a_one_command :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_cmd.valid |=> !o_cmd.valid)
+  assert property (@(posedge i_clk) disable iff (in_reset) o_cmd.valid |=> !o_cmd.valid)
   else $error("fz_servo: command valid for more than one cycle");
 
   a_one_kind :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_cmd.valid |-> $onehot(
+  assert property (@(posedge i_clk) disable iff (in_reset) o_cmd.valid |-> $onehot(
       {o_cmd.step, o_cmd.rate, o_cmd.slew}
   ))
   else $error("fz_servo: command carries more than one kind");
 
   a_step_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (in_reset)
                    o_cmd.valid && o_cmd.step |-> o_cmd.step_value.ns < 30'd1_000_000_000
                                                && o_cmd.step_value.sec == '0)
   else $error("fz_servo: step beyond one second");
 
   a_answer_awaited :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_cmd_done || i_cmd_dropped) |-> stage_r == ST_WAIT)
+  assert property (@(posedge i_clk) disable iff (in_reset) (i_cmd_done || i_cmd_dropped) |-> stage_r == ST_WAIT)
   else $error("fz_servo: command answer while not waiting");
 
   a_guard_holds_window :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) window_update |-> !guard_busy[tb_r])
+  assert property (@(posedge i_clk) disable iff (in_reset) window_update |-> !guard_busy[tb_r])
   else $error("fz_servo: measurement entered the window during the servo's own slew");
 
   a_gate_after_diff :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) stage_r == ST_GATE_CMP |-> $past(
+  assert property (@(posedge i_clk) disable iff (in_reset) stage_r == ST_GATE_CMP |-> $past(
       stage_r
   ) == ST_GATE_DIFF)
   else $error("fz_servo: gate decision without its differences");
 
   a_take_one :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(take_pps && take_meas))
+  assert property (@(posedge i_clk) disable iff (in_reset) !(take_pps && take_meas))
   else $error("fz_servo: two measurements taken at once");
 `endif
 
@@ -816,7 +822,7 @@ module fz_servo
     assign own_load[tb] = (tb_r == TB_W'(tb)) && stage_r == ST_WAIT && i_cmd_done && slew_sent_r;
 
     a_sw_guard_load :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    assert property (@(posedge i_clk) disable iff (in_reset)
       sw_load_r[tb] && !own_load[tb] |=> guard_r[tb] == $past(
         sw_expected_r[tb][63:0]
     ) && !$past(
@@ -825,7 +831,7 @@ module fz_servo
     else $error("fz_servo: guard of a software slew on time base %0d", tb);
 
     a_guard_borrow :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    assert property (@(posedge i_clk) disable iff (in_reset)
       guard_borrow_r[tb] |-> guard_r[tb][63:32] != '0)
     else $error("fz_servo: borrow into an empty high guard word on time base %0d", tb);
   end

@@ -532,6 +532,12 @@ module fz_ts_bank
   end
 
 `ifndef SYNTHESIS
+  // a reset released at a clock edge is already high when the checks of that edge are judged,
+  // so they also stand down while its sampled value is low
+  // verilog_format: off
+  let in_reset = !i_rst_n || !$sampled(i_rst_n);
+  // verilog_format: on
+
   logic [TS_DEPTH-1:0] valid_match_any;
 
   always_comb begin
@@ -541,61 +547,61 @@ module fz_ts_bank
   end
 
   a_rx_spacing :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rx_valid |=> !i_rx_valid ##1 !i_rx_valid)
+  assert property (@(posedge i_clk) disable iff (in_reset) i_rx_valid |=> !i_rx_valid ##1 !i_rx_valid)
   else $error("fz_ts_bank: rx inserts closer than three cycles");
 
   a_tx_spacing :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_tx_valid |=> !i_tx_valid ##1 !i_tx_valid)
+  assert property (@(posedge i_clk) disable iff (in_reset) i_tx_valid |=> !i_tx_valid ##1 !i_tx_valid)
   else $error("fz_ts_bank: tx inserts closer than three cycles");
 
   a_rx_direction :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rx_valid |-> !i_rx.key.tx)
+  assert property (@(posedge i_clk) disable iff (in_reset) i_rx_valid |-> !i_rx.key.tx)
   else $error("fz_ts_bank: rx insert with the tx bit set");
 
   a_tx_direction :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_tx_valid |-> i_tx.key.tx)
+  assert property (@(posedge i_clk) disable iff (in_reset) i_tx_valid |-> i_tx.key.tx)
   else $error("fz_ts_bank: tx insert with the tx bit clear");
 
   a_skid_free :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) skid_valid_r |-> !i_rx_valid && !i_tx_valid)
+  assert property (@(posedge i_clk) disable iff (in_reset) skid_valid_r |-> !i_rx_valid && !i_tx_valid)
   else $error("fz_ts_bank: insert while the second insert waits");
 
   a_one_key :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(valid_match_any))
+  assert property (@(posedge i_clk) disable iff (in_reset) $onehot0(valid_match_any))
   else $error("fz_ts_bank: key stored twice");
 
   a_alloc_free :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) ins2_store |-> $onehot(
+  assert property (@(posedge i_clk) disable iff (in_reset) ins2_store |-> $onehot(
       ins2_alloc_r
   ) && ((ins2_alloc_r & ~free_vec) == '0))
   else $error("fz_ts_bank: insert into a live entry");
 
   a_compare_free :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_compare |-> !ins1_valid_r)
+  assert property (@(posedge i_clk) disable iff (in_reset) i_compare |-> !ins1_valid_r)
   else $error("fz_ts_bank: lookup compared while an insert held the compare");
 
   a_one_match :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(match_r))
+  assert property (@(posedge i_clk) disable iff (in_reset) $onehot0(match_r))
   else $error("fz_ts_bank: lookup matched two entries");
 
   a_read_taken :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (in_reset)
     i_read |-> o_hit && !ins2_store && (state_r[match_index] == ENTRY_READING))
   else $error("fz_ts_bank: read of an entry not taken by the lookup");
 
   a_occupancy :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (in_reset)
     1'b1 |=> occupancy_r == TS_OCCUPANCY_W'($past(
       $countones(~free_vec)
   )))
   else $error("fz_ts_bank: occupancy differs from the entries in use");
 
   a_occupancy_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(occupancy_r) <= TS_DEPTH)
+  assert property (@(posedge i_clk) disable iff (in_reset) int'(occupancy_r) <= TS_DEPTH)
   else $error("fz_ts_bank: occupancy above the depth");
 
   a_consume_once :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (in_reset)
     read_r |-> state_r[read_index_r] == ENTRY_READING)
   else $error("fz_ts_bank: entry consumed twice");
 
@@ -616,7 +622,7 @@ module fz_ts_bank
   // a key enters the table only where no valid entry holds it, and a_owner keeps the keys of valid
   // entries, so no two valid entries hold one key
   a_key_unique :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) store_key_equal == '0)
+  assert property (@(posedge i_clk) disable iff (in_reset) store_key_equal == '0)
   else $error("fz_ts_bank: two valid entries hold one key");
 
   // lookup data against a copy of every stored entry
@@ -646,11 +652,11 @@ module fz_ts_bank
   end
 
   a_hit_key :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_read || (key_r[match_index] == model_compare_key_r))
+  assert property (@(posedge i_clk) disable iff (in_reset) !i_read || (key_r[match_index] == model_compare_key_r))
   else $error("fz_ts_bank: lookup took an entry of another key");
 
   a_hit_data :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !model_read_r || (o_rdata === model_read_entry_r))
+  assert property (@(posedge i_clk) disable iff (in_reset) !model_read_r || (o_rdata === model_read_entry_r))
   else $error("fz_ts_bank: lookup returned other data than was stored");
 
   // every valid entry stays with its key until exactly one of a hit, aging or a flush. An entry
@@ -675,7 +681,7 @@ module fz_ts_bank
   end
 
   a_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) pending_r == model_pending_r)
+  assert property (@(posedge i_clk) disable iff (in_reset) pending_r == model_pending_r)
   else $error("fz_ts_bank: entry with a notification released early or reused");
 
   logic [TS_DEPTH-1:0][AGE_W-1:0] model_age_r;
@@ -731,7 +737,7 @@ module fz_ts_bank
   end
 
   a_owner :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) owner_error == '0)
+  assert property (@(posedge i_clk) disable iff (in_reset) owner_error == '0)
   else $error("fz_ts_bank: entry lost, duplicated or left by a wrong cause");
 
   // a notification leaves the port stage only with the key of an entry that has been valid since
@@ -747,7 +753,7 @@ module fz_ts_bank
   end
 
   a_note_after_entry :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (in_reset)
     (!o_note_xchg_valid || (model_seen_r[o_note_xchg_index]
       && (o_note_xchg == fz_ts_note_t
 '{port: fz_port_t'(PORT), key: key_r[o_note_xchg_index]}
@@ -760,12 +766,12 @@ module fz_ts_bank
 `ifndef SYNTHESIS
   // notifications held in the bank
   a_order_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (in_reset)
     (!note_xchg_push || note_xchg_room) && (!note_p2p_push || note_p2p_room))
   else $error("fz_ts_bank: notification order queue full");
 
   a_order_pending :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (in_reset)
     int'(xchg_order_count) + int'(p2p_order_count) + int'(xchg_out_count) + int'(p2p_out_count)
       <= $countones(
       pending_r
@@ -773,13 +779,13 @@ module fz_ts_bank
   else $error("fz_ts_bank: more notifications queued than entries pending");
 
   a_release_pending :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (in_reset)
     (!i_release_xchg || pending_r[i_release_xchg_index])
       && (!i_release_p2p || pending_r[i_release_p2p_index]))
   else $error("fz_ts_bank: release of an entry without a notification");
 
   a_pending_not_written :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (in_reset)
     ins2_store |-> (ins2_alloc_r & pending_r) == '0)
   else $error("fz_ts_bank: insert into an entry whose notification is pending");
 `endif

@@ -80,16 +80,22 @@ module fz_ts_merge #(
   );
 
 `ifndef SYNTHESIS
+  // a reset released at a clock edge is already high when the checks of that edge are judged,
+  // so they also stand down while its sampled value is low
+  // verilog_format: off
+  let in_reset = !i_rst_n || !$sampled(i_rst_n);
+  // verilog_format: on
+
   a_one_grant :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(o_ready))
+  assert property (@(posedge i_clk) disable iff (in_reset) $onehot0(o_ready))
   else $error("fz_ts_merge: more than one port served");
 
   a_grant_onehot :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) found |-> $onehot(grant))
+  assert property (@(posedge i_clk) disable iff (in_reset) found |-> $onehot(grant))
   else $error("fz_ts_merge: grant not one-hot");
 
   a_grant_valid :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_ready & ~i_valid) == '0)
+  assert property (@(posedge i_clk) disable iff (in_reset) (o_ready & ~i_valid) == '0)
   else $error("fz_ts_merge: served a port without data");
 
   // reference queue of the items taken, also proved at two and three ports
@@ -144,12 +150,12 @@ module fz_ts_merge #(
   end
 
   a_order :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (in_reset)
     !model_pop || (o_data === model_data[model_head_r]))
   else $error("fz_ts_merge: item out of order, lost or repeated");
 
   a_serve :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (in_reset)
     !i_rst_n || (((o_ready != '0) == (found && (model_count_r != COUNT_W'(DEPTH)))) && !model_wait_long))
   else $error("fz_ts_merge: item not taken while the queue had room, or a port passed over");
 `endif

@@ -59,8 +59,14 @@ module fz_ts_pulse #(
   assign o_pulse = pending_r != '0;
 
 `ifndef SYNTHESIS
+  // a reset released at a clock edge is already high when the checks of that edge are judged,
+  // so they also stand down while its sampled value is low
+  // verilog_format: off
+  let in_reset = !i_rst_n || !$sampled(i_rst_n);
+  // verilog_format: on
+
   a_no_wrap :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (in_reset)
     (COUNT_W + 1)'(pending_r) + (COUNT_W + 1)'(sum_r) < (COUNT_W + 1)'(2 ** COUNT_W))
   else $error("fz_ts_pulse: pending count wrapped");
 `endif

@@ -444,9 +444,15 @@ module fz_ts_store
   );
 
 `ifndef SYNTHESIS
+  // a reset released at a clock edge is already high when the checks of that edge are judged,
+  // so they also stand down while its sampled value is low
+  // verilog_format: off
+  let in_reset = !i_rst_n || !$sampled(i_rst_n);
+  // verilog_format: on
+
   for (genvar client = 0; client < NUM_LOOKUPS; client++) begin : g_client_check
     a_request_stable :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    assert property (@(posedge i_clk) disable iff (in_reset)
       i_lookup_valid[client] && !o_lookup_ready[client] |=>
         i_lookup_valid[client] && $stable(
         i_lookup[client]
@@ -455,28 +461,28 @@ module fz_ts_store
   end
 
   a_depth_fits :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) TS_DEPTH < 2 ** TS_OCCUPANCY_W)
+  assert property (@(posedge i_clk) disable iff (in_reset) TS_DEPTH < 2 ** TS_OCCUPANCY_W)
   else $error("fz_ts_store: depth of %0d does not fit the occupancy field", TS_DEPTH);
 
   a_one_grant :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(o_lookup_ready))
+  assert property (@(posedge i_clk) disable iff (in_reset) $onehot0(o_lookup_ready))
   else $error("fz_ts_store: two lookups granted in one cycle");
 
   a_grant_valid :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_lookup_ready & ~i_lookup_valid) == '0)
+  assert property (@(posedge i_clk) disable iff (in_reset) (o_lookup_ready & ~i_lookup_valid) == '0)
   else $error("fz_ts_store: lookup granted without a request");
 
   a_result_one_client :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(o_result_valid))
+  assert property (@(posedge i_clk) disable iff (in_reset) $onehot0(o_result_valid))
   else $error("fz_ts_store: result for two clients");
 
   a_compare_wait_bound :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (in_reset)
     compare_valid_r && compare_wait ##1 compare_wait |=> !compare_wait)
   else $error("fz_ts_store: lookup held by inserts for three cycles");
 
   a_data_defined :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) data_valid_r && data_hit_r |-> !$isunknown(
+  assert property (@(posedge i_clk) disable iff (in_reset) data_valid_r && data_hit_r |-> !$isunknown(
       data_bank_rdata
   ))
   else $error("fz_ts_store: lookup read undefined data");
@@ -552,14 +558,14 @@ module fz_ts_store
         + (INDEX_W + 2)'(g_bank[port].u_bank.p2p_out_count);
 
     a_note_order :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    assert property (@(posedge i_clk) disable iff (in_reset)
       (!take[0] || ((count_r[0] != '0) && (model_take_index[0] == model_index_r[0][head_r[0]])))
       && (!take[1] || ((count_r[1] != '0) && (model_take_index[1] == model_index_r[1][head_r[1]]))))
     else
       $error("fz_ts_store: notification of port %0d out of insert order, lost or repeated", port);
 
     a_note_place :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    assert property (@(posedge i_clk) disable iff (in_reset)
       ((member_r[0] & member_r[1]) == '0) && ((member_r[0] & released) == '0)
       && ((member_r[1] & released) == '0)
       && ((member_r[0] | member_r[1] | released) == g_bank[port].u_bank.pending_r)
@@ -583,11 +589,11 @@ module fz_ts_store
   end
 
   a_note_queued :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) model_balance == 2'b11)
+  assert property (@(posedge i_clk) disable iff (in_reset) model_balance == 2'b11)
   else $error("fz_ts_store: notifications queued differ from those pending and not taken");
 
   a_no_note_overflow :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !o_note_overflow)
+  assert property (@(posedge i_clk) disable iff (in_reset) !o_note_overflow)
   else $error("fz_ts_store: notification lost");
 `endif
 

@@ -455,17 +455,23 @@ module fz_tx_edit
   end
 
 `ifndef SYNTHESIS
+  // a reset released at a clock edge is already high when the checks of that edge are judged,
+  // so they also stand down while its sampled value is low
+  // verilog_format: off
+  let in_reset = !i_rst_n || !$sampled(i_rst_n);
+  // verilog_format: on
+
   a_overwrite_own :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (in_reset)
     o_ovr_valid |-> one_step_sync || ovr_now);
   a_apply_known :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (in_reset)
     o_corr_apply |-> addend_kind_r != ADDEND_NONE);
   a_insert_has_time :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (in_reset)
     o_ins_valid |-> o_ins.entry.ts.ns < 30'd1_000_000_000);
   a_resp_count :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (in_reset)
     o_corr_apply && own_now && msg_type_r == MSG_PDELAY_RESP |-> addend_kind_r == ADDEND_COUNT);
 `endif
 

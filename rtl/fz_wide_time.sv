@@ -384,12 +384,19 @@ module fz_wide_time
   assign o_stale  = ready_prev_r && !ready_sync;
 
 `ifndef SYNTHESIS
+  // a reset released at a clock edge is already high when the checks of that edge are judged,
+  // so they also stand down while its sampled value is low
+  // verilog_format: off
+  let in_reset = !i_rst_n || !$sampled(i_rst_n);
+  let in_wide_reset = !i_wide_rst_n || !$sampled(i_wide_rst_n);
+  // verilog_format: on
+
   a_core_flag_valid :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) stage_r[1] |-> core_ready_r)
+  assert property (@(posedge i_clk) disable iff (in_reset) stage_r[1] |-> core_ready_r)
   else $error("fz_wide_time: sample flag toggled before the ready level rose");
 
   a_take_spacing :
-  assert property (@(posedge i_wide_clk) disable iff (!i_wide_rst_n)
+  assert property (@(posedge i_wide_clk) disable iff (in_wide_reset)
                    take |-> take_pipe_r[WIDE_CYCLE-6:0] == '0)
   else $error("fz_wide_time: samples taken fewer than 19 cycles apart");
 
@@ -410,12 +417,12 @@ module fz_wide_time
   end
 
   a_lead_equals_wide :
-  assert property (@(posedge i_wide_clk) disable iff (!i_wide_rst_n)
+  assert property (@(posedge i_wide_clk) disable iff (in_wide_reset)
                    cycle_r >= 4'(LEAD_CYCLES) |-> o_time_bus == lead_delay_r[LEAD_CYCLES-1])
   else $error("fz_wide_time: wide bus is not the lead bus 12 cycles later");
 
   a_wide_zero :
-  assert property (@(posedge i_wide_clk) disable iff (!i_wide_rst_n)
+  assert property (@(posedge i_wide_clk) disable iff (in_wide_reset)
                    cycle_r < 4'(LEAD_CYCLES) |-> o_time_bus == '0)
   else $error("fz_wide_time: wide bus not zero in its first 12 cycles");
 
@@ -429,14 +436,14 @@ module fz_wide_time
   endfunction
 
   a_count_forward :
-  assert property (@(posedge i_wide_clk) disable iff (!i_wide_rst_n)
+  assert property (@(posedge i_wide_clk) disable iff (in_wide_reset)
                    cycle_r >= 4'd6 && !o_reload |-> count_forward(
       o_lead_bus.count, $past(o_lead_bus.count)
   ))
   else $error("fz_wide_time: count moved backward outside a reload");
 
   a_free_forward :
-  assert property (@(posedge i_wide_clk) disable iff (!i_wide_rst_n)
+  assert property (@(posedge i_wide_clk) disable iff (in_wide_reset)
                    cycle_r >= 4'd6 && !o_reload |-> time_forward(
       o_lead_bus.free_time, $past(o_lead_bus.free_time)
   ))
@@ -444,7 +451,7 @@ module fz_wide_time
 
   for (genvar tb = 0; tb < NUM_DOMAINS; tb++) begin : g_forward
     a_dom_forward :
-    assert property (@(posedge i_wide_clk) disable iff (!i_wide_rst_n)
+    assert property (@(posedge i_wide_clk) disable iff (in_wide_reset)
                      cycle_r >= 4'd6 && !o_reload && o_lead_bus.epoch[tb] == $past(
         o_lead_bus.epoch[tb]
     ) |-> time_forward(
@@ -454,11 +461,11 @@ module fz_wide_time
   end
 
   a_ready_fresh :
-  assert property (@(posedge i_wide_clk) disable iff (!i_wide_rst_n) o_ready |-> ready_sync || o_stale)
+  assert property (@(posedge i_wide_clk) disable iff (in_wide_reset) o_ready |-> ready_sync || o_stale)
   else $error("fz_wide_time: ready while the core is in reset");
 
   a_epoch_with_sample :
-  assert property (@(posedge i_wide_clk) disable iff (!i_wide_rst_n)
+  assert property (@(posedge i_wide_clk) disable iff (in_wide_reset)
                    cycle_r != '0 && o_lead_bus.epoch != $past(
       o_lead_bus.epoch
   ) |-> o_sample)

@@ -178,18 +178,24 @@ module fz_wide_time_acc
   assign o_value  = '{p3: acc_p3_r, p2: p2_skew_r, p1: p1_skew_r[1], p0: p0_skew_r[2]};
 
 `ifndef SYNTHESIS
+  // a reset released at a clock edge is already high when the checks of that edge are judged,
+  // so they also stand down while its sampled value is low
+  // verilog_format: off
+  let in_reset = !i_rst_n || !$sampled(i_rst_n);
+  // verilog_format: on
+
   if (COUNT) begin : g_count_check
     a_top_pieces :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    assert property (@(posedge i_clk) disable iff (in_reset)
                      acc_p2_r[31:16] == '0 && acc_p3_r == '0 && delta_p2_r[31:16] == '0)
     else $error("fz_wide_time_acc: count carries past 80 bits");
   end else begin : g_time_check
     a_ns_range :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) acc_p1_r < NS_WRAP && delta_p1_r < NS_WRAP)
+    assert property (@(posedge i_clk) disable iff (in_reset) acc_p1_r < NS_WRAP && delta_p1_r < NS_WRAP)
     else $error("fz_wide_time_acc: nanoseconds reached 10^9");
 
     a_x_ns_range :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) i_x.p1 < NS_WRAP)
+    assert property (@(posedge i_clk) disable iff (in_reset) i_x.p1 < NS_WRAP)
     else $error("fz_wide_time_acc: increment not normalized");
   end
 `endif

@@ -214,24 +214,31 @@ module fz_wide_time_value
   end
 
 `ifndef SYNTHESIS
+  // a reset released at a clock edge is already high when the checks of that edge are judged,
+  // so they also stand down while its sampled value is low
+  // verilog_format: off
+  let in_reset = !i_rst_n || !$sampled(i_rst_n);
+  let in_replay_reset = !i_replay_rst_n || !$sampled(i_replay_rst_n);
+  // verilog_format: on
+
   a_absorb_done :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_take |-> pending_r == '0)
+  assert property (@(posedge i_clk) disable iff (in_reset) i_take |-> pending_r == '0)
   else $error("fz_wide_time_value: absorb still running at the next sample");
 
   a_replay_absorb_done :
-  assert property (@(posedge i_clk) disable iff (!i_replay_rst_n) i_replay_apply |-> replay_pending_r == '0)
+  assert property (@(posedge i_clk) disable iff (in_replay_reset) i_replay_apply |-> replay_pending_r == '0)
   else $error("fz_wide_time_value: replayed absorb still running at the next sample");
 
   a_take_alone :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_take |-> take_d_r == '0)
+  assert property (@(posedge i_clk) disable iff (in_reset) i_take |-> take_d_r == '0)
   else $error("fz_wide_time_value: samples closer than the compare");
 
   a_small_or_big :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_apply |-> !(small_r && big_r))
+  assert property (@(posedge i_clk) disable iff (in_reset) i_apply |-> !(small_r && big_r))
   else $error("fz_wide_time_value: lead both small and large");
 
   a_lead_limit :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_apply && small_r |-> lead_r.ns < 5'd20)
+  assert property (@(posedge i_clk) disable iff (in_reset) i_apply && small_r |-> lead_r.ns < 5'd20)
   else $error("fz_wide_time_value: absorbed lead not below 20 ns");
 `endif
 

@@ -229,27 +229,33 @@ module fz_xchg
   );
 
 `ifndef SYNTHESIS
+  // a reset released at a clock edge is already high when the checks of that edge are judged,
+  // so they also stand down while its sampled value is low
+  // verilog_format: off
+  let in_reset = !i_rst_n || !$sampled(i_rst_n);
+  // verilog_format: on
+
   a_sync_queue_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) sync_push |-> sync_fifo_ready)
+  assert property (@(posedge i_clk) disable iff (in_reset) sync_push |-> sync_fifo_ready)
   else $error("fz_xchg: sync descriptor lost");
 
   a_delay_req_queue_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) delay_req_push |-> delay_req_fifo_ready)
+  assert property (@(posedge i_clk) disable iff (in_reset) delay_req_push |-> delay_req_fifo_ready)
   else $error("fz_xchg: delay request descriptor lost");
 
   a_meas_queue_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) result_valid |-> meas_fifo_ready)
+  assert property (@(posedge i_clk) disable iff (in_reset) result_valid |-> meas_fifo_ready)
   else $error("fz_xchg: measurement lost");
 
   a_meas_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (in_reset)
     (o_meas_valid && !i_meas_ready) |=> (o_meas_valid && $stable(
       o_meas
   )))
   else $error("fz_xchg: measurement withdrawn");
 
   a_meas_count :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) meas_count <= MEAS_W'(MEAS_DEPTH))
+  assert property (@(posedge i_clk) disable iff (in_reset) meas_count <= MEAS_W'(MEAS_DEPTH))
   else $error("fz_xchg: measurement queue past its depth");
 `endif
 

@@ -132,12 +132,18 @@ module fz_xchg_arith
   end
 
 `ifndef SYNTHESIS
+  // a reset released at a clock edge is already high when the checks of that edge are judged,
+  // so they also stand down while its sampled value is low
+  // verilog_format: off
+  let in_reset = !i_rst_n || !$sampled(i_rst_n);
+  // verilog_format: on
+
   a_terms_together :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) master_valid == slave_valid)
+  assert property (@(posedge i_clk) disable iff (in_reset) master_valid == slave_valid)
   else $error("fz_xchg_arith: term pipelines out of step");
 
   a_halving_exact :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (in_reset)
     o_valid |-> (o_meas.delay + o_meas.offset == o_meas.master_to_slave)
         && (o_meas.delay - o_meas.offset == o_meas.slave_to_master))
   else $error("fz_xchg_arith: delay and offset disagree with the one-way terms");

@@ -85,16 +85,22 @@ module fz_xchg_credit
   assign o_full = (owed_r == COUNT_W'(FOLLOW_UP_CREDITS));
 
 `ifndef SYNTHESIS
+  // a reset released at a clock edge is already high when the checks of that edge are judged,
+  // so they also stand down while its sampled value is low
+  // verilog_format: off
+  let in_reset = !i_rst_n || !$sampled(i_rst_n);
+  // verilog_format: on
+
   a_no_take_when_full :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_take && o_full))
+  assert property (@(posedge i_clk) disable iff (in_reset) !(i_take && o_full))
   else $error("fz_xchg_credit: credit taken while eight are owed");
 
   a_fifo_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) take_r |-> fifo_ready)
+  assert property (@(posedge i_clk) disable iff (in_reset) take_r |-> fifo_ready)
   else $error("fz_xchg_credit: deadline queue overrun");
 
   a_owed_matches :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (in_reset)
     owed_r == COUNT_W'(fifo_count) + COUNT_W'(take_r))
   else $error("fz_xchg_credit: owed count out of step");
 `endif

@@ -549,36 +549,42 @@ module fz_xchg_ctx
   end
 
 `ifndef SYNTHESIS
+  // a reset released at a clock edge is already high when the checks of that edge are judged,
+  // so they also stand down while its sampled value is low
+  // verilog_format: off
+  let in_reset = !i_rst_n || !$sampled(i_rst_n);
+  // verilog_format: on
+
   a_no_write_read_collision :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (in_reset)
     !(issue && p2_valid_r && (issue_ctx == p2_ctx_r)))
   else $error("fz_xchg_ctx: read of a row being written");
 
   a_interlock :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (in_reset)
     !(issue && p1_valid_r && (issue_ctx == p1_ctx_r)))
   else $error("fz_xchg_ctx: event issued for a context in flight");
 
   a_pending_bound :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) meas_pending_r <= PENDING_W'(MEAS_DEPTH))
+  assert property (@(posedge i_clk) disable iff (in_reset) meas_pending_r <= PENDING_W'(MEAS_DEPTH))
   else $error("fz_xchg_ctx: measurement places overcommitted");
 
   a_one_launch :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(o_sync_push && o_delay_req_push))
+  assert property (@(posedge i_clk) disable iff (in_reset) !(o_sync_push && o_delay_req_push))
   else $error("fz_xchg_ctx: two launches from one visit");
 
   a_sync_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (in_reset)
     o_sync_push |-> (i_sync_count < DESC_W'(DESC_DEPTH)))
   else $error("fz_xchg_ctx: sync descriptor queue overrun");
 
   a_delay_req_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (in_reset)
     o_delay_req_push |-> (i_delay_req_count < DESC_W'(DESC_DEPTH)))
   else $error("fz_xchg_ctx: delay request descriptor queue overrun");
 
   a_row_known :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) p2_valid_r |-> !$isunknown(
+  assert property (@(posedge i_clk) disable iff (in_reset) p2_valid_r |-> !$isunknown(
       {p2_row_r.role, p2_row_r.sync_half, p2_row_r.out_valid}
   ))
   else $error("fz_xchg_ctx: unknown context state");
@@ -606,13 +612,13 @@ module fz_xchg_ctx
   end
 
   a_one_in_flight :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (in_reset)
     !(p1_valid_r && p2_valid_r && (p1_ctx_r == p2_ctx_r))
     && (!p1_valid_r || !row_valid_r[p1_ctx_r] || (ram_rdata === model_row[p1_ctx_r])))
   else $error("fz_xchg_ctx: context read while an update of it was in flight");
 
   a_applied_once :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (in_reset)
     (ram_we == model_taken_r[1]) && (int'(t3_go) + int'(msg_go) + int'(tick_go) <= 1)
     && (!ram_we || ((p2_ctx_r == model_ctx_r[1]) && (p2_kind_r == event_e'(model_kind_r[1])))))
   else $error("fz_xchg_ctx: event written back other than once");

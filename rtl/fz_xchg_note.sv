@@ -128,20 +128,26 @@ module fz_xchg_note
       };
 
 `ifndef SYNTHESIS
+  // a reset released at a clock edge is already high when the checks of that edge are judged,
+  // so they also stand down while its sampled value is low
+  // verilog_format: off
+  let in_reset = !i_rst_n || !$sampled(i_rst_n);
+  // verilog_format: on
+
   a_tag_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) issue |-> tag_ready)
+  assert property (@(posedge i_clk) disable iff (in_reset) issue |-> tag_ready)
   else $error("fz_xchg_note: tag queue overrun");
 
   a_result_has_tag :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_result_valid |-> tag_valid)
+  assert property (@(posedge i_clk) disable iff (in_reset) i_result_valid |-> tag_valid)
   else $error("fz_xchg_note: result without a lookup");
 
   a_result_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_result_valid |-> done_ready)
+  assert property (@(posedge i_clk) disable iff (in_reset) i_result_valid |-> done_ready)
   else $error("fz_xchg_note: result queue overrun");
 
   a_lookup_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (in_reset)
     (o_lookup_valid && !i_lookup_ready) |=> (o_lookup_valid && $stable(
       o_lookup
   )))

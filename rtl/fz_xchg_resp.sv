@@ -75,15 +75,21 @@ module fz_xchg_resp
   );
 
 `ifndef SYNTHESIS
+  // a reset released at a clock edge is already high when the checks of that edge are judged,
+  // so they also stand down while its sampled value is low
+  // verilog_format: off
+  let in_reset = !i_rst_n || !$sampled(i_rst_n);
+  // verilog_format: on
+
   a_desc_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (in_reset)
     (o_desc_valid && !i_desc_ready) |=> (o_desc_valid && $stable(
       o_desc
   )))
   else $error("fz_xchg_resp: descriptor withdrawn");
 
   a_count_bound :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) queue_count <= COUNT_W'(QUEUE_DEPTH))
+  assert property (@(posedge i_clk) disable iff (in_reset) queue_count <= COUNT_W'(QUEUE_DEPTH))
   else $error("fz_xchg_resp: queue past its depth");
 `endif
 

@@ -51,15 +51,21 @@ module fz_xchg_sched
   assign o_tick_ctx = ctx_r;
 
 `ifndef SYNTHESIS
+  // a reset released at a clock edge is already high when the checks of that edge are judged,
+  // so they also stand down while its sampled value is low
+  // verilog_format: off
+  let in_reset = !i_rst_n || !$sampled(i_rst_n);
+  // verilog_format: on
+
   a_visit_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (in_reset)
     (o_tick_valid && !i_tick_ready) |=> (o_tick_valid && $stable(
       o_tick_ctx
   )))
   else $error("fz_xchg_sched: visit withdrawn");
 
   a_slot_spacing :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (in_reset)
     accept |=> !o_tick_valid [* (SLOT_CYCLES - 1)])
   else $error("fz_xchg_sched: visits closer than a slot");
 `endif

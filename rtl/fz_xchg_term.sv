@@ -236,14 +236,20 @@ module fz_xchg_term
   assign o_valid = valid_r[STAGES-1];
 
 `ifndef SYNTHESIS
+  // a reset released at a clock edge is already high when the checks of that edge are judged,
+  // so they also stand down while its sampled value is low
+  // verilog_format: off
+  let in_reset = !i_rst_n || !$sampled(i_rst_n);
+  // verilog_format: on
+
   a_output_known :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid |-> !$isunknown(
+  assert property (@(posedge i_clk) disable iff (in_reset) o_valid |-> !$isunknown(
       {o_term, o_saturated}
   ))
   else $error("fz_xchg_term: unknown result");
 
   a_seconds_split :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (in_reset)
     valid_r[4] && !seconds_big_5_r |-> (sec_ns_5_r[47:45] == {3{sec_ns_5_r[47]}}))
   else $error("fz_xchg_term: seconds product out of range");
 `endif
