@@ -1,0 +1,10 @@
+// ci sims: verilator,simulator
+-f rtl/fz_ports1.f
++incdir+dv/top
+dv/top/fz_tb_util_pkg.sv
+dv/top/fz_frame_pkg.sv
+dv/top/fz_env_pkg.sv
+dv/model/fz_model_pkg.sv
+dv/top/fz_top_env_pkg.sv
+dv/top/fz_regmap_pkg.sv
+dv/top/tb_short_reset.sv
