@@ -298,6 +298,10 @@ Every build holds ``VERILATOR_JOBS`` cores, at most ``TEST_JOBS``. It starts on 
      - full
      - full
      - The assertions of ``fz_cdc_hold`` behind the proof that a value is taken whole.
+   * - ``tb_pps_reset``, ``tb_pps_reset_rise``
+     - full
+     - full
+     - The assertions of ``fz_pps`` (``a_adjusted_ns`` among them) from random power-up state under resets of one to three cycles and a later one.
    * - ``tb_servo_modes_1`` to ``tb_servo_modes_7``, ``tb_cov_servo_tb1`` to ``tb_cov_servo_tb3``, ``tb_servo_step``, ``tb_servo_sw_slew``, ``tb_malformed``, ``tb_collide``
      - one port, whole stimulus
      - not run
@@ -517,6 +521,7 @@ Test plan
    "``tb_pps_in``", "every time base takes its time from the 1PPS input (window off, glitch filter 3, random board delay), two set just before a second boundary and two just after. Six edges on ``i_pps``, and each measurement that the 1PPS unit hands to the servo (``i_pps_meas`` of ``u_servo``) equals the chapter's measurement from the bus time of the cycle in which the synchronized level first shows, less 314,573 and the board delay. That cycle is searched one to four cycles after the pin, and every edge must match at the same one", "Pulse per second chapter (Inputs, Timestamps, Reports)", "offsets on both sides of the second, board delay"
    "``tb_pps_servo``", "time bases 0 and 1 take their time from the 1PPS input with the settings of the Servo chapter's table, written through the registers, and are set 200 µs before a second boundary, 700 ns ahead of true time and 3,000 ns behind it. One edge at the true second. Each measurement and command equals the servo model's, the slew and the step appear on the time bus exactly as the Time bases chapter gives, and TB_STATUS, IRQ_STATUS and EPOCH_DISCARD read as specified (see A time base steered from the 1PPS input)", "Servo chapter (Measurements, Offset estimate and decision, 1PPS source), Pulse per second chapter (Reports), Time bases chapter (Slew, Step, Step epoch), Registers chapter (TB_STATUS, STEPPED)", "fresh slew of a time base ahead, step of a time base behind, one edge for two time bases"
    "``tb_pps_loop``", "unit slice of the time unit, the 1PPS unit and the servo over several simulated seconds (``make pps-servo``, not in the default run). Every measurement and command against the servo model, and the time error at every edge once the first slew has ended within the Servo chapter's bound", "Servo chapter (1PPS source, Slew guard, PI filter, Double-precision model), Pulse per second chapter (Inputs, Timestamps, Expected-second window)", "slew guard dropping the next edge, PI updates at L = 28, oscillator error of ±10^-10"
+   "``tb_pps_reset``", "96 instances of the 1PPS unit alone (``dv/unit/pps``), each from its own random power-up state, in four groups of 24: a reset of one, two or three cycles, and a reset of one cycle followed by a second one in mid-operation, taken while a report and a measurement wait with their readies low and output 0 is in a pulse. The time bus runs at 3.2 ns a cycle, and the configuration is the registers' reset values until the outputs and then the input are switched on. From the cycle after each reset no valid or reject pulse may appear without an edge, and every output equals the crossing rule's waveform. One edge on ``i_pps`` after each reset must give one report with the chapter's four timestamps and epochs and one measurement per time base with ``source_pps``, the level seen two (or three) cycles after the pin. A waiting report or measurement must stay unchanged until the reset and must not reappear after it. The unit's own assertions run throughout. The inputs change at the falling clock edge, and ``tb_pps_reset_rise`` runs the same bench with every input changed just after the rising edge", "Interface chapter (Clock and reset), Pulse per second chapter (1PPS outputs, Inputs, Timestamps, Reports)", "resets of one to three cycles from power-up, a reset with a report, a measurement and a pulse pending, timestamps that borrow into the seconds and across their wrap"
    "``tb_drain``", "nine kinds of frame on the transmit path of every port: Sync of a mapped domain, Sync, Delay_Req over UDP/IPv4, Pdelay_Req over UDP/IPv6 and a tagged Pdelay_Resp of an unmapped domain, a Follow_Up, a Sync sent to UDP port 320, a Sync with versionPTP 1, and a frame that is not PTP. One round goes unconfigured from the first cycles after reset, and three rounds in random order follow the configuration, inside the post-reset window where it leaves room (the default window) and after it otherwise. At the window's end, four event messages (L2, UDP/IPv4, UDP/IPv6, one VLAN tag) are timed so that the shim reads the window for them in its last cycle, and four more so that it reads it in the cycle after. Every frame on the link equals the transmit model's output, its FCS is spoiled exactly when the model spoils it, the first four leave spoiled and the second four intact, DRAIN_STATUS shows the windows, and TX_DRAINED of every port equals the model's count", "Transmit shim chapter (Drain), Registers chapter (Drain windows)", "event messages of an unmapped domain and with failed header checks spoiled, general messages and port 320 kept"
    "``tb_cov_tags``", "every tag depth (none, one, two) with every encapsulation and event message (Sync, Delay_Req, Pdelay_Req, Pdelay_Resp) into both shims of each port in turn, with no edit asked for, and every drop reason in each encapsulation that can carry it. The receive output must equal the input 12 cycles earlier word for word, every transmit frame must equal the transmit model's output (its FCS spoiled, since the run lies inside the time-base drain windows that the configuration opens and, with the default window, inside the post-reset window, which DRAIN_STATUS must show), and the ten receive counters of every port must read the model's counts", "Receive parsing chapter, Receive shim and Transmit shim chapters (Delay line, Drain)", "tag depth by encapsulation and event message through each shim, drop reason by encapsulation"
    "``tb_cov_roles``", "every port a master of one time base (one-step on even ports and two-step on odd ones, changed over halfway), a slave of a second, and a transit port of an end-to-end and a peer-to-peer transparent time base, with port templates in every encapsulation and tag depth. Every one-step Sync must carry its egress time and every Follow_Up the egress time of its Sync, every port must send at least three one-step Syncs, Follow_Ups and Delay_Reqs, and each transit frame must leave the seven other ports with the transparent-clock invariant. Own one-step Syncs from the switch side over UDP/IPv4 (non-zero checksum) and over UDP/IPv6 without compensation octets must be counted by TX_NO_TRAILER as the model gives", "Transmit shim chapter (Edits), CPU path chapter (Message contents), Follow_Up and transparent-clock invariants", "every time base role on every port, every checksum case of the transmit shim"
@@ -1043,6 +1048,15 @@ Pulse per second
    "``tb_pps_edges_4``", "Time base 2 follows the 1PPS input (16 edges 20,000 cycles apart, window 0) with its servo enabled, while software writes rate commands for time base 2 back to back in the first half of every period. The servo's commands are seen at the time unit's boundary (``i_servo_cmd``, ``o_servo_cmd_done`` and ``o_servo_cmd_dropped`` of ``u_phc``). A TB_COMMAND write executes in the cycle before its write response rises, and a servo command presented in that cycle must be answered by a drop in the next cycle, every other one by a done. At least one must meet a software command. SERVO_CMD_DROPPED must read the model's count, and the interrupts SERVO_CMD_DROPPED (bit 6) and STEPPED of time base 2 (bit 26, from a servo step that was taken) are raised, masked and cleared as in ``tb_pps_edges_3``."
 
 Not done for the 1PPS unit: the servo's commands in ``tb_pps_edges_2`` are not compared with the double model. The expected-flag clearing after 10^9 + w ns is not reached in these runs.
+
+Resets of the 1PPS unit
+-----------------------
+
+``tb_pps_reset`` checks that no assertion of ``fz_pps`` fails, and no output goes wrong, after resets of one to three cycles from random power-up state and after a reset in mid-operation. Every instance starts from a state of its own in both simulators: before the first clock edge the 96 instances showed 96 different output values in each. The testbench changes every input at the falling clock edge.
+
+On the unit before ``a_adjusted_ns`` waited for the adjust stages to refill after a reset, the bench failed with each of the seeds 1 to 10 in both simulators on that assertion, at the edge that ends cycle 0 or cycle 1 after the reset. Between 6 and 14 of the 96 instances failed per run. They came from the resets of one cycle (about 1 in 7 of those instances) and of two cycles (about 1 in 12), and none from those of three cycles or from the reset in mid-operation. On the present unit it passed with seeds 1 to 3 in both simulators (``make test TESTS="tb_pps_reset tb_pps_reset_rise" SEEDS="1 2 3"``, where each file list names both simulators for CI).
+
+``tb_pps_reset_rise`` changes every input just after the rising edge instead, as a flop on the same clock would drive them, and is listed as a known issue in the simulator. In the same run, 46 to 48 of the 48 instances with a reset of one cycle fail ``a_enable_low`` and ``a_report_epoch_past`` (with seed 1 also ``a_adjusted_ns``) at the edge that samples the reset low, which judges the power-up state, and the instances reset in mid-operation fail ``a_report_held`` and ``a_meas_held`` at the edge that ends cycle 0 after the reset emptied their waiting report and measurement. The assertions act as if their disable condition took the reset's level after the edge rather than its sampled level. Every check of the bench passes in both simulators, and Verilator reports none of these assertions.
 
 A time base steered from the 1PPS input
 ---------------------------------------

@@ -39,7 +39,7 @@ The specification is `doc/interface.rst` with its chapters in `doc/spec/`. The r
 | `fz_xchg` | 32 contexts in a RAM with a same-context interlock, Sync launch slots and Follow_Up credits, stateless Delay_Resp responder, slave matching across wrap, exact meanPathDelay and offset, epoch-checked pairing, counts of Syncs and Delay_Reqs without a timestamp | own bench `tb_xchg_ctx`; `tb_e2e`, `tb_wrap`, `tb_slaves`, `tb_corner_*`, `tb_review_4`, `tb_review_5`, `tb_hold_room`, `tb_exchange_late`, `tb_cpu_rules` |
 | `fz_servo` | shared datapath: epoch check, outlier gate, sub-window minima, step, slew and PI filter, slew at the first decision after a window clear with a slew guard, holdover | `tb_servo_target`, `tb_servo_step`, `tb_servo_modes_*`, `tb_servo_sw_slew`, `tb_collide_guard`, `tb_corner_negative*` against the NumPy model |
 | `fz_p2p` | peer-delay requester on the continuous count with a counter per discard reason, link delay to +-1 ms with saturation, readable link delay; one-step or two-step responder | own benches `tb_p2p`, `tb_p2p_store`; `tb_p2p_1` to `tb_p2p_6`, `tb_peer`, `tb_follow_up_peer`, `tb_peer_copies`, `tb_cpu_rules` |
-| `fz_pps` | 1PPS outputs per time base, synchronized, filtered and windowed 1PPS and event inputs with the synchronizer's mean delay (4.8 ns) removed, servo measurements from the 1PPS input | `tb_pps`, `tb_pps_in`, `tb_pps_edges_*`, `tb_corner_pps`, `tb_pps_servo`; the slice bench `tb_pps_loop` (`make pps-servo`) |
+| `fz_pps` | 1PPS outputs per time base, synchronized, filtered and windowed 1PPS and event inputs with the synchronizer's mean delay (4.8 ns) removed, servo measurements from the 1PPS input | own bench `tb_pps_reset` (resets from random state), `tb_pps`, `tb_pps_in`, `tb_pps_edges_*`, `tb_corner_pps`, `tb_pps_servo`; the slice bench `tb_pps_loop` (`make pps-servo`) |
 | `fz_regs` | AXI4-Lite registers, shadowed time-base commands, counters, interrupts, software queues and transmit buffer, the full 64-bit step epoch of each time base (TB_EPOCH_LO and TB_EPOCH_HI) and in every timestamp record | own benches `tb_regs`, `tb_regs_lean`; `tb_swq`, `tb_epoch_bits`, `tb_env_reset`, top-level tests |
 | `fz_cdc_fifo`, `fz_cdc_hold` | clock-domain crossings of the 25 Gb/s ports, not yet in the block: a FIFO with Gray-coded pointers that a reset of either domain empties on both sides through a flush handshake, and a held register passed whole by a toggle handshake | own benches `tb_cdc_fifo`, `tb_cdc_fifo_read_first`, `tb_cdc_hold`; two-clock proofs |
 | `fz_wide_time` | the wide domain's copy of the time bus, sampled every 16 core cycles and advanced 2.56 ns a wide cycle with a 25-cycle residue, with its lead bus 12 cycles ahead, reloads and readiness, not yet in the block | own bench `tb_wide_time` |
@@ -165,6 +165,7 @@ Each line gives the issue, its reason and the section that holds the details. `d
 - The gate-level runs use the synthesized netlist with no delays and the RAM wrappers' behavioural model, because the macros have no simulation model (Implementation, Gate level).
 - The equivalence checker's control rule gives no clock-crossing sign-off, because it is a best-effort guard (Implementation, Equivalence).
 - Unknown AXI4-Lite valids are checked only in the simulator's top-level tests, because Verilator is two-state and the unit benches of the register unit and `tb_env` do not run the checker (Verification, Invariants).
+- `tb_pps_reset_rise` fails in the simulator as a listed known issue, because assertions of `fz_pps` judge the state from before a one-cycle reset when the reset is released just after the rising edge that samples it (Verification, Resets of the 1PPS unit).
 - The 1PPS input's expected-flag clearing after 10^9 + w ns and the servo's commands in `tb_pps_edges_2` are not checked, because no run reaches the first and the bench does not compare the second (Verification, Pulse per second).
 - Design review rows M2, M4 and M5 are reached by the Murphi models only, because no RTL test drives those hazards on purpose, though the proof `fz_xchg_ctx__one_in_flight` covers M4's interlock (Design review, Protocol models).
 - `tb_exchange_late` sees the order of events at the context only through their outcomes and misses a t3 only after a port disable, because neither shows at a port (Verification, Late, missing and stale TX timestamps).
