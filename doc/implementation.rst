@@ -183,7 +183,7 @@ Layout
 
 The floorplan sizes the core for 50 % cell utilization with a placement density of 0.60. The memory macros of the RAM wrappers are placed with a halo of 2 µm. The PCS side of every port has its pins on the left edge of the die, the MAC side on the right, and the CPU streams and the register bus along the top.
 
-Every input and output is timed against a virtual copy of the clock with a maximum delay of 640 ps (a fifth of the period) and a minimum of 0. From detailed placement on, the virtual clock's latency follows the block's clock tree. Setup keeps 50 ps of clock uncertainty for the source's jitter and the extraction error, and hold keeps 20 ps, since launch and capture share one edge. Hold is repaired with 5 ps to spare, last on the extracted wires of the routed design, after which the changed nets are routed again and the design rules checked again. The reset is not timed until placement has buffered it, and is then timed as data. The only other exception is a false path from ``i_pps`` and ``i_event``, which enter the 1PPS unit through a two-flop synchronizer.
+Every input and output is timed against a virtual copy of the clock with a maximum delay of 640 ps (a fifth of the period) and a minimum of 0. From detailed placement on, the virtual clock's latency follows the block's clock tree. Setup keeps 50 ps of clock uncertainty for the source's jitter and the extraction error, and hold keeps 20 ps, since launch and capture share one edge. Hold is repaired with 5 ps to spare, last on the extracted wires of the routed design, after which the changed nets are routed again and the design rules checked again. The reset is not timed until placement has buffered it, and is then timed as data. ``i_pps`` and ``i_event`` are asynchronous and enter the 1PPS unit through a two-flop synchronizer, so they have no input delay. Because their delay to the synchronizer's first flop adds to every timestamp of their edges (Pulse per second, Timestamps), each is bounded by a maximum delay of 100 ps from the pin to that flop, counted as a data path without the clock's latency and with no hold check. Their pins are placed together on the bottom edge with the 1PPS outputs, and the layout report gives each delay at both corners.
 
 The flow times both corners in one mode, so the virtual clock has one latency for both: the fast tree's arrival as its early value and the slow tree's as its late value (404.4 ps and 784.1 ps at eight ports). Output hold at BC and input hold at WC are therefore checked against the other corner's tree, which is pessimistic by the difference of the trees (about 330 ps at eight ports). The layouts meet it with hold buffers, and a mode for each corner would remove that padding.
 

@@ -36,7 +36,7 @@ With k the cycle in which the synchronized input first shows the new level, the 
 
   t_i = trunc(D_i(k)) − d,    d = 314,573 + ``pps_in_delay``,
 
-where trunc keeps D_i(k) to 2^-16 ns (the stored-timestamp format {48-bit seconds, 30-bit nanoseconds, 16-bit fraction}) and d is in units of 2^-16 ns. ``pps_in_delay`` (32 bits, units of 2^-16 ns) covers the board. The subtraction borrows from nanoseconds into seconds, so the result is normalized, and seconds wrap at 2^48. The step epoch of each time base in cycle k is kept with the timestamp.
+where trunc keeps D_i(k) to 2^-16 ns (the stored-timestamp format {48-bit seconds, 30-bit nanoseconds, 16-bit fraction}) and d is in units of 2^-16 ns. ``pps_in_delay`` (32 bits, units of 2^-16 ns) covers the board and the die. Besides the board's delay it must include the delay on the die from the pin to the first flip-flop of the synchronizer. The layout bounds that delay at 100 ps, and in the block as laid out it is 42.5 ps to 46.6 ps at the slow corner and 23.6 ps to 26.0 ps at the fast corner, depending on the pin (``make pnr``, Implementation, Layout). The clock reaches that flip-flop 405 ps (earliest, fast corner) to 702 ps (latest, slow corner) after ``i_clk``. How this differs from the clock's arrival at the time unit's registers is not reported, so it is not part of these figures. The subtraction borrows from nanoseconds into seconds, so the result is normalized, and seconds wrap at 2^48. The step epoch of each time base in cycle k is kept with the timestamp.
 
 The constant 314,573 is 4.8 ns rounded to the nearest unit, the mean delay of the synchronizer. A pin edge that falls a time u into cycle m (0 ≤ u < 3.2 ns) is shown in cycle k = m + 2, which starts 6.4 ns − u after the edge at the nominal rate, so the delay lies between 3.2 ns and 6.4 ns. Removing its mean centres the error: t_i is the time base at the instant of the edge plus 1.6 ns − u, which lies between −1.6 ns and +1.6 ns. To this come the departure of the increments of cycles m and m + 1 from 6.4 ns (their rate word and slew, about 10^-3 ns at 150 ppm without a slew), the truncation to 2^-16 ns and the rounding of the constant (3 x 10^-6 ns). When the first flip-flop resolves late, k = m + 3 and t_i is 3.2 ns later still.
 
@@ -108,4 +108,4 @@ Configuration
    * - ``pps_in_delay``
      - 32
      - 0
-     - input delay of the board, 2^-16 ns
+     - input delay of the board and the die, 2^-16 ns

@@ -233,7 +233,7 @@ With these defaults the slew bound of the time unit (``tb[i].slew_bound``) shoul
 1PPS source
 ~~~~~~~~~~~
 
-With ``source_pps`` set, the servo takes one measurement per accepted 1PPS edge, one every 312,500,000 cycles. L = 28 is the nearest setting, and the gains then act 1.16 times as strongly as for an exact interval. Each reading is the time error at the edge plus the quantization error of the synchronizer, which lies between −1.6 ns and +1.6 ns because the timestamp removes the mean delay of the synchronizer (see Pulse per second, Timestamps). Because a = 2θ and b = −2θ, the window minima are the lowest and the highest reading, and the estimate is their midpoint. The loop drives that midpoint to zero, which leaves the time error at the edges between −1.6 ns and +1.6 ns. When the oscillator error moves the edge slowly through the cycle, a reading jumps by 3.2 ns each time the edge crosses a clock edge, and the loop answers the jump with an excursion of the time error. The slower the crossing, the larger the excursion, up to about 1 ns on either side. The model sweep of ``make pps-servo-model`` (oscillator errors from ±0.001 to ±1,000 ppb, four initial phases, 4,000 s each, the last 2,000 s judged) reaches −2.62 ns and +2.51 ns. The bound for a time base steered from the 1PPS input is taken as −2.7 ns to +2.7 ns at every edge once the loop has settled, for an edge source without jitter, a constant oscillator frequency and a ``pps_in_delay`` equal to the board's delay. Jitter of the source adds the midpoint error of its readings over the window.
+With ``source_pps`` set, the servo takes one measurement per accepted 1PPS edge, one every 312,500,000 cycles. L = 28 is the nearest setting, and the gains then act 1.16 times as strongly as for an exact interval. Each reading is the time error at the edge plus the quantization error of the synchronizer, which lies between −1.6 ns and +1.6 ns because the timestamp removes the mean delay of the synchronizer (see Pulse per second, Timestamps). Because a = 2θ and b = −2θ, the window minima are the lowest and the highest reading, and the estimate is their midpoint. The loop drives that midpoint to zero, which leaves the time error at the edges between −1.6 ns and +1.6 ns. When the oscillator error moves the edge slowly through the cycle, a reading jumps by 3.2 ns each time the edge crosses a clock edge, and the loop answers the jump with an excursion of the time error. The slower the crossing, the larger the excursion, up to about 1 ns on either side. The model sweep of ``make pps-servo-model`` (oscillator errors from ±0.001 to ±1,000 ppb, four initial phases, 4,000 s each, the last 2,000 s judged) reaches −2.62 ns and +2.51 ns. The bound for a time base steered from the 1PPS input is taken as −2.7 ns to +2.7 ns at every edge once the loop has settled, for an edge source without jitter, a constant oscillator frequency and a ``pps_in_delay`` equal to the delay of the board and the die (Pulse per second, Timestamps). Jitter of the source adds the midpoint error of its readings over the window.
 
 The defaults are set for exchanges every 4,096 cycles and do not suit this source. With them an oscillator error of about 1 ppm already carries the time base past the step threshold within one sub-window, so every decision steps and the integrator never learns the frequency, and the holdover timeout of 65,536 cycles expires between edges. A 1PPS source needs these settings:
 

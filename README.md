@@ -127,7 +127,10 @@ Each line gives the issue, its reason and the section that holds the details. `d
 - The flush id of `fz_cdc_fifo` and its echo are not reset, so a four-state simulation that starts them unknown never ends the first flush, and a gate-level run of a block with wide ports from unknown state would need them reset (Wide clock domain, FIFO).
 - The crossing units, the wide time copy and the 8-lane shim parts are not yet instantiated in `fz_top`, so the 25 Gb/s ports are specified but not yet built into the block (interface chapter, Wide ports).
 - `tb_edit_wide` fails in both simulators, because the 8-lane engine's layout-deadline assertion is stricter than Request deadlines and a one-word lane-4 frame behind a shared word holds no set (Verification, Edit engine and header walker at 8 lanes).
-- `tb_wide_time` fails with seeds 2 and 3 in both simulators on the unit's own assertion `a_epoch_with_sample`, while every check of the bench passes, and the cause has not been traced (Verification, Crossing units).
+- `tb_short_reset` fails in both simulators, because `o_cpu_in_tready` is low in cycle 0 after every reset, where the CPU path chapter has it low only in reset and while the stream is stalled and the Interface chapter makes cycle 0 an ordinary cycle, and Verilator stops that bench at the first such check (Verification, Test plan).
+- A fault of an assertion at the edge that releases a reset of one edge shows only in the simulator, because Verilator judges such a property as if its disable condition were sampled (Verification, Assertions and short resets).
+- Three assertions restate the logic beside them and cannot fail (`a_crossing_forward` of `fz_pps`, `a_take_one` of `fz_servo`, `a_done_or_dropped` of `fz_phc`), because each checks a signal against the expression that drives it.
+- The clock's arrival at the 1PPS synchronizer against its arrival at the time unit's registers is not reported by the layout, so `pps_in_delay` can include only the pin's data delay that the layout gives (Pulse per second, Timestamps).
 - Several cover points are proxies, because no port shows the event itself (Verification, Bins that no port shows directly).
 - The block's own sequenceId wrap is not covered, because it needs 65,536 launches of one context, 16.8 million cycles (Verification, Bins that no port shows directly).
 - Covergroup bins are merged over ports, because Verilator names bins by covergroup and not by instance (Verification, Coverage).
@@ -165,7 +168,6 @@ Each line gives the issue, its reason and the section that holds the details. `d
 - The gate-level runs use the synthesized netlist with no delays and the RAM wrappers' behavioural model, because the macros have no simulation model (Implementation, Gate level).
 - The equivalence checker's control rule gives no clock-crossing sign-off, because it is a best-effort guard (Implementation, Equivalence).
 - Unknown AXI4-Lite valids are checked only in the simulator's top-level tests, because Verilator is two-state and the unit benches of the register unit and `tb_env` do not run the checker (Verification, Invariants).
-- `tb_pps_reset_rise` fails in the simulator as a listed known issue, because assertions of `fz_pps` judge the state from before a one-cycle reset when the reset is released just after the rising edge that samples it (Verification, Resets of the 1PPS unit).
 - The 1PPS input's expected-flag clearing after 10^9 + w ns and the servo's commands in `tb_pps_edges_2` are not checked, because no run reaches the first and the bench does not compare the second (Verification, Pulse per second).
 - Design review rows M2, M4 and M5 are reached by the Murphi models only, because no RTL test drives those hazards on purpose, though the proof `fz_xchg_ctx__one_in_flight` covers M4's interlock (Design review, Protocol models).
 - `tb_exchange_late` sees the order of events at the context only through their outcomes and misses a t3 only after a port disable, because neither shows at a port (Verification, Late, missing and stale TX timestamps).
