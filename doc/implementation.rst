@@ -2,35 +2,33 @@
 Implementation
 ==============
 
-The block is built for ASAP7 at 312.5 MHz. Synthesis runs at the slow corner (WC) with the memory macros of the RAM wrappers, and the whole block is placed and routed as one design through the stock OpenROAD-flow-scripts flow. The routed netlist is then proved equal to the RTL, and two tests are run on a gate-level netlist of the one-port block. The tool that runs each step is named in the Tools notes in ``tools/``. Every figure below names the make target that measured it and the RTL it was measured on. The release RTL is that of release 1.0.
+The block is built for ASAP7 at 312.5 MHz. Synthesis runs at the slow corner (WC) with the memory macros of the RAM wrappers, and the whole block is placed and routed as one design through the stock OpenROAD-flow-scripts flow. The routed netlist is then proved equal to the RTL, and two tests are run on a gate-level netlist of the one-port block. The tool that runs each step is named in the Tools notes in ``tools/``. Every figure below names the make target that measured it and the RTL it was measured on. The release RTL is that of release 1.0. The present RTL is the RTL of this tree. Its synthesis, layout, equivalence and gate-level runs were made on the commit that brought the 1PPS input bound, and the commits after it change only assertion code inside ``ifndef SYNTHESIS``, which synthesis does not read, so its synthesized text is the same.
 
 Synthesis
 =========
 
 ``make synth`` synthesizes the default eight-port design with the constraints of ``syn/fz_top.sdc`` and writes the results and every failing endpoint to ``build/synth/``. The figures are taken before layout, with ideal clocks and wires estimated by fan-out.
 
-.. list-table:: ``make synth`` on the release RTL
+.. list-table:: ``make synth`` on the present RTL
    :header-rows: 1
    :widths: 40 60
 
    * - figure
      - value
    * - worst slack
-     - +193.6 ps, on the servo's gate difference (``u_servo.diff_a_r[48]``)
+     - +11.3 ps, from the exchange's queue of finished notifications through the generator into the peer delay's request register (``g_p2p.u_p2p.u_req.request_r[3658]``)
    * - failing endpoints
      - none
-   * - the exchange context's job output
-     - +218.7 ps
    * - cells
-     - 992,005
+     - 987,139
    * - registers
-     - 238,830
+     - 238,885
    * - cell area
-     - 163,859.2 µm²
-   * - processor time, peak memory
-     - 424 s, 2.6 GB
+     - 163,875.7 µm²
+   * - wall time, processor time, peak memory
+     - 77 s, 172 s, 3.1 GB
 
-The worst path moves between runs of nearly the same RTL. On earlier RTL the exchange context's job output gave −118.5 ps in one run and +93.2 ps in another, and the servo's integral product, a 16 x 17 product of the gain register and the error's high half in one cycle, gave −15.8 ps. The servo now forms its gain products from byte pieces in the decision cycle and adds the pieces in the next, which gives the same values in the same cycles (Servo, PI filter). ``make synth`` met the clock on the two runs made since, with +145.1 ps and, on the release RTL, +193.6 ps.
+The worst path moves between runs of nearly the same RTL. On earlier RTL the exchange context's job output gave −118.5 ps in one run and +93.2 ps in another, and the servo's integral product, a 16 x 17 product of the gain register and the error's high half in one cycle, gave −15.8 ps. The servo now forms its gain products from byte pieces in the decision cycle and adds the pieces in the next, which gives the same values in the same cycles (Servo, PI filter). ``make synth`` met the clock on every run made since, with +145.1 ps, +193.6 ps on the release RTL and +11.3 ps on the present RTL, whose worst path is the cross-unit path that Synthesis for layout describes.
 
 ``make synth-units`` synthesizes each unit of ``syn/units.tsv`` alone with the same script and constraints, with a fifth of the clock period as input and output delay on the unit's own ports, and writes ``build/synth-units/units.md``. The table below was measured on the RTL before the generator's transmit-buffer change, which adds a 32-bit register and a word multiplexer to ``fz_msg_gen``.
 
@@ -135,7 +133,7 @@ Synthesis for layout
 
 ``make pnr-synth`` synthesizes the block for the layout with its units kept as modules. The units of ``PNR_ALONE_UNITS`` (the timestamp store) are boxes in the block's run and are synthesized alone at the parameters of their instances, and each unit's netlist is then placed into the block netlist unchanged. The store is built this way because the checker needs synthesis stages of a size it can read to prove the store (Equivalence).
 
-.. list-table:: ``make pnr-synth PNR_BUILD=fz`` on the release RTL
+.. list-table:: ``make pnr-synth PNR_BUILD=fz`` on the present RTL
    :header-rows: 1
    :widths: 30 14 16 14 14
 
@@ -145,15 +143,15 @@ Synthesis for layout
      - wall time
      - peak memory
    * - block, store as a box
-     - 643,380
-     - +14.9 ps
-     - 151 s
+     - 645,227
+     - +23.6 ps
+     - 58 s
      - 5.3 GB
    * - timestamp store alone
      - 379,802
      - +963.5 ps
-     - 65 s
-     - 2.5 GB
+     - 32 s
+     - 2.6 GB
 
 The block's worst path runs from the exchange's queue of finished notifications through the frame generator into the peer delay's request register. With every unit in one run the same path missed the clock by 75.2 ps at eight ports and by 53.6 ps at two, and layout repaired it. Synthesis times the box's pins with its own estimates, so paths through the store's ports are timed whole only in layout.
 
@@ -177,11 +175,11 @@ Layout
    * - ``syn/reset_timing.tcl``
      - the reset's timing after placement
    * - ``syn/layout_report.tcl``
-     - runs after the flow's final report and writes the cells, area, utilization, macros, worst and total negative slack for setup and hold at each corner, the three worst paths and the unrouted nets
+     - runs after the flow's final report and writes the cells, area, utilization, macros, worst and total negative slack for setup and hold at each corner, the three worst paths, the delay of each 1PPS and event input to its synchronizer at each corner and the unrouted nets
    * - ``scripts/pnr_report.py``
      - reads those reports, the router's DRC report and the equivalence results into ``build/pnr/<build>/summary.txt``, and fails on a missing or unparsed report
 
-The floorplan sizes the core for 50 % cell utilization with a placement density of 0.60. The memory macros of the RAM wrappers are placed with a halo of 2 µm. The PCS side of every port has its pins on the left edge of the die, the MAC side on the right, and the CPU streams and the register bus along the top.
+The floorplan sizes the core for 50 % cell utilization with a placement density of 0.60. The memory macros of the RAM wrappers are placed with a halo of 2 µm. The PCS side of every port has its pins on the left edge of the die, the MAC side on the right, the CPU streams and the register bus along the top, and the 1PPS and event pins together on the bottom.
 
 Every input and output is timed against a virtual copy of the clock with a maximum delay of 640 ps (a fifth of the period) and a minimum of 0. From detailed placement on, the virtual clock's latency follows the block's clock tree. Setup keeps 50 ps of clock uncertainty for the source's jitter and the extraction error, and hold keeps 20 ps, since launch and capture share one edge. Hold is repaired with 5 ps to spare, last on the extracted wires of the routed design, after which the changed nets are routed again and the design rules checked again. The reset is not timed until placement has buffered it, and is then timed as data. ``i_pps`` and ``i_event`` are asynchronous and enter the 1PPS unit through a two-flop synchronizer, so they have no input delay. Because their delay to the synchronizer's first flop adds to every timestamp of their edges (Pulse per second, Timestamps), each is bounded by a maximum delay of 100 ps from the pin to that flop, counted as a data path without the clock's latency and with no hold check. Their pins are placed together on the bottom edge with the 1PPS outputs, and the layout report gives each delay at both corners.
 
@@ -190,19 +188,19 @@ The flow times both corners in one mode, so the virtual clock has one latency fo
 Results
 -------
 
-The eight-port block was laid out from the RTL of the two mends since release 1.0 (Registers, Timestamp records, and Pulse per second, 1PPS outputs) by one call of ``make pnr PNR_BUILD=fz PNR_CORES=4 PNR_EQUIV_WHOLE_WALL=600 PNR_EQUIV_MEMORY=9``, which ran synthesis, layout, equivalence and the gate-level runs and passed, and earlier from the release RTL by ``make pnr-synth`` and ``make pnr-layout`` with the same settings. The four-port layout was made from RTL before the generator's transmit-buffer change, and the two-port layout from RTL before the servo's split gain products and the store's own synthesis. Those two show the block's size and timing at their port counts. Slack is in ps.
+The eight-port block was laid out from the present RTL by one call of ``make pnr PNR_BUILD=fz PNR_CORES=4 PNR_EQUIV_WHOLE_WALL=600 PNR_EQUIV_MEMORY=9``, which ran synthesis, layout, equivalence and the gate-level runs and passed, and earlier from the release RTL by ``make pnr-synth`` and ``make pnr-layout`` with the same settings. The four-port layout was made from RTL before the generator's transmit-buffer change, and the two-port layout from RTL before the servo's split gain products and the store's own synthesis. Those two show the block's size and timing at their port counts. Slack is in ps.
 
 .. list-table:: ``make pnr`` and ``make pnr-layout``
    :header-rows: 1
    :widths: 28 18 18 18 18
 
    * - figure
-     - 8 ports, two mends
+     - 8 ports, present RTL
      - 8 ports, release RTL
      - 4 ports, earlier RTL
      - 2 ports, earlier RTL
    * - cells
-     - 1,163,734
+     - 1,162,695
      - 1,166,591
      - 705,516
      - 488,240
@@ -212,12 +210,12 @@ The eight-port block was laid out from the RTL of the two mends since release 1.
      - 53
      - 51
    * - cell area (µm²)
-     - 182,625.2
+     - 182,434.7
      - 182,770.7
      - 114,139.2
      - 80,896.2
    * - die (µm)
-     - 587.5 x 587.5
+     - 587.6 x 587.6
      - 587.4 x 587.4
      - 467.1 x 467.1
      - 394.3 x 394.3
@@ -227,17 +225,17 @@ The eight-port block was laid out from the RTL of the two mends since release 1.
      - 53.3 %
      - 53.2 %
    * - setup WC, worst / total negative
-     - +365.1 / 0.0
+     - +36.0 / 0.0
      - +369.0 / 0.0
      - +492.9 / 0.0
      - +616.6 / 0.0
    * - hold WC, worst / total negative
-     - +11.0 / 0.0
+     - +24.5 / 0.0
      - +23.6 / 0.0
      - +21.3 / 0.0
      - +19.6 / 0.0
    * - setup BC, worst / total negative
-     - +947.4 / 0.0
+     - +67.9 / 0.0
      - +1,015.8 / 0.0
      - +1,028.5 / 0.0
      - +1,136.5 / 0.0
@@ -257,24 +255,24 @@ The eight-port block was laid out from the RTL of the two mends since release 1.
      - 0
      - 0
    * - hold buffers (clock tree, global route, routed repair)
-     - 25,007, 15,660, 7,202
+     - 18,912, 19,959, 7,380
      - 20,757, 19,470, 8,488
      - 11,789, 10,919, 3,814
      - 10,056, 6,313, 3,351
    * - clock tree: sinks, insertion delay, skew
-     - 252,137, 742.0 to 770.5 ps, 28.5 ps
+     - 252,137, 720.7 to 749.4 ps, 28.7 ps
      - 252,137, 671.9 to 702.6 ps, 30.7 ps
      - 161,256, 564.2 to 593.4 ps, 29.2 ps
      - 115,927, 568.8 to 593.9 ps, 25.1 ps
    * - layout wall time, processor time, peak memory
-     - 2,745 s, 3,932 s, 16.0 GB
+     - 1,664 s, 3,997 s, 17.9 GB
      - 2,778 s, 7,157 s, 16.1 GB
      - 2,522 s of the stages that passed, peak 10.0 GB
      - 4,799 s, 3,074 s of user time, 7.1 GB
 
-Detailed routing of the eight-port block took 689 s and ended with no violation and no antenna violation.
+The routing stage of the present layout took 287 s and ended with no DRC violation and no antenna violation.
 
-.. list-table:: Worst paths of the eight-port layout, release RTL
+.. list-table:: Worst paths of the eight-port layout, present RTL
    :header-rows: 1
    :widths: 8 8 12 32 40
 
@@ -285,26 +283,68 @@ Detailed routing of the eight-port block took 689 s and ended with no violation 
      - end
    * - WC
      - setup
-     - +369.0
-     - ``i_mac_tx[8]``
-     - ``g_port[0].u_tx_shim/u_walk.crc_r[21]``
+     - +36.0
+     - ``i_event[1]``
+     - ``u_pps/u_sync.meta_r[2]``
    * - WC
      - hold
-     - +23.6
-     - ``i_pcs_rx[46]``
-     - ``g_port[1].u_rx_shim/u_edit.input_open_r``
+     - +24.5
+     - ``i_pcs_rx[234]``
+     - ``g_port[6].u_rx_shim/walk_word_r[18]``
    * - BC
      - setup
-     - +1,015.8
-     - ``i_rst_n``
-     - ``o_axil_rvalid``
+     - +67.9
+     - ``i_event[1]``
+     - ``u_pps/u_sync.meta_r[2]``
    * - BC
      - hold
      - +8.2
-     - ``u_xchg/u_arith.tb_r[4]``
-     - ``u_xchg/u_arith.tb_r[6]``
+     - ``u_phc/g_base[1].u_base.load1_sec_r[9]``
+     - ``u_phc/g_base[1].u_base.load2_sec_r[9]``
 
-The figures of the two mends come from one call of ``make pnr``, and those of the release RTL from its four targets run one after another. The worst paths of the later layout are setup +365.1 ps at WC and +947.4 ps at BC, both from ``i_rst_n`` to ``o_cpu_out_tlast``, hold +11.0 ps at WC from ``i_rst_n`` into the store's software overflow counter, and hold +8.2 ps at BC between two registers of the 1PPS unit. The RTL after the mends differs only by the lane parameter of the edit engine and header walker, which the equivalence checker proved unchanged at 4 lanes (Verification, Edit engine and header walker at 8 lanes), and by units that the block does not yet instantiate, so it has not been laid out again. The four-port and two-port blocks have not been laid out from the release RTL.
+The worst setup paths at both corners are the three 1PPS and event inputs against their bound of 100 ps. The report lists only the three worst paths of each check, so the worst setup slack of the clocked paths is not recorded for this layout. The layout of the two mends, whose RTL differed only by the lane parameter that the equivalence checker proved to leave the block unchanged at 4 lanes, had +365.1 ps at WC and +947.4 ps at BC, both from ``i_rst_n`` to ``o_cpu_out_tlast``. The four-port and two-port blocks have not been laid out from the release RTL.
+
+.. list-table:: 1PPS and event inputs to the synchronizer's first flop, present RTL (``make pnr``)
+   :header-rows: 1
+   :widths: 16 10 18 18 38
+
+   * - input
+     - corner
+     - delay
+     - slack to 100 ps
+     - clock at the flop, earliest to latest
+   * - ``i_pps``
+     - WC
+     - 44.7 ps
+     - +41.7 ps
+     - 405.5 to 702.1 ps
+   * - ``i_pps``
+     - BC
+     - 26.0 ps
+     - +68.3 ps
+     - 405.5 to 702.1 ps
+   * - ``i_event[0]``
+     - WC
+     - 42.5 ps
+     - +40.6 ps
+     - 404.5 to 700.1 ps
+   * - ``i_event[0]``
+     - BC
+     - 23.6 ps
+     - +69.2 ps
+     - 404.5 to 700.1 ps
+   * - ``i_event[1]``
+     - WC
+     - 46.6 ps
+     - +36.0 ps
+     - 404.5 to 700.1 ps
+   * - ``i_event[1]``
+     - BC
+     - 24.7 ps
+     - +67.9 ps
+     - 404.5 to 700.1 ps
+
+The delay runs from the pin to the data pin of the flop. The slack is taken against the bound less the flop's setup time. The clock's arrival is the earliest and latest over both corners, since the timer gives a pin's arrival over all corners at once, and its difference from the arrival at the time unit's registers is not reported.
 
 Equivalence
 ===========
@@ -315,7 +355,7 @@ The timestamp store is checked in the synthesis link with the stages of its own 
 
 The router removes logic whose outputs nothing in the block reads, even though the units keep their module ports, and the ports of the units that drove it are left undriven. At two ports 41 bits of the time unit's time bus and 131 bits of the exchange's measurement output were left undriven, and the routed top had 6,363 undriven unit inputs. The checker refuses those units and the top as units, so their proof goes through the synthesized netlist. The silicon is unaffected, since no logic reads those bits.
 
-The one call of ``make pnr`` on the RTL of the two mends proved the routed netlist equal to its source through the synthesized netlist, every link with exit 0: the routed netlist against the synthesized netlist, whole (64 s, 4.0 GB), the synthesized top with its units as boxes against the source (4 s), and every synthesized unit against its source (the timestamp store with its own stages, 134 s and 6.0 GB, the registers 114 s, the others 8 to 63 s). The flat check ran out of its 600 s at 8.2 GB without a verdict. Twenty routed unit modules were proved equal to their source directly (the 16 shims, the generator, peer delay, the registers and the servo, 8 to 199 s each), and the checker refused the top and the routed trapped-frame path, time unit, 1PPS unit, store and exchange for the undriven output bits described above, so the chain decides for those.
+The one call of ``make pnr`` on the present RTL proved the routed netlist equal to its source through the synthesized netlist, every link with exit 0: the routed netlist against the synthesized netlist, whole (42 s, 3.9 GB), the synthesized top with its units as boxes against the source (3 s), and every synthesized unit against its source (the timestamp store with its own stages, 104 s and 6.3 GB, the registers 83 s, the others 6 to 82 s). The flat check stopped undecided after 355 s, when its memory limit of 9 GB ran out at 8.4 GB. Twenty routed unit modules were proved equal to their source directly (the 16 shims, the generator, peer delay, the registers and the servo, 6 to 84 s each), and the checker refused the top and the routed trapped-frame path, time unit, 1PPS unit, store and exchange for the undriven output bits described above, so the chain decides for those.
 
 The eight-port routed netlist of the release RTL was proved equal to its source through the synthesized netlist, every link with exit 0:
 
@@ -389,7 +429,7 @@ Gate level
 
 ``make pnr-gates`` synthesizes the one-port block (``rtl/fz_ports1.f``) with the testbench's short post-reset drain window and runs ``tb_gate_reset`` and the whole of ``tb_e2e`` on it in the simulator, with the ASAP7 cell models and no delays, from unknown state. The default block is too large for a gate-level run in reasonable time. The RAM wrappers run as their behavioural model, because the macros have no simulation model, and the time unit and the servo are kept whole for the testbench's probes (Verification, Gate level).
 
-On the RTL of the two mends, within the same call of ``make pnr``, ``tb_gate_reset`` passed with 21 control outputs known in each of the 2,000 cycles after reset (8 s of processor time), and ``tb_e2e`` passed in full with 172 checks, its pcap checks of 126 link frames and 36 generated frames clean (199 s of processor time, 0.8 GB). The release RTL gave the figures below.
+On the present RTL, within the same call of ``make pnr``, ``tb_gate_reset`` passed with 21 control outputs known in each of the 2,000 cycles after reset (7 s of processor time), and ``tb_e2e`` passed in full with 172 checks, its pcap checks of 126 link frames and 36 generated frames clean (176 s of processor time, 0.8 GB). The release RTL gave the figures below.
 
 .. list-table:: ``make pnr-gates`` on the release RTL
    :header-rows: 1

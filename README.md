@@ -84,11 +84,11 @@ make ci
 
 ## Release
 
-This is release 1.0 with two mends to its RTL: a 1PPS pulse cut short by software ends in the first cycle of the cleared enable, and each timestamp record ends at its highest address, so a read in address order takes it whole (Registers, Timestamp records). That RTL went through one call of `make pnr` at eight ports: synthesis, layout meeting setup and hold at WC and BC with every net routed and no DRC violation, the routed netlist proved equal to the source, and the gate-level runs (`doc/implementation.rst`). The first parts of the 25 Gb/s ports followed: their specification, the crossing units and the wide time copy with their benches and proofs, and the edit engine and header walker with their lane count, proved unchanged at 4 lanes. The 25 Gb/s ports are not yet in the block (Known issues). CI passes every check and misses only its processor-time target.
+This is release 1.0 with two mends to its RTL: a 1PPS pulse cut short by software ends in the first cycle of the cleared enable, and each timestamp record ends at its highest address, so a read in address order takes it whole (Registers, Timestamp records). The first parts of the 25 Gb/s ports followed: their specification, the crossing units and the wide time copy with their benches and proofs, and the edit engine and header walker with their lane count, proved unchanged at 4 lanes. The 25 Gb/s ports are not yet in the block (Known issues). Since then every assertion holds after a reset of one edge from any state (Verification, Assertions and short resets), and the delay from the 1PPS and event pins to their synchronizer is bounded and reported (Pulse per second, Timestamps). The present RTL went through `make synth` and one call of `make pnr` at eight ports: synthesis, layout meeting setup and hold at WC and BC with every net routed and no DRC violation, the routed netlist proved equal to the source, and the gate-level runs (`doc/implementation.rst`). CI passes every check and misses only its processor-time target.
 
 ## Measured results
 
-Each figure was measured with seed 1, from random initial state, by the make target given. The test, coverage, formal, mutant and CI rows come from one `make ci` on a clean clone of the final RTL, where each bench runs once in Verilator and the simulator runs only the benches that need it (Verification, Runs in CI and in make regress). The layout, equivalence and gate-level rows come from one call of `make pnr PNR_BUILD=fz` on the RTL of the two mends, before the lane parameter of the edit engine and header walker, which leaves them unchanged at 4 lanes (proved by the equivalence checker, Verification, Edit engine and header walker at 8 lanes).
+Each figure was measured with seed 1, from random initial state, by the make target given. The test, coverage, formal, mutant and CI rows come from one `make ci` on a clean clone of the final RTL, where each bench runs once in Verilator and the simulator runs only the benches that need it (Verification, Runs in CI and in make regress). The synthesis, layout, equivalence and gate-level rows come from `make synth` and one call of `make pnr PNR_BUILD=fz` on the present RTL, whose later commits change only assertion code that synthesis does not read (Implementation).
 
 | target | requirement | measured | make target |
 |---|---|---|---|
@@ -100,7 +100,7 @@ Each figure was measured with seed 1, from random initial state, by the make tar
 | servo | within +-16 ns on at least 99 % of exchanges 513 to 1,512 | 1,000 of 1,000 within +-16 ns, 99th percentile 5.75 ns, worst 6.00 ns, commands equal to the NumPy model (simulator, full run in CI) | `make servo-target` |
 | 1PPS-steered time base, RTL | within -2.7 ns to +2.7 ns once settled (Servo, 1PPS source) | three-unit slice, 4 simulated seconds at 0.1 ppb, 38 checks, +1.29 ns to +1.49 ns at the edges | `make pps-servo` |
 | 1PPS-steered time base, model | as above | -2.62 ns to +2.51 ns over the sweep of oscillator errors | `make pps-servo-model` |
-| synthesis, whole default design | no negative slack at 312.5 MHz | +195.4 ps, 995,365 cells, on the RTL of the two mends, not rerun since the lane parameter (Implementation, Synthesis) | `make synth` |
+| synthesis, whole default design | no negative slack at 312.5 MHz | +11.3 ps, no failing endpoint, 987,139 cells, on the present RTL (Implementation, Synthesis) | `make synth` |
 | every test, as CI runs it | self-checking tests pass | 137 of 139 runs pass (121 benches in Verilator, 18 of them also in the simulator); `tb_edit_wide` fails in both as a listed known issue | `make test` |
 | coverage | 90 % of line and of branch points of `rtl/`, every cover point hit | 98.0 % of 1,145 line points, 97.3 % of 1,500 branch points, 9 points excluded for 2 reasons, 321 of 321 cover points | `make coverage` |
 | formal proofs | each property proved, or bounded with its depth stated | 32 proved, 8 bounded (depths 24 and 28 for the edit engine at 4 and at 8 lanes, 30 for a time base, 40 for the crossing FIFO), none failed, 653 s of processor time | `make formal` |
@@ -108,8 +108,9 @@ Each figure was measured with seed 1, from random initial state, by the make tar
 | CI processor time | `make ci` at most about 5,000 processor seconds | missed: 5,777 s on six cores of the host, 1,499 s of wall time (lint 81, test 4,495, elab 2, coverage 2, formal 653, mutants 543), against 12,693 s before the simulator's CI runs were cut (Verification, Runs in CI and in make regress) | `taskset -c 2-7 make ci` |
 | CI on two cores | `.ci/run` within 60 minutes on two cores | met: 53 min 40 s of wall time for `.ci/run` on a clean clone of the final RTL with an empty home folder, `make ci` 3,216 s of wall time and 6,023 s of processor time, every step passed | `taskset -c 0,1 .ci/run` |
 | every bench in full in both simulators | passes | met: 240 of 242 runs pass (121 benches in both simulators with their whole stimulus, `tb_pps_loop` included), and `tb_edit_wide` fails in both as a listed known issue, in 2,381 s of wall time on six cores (Verification, make regress) | `make regress` |
-| layout of the whole block | every net routed, no DRC violation, no negative slack at WC and BC | met at eight ports: setup +365.1 ps (WC) and +947.4 ps (BC), hold +11.0 ps (WC) and +8.2 ps (BC), 1,163,734 cells, 0 DRC violations, 0 unrouted nets (Implementation, Layout) | `make pnr PNR_BUILD=fz` |
-| equivalence of the routed netlist | proved equal to the source | met through the synthesized netlist, every link with exit 0; the flat check has no verdict within its 600 s (Implementation, Equivalence) | `make pnr PNR_BUILD=fz` |
+| layout of the whole block | every net routed, no DRC violation, no negative slack at WC and BC | met at eight ports: setup +36.0 ps (WC) and +67.9 ps (BC), both on the 1PPS and event inputs' bound, hold +24.5 ps (WC) and +8.2 ps (BC), 1,162,695 cells, 0 DRC violations, 0 unrouted nets (Implementation, Layout) | `make pnr PNR_BUILD=fz` |
+| 1PPS and event inputs to their synchronizer | at most 100 ps from pin to first flop (layout constraints) | met: 42.5 ps to 46.6 ps at WC and 23.6 ps to 26.0 ps at BC (Implementation, Layout) | `make pnr PNR_BUILD=fz` |
+| equivalence of the routed netlist | proved equal to the source | met through the synthesized netlist, every link with exit 0; the flat check has no verdict within its 9 GB (Implementation, Equivalence) | `make pnr PNR_BUILD=fz` |
 | gate level, synthesized netlist | `tb_gate_reset` and `tb_e2e` pass on the one-port netlist | both pass: `tb_gate_reset` with 21 control outputs known in each of 2,000 cycles, `tb_e2e` in full with 172 checks (Implementation, Gate level) | `make pnr PNR_BUILD=fz` |
 | gate level, routed netlist | the same two tests pass on the routed netlist | not met on routed two-port netlists of earlier RTL, not run since | `make pnr-gates-routed` |
 
