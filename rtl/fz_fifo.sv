@@ -228,9 +228,7 @@ module fz_fifo #(
   else $error("fz_fifo: item out of order, lost or repeated");
 
   a_ready_full :
-  // the reset is sampled too, since disable iff reads it unsampled in the cycle it is released
-  assert property (@(posedge i_clk) disable iff (in_reset)
-    !i_rst_n || (o_ready == (model_count_r != COUNT_W'(DEPTH))))
+  assert property (@(posedge i_clk) disable iff (in_reset) o_ready == (model_count_r != COUNT_W'(DEPTH)))
   else $error("fz_fifo: ready differs from the occupancy");
 `endif
 
