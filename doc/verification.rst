@@ -1358,22 +1358,22 @@ Every CI run below is a run of ``.ci/run`` on a clean copy of the design with an
 CI run of the current RTL
 -------------------------
 
-``make ci`` on a clean clone of the current RTL, on six cores (``taskset -c 2-7 make ci``) with an empty home folder, passed every step in 1,499 s of wall time.
+``.ci/run`` on a clean clone of the current RTL, held to two cores (``taskset -c 0,1 .ci/run``) with an empty home folder, passed every step in 50 min 6 s of wall time. Its ``make ci`` took 3,004 s of wall time.
 
 .. csv-table::
    :header-rows: 1
    :widths: 18 14 14 54
 
    "step", "wall (s)", "processor (s)", "result"
-   "``make lint``", "53", "81", "passed on the five builds with the format check"
-   "``make test``", "1,164", "4,495", "137 of 139 runs passed (121 benches in Verilator, 18 of them also in the simulator), and ``tb_edit_wide`` failed in both as a listed known issue"
+   "``make lint``", "28", "52", "passed on the five builds with the format check"
+   "``make test``", "2,474", "4,631", "141 of 145 runs passed (124 benches in Verilator, 21 of them also in the simulator), and ``tb_edit_wide`` and ``tb_short_reset`` failed in both as listed known issues"
    "``make elab``", "2", "2", "passed on the five builds"
-   "``make coverage``", "2", "2", "passed: 1,122 of 1,145 line points (98.0 %), 1,459 of 1,500 branch points (97.3 %), 9 points excluded for 2 reasons, 321 of 321 cover points hit"
-   "``make formal``", "181", "653", "32 proved, 8 bounded (depths 24, 24, 28, 28, 28, 30, 40 and 40), none failed"
-   "``make mutants-ci``", "97", "543", "42 of 43 rows killed, row 22 survives and is waived as proved equivalent"
-   "``make ci``", "1,499", "5,777", "over the target of about 5,000 processor seconds"
+   "``make coverage``", "2", "2", "passed: 1,123 of 1,146 line points (98.0 %), 1,461 of 1,502 branch points (97.3 %), 9 points excluded for 2 reasons, 321 of 321 cover points hit"
+   "``make formal``", "272", "538", "32 proved, 8 bounded (depths 24, 24, 28, 28, 28, 30, 40 and 40), none failed"
+   "``make mutants-ci``", "226", "446", "42 of 43 rows killed, row 22 survives and is waived as proved equivalent"
+   "``make ci``", "3,004", "5,672", "within 60 minutes on two cores, over the target of about 5,000 processor seconds"
 
-The same RTL held to two cores (``taskset -c 0,1 .ci/run`` on its own clean clone with an empty home folder, the job counts following the two cores), run beside the six-core run, passed every step with the same results in 53 min 40 s of wall time for ``.ci/run``. Its ``make ci`` took 3,216 s of wall time and 6,023 s of processor time (lint 40 s and 72 s, test 2,491 s and 4,601 s, elab 3 s, coverage 3 s, formal 402 s and 796 s, mutants 277 s and 548 s). That meets the target of 60 minutes on two cores, and misses the target of about 5,000 processor seconds.
+A run of the commit before on eight cores, beside the layout's equivalence checks, failed only in ``make mutants-ci``: row 4 could not be placed, because eight declaration lines added above it had moved its line and its text is not unique in the file. The row now names the moved line with the same text and fault, and ``tb_fifo`` kills it.
 
 CI run of the release RTL
 -------------------------
