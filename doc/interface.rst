@@ -283,7 +283,7 @@ When ``i_rst_n`` goes high:
 
 When ``i_wide_rst_n`` goes high, every wide XGMII input word is replaced by idle until the first word with a start character in lane 0 or lane 4 (lanes 0 to 3 of a word with a lane-4 start are replaced too), so a frame in progress is passed as idle through its terminate.
 
-The first cycle after a reset ends is an ordinary cycle on every interface of its domain. A transfer offered in that cycle is accepted by the usual handshake rules.
+The first cycle after a reset ends is an ordinary cycle on every interface of its domain, except that ``o_cpu_in_tready`` is still low. A transfer offered in that cycle is accepted by the usual handshake rules.
 
 Reset of one domain
 -------------------

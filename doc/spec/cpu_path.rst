@@ -37,7 +37,7 @@ A frame starts with a beat that has ``tuser[3]`` set and ends with the next beat
 * a beat other than the last has ``tkeep`` not all ones, or the last beat has ``tkeep`` zero or not a run of ones from bit 0;
 * it is shorter than 14 octets or longer than 2,048 octets.
 
-``o_cpu_in_tready`` is low in reset and while the stream is stalled (see Stalls).
+``o_cpu_in_tready`` is low in reset, in the first cycle after it, and while the stream is stalled (see Stalls).
 
 Parsing
 ^^^^^^^
@@ -216,7 +216,7 @@ Bits 27:25 of word 0 and words 1 to 7 are zero when the timestamp is not valid, 
 Stalls
 ^^^^^^
 
-A frame is decided four cycles after its last beat is accepted. A frame that is not dropped then joins the decided queue (eight entries), leaves it in order when its lookup is issued or when it needs none, and waits in the lookup queue (four entries) for its result. The oldest frame of the lookup queue moves on when its destination can take it: a hardware output register that is empty or being emptied, or the software queue, which always can. ``o_cpu_in_tready`` is a register that is low in the cycle after the decided queue holds four or more frames. The queue fills only while a hardware destination holds a message or the store holds back lookups, so software frames and drops never stall the stream.
+A frame is decided four cycles after its last beat is accepted. A frame that is not dropped then joins the decided queue (eight entries), leaves it in order when its lookup is issued or when it needs none, and waits in the lookup queue (four entries) for its result. The oldest frame of the lookup queue moves on when its destination can take it: a hardware output register that is empty or being emptied, or the software queue, which always can. ``o_cpu_in_tready`` is a register that reset clears. It is low in the first cycle after reset and in the cycle after the decided queue holds four or more frames. The queue fills only while a hardware destination holds a message or the store holds back lookups, so software frames and drops never stall the stream.
 
 Frame generator
 ~~~~~~~~~~~~~~~
