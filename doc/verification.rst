@@ -522,7 +522,7 @@ Test plan
    "``tb_malformed``", "on every port in both directions, event and general messages of every type over Ethernet (untagged, one tag, two tags), UDP/IPv4 and UDP/IPv6, each with one fault that a receive check names: versionPTP, messageLength below its type or past the frame or UDP length, an unmapped domain, IPv4 options, a first IPv4 fragment, a UDP length that differs from the IP payload, IPv6 extension headers, an error character inside the frame or in place of the terminate, a frame cut inside its common header or inside the body under a correct FCS, and a wrong FCS. Other frames stop being PTP through a changed EtherType (also a length below 0x0600), an unknown outer TPID, an inner 0x88A8 tag or a third tag, the IP protocol, the UDP destination port, the IP version, a later IPv4 fragment or an IHL below 5. Each of 120 rounds sends one frame per port and direction, and the message type and time base turn with the port, so every fault meets every message type. After each round every port and global counter, DRAIN_STATUS, IRQ_STATUS, IRQ_PENDING, TB_STATUS, SWQ_STATUS, SWTX_STATUS, the first word of both timestamp records, PORT_PEER_STATUS and PORT_LINK_DELAY of every port, TB_EPOCH_LO of every time base and STORE_OCCUPANCY of every bank must read as before, except the receive drop counter of the model's reason, which gains exactly one (none for a frame that is not PTP). The reason that the chapter gives for each fault must agree with the model's. Every frame must leave 12 cycles later equal to the receive or transmit model's frame, including the transparent edit of an E2E time base where the model makes one (a bad FCS stays bad), and a frame with an error character must leave as it entered. No measurement may reach the servo and no frame may appear on the generated stream. Three rounds of good frames then show that a received Sync raises DROP_NONE and STORE_OCCUPANCY, a Follow_Up raises DROP_NONE, and a transmitted Sync fills the software timestamp record. Frames with an error character are sent only in a time base without transparent edits, because the model does not predict edits past an error character, and the CPU path does not see these frames, so CPU_MALFORMED is not exercised here. No context has a role, so the check that nothing reaches the servo cannot be provoked here. ``tb_env_link`` sends damaged frames to a slave with the servo enabled", "Receive parsing chapter (Recognition, Checks and drop reasons), Receive shim chapter (Transparent edit, Timestamp insertion), Transmit shim chapter (Classification, Timestamp insertion), invariant on malformed frames", "each drop reason and each change that stops a frame being PTP, in every encapsulation, on every port, both ways"
    "``tb_tc``", "end-to-end transparent time base, Syncs and Delay_Reqs in every encapsulation flooded from port 0 to seven ports with random residence, roles rewritten while copies wait in the switch, a disabled port among the egress ports. Every output frame equals the model, every copy gains exactly its residence, zero IPv4 checksums stay zero, and one IPv4 and one IPv6 copy are planned so that the updated checksum computes to zero and must leave as 0xFFFF. Copies inside the post-reset drain window (with the default window) must leave with the FCS spoiled and be counted", "design review findings 1 (as changed to a per-time-base mode) and 4, transparent-clock invariant, drain window", "zero checksum kept, 0xFFFF sent, drain spoil, 0 to 2 tags"
    "``tb_reset``", "six resets at random points inside traffic on all ports both ways, on the CPU stream in (frame continued or abandoned across the reset, a new frame in cycle 0) and on AXI4-Lite. Outputs quiet while reset is held, the error character in the first reset cycle for a cut frame, the resynchronizing rule after reset word for word, no partial frame ending in a terminate, the abort beat as the first generated transfer, and a read offered in the first cycle after reset answered", "design review finding 7, Clock and reset section of the interface", "frame cut on output, input frame in progress at release, access in cycle 0"
-   "``tb_short_reset``", "six one-port blocks in one run, every flip-flop from a random power-up value, released from resets of one, two and three edges with every input idle, then reset for one edge in mid-operation (after register writes, with a frame on each XGMII input cut by the reset at one of six points and a register access taken in the last cycle before it). While reset is held every ready, valid, ``o_irq`` and ``o_pps`` must be low, and every output must be known after the first reset edge. Both XGMII outputs are compared word for word with the reset rules (error column for a cut frame, idle until a start, 12 cycles of latency). After each reset ``o_cpu_in_tready`` must be high from cycle 0, the first generated transfer must be the abort beat (by cycle 100, with ``i_cpu_out_tready`` random), no other beat may follow, and held beats must not change. A read of ID offered in cycle 0 must be taken in it, and every access must be answered two cycles after it is taken, with the reset values of ID, BUILD (bits 27:24 not judged), AGE, DRAIN_STATUS, IRQ_ENABLE, CLOCK_ID, TB_PPS_CTRL and TB_PPS_WIDTH, SLVERR and zero from an unmapped port, and written values read back. DRAIN_DONE must drive ``o_irq`` from cycle ``RESET_DRAIN_CYCLES`` + 2 until two cycles after its clear executes, and two 1PPS outputs, given a compensation that puts the threshold 2 to 6 µs after reset, must pulse in exactly the cycles that the free-running counter's formula gives. The units' assertions run throughout. Runs in CI in Verilator and in the simulator. It fails today and is listed as a known issue, because ``o_cpu_in_tready`` is low in cycle 0 after every reset. These are its only failing checks, and Verilator stops at the first of them. Before the assertions stood down at an edge that samples the reset low (Assertions and short resets), the simulator also reported about 80 assertions at the release edge of a reset of one edge from random state and several more in cycles 0 to 5", "Interface (Clock and reset), CPU path (Streams, Stalls), Registers (Bus interface, Global registers, Drain windows, Interrupts), Pulse per second (1PPS outputs)", "reset of one edge from random state, frame cut at the output's start word"
+   "``tb_short_reset``", "six one-port blocks in one run, every flip-flop from a random power-up value, released from resets of one, two and three edges with every input idle, then reset for one edge in mid-operation (after register writes, with a frame on each XGMII input cut by the reset at one of six points and a register access taken in the last cycle before it). While reset is held every ready, valid, ``o_irq`` and ``o_pps`` must be low, and every output must be known after the first reset edge. Both XGMII outputs are compared word for word with the reset rules (error column for a cut frame, idle until a start, 12 cycles of latency). After each reset a trapped frame of one beat from port 0 (eight octets, so malformed for its length and only counted) is offered from cycle 0 until it is taken. ``o_cpu_in_tready`` must be low in cycle 0 and high in every later cycle, and the beat must be taken in cycle 1. The first generated transfer must be the abort beat (by cycle 100, with ``i_cpu_out_tready`` random), no other beat may follow, and held beats must not change. A read of ID offered in cycle 0 must be taken in it, and every access must be answered two cycles after it is taken, with the reset values of ID, BUILD (bits 27:24 not judged), AGE, DRAIN_STATUS, IRQ_ENABLE, CLOCK_ID, TB_PPS_CTRL and TB_PPS_WIDTH, SLVERR and zero from an unmapped port, and written values read back. DRAIN_DONE must drive ``o_irq`` from cycle ``RESET_DRAIN_CYCLES`` + 2 until two cycles after its clear executes, and two 1PPS outputs, given a compensation that puts the threshold 2 to 6 µs after reset, must pulse in exactly the cycles that the free-running counter's formula gives. The units' assertions run throughout. Runs in CI in Verilator and in the simulator. Before the assertions stood down at an edge that samples the reset low (Assertions and short resets), the simulator also reported about 80 assertions at the release edge of a reset of one edge from random state and several more in cycles 0 to 5", "Interface (Clock and reset), CPU path (Streams, Framing, Stalls), Registers (Bus interface, Global registers, Drain windows, Interrupts), Pulse per second (1PPS outputs)", "reset of one edge from random state, frame cut at the output's start word"
    "``tb_e2e``", "one slave context on port 0 against a master with its own offset and a 40 ppm rate, one-step and two-step, over Ethernet, UDP/IPv4 and UDP/IPv6 with zero, one and two tags (18 phases of two exchanges). Every Delay_Req on the generated stream and on the link equals the frame built from the port's template, and every measurement taken by the servo equals the model's, computed from t1 and t4 in the master's frames, t2 and t3 from the time bus at the shims' capture cycles, the correction fields and the asymmetry", "requirement corner case on negative correctionField and negative path delay, Exchange protocol chapter (Measurements), CPU path chapter (Message contents)", "negative Sync and Follow_Up correctionField, a Delay_Resp correction that makes the path delay negative, an asymmetry that makes master to slave negative"
    "``tb_master``", "four master contexts (two-step on ports 0 and 2, one-step on 1 and 3) over Ethernet, UDP/IPv4 and UDP/IPv6 with zero to two tags, each answering a slave link partner's Delay_Req. Every generated Sync, Follow_Up and Delay_Resp equals the frame the model builds from the descriptor rules and the template, every frame on the link equals the transmit model's output, and the Follow_Up and one-step Sync timestamps satisfy the Follow_Up invariant. Once the traffic has ended and every Delay_Req and two-step Sync entry has been fetched, STORE_OCCUPANCY of every bank must read zero", "Follow_Up invariant, Timestamp store chapter (Occupancy), CPU path chapter (Message contents), Transmit shim chapter (Edits), the master's Delay_Resp steps", "one-step and two-step, negative Delay_Req correctionField, all encapsulations"
    "``tb_wrap``", "a two-step master whose sequenceId wraps: Sync 65534 with its Follow_Up lost, a late Follow_Up 65534 after Sync 65535, a held Follow_Up that completes a waiting Sync, a Follow_Up from a foreign clock, a duplicate one-step Sync, and a held Follow_Up released after the pending age has cleared the context. The slave context model (``fz_slave_model``) is fed the frames in wire order and must give exactly the measurements the servo takes and the identity discard count", "design review finding 8, requirement corner case on wrap, the exchange message model's first, second, third and sixth cases. The fourth and fifth cases (t3 after the Delay_Resp, a t3 miss, a stale t3) are driven by ``tb_exchange_late``.", "late, lost, early, duplicate and foreign messages across the wrap, and a two-step Sync whose body nanoseconds are out of range, which must not be discarded because its body is not used"

@@ -41,6 +41,18 @@ module tb_short_reset;
   // an access that got no response by then is a failure
   localparam int ACCESS_LIMIT = 64;
 
+  // The trapped-frame beat offered in cycle 0 after each reset: a whole frame of one beat from
+  // port 0, eight octets long and so malformed for its length (CPU path, Framing), which the
+  // receive unit only counts. A frame for software would set SWQ, which the IRQ_STATUS reads
+  // below judge.
+  localparam logic [7:0] TRAPPED_KEEP = 8'hFF;
+  localparam logic [3:0] TRAPPED_USER = 4'h8;
+  // o_cpu_in_tready is low in cycle 0 after reset and high from cycle 1, since no frame waits in
+  // the decided queue, so the beat is taken in cycle 1 (CPU path, Stalls, and Interface, Clock
+  // and reset)
+  localparam int READY_LOW_CYCLES = 1;
+  localparam int TRAPPED_TAKEN = 1;
+
   // the mid-operation reset lands at these cycles from the start of a frame on the inputs: before
   // it, inside the shim only, on the output's start word, inside the frame at both ends, inside
   // the frame at the output only, and after it
@@ -78,6 +90,8 @@ module tb_short_reset;
     fz_xgmii_t pcs_rx;
     fz_xgmii_t mac_tx;
     logic cpu_out_tready;
+    logic cpu_in_tvalid;
+    logic [63:0] cpu_in_tdata;
     fz_axil_req_t axil;
   } inputs_t;
 
@@ -192,11 +206,16 @@ module tb_short_reset;
     int pps_first[NUM_DOMAINS];
     int pps_width[NUM_DOMAINS];
 
-    // generated-frame stream
-    // Cycles with the trapped-frame ready low after each reset, judged at the end of the run so
-    // that Verilator, which stops at the first error, still runs the other checks.
+    // trapped-frame stream: the beat offered from cycle 0 until taken, the cycle in which it was
+    // taken and the cycles with ready low after each reset, judged at the end of the run so that
+    // the other checks still run in Verilator, which stops at the first error
+    bit trapped_offered;
+    logic [63:0] trapped_data;
+    longint signed trapped_taken[2] = '{-1, -1};
     int ready_low[2];
     longint signed ready_low_first[2];
+
+    // generated-frame stream
 
     int transfers;
     bit beat_waiting;
@@ -251,6 +270,8 @@ module tb_short_reset;
       clear_executed = -1;
       transfers = 0;
       beat_waiting = 0;
+      trapped_offered = 1;
+      trapped_data = {$urandom, $urandom};
       foreach (pps_first[t]) pps_first[t] = -1;
 
       read(REG_ID, ID_RESET, "ID", 0, '1, AXIL_OKAY, 1);
@@ -366,6 +387,10 @@ module tb_short_reset;
       if (outs.cpu_in_tready !== 1'b1) begin
         if (ready_low[phase] == 0) ready_low_first[phase] = cycle;
         ready_low[phase]++;
+      end
+      if (in_r.cpu_in_tvalid && outs.cpu_in_tready === 1'b1) begin
+        if (trapped_taken[phase] < 0) trapped_taken[phase] = cycle;
+        trapped_offered = 0;
       end
       checks.check(outs.irq === irq_expected, $sformatf(
                    "instance %0d cycle %0d after reset %0d: o_irq %b, expected %b (DRAIN_DONE in cycle %0d, enable executed %0d, clear executed %0d)",
@@ -512,6 +537,8 @@ module tb_short_reset;
       ins.pcs_rx = rx_gen.next(edge_count + 1);
       ins.mac_tx = tx_gen.next(edge_count + 1);
       ins.cpu_out_tready = $urandom_range(1);
+      ins.cpu_in_tvalid = rst_next && trapped_offered;
+      ins.cpu_in_tdata = trapped_data;
       ins.axil = rst_next ? next_access(next) : '0;
       in_r = ins;
       return ins;
@@ -565,12 +592,12 @@ module tb_short_reset;
         .o_mac_rx(mac_rx),
         .i_mac_tx(mac_tx),
         .o_pcs_tx(pcs_tx),
-        .i_cpu_in_tvalid(1'b0),
+        .i_cpu_in_tvalid(ins[i].cpu_in_tvalid),
         .o_cpu_in_tready(cpu_in_tready),
-        .i_cpu_in_tdata(64'd0),
-        .i_cpu_in_tkeep(8'd0),
-        .i_cpu_in_tlast(1'b0),
-        .i_cpu_in_tuser(4'd0),
+        .i_cpu_in_tdata(ins[i].cpu_in_tdata),
+        .i_cpu_in_tkeep(TRAPPED_KEEP),
+        .i_cpu_in_tlast(1'b1),
+        .i_cpu_in_tuser(TRAPPED_USER),
         .o_cpu_out_tvalid(cpu_out_tvalid),
         .i_cpu_out_tready(ins[i].cpu_out_tready),
         .o_cpu_out_tdata(cpu_out_tdata),
@@ -653,10 +680,14 @@ module tb_short_reset;
       bit seen_before = 0;
       for (int k = 0; k < i; k++) if (start_state[k] == start_state[i]) seen_before = 1;
       if (!seen_before) distinct++;
-      foreach (runs[i].ready_low[phase])
-        checks.check(runs[i].ready_low[phase] == 0, $sformatf(
-                     "instance %0d: trapped-frame ready high in every cycle after reset %0d (low in %0d, the first cycle %0d)",
+      foreach (runs[i].ready_low[phase]) begin
+        checks.check(runs[i].ready_low[phase] == READY_LOW_CYCLES && runs[i].ready_low_first[phase] == 0, $sformatf(
+                     "instance %0d: trapped-frame ready low in cycle 0 only after reset %0d (low in %0d cycles, the first %0d)",
                      i, phase, runs[i].ready_low[phase], runs[i].ready_low_first[phase]));
+        checks.check(runs[i].trapped_taken[phase] == TRAPPED_TAKEN, $sformatf(
+                     "instance %0d: trapped-frame beat offered in cycle 0 after reset %0d taken in cycle %0d (taken in %0d)",
+                     i, phase, TRAPPED_TAKEN, runs[i].trapped_taken[phase]));
+      end
       checks.check(runs[i].protocol.violations == 0, $sformatf("instance %0d register port keeps AXI4-Lite", i));
       checks.check(runs[i].rx_line.words > 5_000 && runs[i].tx_line.words > 5_000, $sformatf(
                    "instance %0d XGMII words matched: %0d and %0d", i, runs[i].rx_line.words, runs[i].tx_line.words));

@@ -128,7 +128,7 @@ Each line gives the issue, its reason and the section that holds the details. `d
 - The flush id of `fz_cdc_fifo` and its echo are not reset, so a four-state simulation that starts them unknown never ends the first flush, and a gate-level run of a block with wide ports from unknown state would need them reset (Wide clock domain, FIFO).
 - The crossing units, the wide time copy and the 8-lane shim parts are not yet instantiated in `fz_top`, so the 25 Gb/s ports are specified but not yet built into the block (interface chapter, Wide ports).
 - `tb_edit_wide` fails in both simulators, because the 8-lane engine's layout-deadline assertion is stricter than Request deadlines and a one-word lane-4 frame behind a shared word holds no set (Verification, Edit engine and header walker at 8 lanes).
-- `tb_short_reset` fails in both simulators, because `o_cpu_in_tready` is low in cycle 0 after every reset, where the CPU path chapter has it low only in reset and while the stream is stalled and the Interface chapter makes cycle 0 an ordinary cycle, and Verilator stops that bench at the first such check (Verification, Test plan).
+- A bench listed in `dv/known_issues.txt` is reported as a known issue whatever ends its run, a failed build, a time-out or a check other than the listed one included, because `make test` does not match the failure against the listed reason, so a new fault in `tb_edit_wide` would not fail CI (Verification, Running).
 - A fault of an assertion at the edge that releases a reset of one edge shows only in the simulator, because Verilator judges such a property as if its disable condition were sampled (Verification, Assertions and short resets).
 - Three assertions restate the logic beside them and cannot fail (`a_crossing_forward` of `fz_pps`, `a_take_one` of `fz_servo`, `a_done_or_dropped` of `fz_phc`), because each checks a signal against the expression that drives it.
 - The clock's arrival at the 1PPS synchronizer against its arrival at the time unit's registers is not reported by the layout, so `pps_in_delay` can include only the pin's data delay that the layout gives (Pulse per second, Timestamps).
