@@ -1358,22 +1358,22 @@ Every CI run below is a run of ``.ci/run`` on a clean copy of the design with an
 CI run of the current RTL
 -------------------------
 
-``.ci/run`` on a clean clone of the current RTL, held to two cores (``taskset -c 0,1 .ci/run``) with an empty home folder, passed every step in 50 min 6 s of wall time. Its ``make ci`` took 3,004 s of wall time.
+``.ci/run`` on a clean clone of the current RTL and tests, held to two cores (``taskset -c 0,1 .ci/run``) with an empty home folder, passed every step in 56 min 28 s of wall time. Its ``make ci`` took 3,386 s of wall time.
 
 .. csv-table::
    :header-rows: 1
    :widths: 18 14 14 54
 
    "step", "wall (s)", "processor (s)", "result"
-   "``make lint``", "28", "52", "passed on the five builds with the format check"
-   "``make test``", "2,474", "4,631", "141 of 145 runs passed (124 benches in Verilator, 21 of them also in the simulator), and ``tb_edit_wide`` and ``tb_short_reset`` failed in both as listed known issues"
-   "``make elab``", "2", "2", "passed on the five builds"
-   "``make coverage``", "2", "2", "passed: 1,123 of 1,146 line points (98.0 %), 1,461 of 1,502 branch points (97.3 %), 9 points excluded for 2 reasons, 321 of 321 cover points hit"
-   "``make formal``", "272", "538", "32 proved, 8 bounded (depths 24, 24, 28, 28, 28, 30, 40 and 40), none failed"
-   "``make mutants-ci``", "226", "446", "42 of 43 rows killed, row 22 survives and is waived as proved equivalent"
-   "``make ci``", "3,004", "5,672", "within 60 minutes on two cores, over the target of about 5,000 processor seconds"
+   "``make lint``", "30", "55", "passed on the five builds with the format check"
+   "``make test``", "2,828", "5,319", "143 of 145 runs passed (124 benches in Verilator, 21 of them also in the simulator), and ``tb_edit_wide`` failed in both as a listed known issue"
+   "``make elab``", "3", "3", "passed on the five builds"
+   "``make coverage``", "3", "3", "passed: 1,123 of 1,146 line points (98.0 %), 1,464 of 1,502 branch points (97.5 %), 9 points excluded for 2 reasons, 321 of 321 cover points hit"
+   "``make formal``", "288", "569", "32 proved, 8 bounded (depths 24, 24, 28, 28, 28, 30, 40 and 40), none failed"
+   "``make mutants-ci``", "234", "465", "42 of 43 rows killed, row 22 survives and is waived as proved equivalent"
+   "``make ci``", "3,386", "6,413", "within 60 minutes on two cores, over the target of about 5,000 processor seconds"
 
-A run of the commit before on eight cores, beside the layout's equivalence checks, failed only in ``make mutants-ci``: row 4 could not be placed, because eight declaration lines added above it had moved its line and its text is not unique in the file. The row now names the moved line with the same text and fault, and ``tb_fifo`` kills it.
+An earlier run of the same commit on the same two cores, started by mistake with an environment that lacked ``FLOW_HOME``, passed ``make lint`` and ``make test`` (143 of 145 runs, the same two known failures, 2,265 s of wall time and 4,272 s of processor time, its Verilator build of the default block 513 s of processor time against 690 s in the run above) and failed ``make elab`` for the missing platform. It was stopped during ``make formal``. The same tests on the same code thus took about a fifth more processor time in one run than in the other. Before that, a run of an earlier commit on eight cores, beside the layout's equivalence checks, failed only in ``make mutants-ci``: row 4 could not be placed, because eight declaration lines added above it had moved its line and its text is not unique in the file. The row now names the moved line with the same text and fault, and ``tb_fifo`` kills it.
 
 CI run of the release RTL
 -------------------------
