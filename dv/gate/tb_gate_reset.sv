@@ -121,7 +121,7 @@ module tb_gate_reset;
     repeat (RESET_CYCLES) @(posedge clk);
     #0.1 rst_n = 1'b1;
 
-    // the first cycle after reset ends is an ordinary cycle
+    // every control output is known from the first cycle after reset on
     repeat (CHECK_CYCLES) begin
       @(negedge clk);
       checks++;
