@@ -1373,7 +1373,7 @@ CI run of the current RTL
    "``make mutants-ci``", "234", "465", "42 of 43 rows killed, row 22 survives and is waived as proved equivalent"
    "``make ci``", "3,386", "6,413", "within 60 minutes on two cores, over the target of about 5,000 processor seconds"
 
-An earlier run of the same commit on the same two cores, started by mistake with an environment that lacked ``FLOW_HOME``, passed ``make lint`` and ``make test`` (143 of 145 runs, with ``tb_edit_wide`` failing in both simulators as listed, 2,265 s of wall time and 4,272 s of processor time, its Verilator build of the default block 513 s of processor time against 690 s in the run above) and failed ``make elab`` for the missing platform. It was stopped during ``make formal``. The same tests on the same code thus took about a fifth more processor time in one run than in the other. Before that, a run of an earlier commit on eight cores, beside the layout's equivalence checks, failed only in ``make mutants-ci``: row 4 could not be placed, because eight declaration lines added above it had moved its line and its text is not unique in the file. The row now names the moved line with the same text and fault, and ``tb_fifo`` kills it.
+An earlier run of the same commit on the same two cores, started by mistake with an environment that lacked ``FLOW_HOME``, passed ``make lint`` and ``make test`` (143 of 145 runs, with ``tb_edit_wide`` failing in both simulators as listed, 2,265 s of wall time and 4,272 s of processor time, its Verilator build of the default block 513 s of processor time against 690 s in the run above) and failed ``make elab`` for the missing platform. It was stopped during ``make formal``. The same tests on the same code thus took about a quarter more processor time in the run above than in the stopped one. Before that, a run of an earlier commit on eight cores, beside the layout's equivalence checks, failed only in ``make mutants-ci``: row 4 could not be placed, because eight declaration lines added above it had moved its line and its text is not unique in the file. The row now names the moved line with the same text and fault, and ``tb_fifo`` kills it.
 
 CI run of the release RTL
 -------------------------
