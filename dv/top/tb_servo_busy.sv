@@ -8,22 +8,24 @@ module tb_servo_busy;
   // time bases 0 and 2 step on every measurement, 1 and 3 end theirs in a rate command
   localparam logic [NUM_DOMAINS-1:0] STEP_MASK = 4'b0101;
   localparam int STEP_THRESHOLD_NS = 1000;
-  localparam int LEVEL = 8;
+  localparam int INTERVAL_LOG2 = 8;
   localparam int RATE_GAIN = 65535;
+  // |theta| from which kp x theta x 2^(31 - L) reaches 2^63
+  localparam real SATURATED_NS = 2.0 ** (32 + INTERVAL_LOG2 - 17) / RATE_GAIN;
   localparam int SYNC_LEAD = 200;
   localparam int RESPONSE_LEAD = 600;
   localparam int RESPONSE_GAP = 1;
   localparam int SNAPSHOT_GAP = 512;
 
-  // Timeline: a step is presented in t + 12 and a rate command in t + 20, the time unit answers in
-  // the next cycle, and the datapath then waits 12 more cycles, through which ready is checked low.
+  // A step is presented in t + 12 and a rate command in t + 20, and the time unit answers in the
+  // next cycle. Ready stays low for 12 more cycles, and a waiting measurement is taken in the 13th.
   localparam int STEP_COMMAND = 12;
   localparam int RATE_COMMAND = 20;
   localparam int ANSWER_WAIT = 12;
 
-  // Residual after a step, against the master's clock: the link asymmetry leaves -(ms - sm) / 2,
-  // and the rounding leaves t2 and t3 truncated to 2^-16 ns by the block, t1 and t4 rounded to the
-  // nearest 2^-16 ns by the master, and the master's time rounded once more here. The step itself,
+  // After a step the time base is -(delay_ms - delay_sm) / 2 from its master, the half of the link
+  // asymmetry that theta contains. The block truncates t2 and t3 to 2^-16 ns, the master rounds t1
+  // and t4 to the nearest 2^-16 ns, and the master's time is rounded once more here. The step,
   // theta and the snapshot are exact.
   localparam real UNIT_NS = 1.0 / 65536.0;
   localparam real TOLERANCE_NS = (2.0 * UNIT_NS + UNIT_NS) / 2.0 + UNIT_NS / 2.0 + 1.0e-6;
@@ -37,7 +39,7 @@ module tb_servo_busy;
   longint unsigned planned_responses[NUM_DOMAINS][$];
   int round_order[ROUNDS][NUM_DOMAINS];
 
-  // servo boundary in the specification's cycles, from the last edge that samples reset low
+  // servo boundary, cycle 0 being the first after reset
   longint edges = 0;
   longint reset_edge = -1;
   longint cycle = 0;
@@ -55,6 +57,8 @@ module tb_servo_busy;
   real worst_residual = 0.0;
   int full_step_windows = 0;
   int full_rate_windows = 0;
+  int waiting_taken = 0;
+  longint unsigned rates_cleared_edge = 0;
 
   always @(posedge clk) begin
     edges++;
@@ -87,9 +91,8 @@ module tb_servo_busy;
     return STEP_MASK[tb];
   endfunction
 
-  // rate word of a PI update from the filter steps of the Servo chapter, with ki zero so that the
-  // integrator stays at zero
-  function automatic logic signed [31:0] pi_rate(s128_t theta, int kp, int level);
+  // rate word of a PI update with ki zero, so the integrator stays at zero
+  function automatic logic signed [31:0] pi_rate(s128_t theta, int kp, int interval_log2);
     s128_t e = theta;
     s128_t p;
     s128_t y;
@@ -99,7 +102,7 @@ module tb_servo_busy;
     if (e < -limit32) e = -limit32;
     if (e > limit32 - 1) e = limit32 - 1;
     p = s128_t'(kp) * e;
-    p = p <<< (31 - level);
+    p = p <<< (31 - interval_log2);
     if (p < -limit64) p = -limit64;
     if (p > limit64 - 1) p = limit64 - 1;
     y = p;
@@ -110,8 +113,29 @@ module tb_servo_busy;
     return 32'(word);
   endfunction
 
-  // the master's time that the time base must show in bus cycle n, in the servo bench's convention
-  // that the ports see the bus of the cycle before
+  // A window of 1 has sub-windows of one measurement, so the minima are those of the last three
+  // measurements. A rate time base is never stepped or slewed and keeps them from round to round.
+  // Theta is known here only to a few 2^-16 ns. The offsets keep it beyond SATURATED_NS, where the
+  // word is the limit on the side opposite theta, so that error cannot reach the word.
+  function automatic s128_t window_theta(int round, int tb);
+    real ms_least = 0.0;
+    real sm_least = 0.0;
+    real theta_ns;
+    for (int r = round; r >= 0 && r > round - 3; r--) begin
+      real ms = delay_ms[tb] + placed_ns[r][tb];
+      real sm = delay_sm[tb] - placed_ns[r][tb];
+      if (r == round || ms < ms_least) ms_least = ms;
+      if (r == round || sm < sm_least) sm_least = sm;
+    end
+    theta_ns = (ms_least - sm_least) / 2.0;
+    if ((theta_ns < 0.0 ? -theta_ns : theta_ns) < SATURATED_NS + 1.0)
+      $fatal(
+          1, "tb_servo_busy: theta %0.1f ns of time base %0d leaves P below its limit", theta_ns, tb
+      );
+    return s128_t'(longint'(theta_ns * 131072.0));
+  endfunction
+
+  // master's time (ns) at the edge whose ports see bus cycle n
   function automatic real master_at(int tb, longint n);
     longint unsigned edge_number = 64'(n + env.last_reset_edge + 2);
     return real'(masters[tb].clock.amount_at(real'(edge_number) * 3.2)) / 65536.0;
@@ -138,8 +162,8 @@ module tb_servo_busy;
         real'(masters[tb].clock.amount_at(real'(edge_number) * 3.2)) / 65536.0;
   endfunction
 
-  // offsets of every round: the stepping time bases change side with the round and the seed, the
-  // rate time bases stay on their side so that their window estimate keeps its sign
+  // Stepping time bases change side with the round and the seed. Rate time bases keep their side,
+  // so the window estimate keeps its sign.
   function automatic real offset_of(int round, int tb);
     real size = 3000.0 + 400.0 * round + 100.0 * tb;
     if (!is_step(tb)) return tb == 1 ? size : -size;
@@ -165,7 +189,7 @@ module tb_servo_busy;
       tb_cfg.servo_enable = 1;
       tb_cfg.source_pps = 0;
       tb_cfg.servo.window = 7'd1;
-      tb_cfg.servo.interval_log2 = 5'(LEVEL);
+      tb_cfg.servo.interval_log2 = 5'(INTERVAL_LOG2);
       tb_cfg.servo.gate = 0;
       tb_cfg.servo.slew_threshold = 0;
       tb_cfg.servo.holdover_timeout = 0;
@@ -292,6 +316,18 @@ module tb_servo_busy;
       end
     end
 
+    // the window estimate takes t3 of a rate time base at a rate word of zero
+    for (int t = 0; t < NUM_DOMAINS; t++) begin
+      if (is_step(t)) continue;
+      env.checks.check(requests[t].start_cycle > rates_cleared_edge, $sformatf(
+                       "round %0d: Delay_Req of port %0d at edge %0d, after the rate word is zero again at edge %0d",
+                       round,
+                       t,
+                       requests[t].start_cycle,
+                       rates_cleared_edge
+                       ));
+    end
+
     // masters placed, Syncs, then the Delay_Resps in the round's order
     for (int t = 0; t < NUM_DOMAINS; t++) begin
       placed_ns[round][t] = offset_of(round, t);
@@ -336,8 +372,8 @@ module tb_servo_busy;
     check_ports(round);
   endtask
 
-  // at u_servo: each measurement once, in the order of its Delay_Resp, ready low while the datapath
-  // works, and a measurement waiting at the working servo in the round
+  // hand-over order, ready low while the datapath works, and a waiting measurement taken as soon
+  // as it is idle
   function automatic void check_boundary(int round);
     int first = round * NUM_DOMAINS;
     int waited = 0;
@@ -369,7 +405,7 @@ module tb_servo_busy;
                        round_order[round][k]
                        ));
 
-      // the command in the Timeline's cycle, answered in the next
+      // command and answer
       foreach (command_cycles[i]) if (command_cycles[i] == command_at) found = i;
       foreach (answer_cycles[i]) if (answer_cycles[i] == command_at + 1) answered = i;
       command_ok = found >= 0;
@@ -405,6 +441,20 @@ module tb_servo_busy;
                        t,
                        high
                        ));
+
+      // a measurement waiting in the last working cycle is taken in the next
+      if (traced(last_low) && valid_trace[last_low-trace_base]) begin
+        bit taken = 0;
+        foreach (handovers[i]) if (handovers[i] == last_low + 1) taken = 1;
+        env.checks.check(taken, $sformatf(
+                         "round %0d: measurement waiting behind the %s of time base %0d handed over in cycle t + %0d",
+                         round,
+                         kind,
+                         tb,
+                         last_low + 1 - t
+                         ));
+        waiting_taken++;
+      end
       if (offered == last_low - t) begin
         if (step) full_step_windows++;
         else full_rate_windows++;
@@ -443,8 +493,7 @@ module tb_servo_busy;
         "round %0d: %0d cycles in which a measurement waited at the working servo", round, waited));
   endfunction
 
-  // at the ports: the step epoch, the STEPPED bits, the time after each step and the rate of each
-  // time base
+  // step epochs, STEPPED bits, time after each step and rate of each time base
   task automatic check_ports(int round);
     snapshot_t first_snap;
     snapshot_t second_snap;
@@ -461,15 +510,20 @@ module tb_servo_busy;
     for (int t = 0; t < NUM_DOMAINS; t++) begin
       s128_t moved = (s128_t'(second_snap.dom[t]) - s128_t'(second_snap.free_time)) -
           (s128_t'(first_snap.dom[t]) - s128_t'(first_snap.free_time));
-      s128_t theta = s128_t'(longint'(placed_ns[round][t] * 131072.0));
-      logic signed [31:0] rate = is_step(t) ? 32'sd0 : pi_rate(theta, RATE_GAIN, LEVEL);
+      s128_t theta = 0;
+      logic signed [31:0] rate = 0;
+      if (!is_step(t)) begin
+        theta = window_theta(round, t);
+        rate  = pi_rate(theta, RATE_GAIN, INTERVAL_LOG2);
+      end
       env.checks.check(moved == s128_t'(rate) * s128_t'(second_snap.n - first_snap.n), $sformatf(
-                       "round %0d: time base %0d moved %0d against the free-running time in %0d cycles, rate word %0d expected",
+                       "round %0d: time base %0d moved %0d against the free-running time in %0d cycles, rate word %0d expected for theta %0.1f ns",
                        round,
                        t,
                        moved,
                        second_snap.n - first_snap.n,
-                       rate
+                       rate,
+                       real'(theta) / 131072.0
                        ));
       if (is_step(t)) begin
         real residual = real'(first_snap.dom[t]) / 4294967296.0 - master_at(t, first_snap.n);
@@ -527,6 +581,7 @@ module tb_servo_busy;
     env.host.write(REG_IRQ_STATUS, 32'h0F00_0000);
     env.host.write(REG_TB_COMMAND, rate_command);
     run_until_idle(2_000);
+    rates_cleared_edge = env.edge_count + 11;
   endtask
 
   task automatic run_test();
@@ -571,11 +626,12 @@ module tb_servo_busy;
         ROUNDS * NUM_DOMAINS
         ));
     env.checks.note($sformatf(
-                    "%0d cycles waited behind a step and %0d behind a rate command, %0d steps and %0d rate commands waited through, residuals within %0.3g ns of the asymmetry's",
+                    "%0d cycles waited behind a step and %0d behind a rate command, %0d steps and %0d rate commands waited through, %0d waiting measurements taken, residuals within %0.3g ns of the asymmetry's",
                     waited_behind_step,
                     waited_behind_rate,
                     full_step_windows,
                     full_rate_windows,
+                    waiting_taken,
                     worst_residual
                     ));
     env.checks.check(waited_behind_step > 0 && waited_behind_rate > 0, $sformatf(
@@ -596,8 +652,7 @@ module tb_servo_busy;
           values[0] == 0 && values[1] == 0, $sformatf(
           "SERVO_CMD_DROPPED reads %0d and EPOCH_DISCARD %0d, 0 expected", values[0], values[1]));
 
-    // the stimulus as planned: Syncs and Delay_Resps on their edges, and the Delay_Resps trapped in
-    // each round's order
+    // Syncs and Delay_Resps on their planned edges, Delay_Resps trapped in each round's order
     for (int t = 0; t < NUM_DOMAINS; t++) begin
       bit started[longint unsigned];
       int misplaced = 0;
