@@ -25,9 +25,9 @@ module tb_servo_pps_first;
   localparam logic [31:0] EXCHANGE_STEP_NS = 32'd5000;
   localparam logic [31:0] PPS_STEP_NS = 32'd1000;
   // A step is presented in cycle t + 12 and answered in t + 13, and the datapath then waits 12
-  // more cycles, so no other measurement is taken up to t + 24 under any reading of the chapter.
+  // more cycles. Ready is low up to t + 25, and a waiting measurement is taken in t + 26.
   localparam int STEP_COMMAND = 12;
-  localparam int BUSY_LAST = 24;
+  localparam int BUSY_LAST = 25;
   localparam int IRQ_STEPPED = 24;
   // command slots by source
   localparam int FROM_PPS = 0;
@@ -45,7 +45,6 @@ module tb_servo_pps_first;
   longint cycle;
   int trial = -1;
   bit meas_valid_before;
-  bit pps_valid_before;
   longint meas_rise[TRIALS];
   longint meas_taken[TRIALS];
   int meas_count[TRIALS];
@@ -55,8 +54,6 @@ module tb_servo_pps_first;
   int dropped_count;
   longint handovers[$];
   longint waiting[$];
-  // u_servo's 1PPS input, watched only to show that the case arose
-  int same_cycle[TRIALS];
 
 `ifndef FZ_NO_SERVO_PROBE
   always @(posedge clk) begin
@@ -66,8 +63,6 @@ module tb_servo_pps_first;
     if (env_running && rst_n && reset_edge >= 0 && trial >= 0) begin
       automatic bit meas_valid = dut.u_servo.i_meas_valid === 1'b1;
       automatic bit meas_ready = dut.u_servo.o_meas_ready === 1'b1;
-      automatic bit pps_valid = dut.u_servo.i_pps_meas_valid === 1'b1;
-      automatic bit pps_ready = dut.u_servo.o_pps_meas_ready === 1'b1;
       automatic fz_servo_cmd_t command = dut.u_phc.i_servo_cmd;
       if (meas_valid && !meas_valid_before && meas_rise[trial] < 0) meas_rise[trial] = cycle;
       if (meas_valid && meas_ready) begin
@@ -76,7 +71,6 @@ module tb_servo_pps_first;
         if (meas_taken[trial] < 0) meas_taken[trial] = cycle;
       end
       if (meas_valid && !meas_ready) waiting.push_back(cycle);
-      if (meas_valid && pps_valid && pps_ready && !meas_valid_before && !pps_valid_before) same_cycle[trial]++;
       if (command.valid === 1'b1) begin
         automatic int source = int'(command.tb) == TB_PPS ? FROM_PPS : FROM_EXCHANGE;
         if (int'(command.tb) != TB_PPS && int'(command.tb) != TB_EXCHANGE) command_other[trial][FROM_EXCHANGE]++;
@@ -88,7 +82,6 @@ module tb_servo_pps_first;
       end
       if (dut.u_phc.o_servo_cmd_dropped === 1'b1) dropped_count++;
       meas_valid_before = meas_valid;
-      pps_valid_before  = pps_valid;
     end
   end
 `endif
@@ -159,7 +152,7 @@ module tb_servo_pps_first;
     end
   endtask
 
-  // register reads in order; a read answered other than OKAY reads as unknown
+  // register reads in order, unknown unless answered OKAY
   task automatic read_words(ref logic [15:0] addresses[$], ref logic [31:0] values[$]);
     int first;
     run_until_idle(5_000);
@@ -191,13 +184,13 @@ module tb_servo_pps_first;
     longint pps_latency[CALIBRATION_TRIALS];
     longint lead;
     longint distance[TRIALS];
-    int same_predicted = 0;
     int same_seen = 0;
     int waited = 0;
+    int pps_waited = 0;
+    int waited_last = 0;
+    int first_idle = 0;
     int waiting_in_busy = 0;
     int taken_in_busy = 0;
-    int shortest_wait = 1_000_000;
-    int longest_wait = 0;
     int misplaced = 0;
     string same_trials = "";
 
@@ -273,8 +266,7 @@ module tb_servo_pps_first;
         run_edges(1);
       run_edges(SETTLE);
 
-      // what each measurement carries: the 1PPS time base's distance from its second at the
-      // edge, and the exchange time base's error against the master at the Sync
+      // offsets the two measurements carry
       pps_theta[j] = second_distance(64'(pin_edges[j]));
       exchange_error[j] = domain_ns(TB_EXCHANGE, sync_edges[j]) - master_ns(sync_edges[j]);
       master.clock.offset_ns += JUMP_NS;
@@ -309,12 +301,21 @@ module tb_servo_pps_first;
                         exchange_latency[j],
                         pps_latency[j]
                         ));
-        lead = exchange_latency[j] - pps_latency[j];
+        if (j > 0)
+          env.checks.check(exchange_latency[j] == exchange_latency[0] && pps_latency[j] == pps_latency[0], $sformatf(
+                           "calibration trials 0 and %0d: exchange latencies %0d and %0d, 1PPS latencies %0d and %0d, equal expected",
+                           j,
+                           exchange_latency[0],
+                           exchange_latency[j],
+                           pps_latency[0],
+                           pps_latency[j]
+                           ));
+        lead = exchange_latency[0] - pps_latency[0];
       end
     end
     run_edges(200);
 
-    // global counters: nothing discarded, dropped or rejected
+    // nothing discarded, dropped or rejected
     addresses = '{
         global_counter(GCNT_EPOCH_DISCARD),
         global_counter(GCNT_SERVO_CMD_DROPPED),
@@ -339,11 +340,21 @@ module tb_servo_pps_first;
     end
 
     for (int j = 0; j < TRIALS; j++) begin
-      longint pps_valid = pin_cycles[j] + pps_latency[CALIBRATION_TRIALS-1];
+      // The 1PPS latency comes from a calibration trial other than the one judged.
+      longint pps_valid = pin_cycles[j] + pps_latency[j == 0 ? CALIBRATION_TRIALS - 1 : 0];
       longint pps_taken = command_cycle[j][FROM_PPS] - STEP_COMMAND;
-      bit pps_first;
+      longint pps_expected;
+      longint exchange_expected;
       distance[j] = pps_valid - meas_rise[j];
-      pps_first = distance[j] <= 0;
+
+      // handovers of an idle servo, the 1PPS measurement first when both are valid
+      if (distance[j] <= 0) begin
+        pps_expected = pps_valid;
+        exchange_expected = meas_rise[j] <= pps_valid + BUSY_LAST ? pps_valid + BUSY_LAST + 1 : meas_rise[j];
+      end else begin
+        exchange_expected = meas_rise[j];
+        pps_expected = pps_valid <= meas_rise[j] + BUSY_LAST ? meas_rise[j] + BUSY_LAST + 1 : pps_valid;
+      end
 
       // each measurement leaves its time base at least twice the step threshold off, so the
       // decision on the empty window is a step
@@ -353,7 +364,7 @@ module tb_servo_pps_first;
                        exchange_error[j] <= -2.0 * real'(EXCHANGE_STEP_NS), $sformatf(
                        "trial %0d: exchange time base %0.1f ns off the master at the Sync", j, exchange_error[j]));
 
-      // ports: one step of each time base, seen in its epoch and its STEPPED bit, and the edge's report
+      // one step of each time base at the ports, and the edge's report
       env.checks.check(
           epochs[j+1][FROM_PPS] === epochs[j][FROM_PPS] + 64'd1 &&
           epochs[j+1][FROM_EXCHANGE] === epochs[j][FROM_EXCHANGE] + 64'd1,
@@ -375,7 +386,7 @@ module tb_servo_pps_first;
       env.checks.check(meas_count[j] == 1, $sformatf(
                        "trial %0d: %0d exchange measurements handed to the servo, 1 expected", j, meas_count[j]));
 
-      // time unit boundary: one step command each, the 1PPS one first when it was valid first or together
+      // step commands at the time unit
       env.checks.check(
           command_count[j][FROM_PPS] == 1 && command_count[j][FROM_EXCHANGE] == 1 &&
           command_other[j][FROM_PPS] == 0 && command_other[j][FROM_EXCHANGE] == 0,
@@ -386,81 +397,74 @@ module tb_servo_pps_first;
           command_count[j][FROM_EXCHANGE],
           command_other[j][FROM_PPS] + command_other[j][FROM_EXCHANGE]
           ));
-      if (command_count[j][FROM_PPS] != 0 && command_count[j][FROM_EXCHANGE] != 0)
-        env.checks.check(
-            pps_first == (command_cycle[j][FROM_PPS] < command_cycle[j][FROM_EXCHANGE]), $sformatf(
-            "trial %0d: 1PPS measurement valid %0d cycles after the exchange's, commands in cycles %0d (1PPS) and %0d (exchange), %s first expected",
-            j,
-            distance[j],
-            command_cycle[j][FROM_PPS],
-            command_cycle[j][FROM_EXCHANGE],
-            pps_first ? "1PPS" : "exchange"
-            ));
+      env.checks.check(command_cycle[j][FROM_EXCHANGE] == meas_taken[j] + STEP_COMMAND, $sformatf(
+                       "trial %0d: exchange step command in cycle %0d, handover in cycle %0d",
+                       j,
+                       command_cycle[j][FROM_EXCHANGE],
+                       meas_taken[j]
+                       ));
 
-      // an idle servo takes a measurement in the cycle it becomes valid, which also confirms the
-      // calibrated 1PPS latency in every trial where that measurement went first
-      if (pps_first)
-        env.checks.check(pps_taken == pps_valid, $sformatf(
-                         "trial %0d: 1PPS measurement taken in cycle %0d, valid from %0d", j, pps_taken, pps_valid));
-      else
-        env.checks.check(meas_taken[j] == meas_rise[j], $sformatf(
-                         "trial %0d: exchange measurement taken in cycle %0d, valid from %0d", j, meas_taken[j],
-                         meas_rise[j]));
+      // handover cycles, the 1PPS one from its step command
+      env.checks.check(meas_taken[j] == exchange_expected, $sformatf(
+                       "trial %0d: exchange measurement valid from cycle %0d and handed over in %0d, %0d expected with the 1PPS measurement valid from %0d",
+                       j,
+                       meas_rise[j],
+                       meas_taken[j],
+                       exchange_expected,
+                       pps_valid
+                       ));
+      env.checks.check(pps_taken == pps_expected, $sformatf(
+                       "trial %0d: 1PPS measurement valid from cycle %0d and handed over in %0d, %0d expected with the exchange measurement handed over in %0d",
+                       j,
+                       pps_valid,
+                       pps_taken,
+                       pps_expected,
+                       meas_taken[j]
+                       ));
 
-      // servo boundary: no exchange measurement taken while the 1PPS one is taken or worked on
+      // no exchange measurement taken while the 1PPS one is taken or worked on
       foreach (handovers[i])
       if (handovers[i] >= pps_taken && handovers[i] <= pps_taken + BUSY_LAST) taken_in_busy++;
       foreach (waiting[i])
       if (waiting[i] >= pps_taken && waiting[i] <= pps_taken + BUSY_LAST) waiting_in_busy++;
-      if (meas_rise[j] >= pps_taken && meas_rise[j] <= pps_taken + BUSY_LAST) begin
-        int wait_cycles = int'(meas_taken[j] - pps_taken);
-        waited++;
-        if (wait_cycles < shortest_wait) shortest_wait = wait_cycles;
-        if (wait_cycles > longest_wait) longest_wait = wait_cycles;
-      end
-      if (distance[j] == 0) same_predicted++;
-      if (same_cycle[j] != 0) begin
-        same_seen++;
-        same_trials = {same_trials, $sformatf(" %0d", j)};
+
+      // the cases that arose, from the observed handovers
+      if (command_count[j][FROM_PPS] == 1 && meas_rise[j] >= 0) begin
+        if (meas_rise[j] == pps_taken) begin
+          same_seen++;
+          same_trials = {same_trials, $sformatf(" %0d", j)};
+        end
+        if (meas_rise[j] >= pps_taken && meas_rise[j] <= pps_taken + BUSY_LAST) waited++;
+        if (meas_rise[j] == pps_taken + BUSY_LAST) waited_last++;
+        if (meas_rise[j] == pps_taken + BUSY_LAST + 1) first_idle++;
+        if (meas_taken[j] >= 0 && pps_taken == meas_taken[j] + BUSY_LAST + 1) pps_waited++;
       end
     end
 
-    begin
-      int pps_first_trials = 0;
-      foreach (distance[j]) if (distance[j] <= 0) pps_first_trials++;
-      env.checks.note($sformatf(
-                      "1PPS measurement valid first or together in %0d trials, the exchange's first in %0d, together in %0d",
-                      pps_first_trials,
-                      TRIALS - pps_first_trials,
-                      same_predicted
-                      ));
-      env.checks.note($sformatf(
-                      "watched at the servo: both valid together at an idle servo in trials%s, exchange measurement waiting in %0d cycles of %0d trials",
-                      same_trials == "" ? " none" : same_trials,
-                      waiting_in_busy,
-                      waited
-                      ));
-    end
+    env.checks.note($sformatf(
+                    "exchange measurement waiting at the servo in %0d trials and %0d cycles, 1PPS measurement waiting in %0d trials, both valid together at an idle servo in trials%s",
+                    waited,
+                    waiting_in_busy,
+                    pps_waited,
+                    same_trials == "" ? " none" : same_trials
+                    ));
     env.checks.check(taken_in_busy == 0, $sformatf(
                      "%0d exchange measurements taken from the 1PPS handover to %0d cycles after it", taken_in_busy,
                      BUSY_LAST));
-    env.checks.check(waiting_in_busy != 0 && waited != 0, $sformatf(
-                     "%0d exchange measurements became valid while the 1PPS one was taken or worked on, valid and not ready in %0d cycles",
+    env.checks.check(waiting_in_busy != 0 && waited != 0 && pps_waited != 0, $sformatf(
+                     "exchange measurement valid while the 1PPS one was taken or worked on in %0d trials, 1PPS measurement waiting in %0d trials",
                      waited,
-                     waiting_in_busy
+                     pps_waited
                      ));
-    env.checks.note($sformatf(
-                    "a waiting exchange measurement was taken %0d to %0d cycles after the 1PPS handover",
-                    shortest_wait,
-                    longest_wait
-                    ));
+    env.checks.check(waited_last != 0 && first_idle != 0, $sformatf(
+                     "exchange measurement valid from the last busy cycle in %0d trials, from the first idle one in %0d",
+                     waited_last,
+                     first_idle
+                     ));
 
-    // the case itself: both valid together while the servo could take one
-    env.checks.check(same_predicted != 0, $sformatf(
-                     "%0d trials place the 1PPS measurement in the cycle of the exchange's", same_predicted));
+    // both valid in one cycle at an idle servo
     env.checks.check(same_seen != 0, $sformatf(
-                     "both measurements became valid together at an idle servo in %0d trials (%s )", same_seen,
-                     same_trials));
+                     "exchange measurement valid from the cycle of the 1PPS handover in %0d trials", same_seen));
     begin
       string spread = "";
       for (int j = CALIBRATION_TRIALS; j < TRIALS; j++)
