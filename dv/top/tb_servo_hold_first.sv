@@ -18,20 +18,33 @@ module tb_servo_hold_first;
   localparam real A_AHEAD_NS = 40.0;
   localparam real B_AHEAD_NS = 100_000.0;
   localparam real JUMP_NS = 20_000.0;
-  localparam real PLACED_LIMIT_NS = 50.0;
-  localparam real REPEAT_LIMIT_NS = 1.0;
   localparam int RESTART = 6;
   localparam int SERVE_TO_RATE = 3;
   localparam int SERVE_TO_IDLE = 17;
-  localparam int IDLE_BEFORE = 40;
+  localparam int STEP_COMMAND = 12;
+  localparam int RATE_COMMAND = 20;
+
+  // The time unit answers a command in the cycle after it (Time bases, Commands). The holdover
+  // rate command in s + 3 and the idle datapath in s + 17 place the idle cycle 13 cycles after the
+  // answer.
+  localparam int ANSWER_TO_IDLE = SERVE_TO_IDLE - SERVE_TO_RATE - 1;
+  localparam int STEP_TO_IDLE = STEP_COMMAND + 1 + ANSWER_TO_IDLE;
+  localparam int IDLE_BEFORE = RATE_COMMAND + 1 + ANSWER_TO_IDLE;
+
+  // Residual of B after a step, against the master's clock. The links are symmetric, t2 and t3
+  // are truncated to 2^-16 ns by the block, t1 and t4 rounded to the nearest 2^-16 ns by the
+  // master, and the master's time is rounded once more here. The step, theta and the snapshot are
+  // exact.
+  localparam real UNIT_NS = 1.0 / 65536.0;
+  localparam real TOLERANCE_NS = (2.0 * UNIT_NS + UNIT_NS) / 2.0 + UNIT_NS / 2.0 + 1.0e-6;
+
   localparam int STATUS_HOLDOVER_BIT = 4;
   localparam int IRQ_HOLDOVER_BIT = 20;
   localparam int IRQ_STEPPED_BIT = 24;
   localparam int OTHER_TRIALS = 6;
   localparam int OTHER_OFFSETS[OTHER_TRIALS] = '{-2, -1, 0, 1, 2, 3};
-  // a measurement of the same time base handed over before the request withdraws it
-  localparam int OWN_TRIALS = 4;
-  localparam int OWN_OFFSETS[OWN_TRIALS] = '{0, 1, 2, 3};
+  localparam int OWN_TRIALS = 6;
+  localparam int OWN_OFFSETS[OWN_TRIALS] = '{-2, -1, 0, 1, 2, 3};
 
   fz_master master_b;
   fz_xgmii_gen scratch;
@@ -43,12 +56,14 @@ module tb_servo_hold_first;
   int placement_faults;
   longint latency_a;
   longint latency_b;
-  real residual_first;
   logic [63:0] epoch_b;
-  int hits_other;
-  int hits_own;
-  int waits_other;
-  int waits_own;
+  real worst_residual;
+
+  // trials by class, index 1 for B and 0 for A
+  int served_valid[2];
+  int working_valid[2];
+  int taken_before[2];
+  int waits_seen[2];
 
   // servo boundary, in the edge numbering of the input generators
   longint probe_edge;
@@ -57,6 +72,8 @@ module tb_servo_hold_first;
   longint taken_edges[$];
   int taken_tbs[$];
   longint rate_edges[NUM_DOMAINS][$];
+  longint step_edges[NUM_DOMAINS][$];
+  longint done_edges[$];
 
   always @(posedge clk) begin
     if (env_running) begin
@@ -73,6 +90,9 @@ module tb_servo_hold_first;
         end
         if (dut.u_phc.i_servo_cmd.valid === 1'b1 && dut.u_phc.i_servo_cmd.rate === 1'b1)
           rate_edges[dut.u_phc.i_servo_cmd.tb].push_back(here);
+        if (dut.u_phc.i_servo_cmd.valid === 1'b1 && dut.u_phc.i_servo_cmd.step === 1'b1)
+          step_edges[dut.u_phc.i_servo_cmd.tb].push_back(here);
+        if (dut.u_phc.o_servo_cmd_done === 1'b1) done_edges.push_back(here);
       end
     end
   end
@@ -183,14 +203,21 @@ module tb_servo_hold_first;
     value = {high, low};
   endtask
 
-  // distance of time base B from its master, from one snapshot of F and D_B. the master's clock runs
-  // at the nominal rate, and so does B between steps, because every decision of B steps
+  // The master's time that B must show in bus cycle n. A Sync whose start the block samples at
+  // edge e is on the shim's input in cycle e - R - 1 and is timestamped with the bus of the cycle
+  // before.
+  function automatic real master_at(longint n);
+    longint unsigned edge_number = 64'(n + env.last_reset_edge + 2);
+    return real'(master_b.clock.amount_at(real'(edge_number) * 3.2)) / 65536.0;
+  endfunction
+
+  // snapshot of F and D_B, with the cycle of the snapshot from F(n) = floor((n - 4) 2^36 / 5)
   task automatic snapshot_residual(output real residual);
     logic [31:0] words[8];
     fz_time_t free_time;
     fz_time_t domain_time;
-    u128_t offset_total;
-    real offset_ns;
+    u128_t free;
+    longint n;
     write_now(REG_TB_COMMAND, 32'h0001_0000);
     for (int i = 0; i < 4; i++) read_now(16'h0050 + 16'(4 * i), words[i]);
     for (int i = 0; i < 4; i++) read_now(tb_reg(TB_B, 16'h70 + 4 * i), words[4+i]);
@@ -200,12 +227,24 @@ module tb_servo_hold_first;
     domain_time.sec = {words[4][15:0], words[5]};
     domain_time.ns = words[6][29:0];
     domain_time.frac = words[7];
-    offset_total = (time_total(domain_time) + TIME_MOD - time_total(free_time)) % TIME_MOD;
-    if (offset_total >= (TIME_MOD >> 1)) offset_ns = -real'(TIME_MOD - offset_total) / 4294967296.0;
-    else offset_ns = real'(offset_total) / 4294967296.0;
-    // F(n) is 3.2 ns x (n - 4), and the master's clock reads offset_ns + 3.2 ns x edge
-    residual = offset_ns - (master_b.clock.offset_ns + 3.2 * real'(env.last_reset_edge + 5));
+    free = time_total(free_time);
+    n = longint'((free * 5 + (u128_t'(1) << 36) - 1) >> 36) + 4;
+    env.checks.check(free_total(n) == free, $sformatf(
+                     "snapshot free-running time %0d is F of cycle %0d", free, n));
+    residual = real'(time_total(domain_time)) / 4294967296.0 - master_at(n);
   endtask
+
+  function automatic void check_residual(string label, real residual);
+    if (residual > worst_residual) worst_residual = residual;
+    if (-residual > worst_residual) worst_residual = -residual;
+    env.checks.check(residual <= TOLERANCE_NS && residual >= -TOLERANCE_NS, $sformatf(
+                     "%s: time base %0d %0.6f ns from its master after the step, within %0.6f ns",
+                     label,
+                     TB_B,
+                     residual,
+                     TOLERANCE_NS
+                     ));
+  endfunction
 
   // configuration
 
@@ -277,6 +316,7 @@ module tb_servo_hold_first;
     longint unsigned departure;
     longint taken;
     logic [31:0] irq;
+    real residual;
     write_now(REG_IRQ_STATUS, 32'hFFFF_FFFF);
 
     // A's first PI update gives the first rate command, from which its holdover count can run
@@ -293,41 +333,60 @@ module tb_servo_hold_first;
     // B's first step, to the master placed B_AHEAD_NS ahead of it
     read_now(REG_IRQ_STATUS, irq);
     read_epoch(TB_B, epoch_b);
-    snapshot_residual(residual_first);
+    snapshot_residual(residual);
     env.checks.note($sformatf(
-                    "latency from the Sync to the handover: %0d edges for time base %0d, %0d for %0d; residual %0.3f ns",
+                    "Sync to handover in %0d edges for time base %0d and %0d for %0d, %0d %0.6f ns from its master after the step",
                     latency_a,
                     TB_A,
                     latency_b,
                     TB_B,
-                    residual_first
+                    TB_B,
+                    residual
                     ));
     env.checks.check(
         irq[IRQ_STEPPED_BIT+:NUM_DOMAINS] == 4'(1 << TB_B), $sformatf(
         "first exchange of time base %0d: IRQ_STATUS %08h has its STEPPED bit alone", TB_B, irq));
     env.checks.check(epoch_b == 1, $sformatf(
                      "first exchange of time base %0d: TB_EPOCH %0d, 1 expected", TB_B, epoch_b));
-    env.checks.check(residual_first < PLACED_LIMIT_NS && residual_first > -PLACED_LIMIT_NS,
-                     $sformatf(
-                     "first step of time base %0d leaves it %0.3f ns from its master, within %0.0f ns",
-                     TB_B,
-                     residual_first,
-                     PLACED_LIMIT_NS
-                     ));
+    check_residual("first exchange", residual);
   endtask
 
-  // A's measurement restarts its holdover count, and a Sync of B (other) or of A itself is placed so
-  // that its measurement becomes valid offset cycles after A's request cycle
+  function automatic string cycles_after(longint edges[$], longint origin);
+    string text = "";
+    foreach (edges[i]) text = {text, $sformatf(" %0d", edges[i] - origin)};
+    return edges.size() == 0 ? " none" : text;
+  endfunction
+
+  function automatic bit same_cycles(longint seen[$], longint expected[$]);
+    if (seen.size() != expected.size()) return 0;
+    foreach (seen[i]) if (seen[i] != expected[i]) return 0;
+    return 1;
+  endfunction
+
+  // A's measurement restarts its holdover count, and a Sync of B (other) or of A itself is planned
+  // so that its measurement becomes valid offset cycles after A's request cycle. The expectation
+  // follows from the cycle in which the measurement was seen valid, not from the plan.
   task automatic trial(bit other, int offset, int index);
     longint unsigned departure;
     longint start;
     longint request;
-    longint target;
+    longint valid_from = -1;
     longint serve = -1;
+    longint handover;
     int tb = other ? TB_B : TB_A;
-    bit waited;
-    bit idle_before = 1;
+    bit early;
+    bit holdover;
+    int busy_before = 0;
+    int waits = 0;
     longint taken[$];
+    longint rates[$];
+    longint expected_rates[$];
+    longint commands[$];
+    longint steps[$];
+    string outcome;
+    string rates_text;
+    string expected_text;
+    string taken_text;
     logic [31:0] status;
     logic [31:0] irq;
     logic [63:0] epoch;
@@ -342,8 +401,7 @@ module tb_servo_hold_first;
     wait_taken(TB_A, longint'(departure), start);
     if (start < 0) return;
     request = start + RESTART + HOLD_TIMEOUT;
-    target  = request - (other ? latency_b : latency_a) + offset;
-    plan_sync(target, other);
+    plan_sync(request - (other ? latency_b : latency_a) + offset, other);
 
     // the measurement has ended any holdover of A
     advance(50);
@@ -359,65 +417,122 @@ module tb_servo_hold_first;
     read_now(REG_IRQ_STATUS, irq);
     read_now(REG_TB_STATUS, status);
 
-    // boundary: the serve cycle from A's holdover rate command, and what was valid in it
-    foreach (rate_edges[TB_A][i])
-      if (serve < 0 && rate_edges[TB_A][i] >= request) serve = rate_edges[TB_A][i] - SERVE_TO_RATE;
-    foreach (taken_edges[i])
-      if (taken_edges[i] >= request - IDLE_BEFORE && taken_edges[i] < request) idle_before = 0;
-    foreach (taken_edges[i])
-      if (taken_tbs[i] == tb && taken_edges[i] > start) taken.push_back(taken_edges[i]);
-    waited = serve >= 0 && valid_tb_at.exists(serve) && valid_tb_at[serve] == tb;
-    env.checks.check(serve >= 0, $sformatf("%s: holdover rate command of time base %0d", label, TB_A
-                     ));
-    foreach (taken_edges[i])
-      if (taken_edges[i] == serve)
-        env.checks.check(
-            0, $sformatf(
-            "%s: measurement of time base %0d taken in the serve cycle", label, taken_tbs[i]));
-    if (idle_before)
-      env.checks.check(serve == request, $sformatf(
-                       "%s: idle datapath serves the request in its cycle (served %0d after)",
-                       label,
-                       serve - request
-                       ));
-    env.checks.check(taken.size() == 1, $sformatf(
-                     "%s: measurement of time base %0d handed over %0d times, once expected",
+    // class of the trial from the first valid cycle of its measurement
+    for (longint c = start + 1; c < request + SETTLE && valid_from < 0; c++)
+      if (valid_tb_at.exists(c) && valid_tb_at[c] == tb) valid_from = c;
+    env.checks.check(valid_from >= 0, $sformatf(
+                     "%s: measurement of time base %0d valid at the servo by %0d edges after the request",
                      label,
                      tb,
-                     taken.size()
+                     SETTLE
                      ));
-    if (waited) begin
-      if (other) hits_other++;
-      else hits_own++;
-      env.checks.check(!valid_ready_at[serve], $sformatf(
-                       "%s: o_meas_ready low in the serve cycle", label));
-      env.checks.check(taken.size() != 0 && taken[0] > serve, $sformatf(
-                       "%s: waiting measurement handed over after the serve cycle", label));
-      env.checks.check(taken.size() != 0 && taken[0] == serve + SERVE_TO_IDLE, $sformatf(
-                       "%s: waiting measurement handed over %0d cycles after the serve cycle, %0d expected",
+    if (valid_from < 0) return;
+    early = valid_from < request;
+    holdover = other || !early;
+
+    // expected serve and handover cycles (Servo, Holdover and Timeline)
+    if (!early) serve = request;
+    else if (other) serve = valid_from + STEP_TO_IDLE;
+    handover = valid_from;
+    if (!early && valid_from < serve + SERVE_TO_IDLE) handover = serve + SERVE_TO_IDLE;
+    if (holdover) expected_rates.push_back(serve + SERVE_TO_RATE);
+    if (!other) expected_rates.push_back(handover + RATE_COMMAND);
+
+    // an idle datapath ahead of the request and of the measurement
+    foreach (taken_edges[i])
+      if (taken_edges[i] >= request - IDLE_BEFORE && taken_edges[i] < request &&
+          taken_edges[i] < valid_from)
+        busy_before++;
+    env.checks.check(busy_before == 0, $sformatf(
+                     "%s: no measurement handed over in the %0d cycles before the request, %0d seen",
+                     label,
+                     IDLE_BEFORE,
+                     busy_before
+                     ));
+
+    // boundary of the servo and the time unit
+    foreach (taken_edges[i])
+      if (taken_tbs[i] == tb && taken_edges[i] > start) taken.push_back(taken_edges[i]);
+    commands = rate_edges[TB_A];
+    foreach (commands[i])
+      if (commands[i] >= request - IDLE_BEFORE && commands[i] < request + SETTLE)
+        rates.push_back(commands[i]);
+    for (longint c = valid_from; c < valid_from + SETTLE; c++)
+      if (valid_tb_at.exists(c) && valid_tb_at[c] == tb && !valid_ready_at[c]) waits++;
+    rates_text = cycles_after(rates, request);
+    expected_text = cycles_after(expected_rates, request);
+    taken_text = cycles_after(taken, request);
+    env.checks.check(same_cycles(rates, expected_rates), $sformatf(
+                     "%s: rate commands of time base %0d in cycles%s after the request,%s expected",
+                     label,
+                     TB_A,
+                     rates_text,
+                     expected_text
+                     ));
+    if (holdover) begin
+      foreach (taken_edges[i]) begin
+        if (taken_edges[i] == serve)
+          env.checks.check(
+              0, $sformatf(
+              "%s: measurement of time base %0d taken in the serve cycle", label, taken_tbs[i]));
+      end
+      if (valid_tb_at.exists(serve))
+        env.checks.check(!valid_ready_at[serve], $sformatf(
+                         "%s: o_meas_ready low in the serve cycle", label));
+    end
+    env.checks.check(taken.size() == 1 && taken[0] == handover, $sformatf(
+                     "%s: measurement of time base %0d handed over in cycles%s after the request, once in %0d expected",
+                     label,
+                     tb,
+                     taken_text,
+                     handover - request
+                     ));
+    env.checks.check(waits == handover - valid_from, $sformatf(
+                     "%s: measurement valid and not ready in %0d cycles, %0d expected",
+                     label,
+                     waits,
+                     handover - valid_from
+                     ));
+    if (other) begin
+      longint step_at = taken.size() != 0 ? taken[0] + STEP_COMMAND : handover + STEP_COMMAND;
+      bit stepped = 0;
+      bit answered = 0;
+      steps = step_edges[TB_B];
+      foreach (steps[i]) if (steps[i] == step_at) stepped = 1;
+      foreach (done_edges[i]) if (done_edges[i] == step_at + 1) answered = 1;
+      env.checks.check(stepped && answered, $sformatf(
+                       "%s: step of time base %0d presented in t + %0d and answered as done in t + %0d",
                        label,
-                       taken.size() != 0 ? taken[0] - serve : -1,
-                       SERVE_TO_IDLE
+                       TB_B,
+                       STEP_COMMAND,
+                       STEP_COMMAND + 1
                        ));
     end
-    for (longint c = request; c < request + SETTLE; c++)
-      if (valid_tb_at.exists(c) && !valid_ready_at[c]) begin
-        if (other) waits_other++;
-        else waits_own++;
-      end
+
+    // trial classes, and the waits of the specification
+    if (early) taken_before[other]++;
+    else if (valid_from == serve) served_valid[other]++;
+    else if (valid_from < serve + SERVE_TO_IDLE) working_valid[other]++;
+    waits_seen[other] += waits;
+    outcome = holdover ? $sformatf("served %0d after it", serve - request) : "request withdrawn";
     env.checks.note($sformatf(
-                    "%s: request in cycle %0d, served %0d after it, measurement valid %0d after it, handed over %0d after it",
+                    "%s: request in cycle %0d, measurement valid from %0d after it, %s, handed over %0d after it, %0d cycles waited",
                     label,
-                    request,
-                    serve - request,
-                    target + (other ? latency_b : latency_a) - request,
-                    taken.size() != 0 ? taken[0] - request : 0
+                    request - env.last_reset_edge - 1,
+                    valid_from - request,
+                    outcome,
+                    taken.size() != 0 ? taken[0] - request : 0,
+                    waits
                     ));
 
-    // ports: A entered holdover, and the measurement had its effect
-    env.checks.check(
-        irq[IRQ_HOLDOVER_BIT+:NUM_DOMAINS] == 4'(1 << TB_A), $sformatf(
-        "%s: IRQ_STATUS %08h has the HOLDOVER bit of time base %0d alone", label, irq, TB_A));
+    // registers
+    if (holdover)
+      env.checks.check(
+          irq[IRQ_HOLDOVER_BIT+:NUM_DOMAINS] == 4'(1 << TB_A), $sformatf(
+          "%s: IRQ_STATUS %08h has the HOLDOVER bit of time base %0d alone", label, irq, TB_A));
+    else
+      env.checks.check(irq[IRQ_HOLDOVER_BIT+:NUM_DOMAINS] == 0, $sformatf(
+                       "%s: IRQ_STATUS %08h has no HOLDOVER bit", label, irq));
     if (other) begin
       env.checks.check(status[STATUS_HOLDOVER_BIT+TB_A], $sformatf(
                        "%s: TB_STATUS %08h shows time base %0d in holdover", label, status, TB_A));
@@ -430,18 +545,7 @@ module tb_servo_hold_first;
           "%s: TB_EPOCH of time base %0d %0d, %0d expected", label, TB_B, epoch, epoch_b + 1));
       epoch_b = epoch;
       snapshot_residual(residual);
-      env.checks.note($sformatf("%s: time base %0d %0.3f ns from its master", label, TB_B, residual
-                      ));
-      env.checks.check(
-          residual - residual_first < REPEAT_LIMIT_NS && residual - residual_first > -REPEAT_LIMIT_NS,
-          $sformatf(
-          "%s: snapshot of time base %0d %0.3f ns from its master after a jump of %0.0f ns, first step %0.3f ns",
-          label,
-          TB_B,
-          residual,
-          real'(index + 1) * JUMP_NS,
-          residual_first
-          ));
+      check_residual(label, residual);
     end else begin
       env.checks.check(!status[STATUS_HOLDOVER_BIT+TB_A], $sformatf(
                        "%s: TB_STATUS %08h shows time base %0d out of holdover after its measurement",
@@ -473,10 +577,10 @@ module tb_servo_hold_first;
     wait_reset_drain();
     watchdog_edges = env.edge_count + 64'(4 + 2 * (OTHER_TRIALS + OWN_TRIALS)) * INTERVAL;
 
-    // masters at the free-running time of the edge plus their lead
+    // masters placed their lead ahead of the free-running time, in the convention of master_at
     env.time_checker.domains_follow_free = 0;
-    master.clock.offset_ns = A_AHEAD_NS - 3.2 * real'(env.last_reset_edge + 5);
-    master_b.clock.offset_ns = B_AHEAD_NS - 3.2 * real'(env.last_reset_edge + 5);
+    master.clock.offset_ns = A_AHEAD_NS - 3.2 * real'(env.last_reset_edge + 6);
+    master_b.clock.offset_ns = B_AHEAD_NS - 3.2 * real'(env.last_reset_edge + 6);
     env.host.write(ctx_reg(PORT, TB_A, 16'h00), ROLE_SLAVE);
     env.host.write(ctx_reg(PORT, TB_B, 16'h00), ROLE_SLAVE);
 
@@ -488,18 +592,29 @@ module tb_servo_hold_first;
     env.checks.check(epoch_a == 0, $sformatf(
                      "TB_EPOCH of time base %0d %0d, rate commands alone expected", TB_A, epoch_a));
     env.checks.note($sformatf(
-                    "measurement valid in the serve cycle: %0d of %0d trials with B, %0d of %0d with A; %0d and %0d cycles valid and not ready",
-                    hits_other,
-                    OTHER_TRIALS,
-                    hits_own,
-                    OWN_TRIALS,
-                    waits_other,
-                    waits_own
+                    "trials with B: %0d handed over before the request, %0d valid in the serve cycle, %0d while the servo worked, %0d cycles waited",
+                    taken_before[1],
+                    served_valid[1],
+                    working_valid[1],
+                    waits_seen[1]
                     ));
-    env.checks.check(hits_other != 0,
-                     "a measurement of another time base was valid in a serve cycle");
-    env.checks.check(hits_own != 0,
-                     "a measurement of the time base in holdover was valid in a serve cycle");
+    env.checks.note($sformatf(
+                    "trials with A: %0d handed over before the request, %0d valid in the serve cycle, %0d while the servo worked, %0d cycles waited",
+                    taken_before[0],
+                    served_valid[0],
+                    working_valid[0],
+                    waits_seen[0]
+                    ));
+    env.checks.note(
+        $sformatf(
+        "time base %0d within %0.6f ns of its master after every step", TB_B, worst_residual));
+    for (int other = 0; other < 2; other++)
+      env.checks.check(
+          taken_before[other] != 0 && served_valid[other] != 0 && working_valid[other] != 0,
+          $sformatf(
+          "trials with %s: a measurement handed over before the request, one valid in the serve cycle and one while the servo worked",
+          other ? "another time base" : "the time base in holdover"
+          ));
     begin
       int misplaced = 0;
       bit started[longint unsigned];
