@@ -10,7 +10,7 @@ A time base's source is either one slave context (``tb[i].source_pps`` clear) or
 
 The servo uses two fields of a measurement, ``master_to_slave`` and ``slave_to_master``, both in units of 2^-17 ns. For an exchange they are the two one-way terms, each of which includes the offset with opposite signs. A 1PPS measurement carries the offset θ of the time base at the 1PPS edge as ``master_to_slave = θ`` and ``slave_to_master = −θ``. Each field is limited to the 48-bit signed range: a value below −(2^47 − 1) becomes −(2^47 − 1) and a value above 2^47 − 1 becomes 2^47 − 1. These limited values are a and b below. The ``saturated`` flag has no further effect.
 
-The datapath takes one measurement at a time and holds ``o_meas_ready`` and ``o_pps_meas_ready`` low while it works. A measurement takes at most 20 cycles. One that leads to a command then waits for the answer from the time unit and 12 more cycles, so that the command has reached the time bus before the next measurement is checked. This is far inside the 4,096 cycles between exchanges of one time base, and the exchange unit queues up to 16 measurements.
+The datapath takes one measurement at a time and holds ``o_meas_ready`` and ``o_pps_meas_ready`` low while it works. A measurement takes at most 20 cycles. One that leads to a command then waits for the answer from the time unit and 12 more cycles, so that the command has reached the time bus before the next measurement is checked. This is far inside the 4,096 cycles between exchanges of one time base, and the exchange unit queues up to 16 measurements. The datapath is idle again in the 13th cycle after the answer, which for a measurement handed over in cycle t (see Epoch check) is t + 26 after a step or slew and t + 34 after a rate command. A measurement that waits is taken in that cycle, unless a holdover request or a 1PPS measurement goes first.
 
 Epoch check
 ~~~~~~~~~~~
