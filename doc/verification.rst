@@ -173,6 +173,7 @@ The simulator runs every bench in full in CI. In Verilator, which is there for c
    "``tb_servo_modes_1`` to ``tb_servo_modes_7``, ``tb_cov_servo_tb1`` to ``tb_cov_servo_tb3``, ``tb_servo_step``, ``tb_servo_sw_slew``", "one port, whole stimulus", "eight ports, whole stimulus"
    "``tb_malformed``", "one port, whole stimulus (1,854 checks)", "eight ports, whole stimulus (10,447 checks)"
    "``tb_collide``", "one port, whole stimulus", "eight ports, whole stimulus"
+   "``tb_servo_pps_first``, ``tb_servo_hold_first``", "one port, whole stimulus", "not run in CI (eight ports, whole stimulus, in ``make regress``)"
 
 On the one-port block in Verilator (``make test TESTS="tb_servo_* tb_cov_servo_* tb_ports1_*" SIMS=verilator``, seed 1) the shared build took 345 s of processor time, ``tb_servo_target`` 24 s and the other servo benches 28 to 102 s each, against 450 to 800 s on eight ports.
 
@@ -322,7 +323,7 @@ Every build holds ``VERILATOR_JOBS`` cores, at most ``TEST_JOBS``. It starts on 
      - not run
      - Moved to ``make regress``. The targets of ``tb_line_rate``, ``tb_burst``, ``tb_follow_up_peer`` and ``tb_slaves`` are measured in CI by their full Verilator runs.
 
-Every top-level bench of the table includes the harness around the whole block, so every assertion of the block's units also runs in the simulator in each of them. The mutant runs of ``make mutants-ci`` stay in the simulator, and every row stays in CI. Where a row's test has no simulator run in ``make test`` (``tb_peer``, ``tb_master``, ``tb_tc``, ``tb_e2e``, ``tb_wrap``, ``tb_p2p_store``, ``tb_servo_step``, ``tb_pps_in``, ``tb_servo_modes_7`` and ``tb_servo_modes_1``), the mutant runner runs its baseline in the simulator itself. No test, cover point or mutant row leaves CI, and the coverage gate judges the same Verilator runs as before, one per bench.
+Every top-level bench of the table includes the harness around the whole block, so every assertion of the block's units also runs in the simulator in each of them. The mutant runs of ``make mutants-ci`` stay in the simulator, and every row stays in CI. Where a row's test has no simulator run in ``make test`` (``tb_peer``, ``tb_master``, ``tb_tc``, ``tb_e2e``, ``tb_wrap``, ``tb_p2p_store``, ``tb_servo_step``, ``tb_pps_in``, ``tb_servo_modes_7``, ``tb_servo_modes_1`` and ``tb_servo_busy``), the mutant runner runs its baseline in the simulator itself. No test, cover point or mutant row leaves CI, and the coverage gate judges the same Verilator runs as before, one per bench.
 
 Coverage
 ========
@@ -548,6 +549,9 @@ Test plan
    Four cases then reach other units. Port 0 becomes a master of time base 0, which is made end-to-end transparent, and own one-step Syncs over UDP/IPv4 and UDP/IPv6 must leave as the transmit model edits an own one-step Sync. A reset sets ``age_tick`` to 512 and ``age_limit`` to 2 before the first tick, and Syncs of port 0 with software timestamps insert entries that no lookup takes. An entry written two cycles before to two after a tick must expire at the second tick after its write when written before the tick and at the third otherwise, read on STORE_OCCUPANCY in the cycles after the expiry and on TS_AGED. A second insert of one key compared two cycles before to two after the tick that expires the first must be refused as a duplicate exactly when it is compared no later than that tick. A port disable executed from four cycles before to one after the insert's decision must leave the entry visible on STORE_OCCUPANCY in the first cycle that can show it exactly when the port is still enabled in the decision cycle. Each sweep must contain its collision (see Requests that meet in one cycle). In Verilator the bench runs on the one-port block (``// block verilator: rtl/fz_ports1.f``), since it uses port 0 alone", "Registers chapter (Bus interface, Concurrent requests, Drain windows, Counters, Interrupts, Step epochs, Software transmit buffer, Store status), Time bases chapter (Commands, Snapshot), CPU path chapter (Software queue, Software frames, Arbitration and output), Edit engine chapter (Request deadlines), Transmit shim chapter (Request timing, Edits), Timestamp store chapter (Aging, Port disable, Occupancy, Requests that meet)", "read and write offered together, clear and increment in one cycle, write of one and set in one cycle, window restarted in its last cycle, set-time with step, snapshot with commands"
    "``tb_collide_buffer``", "word 12 of transmit buffer 0 is written in each of 40 cycles after a send request of 64 octets, over the generator's read of the word. The frame must carry the word whole, old or new, and every other octet as written, the new word while the write comes early and the old one after that, with the two outcomes in adjacent cycles. It runs on the one-port block in both simulators (see Requests that meet in one cycle)", "CPU path chapter (Resource conflicts, Software frames)", "none of its own"
    "``tb_collide_guard``", "the servo bench on the one-port block in both simulators, with quiet links, a master 300 ns from the time base (ahead of it on seed 1, behind it on seeds 2 and 3), a window of one, no step threshold, no gate and ``interval_log2`` 8. The first measurement after reset makes the servo slew in cycle t + 12, and a software slew of 1,000 ns is executed on the pins in cycle t + 11, so both slews load the guard in cycle t + 14. The servo's command (amount −θ x 2^15 from the measurement), the command's execution, both answers and the cycle of both loads are checked. Every measurement checked inside the servo's guard must give no command, and every later one with its epoch current must give a command in cycle t + 12 or t + 20. At least one of those must lie inside the guard that the software slew would have loaded. Every servo command must agree with the double-precision model", "Servo chapter (Slew guard, Epoch check, Timeline), Time bases chapter (Commands)", "none of its own"
+   "``tb_servo_busy``", "four time bases, each steered by its own slave context on its own port of the four-port block, complete their exchanges with Delay_Resps one cycle apart, so that three measurements wait while the servo works, in four rounds that rotate the order of arrival. Time bases 0 and 2 step on every measurement (window of one, step threshold 1,000 ns), and 1 and 3 end theirs in a rate command at its limit (kp 65,535, ki 0, the estimate taken from the window of the last three rounds). Each round reads TB_EPOCH_LO and TB_EPOCH_HI, the STEPPED bits, the snapshot time of each stepped time base against its master (within the timestamp rounding) and the rate of every time base from two snapshots, and the run ends with SERVO_CMD_DROPPED and EPOCH_DISCARD at zero. At the servo's boundary every measurement must be handed over once and in the order of arrival, its command presented in t + 12 or t + 20 and answered in the next cycle, ``o_meas_ready`` must be low until 12 cycles after the answer, and a waiting measurement must be taken 13 cycles after it. Every servo command must agree with the double-precision model, and a round in which no measurement waited fails", "Servo chapter (Measurements, Timeline, Commands and status), Exchange protocol chapter (Measurements)", "none of its own"
+   "``tb_servo_pps_first``", "on the one-port block, time base 1 is steered from the 1PPS input, with the expected-second window off and an edge every 2,048 cycles, and time base 0 from a slave context on port 0. Both have a window of one, no gate, slew or holdover, and a step threshold that every measurement exceeds. Two calibration trials, which must agree, measure when each measurement reaches the servo, and 61 trials then place the 1PPS measurement from 30 cycles before to 30 cycles after the exchange measurement. Every trial must step each time base once (TB_EPOCH_LO and TB_EPOCH_HI, STEPPED) and report its edge. The exchange measurement, and the 1PPS measurement as its step command less 12 cycles, must be handed over in the cycles that the Servo chapter gives, the 1PPS measurement first when both are valid together and a waiting one 26 cycles after the other. The run fails unless both became valid in one cycle and a waiting exchange measurement was valid in the last busy cycle and in the first idle one", "Servo chapter (Measurements, Timeline), Pulse per second chapter (Expected-second window, Reports)", "none of its own"
+   "``tb_servo_hold_first``", "on the one-port block, time base 0 runs PI updates on a slave context with a holdover timeout of 4,400 cycles and then falls silent, and a measurement of time base 1, or of time base 0 itself, is placed to become valid from two cycles before to three cycles after the request cycle, one trial per cycle. Each trial is judged by the cycle in which its measurement is seen valid. One handed over before the request withdraws it, and one valid in or after it must wait for the serve and the 17 cycles that follow. Every trial reads TB_STATUS, IRQ_STATUS (HOLDOVER and STEPPED), and for time base 1 TB_EPOCH_LO, TB_EPOCH_HI and its snapshot against its master within the timestamp rounding. At the servo's boundary no measurement may be taken in the serve cycle, the holdover rate command must come three cycles after the serve, and the waiting measurement must be handed over once, 17 cycles after it. Every servo command must agree with the double-precision model, and the run fails unless each set of trials has a measurement handed over before the request, one valid in the serve cycle and one valid while the servo works", "Servo chapter (Holdover, Measurements, Timeline)", "none of its own"
    "``tb_spec_rules``", "on the one-port block, without traffic. Every register of the block reads the value of its table after reset, the snapshot and epoch registers included, TB_EPOCH_HI before TB_EPOCH_LO, and DRAIN_STATUS and IRQ_STATUS inside the post-reset window. 31 unmapped addresses (unused offsets, the blocks of port 1, counter 29, global counter 11, STORE_OCCUPANCY of port 1 and addresses past the map) answer SLVERR and read zero, 20 writes of read-only registers and counters answer OKAY, and every register reads its reset value again after them. Address bits 1:0 are ignored, the transmit buffer reads zero after a write, 42 read-write registers written with ones keep exactly their listed bits, and strobes act per lane in TB_GATE, IRQ_STATUS and TB_COMMAND. A model of time bases 1 to 3 from the Time bases chapter, driven only by the commands written, must equal the time bus in every cycle (19,191 cycles) through a TB_COMMAND of zero, a step and set-time in a disabled lane beside a snapshot in an enabled one, a set-time with nanoseconds of 10^9, a rate word, a slew held at a bound of zero and run at a new bound, a step inside a slew, a set-time that ends a slew, and a set-time with a rate and a slew in one command. o_pps of time base 2 must follow the crossing rule, end its pulse in the first cycle in which ``pps_enable`` is clear and stay low after the enable returns. Pulses of the three inputs while they are disabled must give no record, no measurement and no count, and a pulse of one cycle on event 0 must be ignored with ``pps_filter`` 2 and reported with ``pps_filter`` 0. One 1PPS edge reaches time base 0 (servo enabled, window 4), which must change phase once, and time base 3 (``source_pps`` set, servo disabled), which must not change at all, with EPOCH_DISCARD zero", "Registers chapter (Bus interface, Address map, Global registers, Time base registers, Port registers, Context registers, Time-base commands, Counters, Step epochs), Time bases chapter (Rate word, Slew, Step, Set-time, Step epoch, Command timing, Snapshot), Servo chapter (Measurements), Pulse per second chapter (1PPS outputs, Inputs, Configuration)", "none of its own"
    "``tb_cpu_rules``", "the two-port block, with the bench's own model of the receive unit written from the CPU path chapter. Forty frames enter the trapped-frame stream, one for each rule: 2,048 and 2,049 octets, a middle beat with ``tkeep`` 0x7F, a last beat with ``tkeep`` 0 and 0x2F, ingress ports 3, 5 and 6, IPv4 with IHL 6 (also to UDP port 5000 and with protocol 6), a first and a later IPv4 fragment, IPv6 with a hop-by-hop header and with next header 6, UDP lengths that differ from the IP payload, IP packets that run past the frame, frames cut inside the UDP header and the PTP header, messageLength one below the minimum of six types and at the minimum of three, past an Ethernet frame and inside its padding, a domain held by two table entries and by an invalid one, a Delay_Req and a Sync for a context of role 3, and a Pdelay_Req with peer delay off. Every frame for software must be one record, in order, byte for byte and with the chapter's metadata, CPU_MALFORMED of each port must equal the model's count, and nothing may be generated. A Delay_Req for a master context must go to software while its port is disabled, and to the responder once the port is enabled, where DELAY_REQ_NO_TS counts it. Send requests of 0, 513 and 1,023 octets must be answered OKAY, leave SWTX_SEND bit 31 and SWTX_STATUS clear and send nothing, and a following request of 64 octets must leave as written. Port 0 then receives a Sync, Delay_Req, Pdelay_Req, Pdelay_Resp and Follow_Up under no role, a master and a slave context, peer delay on and software timestamps on, and STORE_OCCUPANCY must follow the insertion table of the Receive shim chapter. A Sync to UDP port 320, a Sync of an unmapped domain and a repeated key must leave no entry, TS_DUPLICATE must gain one, and a disabled port must empty its bank. Ten event messages leave port 1 of an E2E time base with the port's own identity, port 0's and another clockIdentity, under a master and a disabled context and with peer delay off and on. Each must be own, transparent or neither as the Transmit shim chapter classifies it, and leave equal to the transmit model. The requester of port 1 then runs with ``pdelay_interval`` 300 and a template with ``vlans`` 3. Its Pdelay_Reqs must leave exactly 1,024 cycles apart, each equal to the generator's frame with two tags, none may leave while time base 0 is unmapped, its timer must run on meanwhile, and its sequenceIds must count on from 0 across a cleared ``peer_enable``. Pdelay_Resps without an RX timestamp, mapped to time base 1, for port 0's identity, for another sequenceId and for the outstanding request, and then a Pdelay_Resp_Follow_Up, must raise PDELAY_FOREIGN by two and PDELAY_RESP_LATE, PDELAY_RESP_LOST and PDELAY_FU_LATE by one. PDELAY_RESP_LOST must count each request that a launch replaced without a response once, and a Pdelay_Req without an RX timestamp must get no answer. With the switch model on, a slave context of port 0 runs four exchanges with a one-step master while port 1 is the source of its time base for the first two. No measurement may reach the servo until the source moves to port 0, and the last two must equal the model's. A Sync of the domain that time bases 1 and 2 share, received on port 1 with software timestamps on, must reach software with the receive timestamp of time base 1. The context of role 3 then becomes a master with a Sync interval of 256 cycles, and its one-step Syncs must leave exactly 256 cycles apart as the generator builds them. After its role is written to disabled and back to master, their sequenceIds must start again at 0. Next, the generated stream is held until the generator has taken three of those Syncs, a Delay_Req of time base 1 arrives for the master context of port 0, and time base 1 is remapped to another domain once the Delay_Req has been trapped. After the release the Delay_Resp must carry the new domainNumber and equal the generator's frame from the model's RX timestamp. Time base 3 is then set to 10 µs before second 8, and a Sync of its domain arrives at port 1, whose ``rx_latency`` is 0xFFFFFFFF, less than 65,536 ns after that second. Its record must carry a timestamp in second 7 and equal the model's. Last, port 1 sends two own one-step Syncs with ``tx_latency`` 0xFFFFFFFF, one of the domain that time bases 1 and 2 now share, where only time base 1 has a master context on the port, and one of time base 3, set to leave less than 65,536 ns before second 10. Both must be own, equal the transmit model, and the second must carry an originTimestamp in second 10. Last, the stream is held again behind three Syncs taken by the generator, and 14 Delay_Reqs arrive for the master context of port 0. ``o_cpu_in_tready`` must first fall once 11 or 12 of them have been trapped, and after the release each must be answered once, equal to the model's Delay_Resp. The slave context of port 0 then runs two exchanges with a master 50,000 s ahead of it, and both measurements must equal the model's with both one-way terms saturated (master to slave −2 x (2^61 − 1), slave to master 2 x (2^61 − 1)). Four frames of 2,048 octets and one of 60 enter the trapped-frame stream for software while software reads nothing. SW_QUEUE_DROP must gain exactly one, the four must be read back byte for byte, and a frame sent once the queue has been read must be queued", "CPU path chapter (Framing, Parsing, Classification, Stalls, Software receive queue, Message contents, Encapsulation, Software frames), Receive parsing chapter (Domain table), Receive shim chapter (RX timestamp, Timestamp insertion), Timestamp store chapter (Insert, Port disable), Transmit shim chapter (Timestamp point, Classification, Edits), Exchange protocol chapter (Contexts and events, Configuration, Schedule, Measurements, Delay_Resp responder), Peer delay chapter (Launch, Matching, Responder)", "none of its own"
 
@@ -599,6 +603,7 @@ The normative rules of the Registers, Time bases, Servo and Pulse per second cha
    "one-way terms limited to the 48-bit signed range", "Servo (Measurements)", "``tb_servo_modes_6``"
    "epoch check and discards, window, gate, estimate, step and slew values, fresh time base, PI filter and its limits, lock, holdover", "Servo (Epoch check to Holdover)", "the double-precision model in every servo bench (Targets and the servo model), ``tb_servo_modes_1`` to ``tb_servo_modes_7``, ``tb_servo_step``, ``tb_review_4``, ``tb_cov_exchange``, ``tb_corner_negative`` and its three time-base variants"
    "slew guard of the servo's and of software slews, and their meeting", "Servo (Slew guard)", "``tb_servo_sw_slew``, ``tb_collide_guard``, ``tb_pps_loop``"
+   "one measurement at a time with ``o_meas_ready`` low while the datapath works, the 1PPS measurement first when both are valid, no measurement taken in the cycle that serves a holdover request, and a waiting measurement taken in the 13th cycle after the answer", "Servo (Measurements, Holdover)", "``tb_servo_busy``, ``tb_servo_pps_first``, ``tb_servo_hold_first``"
    "``stepped`` on the servo's own step, ``locked`` and ``holdover`` in TB_STATUS and the interrupts", "Servo (Commands and status), Registers (Interrupts)", "``tb_servo_modes_1``, ``tb_pps_servo``, ``tb_pps_edges_4``, ``tb_corner_negative`` and its variants"
    "1PPS source and the bound at the edges", "Servo (1PPS source)", "``tb_pps_servo`` (first decision), ``tb_pps_loop`` (``make pps-servo``, outside CI), ``make pps-servo-model``"
    "crossing rule, compensation and its clamp, one pulse per forward move, none for a backward one, width of at least one cycle, a crossing during a pulse restarting it", "Pulse per second (1PPS outputs)", "``tb_pps``, ``tb_pps_edges_1``, ``tb_spec_rules``"
@@ -622,8 +627,9 @@ No check covers the following rules.
    "BUILD of the default eight-port block and of the two-port and four-port blocks", "Registers (Global registers)", "read at the top level only on the one-port block and the block without options"
    "DRAIN_CYCLES of zero and a change during a running window, at the top level", "Registers (Drain windows)", "only the unit bench ``tb_regs``"
    "commands for several time bases from both sources in one cycle, value fields of clear action bits, ``o_sw_slew_done``, at the top level", "Time bases (Commands)", "only the unit bench ``tb_phc``"
-   "a measurement from the source that ``source_pps`` does not name is dropped, and the 1PPS measurement goes first when both are valid", "Servo (Measurements)", "no bench hands the servo a measurement of the other source"
-   "``o_meas_ready`` low while the datapath works, and a measurement done within 20 cycles", "Servo (Measurements)", "ready is not observed. The command cycles t + 12 and t + 20 are checked in ``tb_collide_guard``"
+   "a measurement from the source that ``source_pps`` does not name is dropped", "Servo (Measurements)", "no bench hands the servo a measurement of the other source"
+   "``o_meas_ready`` low while the datapath works on a measurement that ends without a command (a gate reject, a discard or a decision without a command)", "Servo (Measurements, Timeline)", "no bench has a measurement wait behind one. ``tb_servo_busy``, ``tb_servo_pps_first`` and ``tb_servo_hold_first`` have measurements wait behind steps, rate commands and the entry into holdover"
+   "no 1PPS measurement taken in the cycle that serves a holdover request", "Servo (Holdover)", "no bench has a 1PPS measurement valid in that cycle (Mutants)"
    "after a dropped servo command the state updates stand and a dropped slew leaves the time base fresh", "Servo (Commands and status, Offset estimate and decision)", "``tb_pps_edges_4`` provokes drops but does not compare its servo commands with the double-precision model"
    "a phase change in cycle t + 19 clears the lock count after the update", "Servo (Lock)", "no bench places a phase change in that cycle"
    "the width of a pulse is the one configured in cycle n − 1", "Pulse per second (1PPS outputs)", "no bench changes ``pps_width`` next to a crossing"
@@ -1303,6 +1309,10 @@ Rows 11 to 30 were drawn across the exchange, servo, frame generator, trapped-fr
 
 Rows 34 to 37 belong to the servo. By its share of the RTL lines it would hold about two of 30 rows, and it was given four, drawn by ``scripts/mutants.py draw --unit fz_servo --count 2``, once with ``--kind control`` and once with ``--kind data``. The rows were committed before any of them ran. They are deliberate test bugs, like every row of the file: ``make mutants MUTANT_UNIT=fz_servo`` killed all four, each test having passed on the unchanged design first, so the servo is in ``CI_MUTANT_UNITS``.
 Rows 38 to 43 belong to the crossing units, two to each, drawn by ``scripts/mutants.py draw --unit UNIT --test TEST --count 1`` once with ``--kind control`` and once with ``--kind data`` for each unit. ``make mutants MUTANT_UNIT=fz_cdc_fifo,fz_cdc_hold,fz_wide_time TEST_JOBS=2`` killed all six, with every baseline passing, and the three units are in ``CI_MUTANT_UNITS``. Rows 38 and 43 were killed by the units' own assertions, which run in the benches.
+
+Row 44 was not drawn. It is a fault of the servo's measurement handshake that was found outside the project to pass every test of CI, and it is kept as a row so that CI goes on judging it. It gives ``o_meas_ready`` an ``||`` in place of the first ``&&``, so the exchange unit's measurement is taken while the datapath works, in the cycle in which a 1PPS measurement is taken and in the cycle that serves a holdover request, and is lost. No bench had a measurement wait at the servo. Run on copies with the row applied, 31 benches that judge the servo's work passed, and a count on the unchanged design found no cycle in any of them in which a measurement was valid and not ready. Measurements came at least 3,865 cycles apart, the datapath was busy for at most 33 cycles, and no bench with exchange measurements had 1PPS measurements. ``tb_servo_busy``, ``tb_servo_pps_first`` and ``tb_servo_hold_first`` were written for it from the Servo chapter, and each kills the row in the simulator with checks at the ports (TB_EPOCH, STEPPED, TB_STATUS, snapshots) as well as at the servo's boundary, 86, 133 and 45 failed checks with seed 1 and without the early end. The row names ``tb_servo_busy``, the shortest of the three.
+
+Five more faults of the same two lines were run on copies against the three benches, as a probe and not as rows: ``o_meas_ready`` without its 1PPS term (killed by ``tb_servo_pps_first``, where the servo's assertion ``a_take_one`` and the port checks fail), without its holdover term (killed by ``tb_servo_hold_first``) and without its idle term (killed by all three), and ``o_pps_meas_ready`` with ``||`` in place of ``&&`` (killed by ``tb_servo_pps_first`` and, among the older benches, by ``tb_pps_servo``). ``o_pps_meas_ready`` without its holdover term survives every bench, because none has a 1PPS measurement valid in the cycle that serves a holdover request. It is listed as a known issue. In each survivor's bench the changed ready differs from the original only in cycles in which its valid is low, so those runs are the same as the original's.
 
 .. list-table::
    :header-rows: 1

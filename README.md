@@ -130,7 +130,7 @@ Each line gives the issue, its reason and the section that holds the details. `d
 - `tb_edit_wide` fails in both simulators, because the 8-lane engine's layout-deadline assertion is stricter than Request deadlines and a one-word lane-4 frame behind a shared word holds no set (Verification, Edit engine and header walker at 8 lanes).
 - A bench listed in `dv/known_issues.txt` is reported as a known issue whatever ends its run, a failed build, a time-out or a check other than the listed one included, because `make test` does not match the failure against the listed reason, so a new fault in `tb_edit_wide` would not fail CI (Verification, Running).
 - A fault of an assertion at the edge that releases a reset of one edge shows only in the simulator, because Verilator judges such a property as if its disable condition were sampled (Verification, Assertions and short resets).
-- Three assertions restate the logic beside them and cannot fail (`a_crossing_forward` of `fz_pps`, `a_take_one` of `fz_servo`, `a_done_or_dropped` of `fz_phc`), because each checks a signal against the expression that drives it.
+- Two assertions restate the logic beside them and cannot fail (`a_crossing_forward` of `fz_pps`, `a_done_or_dropped` of `fz_phc`), because each checks a signal against the expression that drives it.
 - The clock's arrival at the 1PPS synchronizer against its arrival at the time unit's registers is not reported by the layout, so `pps_in_delay` can include only the pin's data delay that the layout gives (Pulse per second, Timestamps).
 - Several cover points are proxies, because no port shows the event itself (Verification, Bins that no port shows directly).
 - The block's own sequenceId wrap is not covered, because it needs 65,536 launches of one context, 16.8 million cycles (Verification, Bins that no port shows directly).
@@ -151,6 +151,7 @@ Each line gives the issue, its reason and the section that holds the details. `d
 - Links of about 1 ms are simulated only at the positive end, because a link cannot have a negative delay (Verification, Peer delay tests).
 - A link delay beyond ±1 ms is presented saturated, wrong by the excess and flagged in PORT_PEER_STATUS, because the result is limited to that range (Peer delay, Link delay).
 - Mutant row 20 is killed only by the unit bench `tb_p2p_store`, because no top-level traffic reaches its conditions (Verification, Mutants).
+- A fault that lets the servo take a 1PPS measurement in the cycle that serves a holdover request, and so lose it, passes every bench, because no bench has a 1PPS measurement valid in that cycle (Verification, Mutants).
 - The 64-frame rule for a waiting software request is reached only behind one-step Syncs and Delay_Resps, because `tb_gen_order_wait` offers no Follow_Ups (Verification, Generator order, simultaneous inserts and epoch bits).
 - `tb_malformed` sends error characters only to a time base without transparent edits and no damaged frame through the CPU port, because the model does not predict edits past an error character (Verification, Test plan).
 - At 4 lanes a control character in lanes 1 to 3 of a start word does not end the frame, because the walker looks for a frame's end only from the word after its start, so such a frame is walked, counted and timestamped like any other (Receive parsing, Framing).
