@@ -1368,22 +1368,22 @@ Every CI run below is a run of ``.ci/run`` on a clean copy of the design with an
 CI run of the current RTL
 -------------------------
 
-``.ci/run`` on a clean clone of the current RTL and tests, held to two cores (``taskset -c 0,1 .ci/run``) with an empty home folder, passed every step in 56 min 28 s of wall time. Its ``make ci`` took 3,386 s of wall time.
+``.ci/run`` on a clean clone of the current RTL and tests, held to two cores (``taskset -c 0,1 .ci/run``) with an empty home folder, passed every step in 91 min 33 s of wall time. Its ``make ci`` took 5,488 s of wall time.
 
 .. csv-table::
    :header-rows: 1
    :widths: 18 14 14 54
 
    "step", "wall (s)", "processor (s)", "result"
-   "``make lint``", "30", "55", "passed on the five builds with the format check"
-   "``make test``", "2,828", "5,319", "143 of 145 runs passed (124 benches in Verilator, 21 of them also in the simulator), and ``tb_edit_wide`` failed in both as a listed known issue"
-   "``make elab``", "3", "3", "passed on the five builds"
-   "``make coverage``", "3", "3", "passed: 1,123 of 1,146 line points (98.0 %), 1,464 of 1,502 branch points (97.5 %), 9 points excluded for 2 reasons, 321 of 321 cover points hit"
-   "``make formal``", "288", "569", "32 proved, 8 bounded (depths 24, 24, 28, 28, 28, 30, 40 and 40), none failed"
-   "``make mutants-ci``", "234", "465", "42 of 43 rows killed, row 22 survives and is waived as proved equivalent"
-   "``make ci``", "3,386", "6,413", "within 60 minutes on two cores, over the target of about 5,000 processor seconds"
+   "``make lint``", "39", "74", "passed on the five builds with the format check"
+   "``make test``", "4,419", "8,276", "146 of 148 runs passed (127 benches in Verilator, 21 of them also in the simulator), and ``tb_edit_wide`` failed in both as a listed known issue"
+   "``make elab``", "6", "6", "passed on the five builds"
+   "``make coverage``", "5", "5", "passed: 1,123 of 1,146 line points (98.0 %), 1,466 of 1,502 branch points (97.6 %), 9 points excluded for 2 reasons, 321 of 321 cover points hit"
+   "``make formal``", "549", "1,089", "32 proved, 8 bounded (depths 24, 24, 28, 28, 28, 30, 40 and 40), none failed"
+   "``make mutants-ci``", "470", "935", "43 of 44 rows killed, row 22 survives and is waived as proved equivalent"
+   "``make ci``", "5,488", "10,384", "over 60 minutes on two cores and over the target of about 5,000 processor seconds"
 
-An earlier run of the same commit on the same two cores, started by mistake with an environment that lacked ``FLOW_HOME``, passed ``make lint`` and ``make test`` (143 of 145 runs, with ``tb_edit_wide`` failing in both simulators as listed, 2,265 s of wall time and 4,272 s of processor time, its Verilator build of the default block 513 s of processor time against 690 s in the run above) and failed ``make elab`` for the missing platform. It was stopped during ``make formal``. The same tests on the same code thus took about a quarter more processor time in the run above than in the stopped one. Before that, a run of an earlier commit on eight cores, beside the layout's equivalence checks, failed only in ``make mutants-ci``: row 4 could not be placed, because eight declaration lines added above it had moved its line and its text is not unique in the file. The row now names the moved line with the same text and fault, and ``tb_fifo`` kills it.
+The previous run on the same two cores, of the commit before the three servo handshake benches and mutant row 44, passed in 56 min 28 s, with ``make ci`` at 3,386 s of wall time and 6,413 s of processor time (``make test`` 2,828 s and 5,319 s, ``make formal`` 288 s and 569 s, ``make mutants-ci`` 234 s and 465 s). The host ran slower in the run above. The Verilator build of the default block, whose files did not change, took 961 s of processor time against 690 s, and the same 40 proofs took 1,089 s against 569 s. The three new benches' Verilator runs took about 30 s of processor time together, and row 44 with its simulator baseline took 36 s in a run of its own against the bench's first version. The 60-minute target on two cores was thus met by the previous commit and missed by this run, and it has not been measured again on a quieter host.
 
 CI run of the release RTL
 -------------------------

@@ -84,7 +84,7 @@ make ci
 
 ## Release
 
-This is release 1.0 with two mends to its RTL: a 1PPS pulse cut short by software ends in the first cycle of the cleared enable, and each timestamp record ends at its highest address, so a read in address order takes it whole (Registers, Timestamp records). The first parts of the 25 Gb/s ports followed: their specification, the crossing units and the wide time copy with their benches and proofs, and the edit engine and header walker with their lane count, proved unchanged at 4 lanes. The 25 Gb/s ports are not yet in the block (Known issues). Since then every assertion holds after a reset of one edge from any state (Verification, Assertions and short resets), and the delay from the 1PPS and event pins to their synchronizer is bounded and reported (Pulse per second, Timestamps). The present RTL went through `make synth` and one call of `make pnr` at eight ports: synthesis, layout meeting setup and hold at WC and BC with every net routed and no DRC violation, the routed netlist proved equal to the source, and the gate-level runs (`doc/implementation.rst`). CI passes every check and misses only its processor-time target.
+This is release 1.0 with two mends to its RTL: a 1PPS pulse cut short by software ends in the first cycle of the cleared enable, and each timestamp record ends at its highest address, so a read in address order takes it whole (Registers, Timestamp records). The first parts of the 25 Gb/s ports followed: their specification, the crossing units and the wide time copy with their benches and proofs, and the edit engine and header walker with their lane count, proved unchanged at 4 lanes. The 25 Gb/s ports are not yet in the block (Known issues). Since then every assertion holds after a reset of one edge from any state (Verification, Assertions and short resets), and the delay from the 1PPS and event pins to their synchronizer is bounded and reported (Pulse per second, Timestamps). The present RTL went through `make synth` and one call of `make pnr` at eight ports: synthesis, layout meeting setup and hold at WC and BC with every net routed and no DRC violation, the routed netlist proved equal to the source, and the gate-level runs (`doc/implementation.rst`). Three benches now hold the servo's measurement handshake (Verification, Mutants). CI passes every check and misses its processor-time target, and in its last run, on a host that ran slower, also its 60 minutes on two cores.
 
 ## Measured results
 
@@ -101,12 +101,12 @@ Each figure was measured with seed 1, from random initial state, by the make tar
 | 1PPS-steered time base, RTL | within -2.7 ns to +2.7 ns once settled (Servo, 1PPS source) | three-unit slice, 4 simulated seconds at 0.1 ppb, 38 checks, +1.29 ns to +1.49 ns at the edges | `make pps-servo` |
 | 1PPS-steered time base, model | as above | -2.62 ns to +2.51 ns over the sweep of oscillator errors | `make pps-servo-model` |
 | synthesis, whole default design | no negative slack at 312.5 MHz | +11.3 ps, no failing endpoint, 987,139 cells, on the present RTL (Implementation, Synthesis) | `make synth` |
-| every test, as CI runs it | self-checking tests pass | 143 of 145 runs pass (124 benches in Verilator, 21 of them also in the simulator); `tb_edit_wide` fails in both as a listed known issue | `make test` |
-| coverage | 90 % of line and of branch points of `rtl/`, every cover point hit | 98.0 % of 1,146 line points, 97.5 % of 1,502 branch points, 9 points excluded for 2 reasons, 321 of 321 cover points | `make coverage` |
-| formal proofs | each property proved, or bounded with its depth stated | 32 proved, 8 bounded (depths 24 and 28 for the edit engine at 4 and at 8 lanes, 30 for a time base, 40 for the crossing FIFO), none failed, 569 s of processor time | `make formal` |
-| mutants | 30 or more drawn rows killed, at most two waived | 42 of 43 killed, row 22 waived as proved equivalent, 465 s of processor time | `make mutants-ci` |
-| CI processor time | `make ci` at most about 5,000 processor seconds | missed: 6,413 s on two cores of the host, 3,386 s of wall time (lint 55, test 5,319, elab 3, coverage 3, formal 569, mutants 465), against 12,693 s before the simulator's CI runs were cut; `make test` alone took 4,272 s on the same code in another run, stopped before its end (Verification, Runs in CI and in make regress, and CI run of the current RTL) | `taskset -c 0,1 .ci/run` |
-| CI on two cores | `.ci/run` within 60 minutes on two cores | met: 56 min 28 s of wall time for `.ci/run` on a clean clone of the current RTL and tests with an empty home folder, `make ci` 3,386 s of wall time and 6,413 s of processor time, every step passed | `taskset -c 0,1 .ci/run` |
+| every test, as CI runs it | self-checking tests pass | 146 of 148 runs pass (127 benches in Verilator, 21 of them also in the simulator); `tb_edit_wide` fails in both as a listed known issue | `make test` |
+| coverage | 90 % of line and of branch points of `rtl/`, every cover point hit | 98.0 % of 1,146 line points, 97.6 % of 1,502 branch points, 9 points excluded for 2 reasons, 321 of 321 cover points | `make coverage` |
+| formal proofs | each property proved, or bounded with its depth stated | 32 proved, 8 bounded (depths 24 and 28 for the edit engine at 4 and at 8 lanes, 30 for a time base, 40 for the crossing FIFO), none failed, 1,089 s of processor time | `make formal` |
+| mutants | 30 or more drawn rows killed, at most two waived | 43 of 44 killed (rows 1 to 43 drawn, row 44 a reported fault), row 22 waived as proved equivalent, 935 s of processor time | `make mutants-ci` |
+| CI processor time | `make ci` at most about 5,000 processor seconds | missed: 10,384 s on two cores of the host, 5,488 s of wall time (lint 74, test 8,276, elab 6, coverage 5, formal 1,089, mutants 935), on a host that ran the unchanged default-block build and the same proofs at 1.4 and 1.9 times the processor time of the previous run, which took 6,413 s (Verification, CI run of the current RTL) | `taskset -c 0,1 .ci/run` |
+| CI on two cores | `.ci/run` within 60 minutes on two cores | missed: 91 min 33 s of wall time for `.ci/run` on a clean clone of the current RTL and tests with an empty home folder, every step passed, `make ci` 5,488 s of wall time; the previous commit took 56 min 28 s on the same cores when the host ran faster (Verification, CI run of the current RTL) | `taskset -c 0,1 .ci/run` |
 | every bench in full in both simulators | passes | met: 240 of 242 runs pass (121 benches in both simulators with their whole stimulus, `tb_pps_loop` included), and `tb_edit_wide` fails in both as a listed known issue, in 2,381 s of wall time on six cores, on the RTL before the short-reset benches and the assertions' sampled reset, not run since (Verification, make regress) | `make regress` |
 | layout of the whole block | every net routed, no DRC violation, no negative slack at WC and BC | met at eight ports: setup +36.0 ps (WC) and +67.9 ps (BC), both on the 1PPS and event inputs' bound, hold +24.5 ps (WC) and +8.2 ps (BC), 1,162,695 cells, 0 DRC violations, 0 unrouted nets (Implementation, Layout) | `make pnr PNR_BUILD=fz` |
 | 1PPS and event inputs to their synchronizer | at most 100 ps from pin to first flop (layout constraints) | met: 42.5 ps to 46.6 ps at WC and 23.6 ps to 26.0 ps at BC (Implementation, Layout) | `make pnr PNR_BUILD=fz` |
@@ -118,7 +118,7 @@ Each figure was measured with seed 1, from random initial state, by the make tar
 
 Each line gives the issue, its reason and the section that holds the details. `dv/known_issues.txt` holds the failing benches and unhit cover points in the form that `make test` and `make coverage` read.
 
-- `make ci` spends 6,413 processor seconds against about 5,000 (4,272 s for `make test` alone in another run of the same code, against 5,319 s), because Verilator's builds and runs of the whole block, which coverage needs, take most of it (Measured results).
+- `make ci` spends 10,384 processor seconds against about 5,000, and `.ci/run` took 91 min 33 s on two cores against 60 minutes, in a run on a host that ran unchanged builds and proofs 1.4 to 1.9 times slower than the previous run (6,413 s and 56 min 28 s), because Verilator's builds and runs of the whole block, which coverage needs, take most of it (Measured results).
 - What the shortened Verilator runs lose in coverage is not known, because `make coverage-full` has not been run (Verification, Shortened Verilator runs).
 - `tb_runts` checks refused and drain-spoiled frames only in the simulator, because Verilator builds it with the short drain window (Verification, Post-reset drain window).
 - A one-step Sync or Pdelay_Resp 9 cycles behind a drain-spoiled runt is refused a request set and lost on the link, because both sets are held (Edit engine, Request sets).
